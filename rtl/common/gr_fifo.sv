@@ -1,0 +1,65 @@
+// Register FIFO with registered output and occupancy count.
+module gr_fifo #(
+    parameter type T = logic [7:0],
+    parameter int unsigned DEPTH = 4,
+    localparam int unsigned PTR_W = (DEPTH <= 1) ? 1 : $clog2(DEPTH),
+    localparam int unsigned COUNT_W = $clog2(DEPTH + 1)
+) (
+    input  logic               clk,
+    input  logic               rst_n,
+    input  logic               push,
+    input  T                   push_data,
+    input  logic               pop,
+    output T                   pop_data,
+    output logic               empty,
+    output logic               full,
+    output logic [COUNT_W-1:0] count
+);
+
+  // STORAGE
+  T                 slots_q[DEPTH];
+  logic [PTR_W-1:0] head_q;
+  logic [PTR_W-1:0] tail_q;
+
+  function automatic logic [PTR_W-1:0] next_ptr(logic [PTR_W-1:0] ptr);
+    return (ptr == PTR_W'(DEPTH - 1)) ? '0 : ptr + 1'b1;
+  endfunction
+
+  always_ff @(posedge clk) begin
+    if (push) begin
+      slots_q[tail_q] <= push_data;
+    end
+  end
+
+  // POINTERS
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      head_q <= '0;
+      tail_q <= '0;
+      count  <= '0;
+    end else begin
+      if (push) begin
+        tail_q <= next_ptr(tail_q);
+      end
+      if (pop) begin
+        head_q <= next_ptr(head_q);
+      end
+      count <= count + COUNT_W'(push) - COUNT_W'(pop);
+    end
+  end
+
+  assign pop_data = slots_q[head_q];
+  assign empty    = (count == '0);
+  assign full     = (count == COUNT_W'(DEPTH));
+
+  // ASSERTIONS
+  a_no_overflow : assert property (@(posedge clk) disable iff (!rst_n) push |-> (!full || pop))
+  else $error("gr_fifo: push while full");
+
+  a_no_underflow : assert property (@(posedge clk) disable iff (!rst_n) pop |-> !empty)
+  else $error("gr_fifo: pop while empty");
+
+  a_ctrl_known : assert property (@(posedge clk) disable iff (!rst_n) !$isunknown({push, pop}))
+  else $error("gr_fifo: unknown control");
+
+endmodule

@@ -1,0 +1,41 @@
+// Single-port RAM wrapper with one-cycle read latency.
+module gr_ram_sp #(
+    parameter int unsigned DEPTH = 64,
+    parameter int unsigned WIDTH = 32,
+    localparam int unsigned ADDR_W = (DEPTH <= 1) ? 1 : $clog2(DEPTH)
+) (
+    input  logic              clk,
+    input  logic              rst_n,
+    input  logic              enable,
+    input  logic              write,
+    input  logic [ADDR_W-1:0] addr,
+    input  logic [ WIDTH-1:0] wdata,
+    output logic [ WIDTH-1:0] rdata
+);
+
+  // STORAGE
+  // Behavioral array. Synthesis maps arrays over 4,096 bits to the PDK's macros.
+  logic [WIDTH-1:0] mem[DEPTH];
+
+  always_ff @(posedge clk) begin
+    if (enable && write) begin
+      mem[addr] <= wdata;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (enable && !write) begin
+      rdata <= mem[addr];
+    end
+  end
+
+  // ASSERTIONS
+  a_addr_range : assert property (@(posedge clk) disable iff (!rst_n)
+    enable |-> (addr < ADDR_W'(DEPTH)))
+  else $error("gr_ram_sp: address out of range");
+
+  a_ctrl_known : assert property (@(posedge clk) disable iff (!rst_n)
+    !$isunknown(enable) && (enable |-> !$isunknown({write, addr})))
+  else $error("gr_ram_sp: unknown control");
+
+endmodule

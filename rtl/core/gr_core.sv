@@ -1,0 +1,313 @@
+// Grimsby-RTR switching core top level.
+module gr_core #(
+    parameter gr_pkg::gr_cfg_t CFG = gr_pkg::GR_CFG_FULL,
+    localparam int unsigned P = CFG.ports,
+    localparam int unsigned DATA_W = CFG.beat_bits,
+    localparam int unsigned KEEP_W = gr_pkg::gr_keep_w(CFG),
+    localparam int unsigned USER_W = gr_pkg::GR_TUSER_W,
+    localparam int unsigned VC_W = gr_pkg::GR_VC_W,
+    localparam int unsigned COUNT_W = gr_pkg::GR_CRD_COUNT_W,
+    localparam int unsigned ADDR_W = gr_pkg::GR_AXIL_ADDR_W
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // RX STREAMS
+    input  logic [P-1:0]             rx_tvalid,
+    output logic [P-1:0]             rx_tready,
+    input  logic [P-1:0][DATA_W-1:0] rx_tdata,
+    input  logic [P-1:0][KEEP_W-1:0] rx_tkeep,
+    input  logic [P-1:0]             rx_tlast,
+    input  logic [P-1:0][USER_W-1:0] rx_tuser,   // {err, vc}
+    output logic [P-1:0]             rx_crd_valid,
+    output logic [P-1:0][  VC_W-1:0] rx_crd_vc,
+    output logic [P-1:0][COUNT_W-1:0] rx_crd_count,
+
+    // TX STREAMS
+    output logic [P-1:0]              tx_tvalid,
+    input  logic [P-1:0]              tx_tready,
+    output logic [P-1:0][DATA_W-1:0]  tx_tdata,
+    output logic [P-1:0][KEEP_W-1:0]  tx_tkeep,
+    output logic [P-1:0]              tx_tlast,
+    output logic [P-1:0][USER_W-1:0]  tx_tuser,  // {err, vc}
+    input  logic [P-1:0]              tx_crd_valid,
+    input  logic [P-1:0][   VC_W-1:0] tx_crd_vc,
+    input  logic [P-1:0][COUNT_W-1:0] tx_crd_count,
+
+    // LINK STATE
+    input  logic [P-1:0] link_up,
+    output logic [P-1:0] port_ready,
+
+    // CONFIGURATION
+    input  logic              s_axil_awvalid,
+    output logic              s_axil_awready,
+    input  logic [ADDR_W-1:0] s_axil_awaddr,
+    input  logic [       2:0] s_axil_awprot,
+    input  logic              s_axil_wvalid,
+    output logic              s_axil_wready,
+    input  logic [      31:0] s_axil_wdata,
+    input  logic [       3:0] s_axil_wstrb,
+    output logic              s_axil_bvalid,
+    input  logic              s_axil_bready,
+    output logic [       1:0] s_axil_bresp,
+    input  logic              s_axil_arvalid,
+    output logic              s_axil_arready,
+    input  logic [ADDR_W-1:0] s_axil_araddr,
+    input  logic [       2:0] s_axil_arprot,
+    output logic              s_axil_rvalid,
+    input  logic              s_axil_rready,
+    output logic [      31:0] s_axil_rdata,
+    output logic [       1:0] s_axil_rresp,
+
+    output logic irq
+);
+
+  `GR_TYPEDEF_ALL(CFG)
+
+  localparam int unsigned VCS = gr_pkg::gr_vcs(CFG);
+
+  // RESET
+  logic core_rst_n;
+
+  gr_rst_sync u_rst_sync (
+      .clk        (clk),
+      .rst_n_async(rst_n),
+      .rst_n      (core_rst_n)
+  );
+
+  // CONFIGURATION
+  csr_cfg_t                          cfg;
+  csr_shadow_t [1:0]                 shadow;
+  rt_wr_t                            rt_wr;
+  logic                              rt_swap;
+  logic        [P-1:0]               rt_swap_busy;
+  rt_rd_t                            rt_rd;
+  rt_rd_rsp_t  [P-1:0]               rt_rd_rsp;
+  drop_t       [P-1:0]               drop;
+  axil_req_t                         axil_req;
+  axil_rsp_t                         axil_rsp;
+
+  logic        [P-1:0]               route_init_done;
+  logic        [P-1:0]               ibuf_init_done;
+  logic        [P-1:0]               obuf_init_done;
+  logic                              init_done_q;
+
+  always_ff @(posedge clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      init_done_q <= 1'b0;
+    end else begin
+      init_done_q <= (&route_init_done) && (&ibuf_init_done) && (&obuf_init_done);
+    end
+  end
+
+  assign axil_req = '{
+          aw_valid: s_axil_awvalid,
+          aw_addr: s_axil_awaddr,
+          w_valid: s_axil_wvalid,
+          w_data: s_axil_wdata,
+          w_strb: s_axil_wstrb,
+          b_ready: s_axil_bready,
+          ar_valid: s_axil_arvalid,
+          ar_addr: s_axil_araddr,
+          r_ready: s_axil_rready
+      };
+
+  assign s_axil_awready = axil_rsp.aw_ready;
+  assign s_axil_wready  = axil_rsp.w_ready;
+  assign s_axil_bvalid  = axil_rsp.b_valid;
+  assign s_axil_bresp   = axil_rsp.b_resp;
+  assign s_axil_arready = axil_rsp.ar_ready;
+  assign s_axil_rvalid  = axil_rsp.r_valid;
+  assign s_axil_rdata   = axil_rsp.r_data;
+  assign s_axil_rresp   = axil_rsp.r_resp;
+
+  gr_csr #(
+      .CFG         (CFG),
+      .axil_req_t  (axil_req_t),
+      .axil_rsp_t  (axil_rsp_t),
+      .csr_cfg_t   (csr_cfg_t),
+      .csr_shadow_t(csr_shadow_t),
+      .rt_wr_t     (rt_wr_t),
+      .rt_rd_t     (rt_rd_t),
+      .rt_rd_rsp_t (rt_rd_rsp_t),
+      .drop_t      (drop_t)
+  ) u_csr (
+      .clk         (clk),
+      .rst_n       (core_rst_n),
+      .axil_req    (axil_req),
+      .axil_rsp    (axil_rsp),
+      .cfg         (cfg),
+      .shadow      (shadow),
+      .rt_wr       (rt_wr),
+      .rt_swap     (rt_swap),
+      .rt_swap_busy(|rt_swap_busy),
+      .rt_rd       (rt_rd),
+      .rt_rd_rsp   (rt_rd_rsp[0]),
+      .drop        (drop),
+      .init_done   (init_done_q),
+      .irq         (irq)
+  );
+
+  // DEPTH BROADCAST
+  // One register stage between the obufs and every route unit.
+  logic [P-1:0][gr_pkg::GR_DEPTH_W-1:0] depth;
+  logic [P-1:0][gr_pkg::GR_DEPTH_W-1:0] depth_q;
+
+  always_ff @(posedge clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      depth_q <= '0;
+    end else begin
+      depth_q <= depth;
+    end
+  end
+
+  // INPUT SLICES
+  ann_t       [P-1:0] ann;
+  deq_t       [P-1:0] deq;
+  cell_beat_t [P-1:0] xb_in;
+  crd_t       [P-1:0] rx_crd;
+
+  for (genvar port = 0; port < P; port++) begin : g_in
+    beat_t rx_beat;
+
+    assign rx_beat = '{
+            data: rx_tdata[port],
+            keep: rx_tkeep[port],
+            last: rx_tlast[port],
+            err: rx_tuser[port][VC_W],
+            vc: rx_tuser[port][VC_W-1:0]
+        };
+
+    gr_in_slice #(
+        .CFG         (CFG),
+        .beat_t      (beat_t),
+        .crd_t       (crd_t),
+        .rt_req_t    (rt_req_t),
+        .rt_rsp_t    (rt_rsp_t),
+        .ib_cell_t   (ib_cell_t),
+        .ib_pkt_t    (ib_pkt_t),
+        .ann_t       (ann_t),
+        .deq_t       (deq_t),
+        .cell_beat_t (cell_beat_t),
+        .rt_wr_t     (rt_wr_t),
+        .rt_rd_t     (rt_rd_t),
+        .rt_rd_rsp_t (rt_rd_rsp_t),
+        .drop_t      (drop_t),
+        .csr_cfg_t   (csr_cfg_t),
+        .csr_shadow_t(csr_shadow_t)
+    ) u_in_slice (
+        .clk            (clk),
+        .rst_n          (core_rst_n),
+        .port_index     (port_t'(port)),
+        .cfg            (cfg),
+        .shadow         (shadow),
+        .init_done      (init_done_q),
+        .link_up        (link_up[port]),
+        .port_ready     (port_ready[port]),
+        .rx_valid       (rx_tvalid[port]),
+        .rx_ready       (rx_tready[port]),
+        .rx_beat        (rx_beat),
+        .rx_crd         (rx_crd[port]),
+        .rt_wr          (rt_wr),
+        .rt_swap        (rt_swap),
+        .rt_swap_busy   (rt_swap_busy[port]),
+        .rt_rd          (rt_rd),
+        .rt_rd_rsp      (rt_rd_rsp[port]),
+        .depth          (depth_q),
+        .drop           (drop[port]),
+        .ann            (ann[port]),
+        .deq            (deq[port]),
+        .xb_out         (xb_in[port]),
+        .route_init_done(route_init_done[port]),
+        .ibuf_init_done (ibuf_init_done[port])
+    );
+
+    assign rx_crd_valid[port] = rx_crd[port].valid;
+    assign rx_crd_vc[port]    = rx_crd[port].vc;
+    assign rx_crd_count[port] = rx_crd[port].count;
+  end
+
+  // SCHEDULER
+  xb_sel_t  [P-1:0] xb_sel;
+  ob_free_t [P-1:0] ob_free;
+
+  gr_sched #(
+      .CFG      (CFG),
+      .ann_t    (ann_t),
+      .deq_t    (deq_t),
+      .xb_sel_t (xb_sel_t),
+      .ob_free_t(ob_free_t),
+      .csr_cfg_t(csr_cfg_t)
+  ) u_sched (
+      .clk    (clk),
+      .rst_n  (core_rst_n),
+      .cfg    (cfg),
+      .ann    (ann),
+      .deq    (deq),
+      .xb_sel (xb_sel),
+      .ob_free(ob_free)
+  );
+
+  // CROSSBAR
+  cell_beat_t [P-1:0] xb_out;
+
+  gr_xbar #(
+      .CFG        (CFG),
+      .cell_beat_t(cell_beat_t),
+      .xb_sel_t   (xb_sel_t)
+  ) u_xbar (
+      .clk     (clk),
+      .rst_n   (core_rst_n),
+      .in_beat (xb_in),
+      .sel     (xb_sel),
+      .out_beat(xb_out)
+  );
+
+  // OUTPUT SLICES
+  for (genvar port = 0; port < P; port++) begin : g_out
+    beat_t tx_beat;
+    crd_t  tx_crd;
+
+    assign tx_crd = '{valid: tx_crd_valid[port], vc: tx_crd_vc[port], count: tx_crd_count[port]};
+
+    gr_out_slice #(
+        .CFG        (CFG),
+        .beat_t     (beat_t),
+        .crd_t      (crd_t),
+        .cell_beat_t(cell_beat_t),
+        .ob_free_t  (ob_free_t),
+        .ob_head_t  (ob_head_t),
+        .ob_rd_t    (ob_rd_t),
+        .csr_cfg_t  (csr_cfg_t)
+    ) u_out_slice (
+        .clk           (clk),
+        .rst_n         (core_rst_n),
+        .port_index    (port_t'(port)),
+        .cfg           (cfg),
+        .link_up       (link_up[port]),
+        .xb_in         (xb_out[port]),
+        .ob_free       (ob_free[port]),
+        .depth         (depth[port]),
+        .tx_valid      (tx_tvalid[port]),
+        .tx_ready      (tx_tready[port]),
+        .tx_beat       (tx_beat),
+        .tx_crd        (tx_crd),
+        .obuf_init_done(obuf_init_done[port])
+    );
+
+    assign tx_tdata[port] = tx_beat.data;
+    assign tx_tkeep[port] = tx_beat.keep;
+    assign tx_tlast[port] = tx_beat.last;
+    assign tx_tuser[port] = {tx_beat.err, tx_beat.vc};
+  end
+
+  // ASSERTIONS
+  a_quiet_in_reset : assert property (@(posedge clk)
+    !core_rst_n |-> (rx_tready == '0) && (tx_tvalid == '0) && (rx_crd_valid == '0))
+  else $error("gr_core: port active while in reset");
+
+  a_outputs_known : assert property (@(posedge clk) disable iff (!core_rst_n)
+    !$isunknown({rx_tready, tx_tvalid, rx_crd_valid, port_ready, irq}))
+  else $error("gr_core: unknown control output");
+
+endmodule

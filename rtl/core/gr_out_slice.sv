@@ -1,0 +1,77 @@
+// Output port slice: output buffer and egress of one port.
+module gr_out_slice #(
+    parameter gr_pkg::gr_cfg_t CFG = gr_pkg::GR_CFG_FULL,
+    parameter type beat_t = logic,
+    parameter type crd_t = logic,
+    parameter type cell_beat_t = logic,
+    parameter type ob_free_t = logic,
+    parameter type ob_head_t = logic,
+    parameter type ob_rd_t = logic,
+    parameter type csr_cfg_t = logic,
+    localparam int unsigned PORT_W = gr_pkg::gr_port_w(CFG),
+    localparam int unsigned VCS = gr_pkg::gr_vcs(CFG)
+) (
+    input  logic                            clk,
+    input  logic                            rst_n,
+    input  logic       [      PORT_W-1:0]   port_index,
+    input  csr_cfg_t                        cfg,
+    input  logic                            link_up,
+    input  cell_beat_t                      xb_in,
+    output ob_free_t                        ob_free,
+    output logic       [gr_pkg::GR_DEPTH_W-1:0] depth,
+    output logic                            tx_valid,
+    input  logic                            tx_ready,
+    output beat_t                           tx_beat,
+    input  crd_t                            tx_crd,
+    output logic                            obuf_init_done
+);
+
+  ob_head_t   [VCS-1:0] ob_head;
+  ob_rd_t               ob_rd;
+  cell_beat_t           ob_beat;
+
+  // OUTPUT BUFFER
+  gr_obuf #(
+      .CFG        (CFG),
+      .cell_beat_t(cell_beat_t),
+      .ob_free_t  (ob_free_t),
+      .ob_head_t  (ob_head_t),
+      .ob_rd_t    (ob_rd_t)
+  ) u_obuf (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .port_index(port_index),
+      .xb_in     (xb_in),
+      .ob_free   (ob_free),
+      .depth     (depth),
+      .head      (ob_head),
+      .rd        (ob_rd),
+      .rd_beat   (ob_beat),
+      .init_done (obuf_init_done)
+  );
+
+  // EGRESS
+  gr_egress #(
+      .CFG        (CFG),
+      .beat_t     (beat_t),
+      .crd_t      (crd_t),
+      .ob_head_t  (ob_head_t),
+      .ob_rd_t    (ob_rd_t),
+      .cell_beat_t(cell_beat_t),
+      .csr_cfg_t  (csr_cfg_t)
+  ) u_egress (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .port_index(port_index),
+      .cfg       (cfg),
+      .link_up   (link_up),
+      .tx_valid  (tx_valid),
+      .tx_ready  (tx_ready),
+      .tx_beat   (tx_beat),
+      .tx_crd    (tx_crd),
+      .head      (ob_head),
+      .rd        (ob_rd),
+      .rd_beat   (ob_beat)
+  );
+
+endmodule
