@@ -60,9 +60,16 @@ module gr_ram_1r1w #(
     rd_en |-> (rd_addr < ADDR_W'(DEPTH)))
   else $error("gr_ram_1r1w: read address out of range");
 
-  a_ctrl_known : assert property (@(posedge clk) disable iff (!rst_n)
-    !$isunknown({wr_en, rd_en}) && (wr_en |-> !$isunknown(wr_addr))
-        && (rd_en |-> !$isunknown(rd_addr)))
-  else $error("gr_ram_1r1w: unknown control");
+  a_enable_known : assert property (@(posedge clk) disable iff (!rst_n)
+    !$isunknown({wr_en, rd_en}))
+  else $error("gr_ram_1r1w: unknown enable");
+
+  a_wr_addr_known : assert property (@(posedge clk) disable iff (!rst_n)
+    wr_en |-> !$isunknown(wr_addr))
+  else $error("gr_ram_1r1w: unknown write address");
+
+  a_rd_addr_known : assert property (@(posedge clk) disable iff (!rst_n)
+    rd_en |-> !$isunknown(rd_addr))
+  else $error("gr_ram_1r1w: unknown read address");
 
 endmodule

@@ -34,8 +34,11 @@ module gr_ram_sp #(
     enable |-> (addr < ADDR_W'(DEPTH)))
   else $error("gr_ram_sp: address out of range");
 
+  a_enable_known : assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(enable))
+  else $error("gr_ram_sp: unknown enable");
+
   a_ctrl_known : assert property (@(posedge clk) disable iff (!rst_n)
-    !$isunknown(enable) && (enable |-> !$isunknown({write, addr})))
+    enable |-> !$isunknown({write, addr}))
   else $error("gr_ram_sp: unknown control");
 
 endmodule

@@ -307,6 +307,10 @@ package gr_pkg;
   // REGISTERS
   localparam int unsigned GR_AXIL_ADDR_W = 16;
 
+  // Dynamic threshold: alpha = 2 ** (code - 3), so codes 0 to 6 give 1/8 to 8
+  localparam int unsigned GR_ALPHA_W = 3;
+  localparam logic [GR_ALPHA_W-1:0] GR_ALPHA_ONE = 3'd3;
+
   // PIPELINE TIMING
   localparam int unsigned GR_SLOT_CYCLES = 2;
   localparam int unsigned GR_DEQ_LAT = 5;      // match issue to beat 0 at the crossbar input

@@ -143,6 +143,9 @@
     logic [gr_pkg::GR_GROUP_W-1:0] own_group; \
     logic [gr_pkg::GR_SWITCH_W-1:0] own_switch; \
     logic [1:0] iterations; \
+    logic [CFG.classes-1:0] class_strict; \
+    logic [CFG.classes-1:0][2:0] ibuf_alpha; \
+    logic [CFG.classes-1:0][2:0] obuf_alpha; \
   } csr_cfg_t; \
   \
   typedef struct packed { \
