@@ -1,0 +1,61 @@
+BUILD ?= build
+SEED ?= 1
+JOBS ?= $(shell nproc)
+ONLY ?= .
+
+include tools/flow.mk
+
+RTL_LIST := rtl/gr_core.f
+LINT_BUILDS := gr_core gr_core_layout
+VERILATOR_LINT := verilator --lint-only -Wall -Wno-MULTITOP --bbox-unsup
+SLANG := slang --quiet
+
+export SIM_RUN SIM_TOP SIM_SEED
+
+.PHONY: all ci lint lint-verilator lint-slang test elab model mutants clean
+
+all: lint test elab
+
+ci: lint test elab mutants
+
+# LINT
+lint: lint-verilator lint-slang
+
+lint-verilator:
+	@for top in $(LINT_BUILDS); do \
+	  echo "verilator lint: $$top"; \
+	  $(VERILATOR_LINT) -f $(RTL_LIST) rtl/lint_waivers.vlt --top-module $$top || exit 1; \
+	done
+
+lint-slang:
+	@for top in $(LINT_BUILDS); do \
+	  echo "slang: $$top"; \
+	  $(SLANG) -f $(RTL_LIST) --top $$top || exit 1; \
+	done
+
+# TESTS
+test:
+	python3 dv/run_tests.py --list dv/tests.list --build $(BUILD)/test --jobs $(JOBS) \
+	  --seed $(SEED) --only '$(ONLY)'
+
+# SYNTHESIS LINT
+elab:
+	@mkdir -p $(BUILD)/elab
+	@for top in $(LINT_BUILDS); do \
+	  echo "synthesis lint: $$top"; \
+	  $(ELAB_RUN) $(ELAB_TOP) $$top -f $(RTL_LIST) > $(BUILD)/elab/$$top.log 2>&1 \
+	    || { tail -40 $(BUILD)/elab/$$top.log; exit 1; }; \
+	  tail -3 $(BUILD)/elab/$$top.log; \
+	done
+
+# PROTOCOL MODELS (outside CI)
+model:
+	$(MAKE) -C dv/model BUILD=$(abspath $(BUILD))/model
+
+# MUTANTS
+mutants:
+	python3 dv/mutants/run_mutants.py --table dv/mutants/mutants.tsv --build $(BUILD)/mutants \
+	  --jobs $(JOBS)
+
+clean:
+	rm -rf $(BUILD)

@@ -1,0 +1,162 @@
+#!/usr/bin/env python3
+"""Run the test list in parallel and print one summary line.
+
+Each test must exit 0 and print a line "N passed, M failed" with N > 0 and
+M == 0. Tests marked known-issue run and are reported, but do not fail the
+run. The simulator command comes from the environment (SIM_RUN, SIM_TOP,
+SIM_SEED), which the Makefile sets from the tool include.
+"""
+import argparse
+import concurrent.futures
+import os
+import re
+import shlex
+import subprocess
+import sys
+import time
+
+RESULT = re.compile(r"^(?:\w+:\s*)?(\d+) passed, (\d+) failed")
+
+
+def parse_list(path):
+    tests = []
+    with open(path) as handle:
+        for number, line in enumerate(handle, 1):
+            line = line.split("#", 1)[0].strip()
+            if not line:
+                continue
+            fields = [field.strip() for field in line.split("|")]
+            if len(fields) != 8:
+                sys.exit(f"{path}:{number}: expected 8 fields, got {len(fields)}")
+            name, simulator, filelist, top, defines, plusargs, timeout, status = fields
+            if simulator not in ("sim", "verilator"):
+                sys.exit(f"{path}:{number}: unknown simulator {simulator}")
+            if status not in ("required", "known-issue"):
+                sys.exit(f"{path}:{number}: unknown status {status}")
+            tests.append(dict(name=name, simulator=simulator, filelist=filelist, top=top,
+                              defines=defines.split(), plusargs=plusargs.split(),
+                              timeout=int(timeout), status=status))
+    return tests
+
+
+def flatten_list(path, root, out):
+    """Expand a file list whose paths are relative to the repository root."""
+    with open(os.path.join(root, path)) as handle:
+        words = shlex.split(handle.read(), comments=True)
+    index = 0
+    while index < len(words):
+        word = words[index]
+        if word in ("-f", "-F"):
+            flatten_list(words[index + 1], root, out)
+            index += 2
+            continue
+        if word.startswith("+incdir+"):
+            out.append("+incdir+" + os.path.join(root, word[len("+incdir+"):]))
+        elif word.startswith("-I") and len(word) > 2:
+            out.append("+incdir+" + os.path.join(root, word[2:]))
+        elif word.startswith(("-", "+")):
+            out.append(word)
+        else:
+            out.append(os.path.join(root, word))
+        index += 1
+    return out
+
+
+def command_for(test, root, workdir, seed):
+    filelist = os.path.join(workdir, "files.f")
+    with open(filelist, "w") as handle:
+        handle.write("\n".join(flatten_list(test["filelist"], root, [])) + "\n")
+    if test["simulator"] == "sim":
+        command = shlex.split(os.environ["SIM_RUN"])
+        command += ["-f", filelist, os.environ["SIM_TOP"], test["top"],
+                    os.environ["SIM_SEED"], str(seed)]
+        command += [f"+define+{define}" for define in test["defines"]]
+        command += test["plusargs"] + [f"+seed={seed}"]
+        return [command]
+    build = ["verilator", "--binary", "--timing", "--assert", "-Wno-fatal", "-Wno-lint",
+             "-Wno-style", "-O2", "--x-assign", "unique", "--x-initial", "unique",
+             "-j", "2", "--Mdir", os.path.join(workdir, "obj"),
+             "--top-module", test["top"], "-f", filelist, "-o", "sim"]
+    build += [f"-D{define}" for define in test["defines"]]
+    run = [os.path.join(workdir, "obj", "sim"), f"+verilator+seed+{seed}",
+           "+verilator+rand+reset+2"] + test["plusargs"] + [f"+seed={seed}"]
+    return [build, run]
+
+
+def run_one(test, root, build_root, seed):
+    workdir = os.path.join(build_root, test["name"])
+    os.makedirs(workdir, exist_ok=True)
+    log_path = os.path.join(workdir, "run.log")
+    start = time.time()
+    verdict = "FAIL"
+    reason = ""
+    with open(log_path, "w") as log:
+        try:
+            for command in command_for(test, root, workdir, seed):
+                log.write("$ " + " ".join(shlex.quote(word) for word in command) + "\n")
+                log.flush()
+                remaining = test["timeout"] - (time.time() - start)
+                if remaining <= 0:
+                    raise subprocess.TimeoutExpired(command, test["timeout"])
+                done = subprocess.run(command, cwd=workdir, stdout=log, stderr=subprocess.STDOUT,
+                                      timeout=remaining, env=dict(os.environ, HOME=workdir))
+                if done.returncode != 0:
+                    reason = f"exit {done.returncode}"
+                    break
+            else:
+                reason = "no result line"
+        except subprocess.TimeoutExpired:
+            reason = f"wall-clock time-out after {test['timeout']} s"
+        except OSError as error:
+            reason = f"cannot run: {error}"
+    passed = failed = None
+    with open(log_path, errors="replace") as log:
+        for line in log:
+            match = RESULT.match(line.strip())
+            if match:
+                passed, failed = int(match.group(1)), int(match.group(2))
+    if reason in ("", "no result line") and passed is not None:
+        if failed == 0 and passed > 0:
+            verdict, reason = "PASS", f"{passed} checks"
+        else:
+            reason = f"{passed} passed, {failed} failed"
+    return test, verdict, reason, time.time() - start, log_path
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--list", required=True)
+    parser.add_argument("--build", required=True)
+    parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
+    parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--only", default="", help="regular expression on test names")
+    args = parser.parse_args()
+
+    root = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
+    tests = [test for test in parse_list(args.list) if re.search(args.only, test["name"])]
+    if not tests:
+        sys.exit("no test selected")
+    required_passed = required_failed = 0
+    known = []
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        futures = [pool.submit(run_one, test, root, os.path.abspath(args.build), args.seed)
+                   for test in tests]
+        for future in concurrent.futures.as_completed(futures):
+            test, verdict, reason, seconds, log_path = future.result()
+            tag = verdict if test["status"] == "required" else f"{verdict} (known issue)"
+            print(f"{tag:22} {test['name']:32} {seconds:7.1f} s  {reason}  [{log_path}]",
+                  flush=True)
+            if test["status"] == "known-issue":
+                known.append((test["name"], verdict))
+            elif verdict == "PASS":
+                required_passed += 1
+            else:
+                required_failed += 1
+    for name, verdict in known:
+        print(f"known issue, not counted: {name} {verdict}")
+    print(f"{required_passed} passed, {required_failed} failed")
+    return 1 if required_failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
