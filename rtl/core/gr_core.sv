@@ -1,4 +1,6 @@
 // Grimsby-RTR switching core top level.
+`include "gr_typedef.svh"
+
 module gr_core #(
     parameter gr_pkg::gr_cfg_t CFG = gr_pkg::GR_CFG_FULL,
     localparam int unsigned P = CFG.ports,
