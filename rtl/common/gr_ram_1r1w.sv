@@ -53,11 +53,11 @@ module gr_ram_1r1w #(
 
   // ASSERTIONS
   a_wr_range : assert property (@(posedge clk) disable iff (!rst_n)
-    wr_en |-> (wr_addr < ADDR_W'(DEPTH)))
+    wr_en |-> (32'(wr_addr) < DEPTH))
   else $error("gr_ram_1r1w: write address out of range");
 
   a_rd_range : assert property (@(posedge clk) disable iff (!rst_n)
-    rd_en |-> (rd_addr < ADDR_W'(DEPTH)))
+    rd_en |-> (32'(rd_addr) < DEPTH))
   else $error("gr_ram_1r1w: read address out of range");
 
   a_enable_known : assert property (@(posedge clk) disable iff (!rst_n)

@@ -31,7 +31,7 @@ module gr_ram_sp #(
 
   // ASSERTIONS
   a_addr_range : assert property (@(posedge clk) disable iff (!rst_n)
-    enable |-> (addr < ADDR_W'(DEPTH)))
+    enable |-> (32'(addr) < DEPTH))
   else $error("gr_ram_sp: address out of range");
 
   a_enable_known : assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(enable))
