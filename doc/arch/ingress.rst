@@ -1,0 +1,259 @@
+Ingress unit (gr_ingress)
+=========================
+
+``gr_ingress`` terminates the rx AXI4-Stream of one port. It checks the routing
+header in beat 0, cuts the packet into two-beat cells for the input buffer,
+asks the route unit for the output, and sends one packet record per packet to
+the input buffer once both the last cell and the route answer are known. It
+also forwards the input buffer's credit grants to the link partner and keeps its
+own count of outstanding credits per VC to catch overruns.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Direction
+     - Use
+   * - ``rx_valid``, ``rx_ready``, ``rx_beat``
+     - in, out, in
+     - AXI4-Stream beats with data, keep, last, err and VC
+   * - ``rx_crd``
+     - out
+     - credits to the link partner
+   * - ``crd_grant``, ``crd_enable``
+     - in, out
+     - grants from the input buffer, and whether it may grant
+   * - ``rt_req``, ``rt_rsp``
+     - out, in
+     - header to the route unit and its answer
+   * - ``ib_cell``, ``ib_pkt``
+     - out
+     - cells and packet records to the input buffer
+   * - ``drop``
+     - out
+     - one record per dropped packet with its cause
+   * - ``link_up``, ``port_ready``
+     - in, out
+     - link state from the MAC, and port enabled and initialized
+
+Beat acceptance and cells
+-------------------------
+
+The unit keeps a slot phase flop, reset to 0 (the first cycle of a slot). The
+first beat of a cell is accepted only in phase 1 and the second beat only in
+phase 0. ``rx_ready`` is a register that follows this rule, and it is low in
+reset and until ``init_done``. A stream that sends back to back therefore runs
+at a beat per cycle, and a packet with an odd number of beats costs one idle
+cycle before the next packet starts.
+
+Beats of a cell are written into two capture registers (``lo_q`` for the first
+beat, ``hi_q`` for the second), and ``ib_cell.data`` is read straight from them.
+The presentation decision is made in phase 0, either when the second beat is
+accepted or, for a one-beat last cell, in the cycle after its beat. So every
+cell is shown in phase 1, which is at most one cell per slot. The capture
+registers are not written again until after that cycle, so they need no copy.
+The upper half of a one-beat cell is stale data.
+
+Timing for a packet whose beat 0 is accepted in cycle t:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cycle
+     - Two-beat first cell
+     - One-beat packet
+   * - t (phase 1)
+     - beat 0 into ``lo_q`` and the header registers
+     - beat 0 into ``lo_q`` and the header registers
+   * - t+1 (phase 0)
+     - ``rt_req``, header checks, beat 1 accepted, cell decision
+     - ``rt_req``, header checks, cell decision, packet end
+   * - t+2 (phase 1)
+     - ``ib_cell`` valid
+     - ``ib_cell`` valid
+   * - t+5
+     - ``rt_rsp``
+     - ``rt_rsp``
+   * - t+6
+     - ``ib_pkt`` and ``drop`` if beat 1 was the last beat
+     - ``ib_pkt`` and ``drop``
+
+Beat information (last, err, keep and beat index) is also registered for a
+check stage one cycle after each accepted beat, which runs the framing check and
+ends the packet when it holds the last beat.
+
+Header checks and drops
+-----------------------
+
+The header registers hold beat 0 until the next packet starts, so the checks are
+plain logic on them. The CRC (``gr_crc16`` over bytes 0 to 13) and the VC, class
+and length checks settle in cycle t+1, in time for the first cell decision. The
+class check compares the header VC against the range
+``cls * vcs_per_class`` to ``cls * vcs_per_class + vcs_per_class - 1``, which
+needs no divider.
+
+A packet is dropped whole. Each cause is folded in when it becomes known, and
+the lowest-numbered one is kept:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cause
+     - Decided
+     - Cells presented
+   * - ``GR_DROP_ERR``
+     - check stage of the last beat (err on other beats is ignored)
+     - as normal
+   * - ``GR_DROP_OVERRUN``
+     - cell decision, no outstanding credit for the arrival VC (or a VC
+       outside the build)
+     - none from that cell on
+   * - ``GR_DROP_CRC``, ``GR_DROP_VC``, ``GR_DROP_CLASS``, ``GR_DROP_LENGTH``
+     - cycle t+1
+     - none
+   * - ``GR_DROP_FRAMING``
+     - check stage of each beat
+     - as normal, up to the header's cell count
+   * - ``GR_DROP_MISS``, ``GR_DROP_PHASE``, ``GR_DROP_DISABLED``
+     - route response
+     - as normal
+   * - ``GR_DROP_LINK``
+     - ``crd_enable`` low while the packet is open
+     - none from then on
+
+Framing means that tlast is not on beat ``(length - 1) / beat_bytes``, that a
+non-last beat has a keep other than all ones, or that the last beat's keep is not
+the low ``((length - 1) mod beat_bytes) + 1`` lanes. A late tlast ends the packet
+at the tlast, and cells past the header's cell count are not presented. An early
+tlast ends it there. Both are dropped as framing.
+
+The final cause is the lower of the unit's own cause and the route cause. It is
+reported once on ``drop``, and on ``ib_pkt.drop`` when the packet presented any
+cell.
+
+Packet records
+--------------
+
+When a packet ends (its last beat in the check stage, or the link cut), the unit
+pushes an end record (cells presented, arrival VC, bytes and its cause) into a
+four-entry queue. Route responses arrive in request order into another
+four-entry queue, which the head response bypasses when it is empty. When both
+heads are present they are merged into ``ib_pkt`` (only if a cell was presented)
+and ``drop`` (only if dropped), both registered. The end record is pushed no
+earlier than the cycle its last cell is decided, so the record always follows
+the last cell by at least one cycle. With a slot between packets and a route
+latency of four, at most three end records wait at once.
+
+Every live packet sends exactly one ``rt_req``, even one that fails its header
+checks, so that end records and responses pair one to one. Packets that start
+while the port is closed send none.
+
+Credits
+-------
+
+Grants from the input buffer are registered onto ``rx_crd`` one cycle later.
+The unit counts, per VC, the credits it has sent upstream minus the cells that
+arrived against them. A cell with no credit is an overrun. Every cell that had
+a credit but was not presented (a header failure, a framing overflow, or the rest
+of a packet after an overrun) returns its credit to the partner on ``rx_crd`` in
+a cycle with no grant to forward. The input buffer never sees such cells, so
+without the return the credit would be lost for good. Returns for one VC are
+sent together, up to 16 at a time, and count as sent credits.
+
+``crd_enable`` is registered from ``link_up && cfg.port_en[port_index] &&
+init_done``, and the unit uses the same register. While it is low the counters
+and pending returns are cleared, and beats are still accepted (after
+``init_done``) and thrown away. ``port_ready`` is registered from
+``cfg.port_en[port_index] && init_done``.
+
+Link and port state
+-------------------
+
+When ``crd_enable`` falls in the middle of a packet, the packet is ended at once
+with ``GR_DROP_LINK`` (or a lower cause that already applies) and the rest of its
+beats are discarded up to its tlast. A port disable closes the port in the same
+way, because the MAC takes the link down when ``port_ready`` falls. A packet
+whose beat 0 arrives while the port is closed is discarded silently up to its
+tlast, with no route request, record or drop, even if the port opens in the
+meantime.
+
+Decisions beyond the interface contract
+---------------------------------------
+
+- Cells are shown only in the second cycle of a slot, which is stricter than one
+  per slot.
+- Credits of cells that were not presented go back to the partner from the
+  ingress, as described above.
+- A port disable with ``link_up`` still high is treated as a link cut, so a
+  partial packet is dropped as ``GR_DROP_LINK``.
+- ``ib_pkt.bytes`` is the header length, also for dropped packets.
+
+Assertions
+----------
+
+- Cells only in phase 1 and never in two consecutive cycles. Route requests at
+  least two cycles apart, and no response without an outstanding request.
+- ``rx_ready`` only after ``init_done``. ``rx_valid`` known, and last, err and
+  VC known with it.
+- Grants only while ``crd_enable``, with a VC inside the build and a count from
+  1 to 16. A presented cell always has a credit.
+- Records carry 1 to ``max_pkt_cells`` cells. Neither queue overflows, and no
+  outstanding counter wraps.
+
+Verification
+------------
+
+The testbench in ``dv/unit/ingress`` plays the link partner (credits spent per
+cell, random idle beats, link drops), the route unit (random answers, 10 % drops,
+fixed latency) and the input buffer's credit side (random grants, per-VC
+occupancy). A model written from the rules above gives each packet's presented
+cells and cause, and every cell, record, drop and route request is checked
+against it in order. Every cause of the unit is injected (CRC, VC, class, short
+and long length, early and late tlast, bad keep on the last and on a middle beat,
+err on the last and on a middle beat, CRC with err), as are overruns with no
+credit, with partial credit and with credit arriving after the overrun, link
+drops in mid-packet, a packet on a down link, a port disable, and a reset in
+mid-traffic with a beat offered from the first cycle after it. After each
+phase the test waits for quiet and checks that the partner and the buffer agree
+on every VC's outstanding credits, and that no output is left over.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Configuration
+     - Seeds
+     - Tool
+     - Checks passed
+     - Failed
+   * - FULL
+     - 1, 2, 3
+     - simulator
+     - 34,175 to 34,926
+     - 0
+   * - LAYOUT
+     - 1, 2, 3
+     - simulator
+     - 33,319 to 35,559
+     - 0
+   * - FORMAL
+     - 1, 2, 3
+     - simulator
+     - 15,412 to 15,935
+     - 0
+   * - FULL, random start state
+     - 5, 6
+     - simulator
+     - 34,593 to 34,834
+     - 0
+   * - FULL, random start state
+     - 1, 2
+     - Verilator
+     - 34,850 to 35,883
+     - 0
+
+Ten single-line faults (keep check, cause order, credit return, tail cell
+flag, CRC check, sticky overrun, route drop in the record, length limit, length
+cut-off of cells, link abort) were each caught by seed 1.

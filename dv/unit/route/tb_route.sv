@@ -1,0 +1,746 @@
+// Unit testbench for gr_route against a table model written from the routing rules.
+`include "gr_typedef.svh"
+
+`ifndef TB_CFG
+`define TB_CFG GR_CFG_FULL
+`endif
+
+module tb;
+
+  import gr_pkg::*;
+
+  localparam gr_cfg_t CFG = gr_pkg::`TB_CFG;
+  localparam int unsigned PORTS = CFG.ports;
+  localparam int unsigned PORT_W = gr_port_w(CFG);
+  localparam int unsigned MAX_LAT = 4;
+  localparam int unsigned RD_LAT = 8;
+  localparam int unsigned INIT_LIMIT = 1024;
+  localparam int unsigned BUSY_LIMIT = 1100;
+  localparam int unsigned LAST_PHASE =
+      (CFG.vcs_per_class - 1 < GR_MAX_HOP_PHASE) ? CFG.vcs_per_class - 1 : GR_MAX_HOP_PHASE;
+
+  `GR_TYPEDEF_ALL(CFG)
+
+  // DUT
+  logic                                    clk;
+  logic                                    rst_n;
+  csr_cfg_t                                cfg;
+  csr_shadow_t [      1:0]                 shadow;
+  rt_wr_t                                  rt_wr;
+  logic                                    swap;
+  logic                                    swap_busy;
+  rt_rd_t                                  rt_rd;
+  rt_rd_rsp_t                              rt_rd_rsp;
+  logic        [PORTS-1:0][GR_DEPTH_W-1:0] depth;
+  rt_req_t                                 req;
+  rt_rsp_t                                 rsp;
+  logic                                    init_done;
+
+  gr_route #(
+      .CFG         (CFG),
+      .rt_req_t    (rt_req_t),
+      .rt_rsp_t    (rt_rsp_t),
+      .rt_wr_t     (rt_wr_t),
+      .rt_rd_t     (rt_rd_t),
+      .rt_rd_rsp_t (rt_rd_rsp_t),
+      .csr_cfg_t   (csr_cfg_t),
+      .csr_shadow_t(csr_shadow_t)
+  ) u_dut (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .port_index(PORT_W'(1)),
+      .cfg       (cfg),
+      .shadow    (shadow),
+      .rt_wr     (rt_wr),
+      .swap      (swap),
+      .swap_busy (swap_busy),
+      .rt_rd     (rt_rd),
+      .rt_rd_rsp (rt_rd_rsp),
+      .depth     (depth),
+      .req       (req),
+      .rsp       (rsp),
+      .init_done (init_done)
+  );
+
+  initial clk = 1'b0;
+  always #5 clk = !clk;
+
+  // SCORE
+  int unsigned passed;
+  int unsigned failed;
+  longint unsigned cycle;
+
+  always @(posedge clk) cycle <= cycle + 1;
+
+  function automatic void check(logic ok, string what);
+    if (ok) begin
+      passed++;
+    end else begin
+      failed++;
+      $display("FAIL at cycle %0d: %s", cycle, what);
+    end
+  endfunction
+
+  // MODEL STATE
+  gr_route_entry_t   model_table  [2][3] [256];
+  logic              model_written[2][3] [256];
+  gr_class_profile_t model_profile[2][4];
+  logic              model_active;
+
+  function automatic int unsigned entries_of(int table_number);
+    case (table_number)
+      0: return CFG.group_entries;
+      1: return CFG.switch_entries;
+      default: return CFG.endpoint_entries;
+    endcase
+  endfunction
+
+  // Expected response, from the routing rules alone.
+  typedef struct {
+    logic     drop;
+    gr_drop_e cause;
+    int       port;
+    int       vc;
+    logic     nonmin;
+    int       inter_group;
+  } expect_t;
+
+  function automatic expect_t model_route(gr_hdr_t hdr, logic bank,
+                                          logic [PORTS-1:0][GR_DEPTH_W-1:0] depth_now);
+    expect_t           result;
+    int                target;
+    logic              nonmin;
+    gr_route_entry_t   entry;
+    int                port;
+    int                alt;
+    gr_class_profile_t profile;
+    logic              adaptive;
+
+    nonmin = hdr.nonmin;
+    target = nonmin ? hdr.inter_group : hdr.dst_group;
+    if (nonmin && target == cfg.own_group) begin
+      nonmin = 1'b0;
+      target = hdr.dst_group;
+    end
+    result.nonmin      = nonmin;
+    result.inter_group = hdr.inter_group;
+    result.vc          = hdr.cls * CFG.vcs_per_class + hdr.hop_phase;
+    result.drop        = 1'b0;
+    result.cause       = GR_DROP_ERR;
+    result.port        = 0;
+
+    if (hdr.cls < CFG.classes) begin
+      profile = model_profile[bank][hdr.cls];
+    end else begin
+      profile = '{ordered: 1'b1, mode: GR_ROUTE_DET};
+    end
+
+    adaptive = 1'b0;
+    if (target != cfg.own_group) begin
+      entry = model_table[bank][0][target];
+      adaptive = !profile.ordered &&
+          (profile.mode == GR_ROUTE_ADAPTIVE || profile.mode == GR_ROUTE_UGAL);
+    end else if (hdr.dst_switch != cfg.own_switch) begin
+      entry = model_table[bank][1][hdr.dst_switch];
+    end else begin
+      entry = model_table[bank][2][hdr.dst_endpoint];
+    end
+
+    port = entry.primary;
+    alt  = entry.alternate;
+    if (!entry.valid || port >= PORTS) begin
+      result.drop  = 1'b1;
+      result.cause = GR_DROP_MISS;
+      return result;
+    end
+    if (adaptive && alt != port && alt < PORTS && depth_now[alt] < depth_now[port]) begin
+      port = alt;
+    end
+    result.port = port;
+    if (hdr.cls >= CFG.classes || hdr.hop_phase > LAST_PHASE ||
+        (cfg.port_type[port] == GR_PORT_GLOBAL && hdr.hop_phase == LAST_PHASE)) begin
+      result.drop  = 1'b1;
+      result.cause = GR_DROP_PHASE;
+    end else if (!cfg.port_en[port]) begin
+      result.drop  = 1'b1;
+      result.cause = GR_DROP_DISABLED;
+    end
+    return result;
+  endfunction
+
+  // RESPONSE SCOREBOARD
+  expect_t         pending_expect   [$];
+  longint unsigned pending_cycle    [$];
+  int              observed_latency;
+
+  always @(posedge clk) begin
+    if (rst_n && rsp.valid) begin
+      if (pending_expect.size() == 0) begin
+        check(1'b0, "response without a request");
+      end else begin
+        expect_t         want;
+        longint unsigned issued;
+        int              latency;
+        want    = pending_expect.pop_front();
+        issued  = pending_cycle.pop_front();
+        latency = int'(cycle - issued);
+        check(latency <= MAX_LAT, $sformatf("latency %0d above %0d", latency, MAX_LAT));
+        if (observed_latency < 0) begin
+          observed_latency = latency;
+        end
+        check(latency == observed_latency, $sformatf("latency %0d changed", latency));
+        check(rsp.drop == want.drop, $sformatf("drop %0b want %0b", rsp.drop, want.drop));
+        if (want.drop) begin
+          check(rsp.cause == want.cause, $sformatf(
+                "cause %s want %s", rsp.cause.name(), want.cause.name()));
+        end else begin
+          check(int'(rsp.port) == want.port, $sformatf("port %0d want %0d", rsp.port, want.port));
+          check(int'(rsp.vc) == want.vc, $sformatf("vc %0d want %0d", rsp.vc, want.vc));
+          check(rsp.nonmin == want.nonmin, "nonmin flag");
+          check(int'(rsp.inter_group) == want.inter_group, "intermediate group");
+        end
+      end
+    end
+  end
+
+  // DRIVERS
+  task automatic idle_cycle();
+    @(negedge clk);
+    req   = '0;
+    rt_wr = '0;
+    rt_rd = '0;
+    swap  = 1'b0;
+  endtask
+
+  task automatic drain();
+    int waited;
+    waited = 0;
+    while (pending_expect.size() != 0 && waited < 4 * MAX_LAT) begin
+      idle_cycle();
+      waited++;
+    end
+    check(pending_expect.size() == 0, "requests left without a response");
+    pending_expect.delete();
+    pending_cycle.delete();
+    idle_cycle();
+  endtask
+
+  // Issue one request in the current negedge slot and record the expected answer.
+  task automatic send(gr_hdr_t hdr, logic with_swap = 1'b0);
+    logic bank;
+    @(negedge clk);
+    rt_wr = '0;
+    rt_rd = '0;
+    swap  = with_swap;
+    if (with_swap) begin
+      model_swap();
+    end
+    bank      = model_active;
+    req.valid = 1'b1;
+    req.hdr   = hdr;
+    pending_expect.push_back(model_route(hdr, bank, depth));
+    pending_cycle.push_back(cycle);
+    @(negedge clk);
+    req  = '0;
+    swap = 1'b0;
+  endtask
+
+  // Flip the banks; the new shadow starts as a copy of the new active bank.
+  function automatic void model_swap();
+    model_active = !model_active;
+    for (int t = 0; t < 3; t++) begin
+      for (int i = 0; i < 256; i++) begin
+        model_table[!model_active][t][i]   = model_table[model_active][t][i];
+        model_written[!model_active][t][i] = model_written[model_active][t][i];
+      end
+    end
+    for (int c = 0; c < 4; c++) begin
+      model_profile[!model_active][c] = model_profile[model_active][c];
+    end
+  endfunction
+
+  task automatic drive_profiles();
+    for (int b = 0; b < 2; b++) begin
+      for (int c = 0; c < CFG.classes; c++) begin
+        shadow[b].class_profile[c] = model_profile[b][c];
+      end
+    end
+  endtask
+
+  task automatic wait_not_busy();
+    int waited;
+    waited = 0;
+    while (swap_busy && waited < BUSY_LIMIT) begin
+      idle_cycle();
+      waited++;
+    end
+    check(!swap_busy, "swap_busy did not fall");
+  endtask
+
+  task automatic table_write(int table_number, int index, gr_route_entry_t entry);
+    wait_not_busy();
+    @(negedge clk);
+    req                                               = '0;
+    rt_wr.valid                                       = 1'b1;
+    rt_wr.table_sel                                   = gr_table_e'(table_number);
+    rt_wr.index                                       = 8'(index);
+    rt_wr.entry                                       = entry;
+    model_table[!model_active][table_number][index]   = entry;
+    model_written[!model_active][table_number][index] = 1'b1;
+    @(negedge clk);
+    rt_wr = '0;
+  endtask
+
+  task automatic table_read_check(int table_number, int index);
+    gr_route_entry_t want;
+    int              waited;
+    @(negedge clk);
+    req             = '0;
+    rt_rd.valid     = 1'b1;
+    rt_rd.table_sel = gr_table_e'(table_number);
+    rt_rd.index     = 8'(index);
+    want            = model_table[!model_active][table_number][index];
+    @(negedge clk);
+    rt_rd  = '0;
+    waited = 1;
+    while (!rt_rd_rsp.valid && waited < RD_LAT) begin
+      @(negedge clk);
+      waited++;
+    end
+    check(rt_rd_rsp.valid, "table read not answered within 8 cycles");
+    check(rt_rd_rsp.entry.valid == want.valid, $sformatf(
+          "read table %0d index %0d valid %0b want %0b",
+          table_number,
+          index,
+          rt_rd_rsp.entry.valid,
+          want.valid
+          ));
+    if (model_written[!model_active][table_number][index]) begin
+      check(rt_rd_rsp.entry == want, $sformatf(
+            "read table %0d index %0d entry %h want %h", table_number, index, rt_rd_rsp.entry, want
+            ));
+    end
+  endtask
+
+  task automatic do_swap();
+    wait_not_busy();
+    // Swaps land on the first cycle of a slot.
+    while (cycle % 2 != 0) idle_cycle();
+    @(negedge clk);
+    swap = 1'b1;
+    model_swap();
+    @(negedge clk);
+    swap = 1'b0;
+    check(swap_busy, "swap_busy not raised after a swap");
+    drive_profiles();
+  endtask
+
+  // RANDOM STIMULUS
+  function automatic gr_route_entry_t random_entry(int table_number);
+    gr_route_entry_t entry;
+    entry.valid = ($urandom_range(0, 9) != 0);
+    entry.primary = ($urandom_range(0, 19) == 0) ? 8'($urandom_range(PORTS, 255)) :
+        8'($urandom_range(0, PORTS - 1));
+    entry.alternate = (table_number != 0) ?
+        8'd0 : ($urandom_range(0, 9) == 0) ? entry.primary : ($urandom_range(0, 19) == 0) ?
+        8'($urandom_range(PORTS, 255)) : 8'($urandom_range(0, PORTS - 1));
+    return entry;
+  endfunction
+
+  function automatic gr_hdr_t random_hdr();
+    gr_hdr_t hdr;
+    hdr = gr_hdr_t'({$urandom, $urandom, $urandom});
+    case ($urandom_range(
+        0, 3
+    ))
+      0: hdr.dst_group = cfg.own_group;
+      1: hdr.dst_group = 8'($urandom_range(0, 7));
+      2: hdr.dst_switch = 6'($urandom_range(0, 3));
+      default: ;
+    endcase
+    if ($urandom_range(0, 1) == 0) hdr.dst_switch = cfg.own_switch;
+    if ($urandom_range(0, 2) == 0) hdr.inter_group = cfg.own_group;
+    hdr.cls       = 2'($urandom_range(0, CFG.classes - 1));
+    hdr.hop_phase = ($urandom_range(0, 19) == 0) ? 2'd3 : 2'($urandom_range(0, LAST_PHASE));
+    return hdr;
+  endfunction
+
+  task automatic randomize_depth();
+    for (int p = 0; p < PORTS; p++) depth[p] = GR_DEPTH_W'($urandom);
+  endtask
+
+  task automatic randomize_cfg();
+    cfg.own_group  = 8'($urandom_range(0, 7));
+    cfg.own_switch = 6'($urandom_range(0, 3));
+    for (int p = 0; p < PORTS; p++) begin
+      cfg.port_en[p]   = ($urandom_range(0, 7) != 0);
+      cfg.port_type[p] = 2'($urandom_range(0, 2));
+    end
+  endtask
+
+  task automatic randomize_shadow_profiles();
+    for (int c = 0; c < CFG.classes; c++) begin
+      model_profile[!model_active][c].ordered = ($urandom_range(0, 3) == 0);
+      model_profile[!model_active][c].mode    = gr_route_mode_e'($urandom_range(0, 2));
+    end
+    drive_profiles();
+  endtask
+
+  // DIRECTED CASES
+  gr_hdr_t base_hdr;
+
+  task automatic expect_case(gr_hdr_t hdr, logic want_drop, gr_drop_e want_cause, int want_port,
+                             string name);
+    expect_t predicted;
+    predicted = model_route(hdr, model_active, depth);
+    // The case must exercise what its name says before the DUT is compared with the model.
+    check(
+        predicted.drop == want_drop && (want_drop ? predicted.cause == want_cause :
+                                          predicted.port == want_port),
+        $sformatf("directed case setup: %s", name));
+    send(hdr);
+    drain();
+  endtask
+
+  task automatic directed_cases();
+    gr_hdr_t         hdr;
+    gr_route_entry_t entry;
+
+    cfg.own_group  = 8'd5;
+    cfg.own_switch = 6'd3;
+    for (int p = 0; p < PORTS; p++) begin
+      cfg.port_en[p]   = 1'b1;
+      cfg.port_type[p] = GR_PORT_LOCAL;
+    end
+    cfg.port_type[2] = GR_PORT_GLOBAL;
+    cfg.port_en[3]   = 1'b0;
+    for (int c = 0; c < 4; c++) begin
+      model_profile[!model_active][c] = '{ordered: 1'b0, mode: GR_ROUTE_DET};
+    end
+    model_profile[!model_active][1] = '{ordered: 1'b0, mode: GR_ROUTE_ADAPTIVE};
+    if (CFG.classes > 2) begin
+      model_profile[!model_active][2] = '{ordered: 1'b1, mode: GR_ROUTE_ADAPTIVE};
+      model_profile[!model_active][3] = '{ordered: 1'b0, mode: GR_ROUTE_UGAL};
+    end
+    drive_profiles();
+
+    // Group 9 to ports 1 and 4, group 10 to the global port 2, group 11 to disabled port 3,
+    // group 12 has alternate equal to primary, group 13 is left invalid.
+    table_write(0, 9, '{valid: 1'b1, alternate: 8'd4, primary: 8'd1});
+    table_write(0, 10, '{valid: 1'b1, alternate: 8'd2, primary: 8'd2});
+    table_write(0, 11, '{valid: 1'b1, alternate: 8'd3, primary: 8'd3});
+    table_write(0, 12, '{valid: 1'b1, alternate: 8'd1, primary: 8'd1});
+    table_write(0, 14, '{valid: 1'b1, alternate: 8'd1, primary: 8'(PORTS)});
+    table_write(1, 7, '{valid: 1'b1, alternate: 8'd0, primary: 8'd5});
+    table_write(2, 6, '{valid: 1'b1, alternate: 8'd0, primary: 8'd6});
+    do_swap();
+    // Reads during the copy already see the new shadow contents.
+    for (int i = 9; i <= 14; i++) table_read_check(0, i);
+    check(swap_busy, "busy while the copy runs");
+    wait_not_busy();
+
+    for (int p = 0; p < PORTS; p++) depth[p] = 4'd8;
+    base_hdr           = '0;
+    base_hdr.dst_group = 8'd9;
+    base_hdr.cls       = 2'd0;
+
+    hdr                = base_hdr;
+    expect_case(hdr, 1'b0, GR_DROP_ERR, 1, "group table, deterministic");
+
+    hdr = base_hdr;
+    hdr.dst_group = 8'd13;
+    expect_case(hdr, 1'b1, GR_DROP_MISS, 0, "group table miss");
+
+    hdr = base_hdr;
+    hdr.dst_group = 8'd14;
+    expect_case(hdr, 1'b1, GR_DROP_MISS, 0, "primary port out of range");
+
+    hdr = base_hdr;
+    hdr.dst_group = 8'd5;
+    hdr.dst_switch = 6'd7;
+    expect_case(hdr, 1'b0, GR_DROP_ERR, 5, "switch table");
+
+    hdr = base_hdr;
+    hdr.dst_group = 8'd5;
+    hdr.dst_switch = 6'd8;
+    expect_case(hdr, 1'b1, GR_DROP_MISS, 0, "switch table miss");
+
+    hdr = base_hdr;
+    hdr.dst_group    = 8'd5;
+    hdr.dst_switch   = 6'd3;
+    hdr.dst_endpoint = 6'd6;
+    expect_case(hdr, 1'b0, GR_DROP_ERR, 6, "endpoint table");
+
+    hdr.dst_endpoint = 6'd9;
+    expect_case(hdr, 1'b1, GR_DROP_MISS, 0, "endpoint table miss");
+
+    if (LAST_PHASE > 0) begin
+      hdr = base_hdr;
+      hdr.dst_group = 8'd10;
+      hdr.hop_phase = 2'(LAST_PHASE);
+      expect_case(hdr, 1'b1, GR_DROP_PHASE, 0, "global hop at the last phase");
+
+      hdr.hop_phase = 2'(LAST_PHASE - 1);
+      expect_case(hdr, 1'b0, GR_DROP_ERR, 2, "global hop before the last phase");
+
+      hdr = base_hdr;
+      hdr.hop_phase = 2'(LAST_PHASE);
+      expect_case(hdr, 1'b0, GR_DROP_ERR, 1, "local hop at the last phase");
+    end
+
+    hdr = base_hdr;
+    hdr.hop_phase = 2'd3;
+    expect_case(hdr, 1'b1, GR_DROP_PHASE, 0, "hop phase beyond the last");
+
+    hdr = base_hdr;
+    hdr.dst_group = 8'd11;
+    expect_case(hdr, 1'b1, GR_DROP_DISABLED, 0, "disabled output port");
+
+    hdr             = base_hdr;
+    hdr.nonmin      = 1'b1;
+    hdr.inter_group = 8'd5;
+    expect_case(hdr, 1'b0, GR_DROP_ERR, 1, "nonmin cleared at the intermediate group");
+    check(!model_route(hdr, model_active, depth).nonmin, "model clears nonmin");
+
+    hdr             = base_hdr;
+    hdr.dst_group   = 8'd13;
+    hdr.nonmin      = 1'b1;
+    hdr.inter_group = 8'd9;
+    expect_case(hdr, 1'b0, GR_DROP_ERR, 1, "nonmin routes on the intermediate group");
+
+    hdr              = base_hdr;
+    hdr.nonmin       = 1'b1;
+    hdr.inter_group  = 8'd5;
+    hdr.dst_group    = 8'd5;
+    hdr.dst_switch   = 6'd3;
+    hdr.dst_endpoint = 6'd6;
+    expect_case(hdr, 1'b0, GR_DROP_ERR, 6, "nonmin to own group ends at the endpoint table");
+
+    // Adaptive class 1: alternate port 4 wins only when strictly shallower.
+    hdr = base_hdr;
+    hdr.cls = 2'd1;
+    hdr.vc = 4'(CFG.vcs_per_class);
+    depth[4] = 4'd3;
+    expect_case(hdr, 1'b0, GR_DROP_ERR, 4, "adaptive takes the shallower alternate");
+    depth[4] = 4'd8;
+    expect_case(hdr, 1'b0, GR_DROP_ERR, 1, "adaptive tie goes to the primary");
+    depth[4] = 4'd12;
+    expect_case(hdr, 1'b0, GR_DROP_ERR, 1, "adaptive keeps the shallower primary");
+    depth[4] = 4'd3;
+    hdr.dst_group = 8'd12;
+    expect_case(hdr, 1'b0, GR_DROP_ERR, 1, "alternate equal to primary");
+
+    if (CFG.classes > 2) begin
+      hdr = base_hdr;
+      hdr.cls = 2'd2;
+      expect_case(hdr, 1'b0, GR_DROP_ERR, 1, "ordered class stays deterministic");
+      hdr.cls = 2'd3;
+      expect_case(hdr, 1'b0, GR_DROP_ERR, 4, "UGAL class routes as adaptive minimal");
+    end
+
+    hdr = base_hdr;
+    hdr.cls = 2'd0;
+    expect_case(hdr, 1'b0, GR_DROP_ERR, 1, "deterministic class ignores depth");
+    depth[4] = 4'd8;
+  endtask
+
+  // SWAP UNDER TRAFFIC
+  // Every group entry differs between the banks, so a lookup that mixed banks or used the
+  // wrong one would answer with the other bank's port.
+  task automatic swap_under_traffic();
+    for (int i = 0; i < CFG.group_entries; i++) begin
+      table_write(0, i, '{valid: 1'b1, alternate: 8'(i % PORTS), primary: 8'((i + 1) % PORTS)});
+    end
+    for (int c = 0; c < 4; c++) begin
+      model_profile[!model_active][c] = '{ordered: 1'b1, mode: GR_ROUTE_DET};
+    end
+    drive_profiles();
+    do_swap();
+    wait_not_busy();
+    for (int i = 0; i < CFG.group_entries; i++) begin
+      table_write(0, i, '{valid: 1'b1, alternate: 8'(i % PORTS), primary: 8'((i + 3) % PORTS)});
+    end
+    for (int p = 0; p < PORTS; p++) begin
+      cfg.port_en[p]   = 1'b1;
+      cfg.port_type[p] = GR_PORT_LOCAL;
+    end
+    for (int round = 0; round < 8; round++) begin
+      // Even rounds swap in the cycle of a request, odd rounds in the idle cycle between two
+      // requests, so older requests of the previous bank are still in the pipeline.
+      for (int k = 0; k < 12; k++) begin
+        gr_hdr_t hdr;
+        hdr           = '0;
+        hdr.dst_group = 8'($urandom_range(0, 255));
+        if (hdr.dst_group == cfg.own_group) hdr.dst_group = hdr.dst_group + 1'b1;
+        send(hdr, (k == 6) && (round % 2 == 0));
+        if (k == 6 && round % 2 == 1) begin
+          swap = 1'b1;
+          model_swap();
+          @(negedge clk);
+          swap = 1'b0;
+        end
+      end
+      drain();
+      check(swap_busy, "busy while the copy runs");
+      wait_not_busy();
+      // The shadow must now equal the active bank in every group entry.
+      for (int i = 0; i < CFG.group_entries; i += 17) table_read_check(0, i);
+      for (int i = 0; i < CFG.group_entries; i++) begin
+        table_write(
+            0, i,
+            '{valid: 1'b1, alternate: 8'(i % PORTS), primary: 8'((i + 5 + round) % PORTS)});
+      end
+    end
+  endtask
+
+  // MAIN
+  int unsigned init_cycles;
+
+  initial begin
+    passed           = 0;
+    failed           = 0;
+    cycle            = 0;
+    observed_latency = -1;
+    model_active     = 1'b0;
+    for (int b = 0; b < 2; b++) begin
+      for (int t = 0; t < 3; t++) begin
+        for (int i = 0; i < 256; i++) begin
+          model_table[b][t][i]   = '0;
+          model_written[b][t][i] = 1'b0;
+        end
+      end
+      for (int c = 0; c < 4; c++) model_profile[b][c] = '{ordered: 1'b0, mode: GR_ROUTE_DET};
+    end
+    rst_n  = 1'b1;
+    req    = '0;
+    rt_wr  = '0;
+    rt_rd  = '0;
+    swap   = 1'b0;
+    cfg    = '0;
+    shadow = '0;
+    depth  = '0;
+    // Reset is asserted with an edge, so a random start state is cleared at once.
+    #1 rst_n = 1'b0;
+    repeat (5) @(negedge clk);
+    rst_n = 1'b1;
+
+    // Initialization walk
+    init_cycles = 0;
+    while (!init_done && init_cycles < 2 * INIT_LIMIT) begin
+      @(negedge clk);
+      init_cycles++;
+    end
+    check(init_done && init_cycles <= INIT_LIMIT, $sformatf(
+          "init_done after %0d cycles", init_cycles));
+    check(!swap_busy, "not busy after initialization");
+
+    // Every entry reads invalid after the walk.
+    for (int t = 0; t < 3; t++) begin
+      for (int i = 0; i < entries_of(t); i += 7) table_read_check(t, i);
+    end
+
+    if (PORTS >= 8) directed_cases();
+
+    // Copy after a swap: the shadow holds every written entry of the new active bank.
+    for (int t = 0; t < 3; t++) begin
+      for (int i = 0; i < entries_of(t); i++) table_read_check(t, i);
+    end
+
+    // Shadow writes leave the active bank alone until the next swap.
+    base_hdr           = '0;
+    base_hdr.dst_group = 8'd9;
+    table_write(0, 9, '{valid: 1'b1, alternate: 8'd0, primary: 8'd0});
+    send(base_hdr);
+    drain();
+    table_read_check(0, 9);
+
+    swap_under_traffic();
+
+    // Random mix
+    for (int n = 0; n < 3000; n++) begin
+      int action;
+      action = $urandom_range(0, 99);
+      if (action < 60) begin
+        gr_hdr_t hdr;
+        if (pending_expect.size() == 0 && $urandom_range(0, 3) == 0) randomize_depth();
+        hdr = random_hdr();
+        send(hdr, (!swap_busy) && ($urandom_range(0, 40) == 0) && (cycle % 2 == 1));
+        if ($urandom_range(0, 2) == 0) idle_cycle();
+      end else if (action < 80) begin
+        int t;
+        t = $urandom_range(0, 2);
+        table_write(t, $urandom_range(0, entries_of(t) - 1), random_entry(t));
+      end else if (action < 88) begin
+        int t;
+        drain();
+        t = $urandom_range(0, 2);
+        table_read_check(t, $urandom_range(0, entries_of(t) - 1));
+      end else if (action < 92) begin
+        drain();
+        wait_not_busy();
+        randomize_shadow_profiles();
+      end else if (action < 95) begin
+        drain();
+        randomize_cfg();
+      end else begin
+        drain();
+        do_swap();
+      end
+      drive_profiles();
+    end
+    drain();
+    wait_not_busy();
+
+    // Reset with requests in flight, and a table read in the first cycle after it
+    base_hdr.dst_group = 8'd9;
+    table_write(0, 9, '{valid: 1'b1, alternate: 8'd1, primary: 8'd1});
+    do_swap();
+    wait_not_busy();
+    send(base_hdr);
+    send(base_hdr);
+    rst_n = 1'b0;
+    pending_expect.delete();
+    pending_cycle.delete();
+    repeat (3) @(negedge clk);
+    for (int b = 0; b < 2; b++) begin
+      for (int t = 0; t < 3; t++) begin
+        for (int i = 0; i < 256; i++) begin
+          model_table[b][t][i]   = '0;
+          model_written[b][t][i] = 1'b0;
+        end
+      end
+    end
+    model_active = 1'b0;
+    @(negedge clk);
+    rst_n           = 1'b1;
+    rt_rd.valid     = 1'b1;
+    rt_rd.table_sel = GR_TABLE_GROUP;
+    rt_rd.index     = 8'd9;
+    @(negedge clk);
+    rt_rd = '0;
+    begin
+      int waited;
+      waited = 1;
+      while (!rt_rd_rsp.valid && waited < RD_LAT) begin
+        @(negedge clk);
+        waited++;
+      end
+      check(rt_rd_rsp.valid && !rt_rd_rsp.entry.valid,
+            "read in the first cycle after reset answers an invalid entry");
+    end
+    init_cycles = 0;
+    while (!init_done && init_cycles < 2 * INIT_LIMIT) begin
+      @(negedge clk);
+      init_cycles++;
+    end
+    check(init_done && init_cycles <= INIT_LIMIT, "init_done after a reset in mid-traffic");
+    for (int i = 0; i < CFG.group_entries; i += 5) table_read_check(0, i);
+    send(base_hdr);
+    drain();
+
+    $display("%0d passed, %0d failed", passed, failed);
+    if (failed != 0) $fatal(1, "route unit test failed");
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,639 @@
+// Receive side of one port: header checks, segmentation into cells and link credits.
+module gr_ingress #(
+    parameter gr_pkg::gr_cfg_t CFG = gr_pkg::GR_CFG_FULL,
+    parameter type beat_t = logic,
+    parameter type crd_t = logic,
+    parameter type rt_req_t = logic,
+    parameter type rt_rsp_t = logic,
+    parameter type ib_cell_t = logic,
+    parameter type ib_pkt_t = logic,
+    parameter type drop_t = logic,
+    parameter type csr_cfg_t = logic,
+    localparam int unsigned PORT_W = gr_pkg::gr_port_w(CFG)
+) (
+    input  logic                  clk,
+    input  logic                  rst_n,
+    input  logic     [PORT_W-1:0] port_index,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // Only the port enables of the shared configuration are used here.
+    input  csr_cfg_t              cfg,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic                  init_done,
+    input  logic                  link_up,
+    output logic                  port_ready,
+    input  logic                  rx_valid,
+    output logic                  rx_ready,
+    input  beat_t                 rx_beat,
+    output crd_t                  rx_crd,
+    input  crd_t                  crd_grant,
+    output logic                  crd_enable,
+    output rt_req_t               rt_req,
+    input  rt_rsp_t               rt_rsp,
+    output ib_cell_t              ib_cell,
+    output ib_pkt_t               ib_pkt,
+    output drop_t                 drop
+);
+
+  import gr_pkg::*;
+
+  // SIZES
+  localparam int unsigned BEAT_BITS = CFG.beat_bits;
+  localparam int unsigned BEAT_BYTES = gr_keep_w(CFG);
+  localparam int unsigned BEAT_SHIFT = $clog2(BEAT_BYTES);
+  localparam int unsigned CELL_BYTES = gr_cell_bytes(CFG);
+  localparam int unsigned CELL_SHIFT = $clog2(CELL_BYTES);
+  localparam int unsigned MAX_BYTES = gr_max_pkt_bytes(CFG);
+  localparam int unsigned MAX_BEATS = CFG.max_pkt_cells * CFG.cell_beats;
+  localparam int unsigned BEAT_IDX_W = $clog2(MAX_BEATS) + 1;
+  localparam int unsigned CELLS_W = gr_cells_w(CFG);
+  localparam int unsigned VCS = gr_vcs(CFG);
+  localparam int unsigned CRD_W = gr_ibuf_count_w(CFG);
+  localparam int unsigned END_DEPTH = 4;
+  localparam int unsigned RSP_DEPTH = 4;
+  localparam int unsigned REQ_COUNT_W = 3;
+
+  if (CFG.cell_beats != 2) begin : g_bad_cell
+    $error("gr_ingress: segmentation assumes two beats per cell");
+  end
+
+  if (BEAT_BITS < GR_HDR_BITS) begin : g_bad_beat
+    $error("gr_ingress: the header must fit in beat 0");
+  end
+
+  typedef logic [GR_VC_W-1:0] vc_t;
+  typedef logic [CELLS_W-1:0] cells_t;
+  typedef logic [GR_LEN_W-1:0] len_t;
+  typedef logic [BEAT_IDX_W-1:0] beat_idx_t;
+  typedef logic [BEAT_BYTES-1:0] keep_t;
+  typedef logic [CRD_W-1:0] credit_t;
+
+  typedef enum logic [1:0] {
+    PKT_IDLE,
+    PKT_LIVE,
+    PKT_SILENT
+  } pkt_state_e;
+
+  typedef struct packed {
+    logic     presented;
+    logic     dropped;
+    gr_drop_e cause;
+    vc_t      in_vc;
+    cells_t   cells;
+    len_t     bytes;
+  } end_rec_t;
+
+  function automatic gr_drop_e first_cause(gr_drop_e a, gr_drop_e b);
+    return (a < b) ? a : b;
+  endfunction
+
+  // PORT STATE
+  logic phase_q;
+  logic enable_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      phase_q    <= 1'b0;
+      enable_q   <= 1'b0;
+      port_ready <= 1'b0;
+    end else begin
+      phase_q    <= !phase_q;
+      enable_q   <= link_up && cfg.port_en[port_index] && init_done;
+      port_ready <= cfg.port_en[port_index] && init_done;
+    end
+  end
+
+  assign crd_enable = enable_q;
+
+  // ACCEPT
+  // The first beat of a cell is taken only in the second cycle of a slot and the second beat
+  // only in the first, so every cell completes in the first cycle of a slot. A one-beat cell
+  // costs a cycle of tready before the next packet.
+  logic      accept;
+  logic      half_q;
+  logic      half_d;
+  beat_idx_t beat_idx_q;
+
+  assign accept = rx_valid && rx_ready;
+  assign half_d = accept ? (!rx_beat.last && !half_q) : half_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rx_ready   <= 1'b0;
+      half_q     <= 1'b0;
+      beat_idx_q <= '0;
+    end else begin
+      rx_ready <= init_done && (half_d ? phase_q : !phase_q);
+      half_q   <= half_d;
+      if (accept) begin
+        if (rx_beat.last) begin
+          beat_idx_q <= '0;
+        end else if (beat_idx_q != '1) begin
+          beat_idx_q <= beat_idx_q + 1'b1;
+        end
+      end
+    end
+  end
+
+  // BEAT CAPTURE
+  logic [  BEAT_BITS-1:0] lo_q;
+  logic [  BEAT_BITS-1:0] hi_q;
+  logic [GR_HDR_BITS-1:0] hdr_raw_q;
+  vc_t                    in_vc_q;
+
+  always_ff @(posedge clk) begin
+    if (accept && !half_q) begin
+      lo_q <= rx_beat.data;
+    end
+    if (accept && half_q) begin
+      hi_q <= rx_beat.data;
+    end
+    if (accept && (beat_idx_q == '0)) begin
+      hdr_raw_q <= rx_beat.data[GR_HDR_BITS-1:0];
+      in_vc_q   <= rx_beat.vc;
+    end
+  end
+
+  // CHECK STAGE REGISTERS
+  logic      chk_valid_q;
+  logic      chk_first_q;
+  logic      chk_last_q;
+  logic      chk_err_q;
+  keep_t     chk_keep_q;
+  beat_idx_t chk_idx_q;
+  logic      tail_pending_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      chk_valid_q    <= 1'b0;
+      chk_first_q    <= 1'b0;
+      chk_last_q     <= 1'b0;
+      tail_pending_q <= 1'b0;
+    end else begin
+      chk_valid_q    <= accept;
+      chk_first_q    <= accept && (beat_idx_q == '0);
+      chk_last_q     <= accept && rx_beat.last;
+      tail_pending_q <= accept && !half_q && rx_beat.last;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (accept) begin
+      chk_err_q  <= rx_beat.err;
+      chk_keep_q <= rx_beat.keep;
+      chk_idx_q  <= beat_idx_q;
+    end
+  end
+
+  // HEADER CHECKS
+  gr_hdr_t         hdr;
+  logic     [15:0] crc_calc;
+  logic            crc_bad;
+  logic            vc_bad;
+  logic            class_bad;
+  logic            length_bad;
+  logic            hdr_bad;
+  gr_drop_e        hdr_cause;
+
+  assign hdr = gr_hdr_unpack(hdr_raw_q);
+
+  gr_crc16 #(
+      .BYTES(GR_CRC_BYTES)
+  ) u_crc (
+      .data(hdr_raw_q[8*GR_CRC_BYTES-1:0]),
+      .crc (crc_calc)
+  );
+
+  logic [GR_VC_W+1:0] class_base;
+
+  assign class_base = (GR_VC_W + 2)'(hdr.cls) * (GR_VC_W + 2)'(CFG.vcs_per_class);
+  assign crc_bad = (crc_calc != hdr.crc);
+  assign vc_bad = (hdr.vc != in_vc_q);
+  assign class_bad  = ((GR_VC_W + 2)'(hdr.vc) < class_base) ||
+      ((GR_VC_W + 2)'(hdr.vc) >= class_base + (GR_VC_W + 2)'(CFG.vcs_per_class));
+  assign length_bad = (32'(hdr.length) < GR_HDR_BYTES) || (32'(hdr.length) > MAX_BYTES);
+  assign hdr_bad = crc_bad || vc_bad || class_bad || length_bad;
+
+  always_comb begin
+    if (crc_bad) begin
+      hdr_cause = GR_DROP_CRC;
+    end else if (vc_bad) begin
+      hdr_cause = GR_DROP_VC;
+    end else if (class_bad) begin
+      hdr_cause = GR_DROP_CLASS;
+    end else begin
+      hdr_cause = GR_DROP_LENGTH;
+    end
+  end
+
+  // LENGTH GEOMETRY
+  len_t      length_less_one;
+  beat_idx_t last_beat_idx;
+  keep_t     last_keep;
+  len_t      expected_cells;
+  logic      framing_bad;
+  logic      expect_last;
+
+  assign length_less_one = hdr.length - 1'b1;
+  assign last_beat_idx = beat_idx_t'(length_less_one >> BEAT_SHIFT);
+  assign last_keep       = {BEAT_BYTES{1'b1}} >>
+      (BEAT_SHIFT'(BEAT_BYTES - 1) - length_less_one[BEAT_SHIFT-1:0]);
+  assign expected_cells = (hdr.length + len_t'(CELL_BYTES - 1)) >> CELL_SHIFT;
+  assign expect_last = (chk_idx_q == last_beat_idx);
+  assign framing_bad     = (chk_last_q != expect_last) ||
+      (chk_keep_q != (expect_last ? last_keep : {BEAT_BYTES{1'b1}}));
+
+  // CELL DECISION
+  logic                 cell_event;
+  logic                 cell_last;
+  beat_idx_t            cell_beat_idx;
+  logic                 cell_first;
+  logic                 within_length;
+  logic                 has_credit;
+  logic                 live_now;
+  logic                 cell_live;
+  logic                 present;
+
+  pkt_state_e           pkt_state_q;
+  pkt_state_e           pkt_state_d;
+  logic                 overrun_q;
+  logic                 cause_valid_q;
+  gr_drop_e             cause_q;
+  cells_t               cells_q;
+
+  credit_t    [VCS-1:0] outstanding_q;
+  credit_t    [VCS-1:0] returns_q;
+
+  logic                 pkt_start;
+  logic                 abort;
+  logic                 end_event;
+  logic                 base_overrun;
+  logic                 base_cause_valid;
+  gr_drop_e             base_cause;
+  cells_t               base_cells;
+  logic                 overrun_d;
+  logic                 cause_valid_d;
+  gr_drop_e             cause_d;
+  cells_t               cells_d;
+
+  assign cell_event    = (accept && half_q) || tail_pending_q;
+  assign cell_last     = tail_pending_q || rx_beat.last;
+  assign cell_beat_idx = tail_pending_q ? chk_idx_q : beat_idx_q;
+  assign cell_first    = (cell_beat_idx >> 1) == '0;
+  assign within_length = 32'(cell_beat_idx >> 1) < 32'(expected_cells);
+  assign has_credit    = (32'(in_vc_q) < VCS) && (outstanding_q[in_vc_q] != '0);
+  assign live_now      = (chk_valid_q && chk_first_q) ? enable_q : (pkt_state_q == PKT_LIVE);
+  assign cell_live     = cell_event && live_now && enable_q;
+  assign present       = cell_live && has_credit && !hdr_bad && !base_overrun && within_length;
+
+  logic cell_valid_q;
+  vc_t  cell_vc_q;
+  logic cell_first_q;
+  logic cell_last_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cell_valid_q <= 1'b0;
+    end else begin
+      cell_valid_q <= present;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (present) begin
+      cell_vc_q    <= in_vc_q;
+      cell_first_q <= cell_first;
+      cell_last_q  <= cell_last;
+    end
+  end
+
+  // Both halves are read straight from the capture registers, which hold still for the cycle
+  // the cell is shown.
+  always_comb begin
+    ib_cell       = '0;
+    ib_cell.valid = cell_valid_q;
+    ib_cell.data  = {hi_q, lo_q};
+    ib_cell.in_vc = cell_vc_q;
+    ib_cell.first = cell_first_q;
+    ib_cell.last  = cell_last_q;
+  end
+
+  // PACKET STATE
+  assign pkt_start = chk_valid_q && chk_first_q;
+  assign abort     = (pkt_state_q == PKT_LIVE) && !enable_q;
+  assign end_event = (chk_valid_q && chk_last_q && live_now) || abort;
+
+  always_comb begin
+    pkt_state_d = pkt_state_q;
+    if (pkt_start) begin
+      pkt_state_d = enable_q ? PKT_LIVE : PKT_SILENT;
+    end else if (abort) begin
+      pkt_state_d = PKT_SILENT;
+    end
+    if (chk_valid_q && chk_last_q) begin
+      pkt_state_d = PKT_IDLE;
+    end
+  end
+
+  always_comb begin
+    base_overrun     = pkt_start ? 1'b0 : overrun_q;
+    base_cause_valid = pkt_start ? 1'b0 : cause_valid_q;
+    base_cause       = cause_q;
+    base_cells       = pkt_start ? '0 : cells_q;
+
+    overrun_d        = base_overrun;
+    cause_valid_d    = base_cause_valid;
+    cause_d          = base_cause;
+    cells_d          = base_cells;
+
+    if (present) begin
+      cells_d = base_cells + 1'b1;
+    end
+    if (cell_live && !has_credit) begin
+      overrun_d = 1'b1;
+    end
+
+    // Causes are folded lowest first, so the one kept is the lowest that applies.
+    if (live_now) begin
+      if (pkt_start && hdr_bad) begin
+        cause_d       = cause_valid_d ? first_cause(cause_d, hdr_cause) : hdr_cause;
+        cause_valid_d = 1'b1;
+      end
+      if (chk_valid_q && framing_bad) begin
+        cause_d       = cause_valid_d ? first_cause(cause_d, GR_DROP_FRAMING) : GR_DROP_FRAMING;
+        cause_valid_d = 1'b1;
+      end
+      if (chk_valid_q && chk_last_q && chk_err_q) begin
+        cause_d       = cause_valid_d ? first_cause(cause_d, GR_DROP_ERR) : GR_DROP_ERR;
+        cause_valid_d = 1'b1;
+      end
+      if (cell_live && !has_credit) begin
+        cause_d       = cause_valid_d ? first_cause(cause_d, GR_DROP_OVERRUN) : GR_DROP_OVERRUN;
+        cause_valid_d = 1'b1;
+      end
+      if (abort) begin
+        cause_d       = cause_valid_d ? first_cause(cause_d, GR_DROP_LINK) : GR_DROP_LINK;
+        cause_valid_d = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pkt_state_q   <= PKT_IDLE;
+      overrun_q     <= 1'b0;
+      cause_valid_q <= 1'b0;
+      cause_q       <= GR_DROP_ERR;
+      cells_q       <= '0;
+    end else begin
+      pkt_state_q   <= pkt_state_d;
+      overrun_q     <= overrun_d;
+      cause_valid_q <= cause_valid_d;
+      cause_q       <= cause_d;
+      cells_q       <= cells_d;
+    end
+  end
+
+  // ROUTE REQUEST
+  always_comb begin
+    rt_req       = '0;
+    rt_req.valid = pkt_start && enable_q;
+    rt_req.hdr   = hdr;
+  end
+
+  // CREDITS
+  // A credited cell that is not presented goes straight back to the partner as a fresh
+  // credit, because the input buffer never learns about it and would otherwise lose it.
+  logic                      grant_fwd;
+  logic                      return_any;
+  vc_t                       return_vc;
+  logic [GR_CRD_COUNT_W-1:0] return_count;
+  logic                      emit;
+  vc_t                       emit_vc;
+  logic [GR_CRD_COUNT_W-1:0] emit_count;
+  logic                      consume;
+
+  assign grant_fwd = enable_q && crd_grant.valid;
+  assign consume   = cell_live && has_credit;
+
+  always_comb begin
+    return_any   = 1'b0;
+    return_vc    = '0;
+    return_count = '0;
+    for (int v = VCS - 1; v >= 0; v--) begin
+      if (returns_q[v] != '0) begin
+        return_any = 1'b1;
+        return_vc = vc_t'(v);
+        return_count = (32'(returns_q[v]) > GR_CRD_MAX) ?
+            GR_CRD_COUNT_W'(GR_CRD_MAX) : GR_CRD_COUNT_W'(returns_q[v]);
+      end
+    end
+  end
+
+  assign emit       = grant_fwd || (enable_q && return_any);
+  assign emit_vc    = grant_fwd ? crd_grant.vc : return_vc;
+  assign emit_count = grant_fwd ? crd_grant.count : return_count;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rx_crd <= '0;
+    end else begin
+      rx_crd.valid <= emit;
+      if (emit) begin
+        rx_crd.vc    <= emit_vc;
+        rx_crd.count <= emit_count;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      outstanding_q <= '0;
+      returns_q     <= '0;
+    end else if (!enable_q) begin
+      outstanding_q <= '0;
+      returns_q     <= '0;
+    end else begin
+      for (int v = 0; v < VCS; v++) begin
+        outstanding_q[v] <= outstanding_q[v] +
+            ((emit && (32'(emit_vc) == v)) ? CRD_W'(emit_count) : '0) -
+            CRD_W'(consume && (32'(in_vc_q) == v));
+        returns_q[v] <= returns_q[v] +
+            CRD_W'(consume && !present && (32'(in_vc_q) == v)) -
+            ((!grant_fwd && return_any && (32'(return_vc) == v)) ? CRD_W'(return_count) : '0);
+      end
+    end
+  end
+
+  // PACKET END RECORDS
+  end_rec_t                           end_push_data;
+  end_rec_t                           end_head;
+  logic                               end_empty;
+  logic                               end_full;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Only the full flags of the two queues are checked.
+  logic     [$clog2(END_DEPTH+1)-1:0] end_count;
+  logic     [$clog2(RSP_DEPTH+1)-1:0] rsp_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always_comb begin
+    end_push_data.presented = (cells_d != '0);
+    end_push_data.dropped   = cause_valid_d;
+    end_push_data.cause     = cause_d;
+    end_push_data.in_vc     = in_vc_q;
+    end_push_data.cells     = cells_d;
+    end_push_data.bytes     = hdr.length;
+  end
+
+  // ROUTE RESPONSES
+  rt_rsp_t rsp_head;
+  rt_rsp_t rsp_current;
+  logic    rsp_empty;
+  logic    rsp_full;
+  logic    rsp_available;
+  logic    merge;
+
+  assign rsp_current   = rsp_empty ? rt_rsp : rsp_head;
+  assign rsp_available = rsp_current.valid;
+  assign merge         = !end_empty && rsp_available;
+
+  gr_fifo #(
+      .T    (end_rec_t),
+      .DEPTH(END_DEPTH)
+  ) u_end_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .push     (end_event),
+      .push_data(end_push_data),
+      .pop      (merge),
+      .pop_data (end_head),
+      .empty    (end_empty),
+      .full     (end_full),
+      .count    (end_count)
+  );
+
+  gr_fifo #(
+      .T    (rt_rsp_t),
+      .DEPTH(RSP_DEPTH)
+  ) u_rsp_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .push     (rt_rsp.valid && !(merge && rsp_empty)),
+      .push_data(rt_rsp),
+      .pop      (merge && !rsp_empty),
+      .pop_data (rsp_head),
+      .empty    (rsp_empty),
+      .full     (rsp_full),
+      .count    (rsp_count)
+  );
+
+  // RECORD OUTPUT
+  logic     final_drop;
+  gr_drop_e final_cause;
+
+  assign final_drop = end_head.dropped || rsp_current.drop;
+
+  always_comb begin
+    if (end_head.dropped && rsp_current.drop) begin
+      final_cause = first_cause(end_head.cause, rsp_current.cause);
+    end else if (end_head.dropped) begin
+      final_cause = end_head.cause;
+    end else begin
+      final_cause = rsp_current.cause;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ib_pkt <= '0;
+      drop   <= '0;
+    end else begin
+      ib_pkt.valid <= merge && end_head.presented;
+      drop.valid   <= merge && final_drop;
+      if (merge) begin
+        ib_pkt.drop        <= final_drop;
+        ib_pkt.in_vc       <= end_head.in_vc;
+        ib_pkt.port        <= rsp_current.port;
+        ib_pkt.vc          <= rsp_current.vc;
+        ib_pkt.cells       <= end_head.cells;
+        ib_pkt.bytes       <= end_head.bytes;
+        ib_pkt.nonmin      <= rsp_current.nonmin;
+        ib_pkt.inter_group <= rsp_current.inter_group;
+        drop.cause         <= final_cause;
+      end
+    end
+  end
+
+  // ASSERTIONS
+  logic [REQ_COUNT_W-1:0] req_outstanding_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      req_outstanding_q <= '0;
+    end else begin
+      req_outstanding_q <= req_outstanding_q + REQ_COUNT_W'(rt_req.valid) -
+          REQ_COUNT_W'(rt_rsp.valid);
+    end
+  end
+
+  a_rsp_expected :
+  assert property (@(posedge clk) disable iff (!rst_n) rt_rsp.valid |-> (req_outstanding_q != '0))
+  else $error("gr_ingress: route response without a request");
+
+  a_ready_after_init :
+  assert property (@(posedge clk) disable iff (!rst_n) rx_ready |-> $past(init_done))
+  else $error("gr_ingress: rx_ready before initialization");
+
+  a_rx_valid_known :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(rx_valid))
+  else $error("gr_ingress: unknown rx_valid");
+
+  a_rx_ctrl_known :
+  assert property (@(posedge clk) disable iff (!rst_n) rx_valid |-> !$isunknown(
+      {rx_beat.last, rx_beat.err, rx_beat.vc}
+  ))
+  else $error("gr_ingress: unknown rx control");
+
+  a_cell_phase :
+  assert property (@(posedge clk) disable iff (!rst_n) ib_cell.valid |-> phase_q)
+  else $error("gr_ingress: cell outside the second cycle of a slot");
+
+  a_cell_spacing :
+  assert property (@(posedge clk) disable iff (!rst_n) ib_cell.valid |=> !ib_cell.valid)
+  else $error("gr_ingress: two cells in one slot");
+
+  a_req_spacing :
+  assert property (@(posedge clk) disable iff (!rst_n) rt_req.valid |=> !rt_req.valid)
+  else $error("gr_ingress: route requests less than a slot apart");
+
+  a_grant_enabled :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    crd_grant.valid |-> crd_enable && (32'(crd_grant.vc) < VCS) &&
+        (crd_grant.count != '0) && (32'(crd_grant.count) <= GR_CRD_MAX))
+  else $error("gr_ingress: malformed credit grant");
+
+  a_cell_has_credit :
+  assert property (@(posedge clk) disable iff (!rst_n) present |-> has_credit && enable_q)
+  else $error("gr_ingress: cell presented without credit");
+
+  a_pkt_cells :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ib_pkt.valid |-> (ib_pkt.cells != '0) && (32'(ib_pkt.cells) <= CFG.max_pkt_cells))
+  else $error("gr_ingress: packet record with a bad cell count");
+
+  a_end_room :
+  assert property (@(posedge clk) disable iff (!rst_n) end_event |-> !end_full)
+  else $error("gr_ingress: packet end queue overflow");
+
+  a_rsp_room :
+  assert property (@(posedge clk) disable iff (!rst_n) rt_rsp.valid |-> !rsp_full)
+  else $error("gr_ingress: route response queue overflow");
+
+  for (genvar v = 0; v < VCS; v++) begin : g_credit_checks
+    a_outstanding_no_wrap :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      (emit && (32'(emit_vc) == v)) |->
+          ((CRD_W + 1)'(outstanding_q[v]) + (CRD_W + 1)'(emit_count) < (CRD_W + 1)'(1 << CRD_W)))
+    else $error("gr_ingress: outstanding credit count wraps");
+  end
+
+endmodule
