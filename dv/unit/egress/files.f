@@ -1,0 +1,8 @@
++incdir+rtl/pkg
+rtl/pkg/gr_pkg.sv
+rtl/common/gr_rr_arb.sv
+rtl/common/gr_fifo.sv
+rtl/common/gr_delay.sv
+rtl/common/gr_crc16.sv
+rtl/egress/gr_egress.sv
+dv/unit/egress/tb_gr_egress.sv

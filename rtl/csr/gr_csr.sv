@@ -1,0 +1,637 @@
+// Register file behind the AXI4-Lite slave, with shadow banks and the table swap.
+module gr_csr #(
+    parameter gr_pkg::gr_cfg_t CFG = gr_pkg::GR_CFG_FULL,
+    parameter type axil_req_t = logic,
+    parameter type axil_rsp_t = logic,
+    parameter type csr_cfg_t = logic,
+    parameter type csr_shadow_t = logic,
+    parameter type rt_wr_t = logic,
+    parameter type rt_rd_t = logic,
+    parameter type rt_rd_rsp_t = logic,
+    parameter type drop_t = logic,
+    localparam int unsigned P = CFG.ports
+) (
+    input  logic                clk,
+    // The assertions' disable iff reads rst_n, which lint counts as a synchronous use
+    /* verilator lint_off SYNCASYNCNET */
+    input  logic                rst_n,
+    /* verilator lint_on SYNCASYNCNET */
+    input  axil_req_t           axil_req,
+    output axil_rsp_t           axil_rsp,
+    output csr_cfg_t            cfg,
+    output csr_shadow_t [  1:0] shadow,
+    output rt_wr_t              rt_wr,
+    output logic                rt_swap,
+    input  logic                rt_swap_busy,
+    output rt_rd_t              rt_rd,
+    input  rt_rd_rsp_t          rt_rd_rsp,
+    input  drop_t       [P-1:0] drop,
+    input  logic                init_done,
+    output logic                irq
+);
+
+  import gr_pkg::*;
+
+  // SIZES
+  localparam int unsigned CLASSES = CFG.classes;
+  localparam int unsigned CAUSES = GR_DROP_CAUSES;
+  localparam int unsigned INDEX_W = GR_TABLE_INDEX_W;
+  localparam int unsigned SWAP_GUARD = 2;  // cycles after rt_swap before rt_swap_busy is trusted
+  localparam int unsigned GUARD_W = $clog2(SWAP_GUARD + 1);
+  localparam logic [1:0] RESP_OKAY = 2'b00;
+  localparam logic [1:0] RESP_SLVERR = 2'b10;
+
+  // REGISTER MAP
+  localparam logic [15:0] ADDR_ID = 16'h0000;
+  localparam logic [15:0] ADDR_BUILD = 16'h0004;
+  localparam logic [15:0] ADDR_STATUS = 16'h0008;
+  localparam logic [15:0] ADDR_CTRL = 16'h000C;
+  localparam logic [15:0] ADDR_IDENTITY = 16'h0010;
+  localparam logic [15:0] ADDR_SWAP = 16'h0014;
+  localparam logic [15:0] ADDR_CLASS_STRICT = 16'h0018;
+  localparam logic [15:0] ADDR_IRQ_STATUS = 16'h0020;
+  localparam logic [15:0] ADDR_IRQ_ENABLE = 16'h0024;
+  localparam logic [15:0] ADDR_DROP_COUNT = 16'h0040;
+  localparam logic [15:0] ADDR_CLASS_PROFILE = 16'h0080;
+  localparam logic [15:0] ADDR_THRESHOLD = 16'h00A0;
+  localparam logic [15:0] ADDR_PORT_CTRL = 16'h0100;
+  localparam logic [15:0] ADDR_GROUP_TABLE = 16'h1000;
+  localparam logic [15:0] ADDR_SWITCH_TABLE = 16'h1400;
+  localparam logic [15:0] ADDR_ENDPOINT_TABLE = 16'h1500;
+  localparam logic [31:0] ID_VALUE = 32'h4752_5452;
+
+  typedef enum logic [4:0] {
+    SEL_NONE,
+    SEL_ID,
+    SEL_BUILD,
+    SEL_STATUS,
+    SEL_CTRL,
+    SEL_IDENTITY,
+    SEL_SWAP,
+    SEL_CLASS_STRICT,
+    SEL_IRQ_STATUS,
+    SEL_IRQ_ENABLE,
+    SEL_DROP_COUNT,
+    SEL_CLASS_PROFILE,
+    SEL_THRESHOLD,
+    SEL_PORT_CTRL,
+    SEL_GROUP_TABLE,
+    SEL_SWITCH_TABLE,
+    SEL_ENDPOINT_TABLE
+  } reg_sel_e;
+
+  typedef struct packed {
+    reg_sel_e           sel;
+    logic [INDEX_W-1:0] index;
+  } reg_addr_t;
+
+  // Byte addresses are decoded by word, so the low two address bits are ignored.
+  function automatic reg_addr_t decode(logic [GR_AXIL_ADDR_W-1:2] word_addr);
+    reg_addr_t result;
+    logic [GR_AXIL_ADDR_W-1:0] word;
+    word         = {word_addr, 2'b00};
+    result.sel   = SEL_NONE;
+    result.index = '0;
+    unique case (word)
+      ADDR_ID:           result.sel = SEL_ID;
+      ADDR_BUILD:        result.sel = SEL_BUILD;
+      ADDR_STATUS:       result.sel = SEL_STATUS;
+      ADDR_CTRL:         result.sel = SEL_CTRL;
+      ADDR_IDENTITY:     result.sel = SEL_IDENTITY;
+      ADDR_SWAP:         result.sel = SEL_SWAP;
+      ADDR_CLASS_STRICT: result.sel = SEL_CLASS_STRICT;
+      ADDR_IRQ_STATUS:   result.sel = SEL_IRQ_STATUS;
+      ADDR_IRQ_ENABLE:   result.sel = SEL_IRQ_ENABLE;
+      default: begin
+        if (word >= ADDR_DROP_COUNT && word < ADDR_DROP_COUNT + 16'(4 * CAUSES)) begin
+          result.sel   = SEL_DROP_COUNT;
+          result.index = INDEX_W'((word - ADDR_DROP_COUNT) >> 2);
+        end else if (word >= ADDR_CLASS_PROFILE && word < ADDR_CLASS_PROFILE + 16'(4 * CLASSES)) begin
+          result.sel   = SEL_CLASS_PROFILE;
+          result.index = INDEX_W'((word - ADDR_CLASS_PROFILE) >> 2);
+        end else if (word >= ADDR_THRESHOLD && word < ADDR_THRESHOLD + 16'(4 * CLASSES)) begin
+          result.sel   = SEL_THRESHOLD;
+          result.index = INDEX_W'((word - ADDR_THRESHOLD) >> 2);
+        end else if (word >= ADDR_PORT_CTRL && word < ADDR_PORT_CTRL + 16'(4 * P)) begin
+          result.sel   = SEL_PORT_CTRL;
+          result.index = INDEX_W'((word - ADDR_PORT_CTRL) >> 2);
+        end else if (word >= ADDR_GROUP_TABLE &&
+                     word < ADDR_GROUP_TABLE + 16'(4 * CFG.group_entries)) begin
+          result.sel   = SEL_GROUP_TABLE;
+          result.index = INDEX_W'((word - ADDR_GROUP_TABLE) >> 2);
+        end else if (word >= ADDR_SWITCH_TABLE &&
+                     word < ADDR_SWITCH_TABLE + 16'(4 * CFG.switch_entries)) begin
+          result.sel   = SEL_SWITCH_TABLE;
+          result.index = INDEX_W'((word - ADDR_SWITCH_TABLE) >> 2);
+        end else if (word >= ADDR_ENDPOINT_TABLE &&
+                     word < ADDR_ENDPOINT_TABLE + 16'(4 * CFG.endpoint_entries)) begin
+          result.sel   = SEL_ENDPOINT_TABLE;
+          result.index = INDEX_W'((word - ADDR_ENDPOINT_TABLE) >> 2);
+        end
+      end
+    endcase
+    return result;
+  endfunction
+
+  function automatic logic is_table(reg_sel_e sel);
+    return (sel == SEL_GROUP_TABLE) || (sel == SEL_SWITCH_TABLE) || (sel == SEL_ENDPOINT_TABLE);
+  endfunction
+
+  function automatic gr_table_e table_of(reg_sel_e sel);
+    unique case (sel)
+      SEL_SWITCH_TABLE:   return GR_TABLE_SWITCH;
+      SEL_ENDPOINT_TABLE: return GR_TABLE_ENDPOINT;
+      default:            return GR_TABLE_GROUP;
+    endcase
+  endfunction
+
+  function automatic logic [31:0] merge_bytes(logic [31:0] old_value, logic [31:0] new_value,
+                                              logic [3:0] strobe);
+    logic [31:0] result;
+    for (int lane = 0; lane < 4; lane++) begin
+      result[8*lane+:8] = strobe[lane] ? new_value[8*lane+:8] : old_value[8*lane+:8];
+    end
+    return result;
+  endfunction
+
+  // SLOT PHASE
+  logic slot_phase_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slot_phase_q <= 1'b0;
+    end else begin
+      slot_phase_q <= ~slot_phase_q;
+    end
+  end
+
+  // WRITE CHANNEL
+  logic             aw_held_q;
+  reg_addr_t        aw_addr_q;
+  logic             w_held_q;
+  logic      [31:0] w_data_q;
+  logic      [ 3:0] w_strb_q;
+  logic             b_valid_q;
+  logic      [ 1:0] b_resp_q;
+  logic             aw_take;
+  logic             w_take;
+  logic             write_ready;
+  logic             write_hold;
+  logic             write_go;
+  logic             write_error;
+  logic             write_any_byte;
+  // Writable fields sit in the low 14 bits of every merged register.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic      [31:0] write_data;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // READ CHANNEL
+  typedef enum logic [1:0] {
+    READ_IDLE,
+    READ_TABLE,
+    READ_RESP
+  } read_state_e;
+
+  read_state_e               read_state_q;
+  logic                      ar_held_q;
+  reg_addr_t                 ar_addr_q;
+  logic        [       31:0] r_data_q;
+  logic        [        1:0] r_resp_q;
+  logic                      ar_take;
+  logic                      read_hold;
+  logic                      read_go;
+
+  // SWAP STATE
+  logic                      swap_pending_q;
+  logic                      rt_swap_q;
+  logic        [GUARD_W-1:0] swap_guard_q;
+  logic                      active_bank_q;
+  logic                      swap_busy;
+
+  assign swap_busy = swap_pending_q || rt_swap_q || (swap_guard_q != '0) || rt_swap_busy;
+
+  // REGISTERS
+  csr_cfg_t                                    cfg_q;
+  logic              [       1:0]              iterations_q;  // as written, 0 kept
+  logic              [CAUSES-1:0]              irq_status_q;
+  logic              [CAUSES-1:0]              irq_enable_q;
+  gr_class_profile_t [       1:0][CLASSES-1:0] profile_q;
+  logic              [CAUSES-1:0]              cause_seen;
+  logic              [CAUSES-1:0][       31:0] drop_count;
+
+  // HANDSHAKES
+  // Nothing is accepted while in reset; every channel is ready in the first cycle after.
+  assign aw_take = axil_req.aw_valid && !aw_held_q;
+  assign w_take  = axil_req.w_valid && !w_held_q;
+  assign ar_take = axil_req.ar_valid && !ar_held_q;
+
+  always_comb begin
+    axil_rsp          = '0;
+    axil_rsp.aw_ready = rst_n && !aw_held_q;
+    axil_rsp.w_ready  = rst_n && !w_held_q;
+    axil_rsp.b_valid  = b_valid_q;
+    axil_rsp.b_resp   = b_resp_q;
+    axil_rsp.ar_ready = rst_n && !ar_held_q;
+    axil_rsp.r_valid  = (read_state_q == READ_RESP);
+    axil_rsp.r_data   = r_data_q;
+    axil_rsp.r_resp   = r_resp_q;
+  end
+
+  // WRITE PERFORM
+  // Shadowed state (tables and class profiles) and the swap command wait while a swap is
+  // in progress. Tables also wait for the route units' initialization.
+  assign write_ready    = aw_held_q && w_held_q && !b_valid_q;
+  assign write_any_byte = (w_strb_q != '0);
+
+  always_comb begin
+    write_hold = 1'b0;
+    if (is_table(aw_addr_q.sel)) begin
+      write_hold = swap_busy || !init_done;
+    end else if (aw_addr_q.sel == SEL_CLASS_PROFILE || aw_addr_q.sel == SEL_SWAP) begin
+      write_hold = swap_busy || (read_state_q == READ_TABLE);
+    end
+  end
+
+  assign write_go = write_ready && !write_hold;
+
+  always_comb begin
+    unique case (aw_addr_q.sel)
+      SEL_NONE, SEL_ID, SEL_BUILD, SEL_STATUS, SEL_DROP_COUNT: write_error = 1'b1;
+      default:                                                 write_error = 1'b0;
+    endcase
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      aw_held_q <= 1'b0;
+      aw_addr_q <= '{sel: SEL_NONE, index: '0};
+      w_held_q  <= 1'b0;
+      w_data_q  <= '0;
+      w_strb_q  <= '0;
+      b_valid_q <= 1'b0;
+      b_resp_q  <= RESP_OKAY;
+    end else begin
+      if (aw_take) begin
+        aw_held_q <= 1'b1;
+        aw_addr_q <= decode(axil_req.aw_addr[GR_AXIL_ADDR_W-1:2]);
+      end
+      if (w_take) begin
+        w_held_q <= 1'b1;
+        w_data_q <= axil_req.w_data;
+        w_strb_q <= axil_req.w_strb;
+      end
+      if (write_go) begin
+        b_valid_q <= 1'b1;
+        b_resp_q  <= write_error ? RESP_SLVERR : RESP_OKAY;
+      end else if (b_valid_q && axil_req.b_ready) begin
+        b_valid_q <= 1'b0;
+        aw_held_q <= 1'b0;
+        w_held_q  <= 1'b0;
+      end
+    end
+  end
+
+  // READ PERFORM
+  // A read waits for a write performed in the same cycle, so it returns the new value.
+  always_comb begin
+    read_hold = write_go;
+    if (is_table(ar_addr_q.sel)) begin
+      read_hold = write_go || swap_busy || !init_done;
+    end
+  end
+
+  assign read_go = ar_held_q && (read_state_q == READ_IDLE) && !read_hold;
+
+  logic [31:0] read_value;
+  logic        read_error;
+
+  always_comb begin
+    read_value = '0;
+    read_error = 1'b0;
+    unique case (ar_addr_q.sel)
+      SEL_ID: read_value = ID_VALUE;
+      SEL_BUILD: begin
+        read_value[7:0]   = 8'(CFG.ports);
+        read_value[11:8]  = 4'(CFG.classes);
+        read_value[15:12] = 4'(CFG.vcs_per_class);
+        read_value[31:16] = 16'(CFG.beat_bits);
+      end
+      SEL_STATUS: read_value[2:0] = {swap_busy, active_bank_q, init_done};
+      SEL_CTRL: read_value[1:0] = iterations_q;
+      SEL_IDENTITY: begin
+        read_value[7:0]  = cfg_q.own_group;
+        read_value[13:8] = cfg_q.own_switch;
+      end
+      SEL_SWAP: read_value = '0;
+      SEL_CLASS_STRICT: read_value[CLASSES-1:0] = cfg_q.class_strict;
+      SEL_IRQ_STATUS: read_value[CAUSES-1:0] = irq_status_q;
+      SEL_IRQ_ENABLE: read_value[CAUSES-1:0] = irq_enable_q;
+      SEL_DROP_COUNT: begin
+        for (int cause = 0; cause < CAUSES; cause++) begin
+          if (ar_addr_q.index == INDEX_W'(cause)) begin
+            read_value = drop_count[cause];
+          end
+        end
+      end
+      SEL_CLASS_PROFILE:
+      read_value[2:0] = profile_q[!active_bank_q][ar_addr_q.index[gr_clog2(CLASSES)-1:0]];
+      SEL_THRESHOLD: begin
+        read_value[2:0]  = cfg_q.ibuf_alpha[ar_addr_q.index[gr_clog2(CLASSES)-1:0]];
+        read_value[10:8] = cfg_q.obuf_alpha[ar_addr_q.index[gr_clog2(CLASSES)-1:0]];
+      end
+      SEL_PORT_CTRL: begin
+        read_value[0]   = cfg_q.port_en[ar_addr_q.index[gr_port_w(CFG)-1:0]];
+        read_value[2:1] = cfg_q.port_type[ar_addr_q.index[gr_port_w(CFG)-1:0]];
+      end
+      default: read_error = 1'b1;
+    endcase
+  end
+
+  logic [31:0] table_value;
+
+  always_comb begin
+    table_value      = '0;
+    table_value[31]  = rt_rd_rsp.entry.valid;
+    table_value[7:0] = rt_rd_rsp.entry.primary;
+    if (ar_addr_q.sel == SEL_GROUP_TABLE) begin
+      table_value[15:8] = rt_rd_rsp.entry.alternate;
+    end
+  end
+
+  rt_rd_t rt_rd_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_state_q <= READ_IDLE;
+      ar_held_q    <= 1'b0;
+      ar_addr_q    <= '{sel: SEL_NONE, index: '0};
+      r_data_q     <= '0;
+      r_resp_q     <= RESP_OKAY;
+      rt_rd_q      <= '0;
+    end else begin
+      rt_rd_q <= '0;
+      if (ar_take) begin
+        ar_held_q <= 1'b1;
+        ar_addr_q <= decode(axil_req.ar_addr[GR_AXIL_ADDR_W-1:2]);
+      end
+      unique case (read_state_q)
+        READ_IDLE: begin
+          if (read_go && is_table(ar_addr_q.sel)) begin
+            rt_rd_q.valid     <= 1'b1;
+            rt_rd_q.table_sel <= table_of(ar_addr_q.sel);
+            rt_rd_q.index     <= ar_addr_q.index;
+            read_state_q      <= READ_TABLE;
+          end else if (read_go) begin
+            r_data_q     <= read_error ? '0 : read_value;
+            r_resp_q     <= read_error ? RESP_SLVERR : RESP_OKAY;
+            read_state_q <= READ_RESP;
+          end
+        end
+        READ_TABLE: begin
+          if (rt_rd_rsp.valid) begin
+            r_data_q     <= table_value;
+            r_resp_q     <= RESP_OKAY;
+            read_state_q <= READ_RESP;
+          end
+        end
+        READ_RESP: begin
+          if (axil_req.r_ready) begin
+            read_state_q <= READ_IDLE;
+            ar_held_q    <= 1'b0;
+          end
+        end
+        default: read_state_q <= READ_IDLE;
+      endcase
+    end
+  end
+
+  assign rt_rd = rt_rd_q;
+
+  // TABLE WRITES
+  rt_wr_t rt_wr_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rt_wr_q <= '0;
+    end else begin
+      rt_wr_q <= '0;
+      if (write_go && is_table(aw_addr_q.sel) && write_any_byte) begin
+        rt_wr_q.valid           <= 1'b1;
+        rt_wr_q.table_sel       <= table_of(aw_addr_q.sel);
+        rt_wr_q.index           <= aw_addr_q.index;
+        rt_wr_q.entry.valid     <= w_data_q[31];
+        rt_wr_q.entry.primary   <= w_data_q[7:0];
+        rt_wr_q.entry.alternate <= (aw_addr_q.sel == SEL_GROUP_TABLE) ? w_data_q[15:8] : '0;
+      end
+    end
+  end
+
+  assign rt_wr = rt_wr_q;
+
+  // SWAP
+  // The pulse is registered from the second cycle of a slot, so it lands on the first
+  // cycle of the next one. Banks flip at the end of the pulse cycle, as in the route units.
+  logic swap_request;
+
+  assign swap_request = write_go && (aw_addr_q.sel == SEL_SWAP) && write_any_byte && w_data_q[0];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      swap_pending_q <= 1'b0;
+      rt_swap_q      <= 1'b0;
+      swap_guard_q   <= '0;
+      active_bank_q  <= 1'b0;
+    end else begin
+      rt_swap_q <= (swap_pending_q || swap_request) && slot_phase_q;
+      if (slot_phase_q) begin
+        swap_pending_q <= 1'b0;
+      end else if (swap_request) begin
+        swap_pending_q <= 1'b1;
+      end
+      if (rt_swap_q) begin
+        swap_guard_q  <= GUARD_W'(SWAP_GUARD);
+        active_bank_q <= !active_bank_q;
+      end else if (swap_guard_q != '0) begin
+        swap_guard_q <= swap_guard_q - 1'b1;
+      end
+    end
+  end
+
+  assign rt_swap = rt_swap_q;
+
+  // CLASS PROFILES
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      profile_q <= '0;
+    end else if (rt_swap_q) begin
+      profile_q[active_bank_q] <= profile_q[!active_bank_q];
+    end else if (write_go && (aw_addr_q.sel == SEL_CLASS_PROFILE) && w_strb_q[0]) begin
+      profile_q[!active_bank_q][aw_addr_q.index[gr_clog2(CLASSES)-1:0]] <=
+          gr_class_profile_t'(w_data_q[2:0]);
+    end
+  end
+
+  for (genvar bank = 0; bank < 2; bank++) begin : g_shadow
+    assign shadow[bank].class_profile = profile_q[bank];
+  end
+
+  // CONFIGURATION REGISTERS
+  logic [31:0] write_merged;
+
+  always_comb begin
+    logic [31:0] current;
+    current = '0;
+    unique case (aw_addr_q.sel)
+      SEL_CTRL: current[1:0] = iterations_q;
+      SEL_IDENTITY: begin
+        current[7:0]  = cfg_q.own_group;
+        current[13:8] = cfg_q.own_switch;
+      end
+      SEL_CLASS_STRICT: current[CLASSES-1:0] = cfg_q.class_strict;
+      SEL_IRQ_ENABLE: current[CAUSES-1:0] = irq_enable_q;
+      SEL_THRESHOLD: begin
+        current[2:0]  = cfg_q.ibuf_alpha[aw_addr_q.index[gr_clog2(CLASSES)-1:0]];
+        current[10:8] = cfg_q.obuf_alpha[aw_addr_q.index[gr_clog2(CLASSES)-1:0]];
+      end
+      SEL_PORT_CTRL: begin
+        current[0]   = cfg_q.port_en[aw_addr_q.index[gr_port_w(CFG)-1:0]];
+        current[2:1] = cfg_q.port_type[aw_addr_q.index[gr_port_w(CFG)-1:0]];
+      end
+      default: current = '0;
+    endcase
+    write_merged = merge_bytes(current, w_data_q, w_strb_q);
+  end
+
+  assign write_data = write_merged;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cfg_q              <= '0;
+      cfg_q.iterations   <= 2'd1;
+      cfg_q.class_strict <= CLASSES'(1);
+      for (int cls = 0; cls < CLASSES; cls++) begin
+        cfg_q.ibuf_alpha[cls] <= GR_ALPHA_ONE;
+        cfg_q.obuf_alpha[cls] <= GR_ALPHA_ONE;
+      end
+      iterations_q <= 2'd1;
+      irq_enable_q <= '0;
+    end else if (write_go) begin
+      unique case (aw_addr_q.sel)
+        SEL_CTRL: begin
+          iterations_q     <= write_data[1:0];
+          cfg_q.iterations <= (write_data[1:0] == 2'd0) ? 2'd1 : write_data[1:0];
+        end
+        SEL_IDENTITY: begin
+          cfg_q.own_group  <= write_data[7:0];
+          cfg_q.own_switch <= write_data[13:8];
+        end
+        SEL_CLASS_STRICT: cfg_q.class_strict <= write_data[CLASSES-1:0];
+        SEL_IRQ_ENABLE: irq_enable_q <= write_data[CAUSES-1:0];
+        SEL_THRESHOLD: begin
+          cfg_q.ibuf_alpha[aw_addr_q.index[gr_clog2(CLASSES)-1:0]] <= write_data[2:0];
+          cfg_q.obuf_alpha[aw_addr_q.index[gr_clog2(CLASSES)-1:0]] <= write_data[10:8];
+        end
+        SEL_PORT_CTRL: begin
+          cfg_q.port_en[aw_addr_q.index[gr_port_w(CFG)-1:0]]   <= write_data[0];
+          cfg_q.port_type[aw_addr_q.index[gr_port_w(CFG)-1:0]] <= write_data[2:1];
+        end
+        default: ;
+      endcase
+    end
+  end
+
+  assign cfg = cfg_q;
+
+  // DROP COUNTERS
+  gr_csr_drop #(
+      .CFG   (CFG),
+      .drop_t(drop_t)
+  ) u_drop (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .drop      (drop),
+      .cause_seen(cause_seen),
+      .count     (drop_count)
+  );
+
+  // INTERRUPT
+  // A new drop wins over a clear of the same bit in the same cycle.
+  logic [CAUSES-1:0] irq_clear;
+
+  assign irq_clear = (write_go && (aw_addr_q.sel == SEL_IRQ_STATUS)) ?
+      CAUSES'(w_data_q & {{8{w_strb_q[3]}}, {8{w_strb_q[2]}}, {8{w_strb_q[1]}}, {8{w_strb_q[0]}}}) :
+      '0;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      irq_status_q <= '0;
+    end else begin
+      irq_status_q <= (irq_status_q & ~irq_clear) | cause_seen;
+    end
+  end
+
+  assign irq = |(irq_status_q & irq_enable_q);
+
+  // ASSERTIONS
+  a_b_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    b_valid_q && !axil_req.b_ready |=> b_valid_q && $stable(
+      b_resp_q
+  ))
+  else $error("gr_csr: write response dropped before bready");
+
+  a_r_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (read_state_q == READ_RESP) && !axil_req.r_ready |=>
+        (read_state_q == READ_RESP) && $stable(
+      r_data_q
+  ) && $stable(
+      r_resp_q
+  ))
+  else $error("gr_csr: read response changed before rready");
+
+  a_swap_slot :
+  assert property (@(posedge clk) disable iff (!rst_n) rt_swap |-> !slot_phase_q)
+  else $error("gr_csr: swap pulse outside the first cycle of a slot");
+
+  a_swap_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) rt_swap |=> !rt_swap)
+  else $error("gr_csr: swap longer than one cycle");
+
+  a_table_write_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n) rt_wr.valid |-> !rt_swap && $past(
+      init_done && !rt_swap_busy
+  ))
+  else $error("gr_csr: table write while a swap is busy or before initialization");
+
+  a_table_read_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n) rt_rd.valid |-> !rt_swap && $past(
+      init_done && !rt_swap_busy
+  ))
+  else $error("gr_csr: table read while a swap is busy or before initialization");
+
+  a_table_read_answered :
+  assert property (@(posedge clk) disable iff (!rst_n) rt_rd.valid |-> ##[1:8] rt_rd_rsp.valid)
+  else $error("gr_csr: table read not answered within 8 cycles");
+
+  a_table_read_expected :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    rt_rd_rsp.valid |-> (read_state_q == READ_TABLE))
+  else $error("gr_csr: table read response with no read outstanding");
+
+  a_ctrl_known :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+      {
+        axil_req.aw_valid,
+        axil_req.w_valid,
+        axil_req.ar_valid,
+        axil_req.b_ready,
+        axil_req.r_ready,
+        rt_swap_busy,
+        init_done,
+        rt_rd_rsp.valid
+      }
+  ))
+  else $error("gr_csr: unknown control input");
+
+endmodule
