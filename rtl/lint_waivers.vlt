@@ -1,4 +1,16 @@
 `verilator_config
 
-// The named configurations are there for every build; each build uses one.
-lint_off -rule UNUSEDPARAM -file "*/rtl/pkg/gr_pkg.sv"
+// The package holds every named configuration and constant; each build uses some of them.
+lint_off -rule UNUSEDPARAM -file "*rtl/pkg/gr_pkg.sv"
+
+// Derived-width functions read only the fields of the configuration struct they need.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/pkg/gr_pkg.sv" -match "*function variable*cfg*"
+
+// The synchronizer output is the asynchronous reset of the core, so it is flopped by both kinds.
+lint_off -rule SYNCASYNCNET -file "*rtl/common/gr_rst_sync.sv"
+
+// The register file has no privileged registers, so AXI4-Lite protection bits are not checked.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/core/gr_core.sv" -match "*s_axil_*prot*"
+
+// Table reads are answered by port 0's route unit only; the other ports' answers are left open.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/core/gr_core.sv" -match "*rt_rd_rsp*"

@@ -66,7 +66,6 @@ module gr_core #(
 
   `GR_TYPEDEF_ALL(CFG)
 
-  localparam int unsigned VCS = gr_pkg::gr_vcs(CFG);
 
   // RESET
   logic core_rst_n;
