@@ -1,0 +1,9 @@
+rtl/pkg/gr_pkg.sv
++incdir+rtl/pkg
+rtl/common/gr_ram_sp.sv
+rtl/common/gr_ram_1r1w.sv
+rtl/common/gr_rr_arb.sv
+rtl/obuf/gr_obuf_free.sv
+rtl/obuf/gr_obuf_queues.sv
+rtl/obuf/gr_obuf.sv
+dv/unit/obuf/tb.sv

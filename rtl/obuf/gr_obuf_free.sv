@@ -1,0 +1,143 @@
+// Output buffer free list: a bump pointer, then a FIFO RAM of returned cells.
+module gr_obuf_free #(
+    parameter gr_pkg::gr_cfg_t CFG = gr_pkg::GR_CFG_FULL,
+    localparam int unsigned CELLS = CFG.obuf_cells,
+    localparam int unsigned ADDR_W = gr_pkg::gr_obuf_addr_w(CFG),
+    localparam int unsigned COUNT_W = gr_pkg::gr_obuf_count_w(CFG)
+) (
+    input  logic               clk,
+    input  logic               rst_n,
+    output logic               alloc_valid,
+    output logic [ ADDR_W-1:0] alloc_addr,
+    input  logic               take,
+    input  logic               release_valid,
+    input  logic [ ADDR_W-1:0] release_addr,
+    output logic [COUNT_W-1:0] free_count
+);
+
+  typedef logic [ADDR_W-1:0] addr_t;
+  typedef logic [COUNT_W-1:0] count_t;
+
+  function automatic addr_t next_addr(addr_t addr);
+    return (addr == addr_t'(CELLS - 1)) ? '0 : addr + 1'b1;
+  endfunction
+
+  // STATE
+  count_t bump_q;  // cells never handed out are bump_q and up
+  addr_t  fifo_head_q;
+  addr_t  fifo_tail_q;
+  count_t fifo_count_q;
+  logic   fetch_q;  // FIFO read in flight into the allocation register
+  logic   alloc_valid_q;
+  addr_t  alloc_addr_q;
+  count_t free_count_q;
+
+  // REFILL DECISION
+  // The allocation register is refilled in the cycle it is taken, so a cell
+  // arriving every slot always finds an address. With the list empty, a
+  // returned cell goes straight to the register, because the scheduler may
+  // admit a cell as soon as it sees the return.
+  logic   need;
+  logic   from_bump;
+  logic   from_fifo;
+  logic   from_release;
+  logic   fifo_push;
+  addr_t  fifo_rdata;
+
+  assign need         = (!alloc_valid_q || take) && !fetch_q;
+  assign from_bump    = need && (bump_q != count_t'(CELLS));
+  assign from_fifo    = need && !from_bump && (fifo_count_q != '0);
+  assign from_release = need && !from_bump && !from_fifo && release_valid;
+  assign fifo_push    = release_valid && !from_release;
+
+  gr_ram_1r1w #(
+      .DEPTH(CELLS),
+      .WIDTH(ADDR_W)
+  ) u_fifo_ram (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .wr_en  (fifo_push),
+      .wr_addr(fifo_tail_q),
+      .wr_data(release_addr),
+      .rd_en  (from_fifo),
+      .rd_addr(fifo_head_q),
+      .rd_data(fifo_rdata)
+  );
+
+  // POINTERS AND COUNTS
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bump_q        <= '0;
+      fifo_head_q   <= '0;
+      fifo_tail_q   <= '0;
+      fifo_count_q  <= '0;
+      fetch_q       <= 1'b0;
+      alloc_valid_q <= 1'b0;
+      alloc_addr_q  <= '0;
+      free_count_q  <= count_t'(CELLS);
+    end else begin
+      fetch_q <= from_fifo;
+
+      if (from_bump) begin
+        bump_q <= bump_q + 1'b1;
+      end
+
+      if (from_fifo) begin
+        fifo_head_q <= next_addr(fifo_head_q);
+      end
+
+      if (fifo_push) begin
+        fifo_tail_q <= next_addr(fifo_tail_q);
+      end
+
+      fifo_count_q <= fifo_count_q + count_t'(fifo_push) - count_t'(from_fifo);
+      free_count_q <= free_count_q + count_t'(release_valid) - count_t'(take);
+
+      if (fetch_q) begin
+        alloc_valid_q <= 1'b1;
+        alloc_addr_q  <= fifo_rdata;
+      end else if (from_bump) begin
+        alloc_valid_q <= 1'b1;
+        alloc_addr_q  <= addr_t'(bump_q);
+      end else if (from_release) begin
+        alloc_valid_q <= 1'b1;
+        alloc_addr_q  <= release_addr;
+      end else if (take) begin
+        alloc_valid_q <= 1'b0;
+      end
+    end
+  end
+
+  assign alloc_valid = alloc_valid_q;
+  assign alloc_addr  = alloc_addr_q;
+  assign free_count  = free_count_q;
+
+  // ASSERTIONS
+  a_take_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) take |-> alloc_valid_q)
+  else $error("gr_obuf_free: allocation from an empty free list");
+
+  a_no_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    release_valid |-> (free_count_q < count_t'(CELLS)))
+  else $error("gr_obuf_free: more cells returned than exist");
+
+  a_count_matches :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (COUNT_W + 1)'(free_count_q) == (COUNT_W + 1)'(CELLS) - (COUNT_W + 1)'(bump_q)
+      + (COUNT_W + 1)'(fifo_count_q) + (COUNT_W + 1)'(alloc_valid_q) + (COUNT_W + 1)'(fetch_q))
+  else $error("gr_obuf_free: free count disagrees with the list");
+
+  a_ctrl_known :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown({take, release_valid}))
+  else $error("gr_obuf_free: unknown control");
+
+  a_release_known :
+  assert property (@(posedge clk) disable iff (!rst_n) release_valid |-> !$isunknown(release_addr))
+  else $error("gr_obuf_free: unknown returned address");
+
+  a_alloc_known :
+  assert property (@(posedge clk) disable iff (!rst_n) alloc_valid_q |-> !$isunknown(alloc_addr_q))
+  else $error("gr_obuf_free: unknown free address");
+
+endmodule

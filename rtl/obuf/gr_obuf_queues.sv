@@ -1,0 +1,262 @@
+// Output buffer packet queues: two-entry flop fronts over linked packet RAMs.
+module gr_obuf_queues #(
+    parameter gr_pkg::gr_cfg_t CFG = gr_pkg::GR_CFG_FULL,
+    parameter type info_t = logic,
+    parameter type desc_t = logic,
+    parameter int unsigned QUEUES = 2,
+    localparam int unsigned CELLS = CFG.obuf_cells,
+    localparam int unsigned ADDR_W = gr_pkg::gr_obuf_addr_w(CFG),
+    localparam int unsigned COUNT_W = gr_pkg::gr_obuf_count_w(CFG),
+    localparam int unsigned QUEUE_W = gr_pkg::gr_clog2(QUEUES)
+) (
+    input  logic                clk,
+    input  logic                rst_n,
+    input  logic                splice_valid,
+    input  logic  [QUEUE_W-1:0] splice_queue,
+    input  desc_t               splice_desc,
+    input  logic  [ QUEUES-1:0] pop,
+    output logic  [ QUEUES-1:0] head_valid,
+    output desc_t [ QUEUES-1:0] head_desc
+);
+
+  localparam int unsigned FRONT = 2;
+
+  typedef logic [ADDR_W-1:0] addr_t;
+  typedef logic [COUNT_W-1:0] count_t;
+  typedef logic [$clog2(FRONT + 1)-1:0] front_count_t;
+  typedef logic [QUEUE_W-1:0] queue_t;
+
+  // STATE
+  // A queue is its front entries, then fetch_pid, then the packets linked
+  // behind it in the next-packet RAM. rest_q counts the packets outside the
+  // front, including one being fetched.
+  desc_t        [QUEUES-1:0][FRONT-1:0] front_q;
+  front_count_t [QUEUES-1:0]            front_count_q;
+  count_t       [QUEUES-1:0]            rest_q;
+  addr_t        [QUEUES-1:0]            fetch_pid_q;
+  addr_t        [QUEUES-1:0]            rest_tail_q;
+  logic         [QUEUES-1:0]            busy_q;
+
+  // REFILL ARBITER
+  logic         [QUEUES-1:0]            demand;
+  logic                                 grant_valid;
+  logic         [QUEUES-1:0]            grant;
+  queue_t                               grant_index;
+  queue_t                               grant_next;
+  queue_t                               pointer_q;
+
+  always_comb begin
+    for (int q = 0; q < QUEUES; q++) begin
+      demand[q] = (front_count_q[q] < front_count_t'(FRONT)) && (rest_q[q] != '0) && !busy_q[q];
+    end
+  end
+
+  gr_rr_arb #(
+      .N(QUEUES)
+  ) u_arb (
+      .request     (demand),
+      .pointer     (pointer_q),
+      .valid       (grant_valid),
+      .grant       (grant),
+      .index       (grant_index),
+      .next_pointer(grant_next)
+  );
+
+  // SPLICE ROUTING
+  // A splice goes straight to the front only when nothing is behind the front
+  // and the front has room after this cycle's pop. Per-queue values are picked
+  // by one-hot AND-OR so no index can read past the last queue.
+  logic  [QUEUES-1:0] splice_here;
+  logic  [QUEUES-1:0] to_front;
+  logic  [QUEUES-1:0] to_rest;
+  logic  [QUEUES-1:0] link_behind;
+  addr_t              link_addr;
+  addr_t              fetch_addr;
+
+  always_comb begin
+    link_addr  = '0;
+    fetch_addr = '0;
+    for (int q = 0; q < QUEUES; q++) begin
+      splice_here[q] = splice_valid && (splice_queue == queue_t'(q));
+      to_front[q]    = splice_here[q] && (rest_q[q] == '0)
+          && ((front_count_q[q] - front_count_t'(pop[q])) < front_count_t'(FRONT));
+      to_rest[q] = splice_here[q] && !to_front[q];
+      link_behind[q] = to_rest[q] && (rest_q[q] != '0);
+      if (link_behind[q]) begin
+        link_addr |= rest_tail_q[q];
+      end
+      if (grant[q]) begin
+        fetch_addr |= fetch_pid_q[q];
+      end
+    end
+  end
+
+  // PACKET RAMS
+  // Both are indexed by the packet's first cell. Info is written when a packet
+  // joins the linked part of a queue, the link when another joins behind it.
+  info_t info_rdata;
+  addr_t next_rdata;
+
+  gr_ram_1r1w #(
+      .DEPTH(CELLS),
+      .WIDTH($bits(info_t))
+  ) u_info_ram (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .wr_en  (|to_rest),
+      .wr_addr(splice_desc.pid),
+      .wr_data(splice_desc.info),
+      .rd_en  (grant_valid),
+      .rd_addr(fetch_addr),
+      .rd_data(info_rdata)
+  );
+
+  gr_ram_1r1w #(
+      .DEPTH(CELLS),
+      .WIDTH(ADDR_W)
+  ) u_next_ram (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .wr_en  (|link_behind),
+      .wr_addr(link_addr),
+      .wr_data(splice_desc.pid),
+      .rd_en  (grant_valid),
+      .rd_addr(fetch_addr),
+      .rd_data(next_rdata)
+  );
+
+  // REFILL RESULT
+  // The fetched packet's first cell is the fetch pointer of its queue, which
+  // does not move while the fetch is in flight.
+  logic  [QUEUES-1:0] refill_done_q;
+  desc_t              fetched;
+
+  always_comb begin
+    fetched      = '0;
+    fetched.info = info_rdata;
+    for (int q = 0; q < QUEUES; q++) begin
+      if (refill_done_q[q]) begin
+        fetched.pid |= fetch_pid_q[q];
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pointer_q     <= '0;
+      refill_done_q <= '0;
+    end else begin
+      refill_done_q <= grant;
+      if (grant_valid) begin
+        pointer_q <= grant_next;
+      end
+    end
+  end
+
+  // QUEUE UPDATE
+  for (genvar q = 0; q < QUEUES; q++) begin : g_queue
+    logic         refill_done;
+    logic         append;
+    desc_t        append_desc;
+    front_count_t kept;
+
+    assign refill_done = refill_done_q[q];
+    assign append      = refill_done || to_front[q];
+    assign append_desc = refill_done ? fetched : splice_desc;
+    assign kept        = front_count_q[q] - front_count_t'(pop[q]);
+
+    // Front payload needs no reset, front_count_q qualifies it.
+    always_ff @(posedge clk) begin
+      if (pop[q]) begin
+        front_q[q][0] <= front_q[q][1];
+      end
+      if (append) begin
+        front_q[q][kept[0]] <= append_desc;
+      end
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        front_count_q[q] <= '0;
+        rest_q[q]        <= '0;
+        fetch_pid_q[q]   <= '0;
+        rest_tail_q[q]   <= '0;
+        busy_q[q]        <= 1'b0;
+      end else begin
+        front_count_q[q] <= kept + front_count_t'(append);
+        rest_q[q]        <= rest_q[q] + count_t'(to_rest[q]) - count_t'(refill_done);
+
+        if (grant[q]) begin
+          busy_q[q] <= 1'b1;
+        end else if (refill_done) begin
+          busy_q[q] <= 1'b0;
+        end
+
+        // The next-packet word is only meaningful while another packet was
+        // already queued behind the one just fetched.
+        if (refill_done && (rest_q[q] > count_t'(1))) begin
+          fetch_pid_q[q] <= next_rdata;
+        end else if (to_rest[q] && ((rest_q[q] == '0) || refill_done)) begin
+          fetch_pid_q[q] <= splice_desc.pid;
+        end
+
+        if (to_rest[q]) begin
+          rest_tail_q[q] <= splice_desc.pid;
+        end
+      end
+    end
+
+    assign head_valid[q] = (front_count_q[q] != '0);
+    assign head_desc[q]  = front_q[q][0];
+
+    // ASSERTIONS
+    a_pop_nonempty :
+    assert property (@(posedge clk) disable iff (!rst_n) pop[q] |-> head_valid[q])
+    else $error("gr_obuf_queues: pop of empty queue %0d", q);
+
+    a_front_bound :
+    assert property (@(posedge clk) disable iff (!rst_n) front_count_q[q] <= front_count_t'(FRONT))
+    else $error("gr_obuf_queues: front overflow in queue %0d", q);
+
+    a_no_append_overflow :
+    assert property (@(posedge clk) disable iff (!rst_n) append |-> (kept < front_count_t'(FRONT)))
+    else $error("gr_obuf_queues: append to a full front in queue %0d", q);
+
+    a_rest_bound :
+    assert property (@(posedge clk) disable iff (!rst_n) rest_q[q] <= count_t'(CELLS))
+    else $error("gr_obuf_queues: linked part of queue %0d overflows", q);
+
+    a_fetched_known :
+    assert property (@(posedge clk) disable iff (!rst_n) refill_done |-> !$isunknown(info_rdata))
+    else $error("gr_obuf_queues: fetched an unwritten packet in queue %0d", q);
+
+    a_next_known :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      (refill_done && (rest_q[q] > count_t'(1))) |-> !$isunknown(
+        next_rdata
+    ))
+    else $error("gr_obuf_queues: unwritten packet link in queue %0d", q);
+  end
+
+  a_splice_known :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown({splice_valid, pop}))
+  else $error("gr_obuf_queues: unknown control");
+
+  a_splice_fields_known :
+  assert property (@(posedge clk) disable iff (!rst_n) splice_valid |-> !$isunknown(
+      {splice_queue, splice_desc}
+  ))
+  else $error("gr_obuf_queues: unknown splice");
+
+  a_splice_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    splice_valid |-> (splice_queue < queue_t'(QUEUES)))
+  else $error("gr_obuf_queues: splice to a missing queue");
+
+  a_grant_onehot :
+  assert property (@(posedge clk) disable iff (!rst_n) grant_valid |-> ($onehot(
+      grant
+  ) && grant[grant_index]))
+  else $error("gr_obuf_queues: refill grant not one-hot");
+
+endmodule
