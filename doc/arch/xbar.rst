@@ -32,9 +32,10 @@ Ports
 Pipeline
 --------
 
-The select is split in two. The low ``LOW_W = ceil(log2(P) / 2)`` bits pick a
-member within a group of ``2**LOW_W`` inputs, and the remaining high bits pick
-the group. The low half gets the extra bit when the select width is odd.
+The three register stages follow the architecture: the input buses, the same
+buses again half way across the array, and the outputs. No stage holds
+per-output partial results, so the flop count grows with the ports rather
+than with ports times groups.
 
 .. list-table::
    :header-rows: 1
@@ -46,17 +47,15 @@ the group. The low half gets the extra bit when the select width is odd.
      - ``in_q``, ``in_valid_q``, ``sel_valid_q``, ``sel_src_q``
      - none (input buses and selects)
    * - t+1
-     - ``mid_q[group]``, ``mid_valid_q``, ``mid_group_q`` in each ``gr_xbar_out``
-     - one tree per group, over the group's members
+     - ``bus_q``, ``bus_valid_q``, ``mid_sel_valid_q``, ``mid_sel_src_q``
+     - none (wire from the array edge to its middle)
    * - t+2
      - ``out_q``, ``out_valid_q`` in each ``gr_xbar_out``
-     - one tree over the group winners
+     - one full tree per output over all input buses
 
-A beat on ``in_beat`` in cycle t is on ``out_beat`` in cycle t+3.
-
-At full size (64 ports) both halves are 8:1 trees of three mux levels, so the
-two register-to-register stages have the same logic depth and differ only in
-wire. In the layout build (8 ports) the split is 4:1 then 2:1.
+A beat on ``in_beat`` in cycle t is on ``out_beat`` in cycle t+3. The last
+stage holds the six mux levels of a 64:1 tree plus the wire from the middle
+of the array to the far edge.
 
 Payload flops have no reset. Every valid bit and select is reset, and each
 stage's valid is the AND of the previous stage's reset flops and the muxed
@@ -77,25 +76,15 @@ beat).
      - 2,233,728
    * - stage 1 flops (64 beats, 64 valids, 64 selects of 7 bits)
      - 35,968
-   * - stage 2 flops (64 outputs x 8 groups x 554, plus valid and group select)
-     - 283,904
+   * - stage 2 flops (the same again, half way across)
+     - 35,968
    * - stage 3 flops (64 beats and valids)
      - 35,520
 
-One output (``gr_xbar_out`` at 64 ports, 554-bit beats) was synthesized alone
-for the slow ASAP7 corner at 2,083 ps. It came to 25,664 cells, 4,990 of them
-registers, with an area of 4,136 um2 and 516 ps of slack by the synthesis
-estimate. That estimate has no wire from the input registers across the
-array, which is the part the middle register is there to absorb. The whole
-crossbar is 64 of these plus the stage 1 registers, about 0.27 mm2.
-
-The middle register holds eight group winners per output, which is most of the
-flop count. We keep it because it is the only way to cut a 64:1 tree halfway
-with equal depth on both sides. A cheaper alternative is to register the input
-buses a second time halfway across the array and put the whole tree in the last
-stage. That saves about 250,000 flops but leaves six mux levels plus the
-longest wire in one cycle. The slack above suggests the logic would fit, but the wire has not
-been measured, so we have not made the change.
+Synthesis and timing of the crossbar have not been run with this structure.
+An earlier version with a per-output middle register (eight group winners per
+output) was synthesized for one output only, and it is not a figure for this
+design.
 
 Assertions
 ----------

@@ -20,19 +20,11 @@ module gr_xbar #(
   // valid is gated by a reset flop so stale payload never shows as valid.
   cell_beat_t [P-1:0] in_q;
   logic       [P-1:0] in_valid_q;
-  cell_beat_t [P-1:0] in_view;
   logic       [P-1:0] sel_valid_q;
   port_t      [P-1:0] sel_src_q;
 
   always_ff @(posedge clk) begin
     in_q <= in_beat;
-  end
-
-  always_comb begin
-    for (int port = 0; port < P; port++) begin
-      in_view[port]       = in_q[port];
-      in_view[port].valid = in_valid_q[port];
-    end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -49,7 +41,40 @@ module gr_xbar #(
     end
   end
 
-  // STAGES 2 AND 3: ONE TREE PER OUTPUT
+  // STAGE 2: BUSES HALF WAY ACROSS THE ARRAY
+  // Every input bus and output select is registered again at the middle of
+  // the array, so the wire from either edge is cut. No stage holds per-output
+  // partial results.
+  cell_beat_t [P-1:0] bus_q;
+  logic       [P-1:0] bus_valid_q;
+  cell_beat_t [P-1:0] bus_view;
+  logic       [P-1:0] mid_sel_valid_q;
+  port_t      [P-1:0] mid_sel_src_q;
+
+  always_ff @(posedge clk) begin
+    bus_q <= in_q;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bus_valid_q     <= '0;
+      mid_sel_valid_q <= '0;
+      mid_sel_src_q   <= '0;
+    end else begin
+      bus_valid_q     <= in_valid_q;
+      mid_sel_valid_q <= sel_valid_q;
+      mid_sel_src_q   <= sel_src_q;
+    end
+  end
+
+  always_comb begin
+    for (int port = 0; port < P; port++) begin
+      bus_view[port]       = bus_q[port];
+      bus_view[port].valid = bus_valid_q[port];
+    end
+  end
+
+  // STAGE 3: ONE TREE PER OUTPUT
   for (genvar out = 0; out < P; out++) begin : g_out
     gr_xbar_out #(
         .PORTS      (P),
@@ -57,9 +82,9 @@ module gr_xbar #(
     ) u_out (
         .clk      (clk),
         .rst_n    (rst_n),
-        .inputs   (in_view),
-        .sel_valid(sel_valid_q[out]),
-        .sel_src  (sel_src_q[out]),
+        .inputs   (bus_view),
+        .sel_valid(mid_sel_valid_q[out]),
+        .sel_src  (mid_sel_src_q[out]),
         .out_beat (out_beat[out])
     );
   end
