@@ -1,0 +1,11 @@
+rtl/pkg/gr_pkg.sv
++incdir+rtl/pkg
+rtl/common/gr_ram_sp.sv
+rtl/common/gr_ram_1r1w.sv
+rtl/common/gr_fifo.sv
+rtl/common/gr_rr_arb.sv
+rtl/ibuf/gr_ibuf_credit.sv
+rtl/ibuf/gr_ibuf_free.sv
+rtl/ibuf/gr_ibuf_announce.sv
+rtl/ibuf/gr_ibuf.sv
+dv/unit/ibuf/tb_ibuf.sv

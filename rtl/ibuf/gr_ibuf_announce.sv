@@ -1,0 +1,325 @@
+// Per-VOQ packet state and the announce pipeline towards the scheduler.
+module gr_ibuf_announce #(
+    parameter gr_pkg::gr_cfg_t CFG = gr_pkg::GR_CFG_FULL,
+    parameter type ann_t = logic,
+    localparam int unsigned VOQ_W = gr_pkg::gr_voq_w(CFG),
+    localparam int unsigned ADDR_W = gr_pkg::gr_ibuf_addr_w(CFG),
+    localparam int unsigned CELLS_W = gr_pkg::gr_cells_w(CFG)
+) (
+    input  logic               clk,
+    input  logic               rst_n,
+    input  logic               slot_start,
+    // Packet linked, second cycle of a slot
+    input  logic               link_valid,
+    input  logic [  VOQ_W-1:0] link_voq,
+    input  logic [CELLS_W-1:0] link_cells,
+    input  logic [ ADDR_W-1:0] link_last,
+    output logic               link_empty,
+    // Head cell read for a dequeue, second cycle of a slot
+    input  logic               deq_valid,
+    input  logic [  VOQ_W-1:0] deq_voq,
+    input  logic               deq_last,
+    // Same dequeue one cycle later: does the VOQ hold more cells
+    input  logic [  VOQ_W-1:0] remain_voq,
+    input  logic               remain_last,
+    output logic               remain,
+    // Reads of the shared pointer RAMs
+    output logic               tail_rd_en,
+    output logic [  VOQ_W-1:0] tail_rd_addr,
+    input  logic [ ADDR_W-1:0] tail_rd_data,
+    output logic               link_rd_en,
+    output logic [ ADDR_W-1:0] link_rd_addr,
+    input  logic [CELLS_W-1:0] link_next_cells,
+    input  logic [ ADDR_W-1:0] link_next_last,
+    output ann_t               ann
+);
+
+  import gr_pkg::*;
+
+  localparam int unsigned PORTS = CFG.ports;
+  localparam int unsigned VCS = gr_vcs(CFG);
+  localparam int unsigned VOQS = gr_voqs(CFG);
+  localparam int unsigned PORT_W = gr_port_w(CFG);
+  localparam int unsigned VC_IDX_W = gr_clog2(VCS);
+  localparam int unsigned VC_W = GR_VC_W;
+  localparam int unsigned ANN_W = $clog2(CFG.ann_depth + 1);
+  localparam logic [ANN_W-1:0] ANN_DEPTH = ANN_W'(CFG.ann_depth);
+
+  // Oldest unannounced packet of a VOQ
+  typedef struct packed {
+    logic [CELLS_W-1:0] cells;
+    logic [ADDR_W-1:0]  last;
+  } pkt_ref_t;
+
+  typedef struct packed {
+    logic                valid;
+    logic [VOQ_W-1:0]    voq;
+    logic [PORT_W-1:0]   port;
+    logic [VC_IDX_W-1:0] vc;
+  } stage_t;
+
+  function automatic logic [VOQ_W-1:0] voq_of(logic [PORT_W-1:0] port, logic [VC_IDX_W-1:0] vc);
+    return VOQ_W'(port) * VOQ_W'(VCS) + VOQ_W'(vc);
+  endfunction
+
+  // PER VOQ STATE
+  // pending: linked packets not yet announced, the oldest held in the pointer RAM.
+  // announced: packets announced and not yet fully dequeued.
+  logic     [ VOQS-1:0]            pending_q;
+  logic     [ VOQS-1:0][ANN_W-1:0] announced_q;
+
+  // Pipeline: pick (first cycle of a slot), pointer and tail read, announce, next
+  // packet read, pointer write.
+  stage_t                          pick;
+  stage_t                          stage1_q;
+  stage_t                          stage2_q;
+  logic                            stage3_valid_q;
+  logic     [VOQ_W-1:0]            stage3_voq_q;
+  logic                            stage3_next_q;
+  logic                            stage4_valid_q;
+  logic     [VOQ_W-1:0]            stage4_voq_q;
+  pkt_ref_t                        stage4_next_q;
+  pkt_ref_t                        ann_ptr_rd_data;
+  pkt_ref_t                        current;
+  logic                            has_next;
+  logic                            cancel;
+
+  // ELIGIBILITY
+  // The pick two cycles back is not yet counted in announced_q, so it is added here.
+  logic     [PORTS-1:0][  VCS-1:0] eligible;
+  logic     [PORTS-1:0]            port_any;
+
+  always_comb begin
+    for (int port = 0; port < PORTS; port++) begin
+      for (int vc = 0; vc < VCS; vc++) begin
+        int unsigned voq;
+        logic        in_flight;
+        voq = port * VCS + vc;
+        in_flight = stage2_q.valid && (stage2_q.voq == VOQ_W'(voq));
+        eligible[port][vc] = pending_q[voq] && ((announced_q[voq] + ANN_W'(in_flight)) < ANN_DEPTH);
+      end
+      port_any[port] = |eligible[port];
+    end
+  end
+
+  // ROUND ROBIN PICK
+  // Flat round robin over (port, vc) in two levels: the rest of the pointer's
+  // port first, then the next port with any eligible VOQ, lowest VC first.
+  logic [  PORT_W-1:0] port_ptr_q;
+  logic [VC_IDX_W-1:0] vc_ptr_q;
+  logic [     VCS-1:0] own_upper;
+  logic                own_hit;
+  logic [  PORT_W-1:0] port_rr_pointer;
+  logic                port_rr_valid;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // The one-hot grant and the arbiter's pointer are not used: the pointer moves
+  // with the (port, vc) pick instead.
+  logic [   PORTS-1:0] port_rr_grant;
+  logic [  PORT_W-1:0] port_rr_index;
+  logic [  PORT_W-1:0] port_rr_next;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [     VCS-1:0] pick_vector;
+  logic [VC_IDX_W-1:0] pick_vc;
+
+  always_comb begin
+    for (int vc = 0; vc < VCS; vc++) begin
+      own_upper[vc] = eligible[port_ptr_q][vc] && (VC_IDX_W'(vc) >= vc_ptr_q);
+    end
+  end
+
+  assign own_hit         = |own_upper;
+  assign port_rr_pointer = (port_ptr_q == PORT_W'(PORTS - 1)) ? '0 : port_ptr_q + 1'b1;
+
+  gr_rr_arb #(
+      .N(PORTS)
+  ) u_port_arb (
+      .request     (port_any),
+      .pointer     (port_rr_pointer),
+      .valid       (port_rr_valid),
+      .grant       (port_rr_grant),
+      .index       (port_rr_index),
+      .next_pointer(port_rr_next)
+  );
+
+  always_comb begin
+    pick_vector = own_hit ? own_upper : eligible[port_rr_index];
+    pick_vc     = '0;
+    for (int vc = VCS - 1; vc >= 0; vc--) begin
+      if (pick_vector[vc]) begin
+        pick_vc = VC_IDX_W'(vc);
+      end
+    end
+    pick.valid = slot_start && port_rr_valid;
+    pick.port  = own_hit ? port_ptr_q : port_rr_index;
+    pick.vc    = pick_vc;
+    pick.voq   = voq_of(pick.port, pick_vc);
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      port_ptr_q <= '0;
+      vc_ptr_q   <= '0;
+    end else if (pick.valid) begin
+      if (pick.vc == VC_IDX_W'(VCS - 1)) begin
+        port_ptr_q <= (pick.port == PORT_W'(PORTS - 1)) ? '0 : pick.port + 1'b1;
+        vc_ptr_q   <= '0;
+      end else begin
+        port_ptr_q <= pick.port;
+        vc_ptr_q   <= pick.vc + 1'b1;
+      end
+    end
+  end
+
+  // ANNOUNCE POINTER RAM
+  // A link into a VOQ with nothing pending writes it in the second cycle of a slot,
+  // the step to the next packet writes it in the first.
+  logic                 ann_ptr_wr_en;
+  logic     [VOQ_W-1:0] ann_ptr_wr_addr;
+  pkt_ref_t             ann_ptr_wr_data;
+  logic                 link_sets_ptr;
+
+  assign link_sets_ptr = link_valid && !pending_q[link_voq];
+
+  always_comb begin
+    ann_ptr_wr_en   = 1'b0;
+    ann_ptr_wr_addr = link_voq;
+    ann_ptr_wr_data = '{cells: link_cells, last: link_last};
+    if (link_sets_ptr) begin
+      ann_ptr_wr_en = 1'b1;
+    end else if (stage4_valid_q) begin
+      ann_ptr_wr_en   = 1'b1;
+      ann_ptr_wr_addr = stage4_voq_q;
+      ann_ptr_wr_data = stage4_next_q;
+    end
+  end
+
+  gr_ram_1r1w #(
+      .DEPTH(VOQS),
+      .WIDTH($bits(pkt_ref_t))
+  ) u_ann_ptr_ram (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .wr_en  (ann_ptr_wr_en),
+      .wr_addr(ann_ptr_wr_addr),
+      .wr_data(ann_ptr_wr_data),
+      .rd_en  (stage1_q.valid),
+      .rd_addr(stage1_q.voq),
+      .rd_data(ann_ptr_rd_data)
+  );
+
+  // PIPELINE
+  // A VOQ can be picked again in the next slot before its pointer RAM word is
+  // rewritten. The later pick takes the next packet from stage 4 instead, and it
+  // is cancelled in stage 1 when the earlier pick found no next packet.
+  assign cancel = stage3_valid_q && !stage3_next_q && (stage3_voq_q == stage1_q.voq);
+  assign current = (stage4_valid_q && (stage4_voq_q == stage2_q.voq)) ? stage4_next_q
+                                                                      : ann_ptr_rd_data;
+
+  // The tail was read in the same cycle as any link's tail write, so a packet linked
+  // up to the pointer read is seen here as a next packet.
+  assign has_next = (tail_rd_data != current.last);
+
+  assign tail_rd_en = stage1_q.valid;
+  assign tail_rd_addr = stage1_q.voq;
+  assign link_rd_en = stage2_q.valid && has_next;
+  assign link_rd_addr = current.last;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stage1_q       <= '0;
+      stage2_q       <= '0;
+      stage3_valid_q <= 1'b0;
+      stage3_voq_q   <= '0;
+      stage3_next_q  <= 1'b0;
+      stage4_valid_q <= 1'b0;
+      stage4_voq_q   <= '0;
+      stage4_next_q  <= '0;
+      ann            <= '0;
+    end else begin
+      stage1_q       <= pick;
+      stage2_q       <= stage1_q;
+      stage2_q.valid <= stage1_q.valid && !cancel;
+      stage3_valid_q <= stage2_q.valid;
+      stage3_voq_q   <= stage2_q.voq;
+      stage3_next_q  <= has_next;
+      stage4_valid_q <= stage3_valid_q && stage3_next_q;
+      stage4_voq_q   <= stage3_voq_q;
+      stage4_next_q  <= '{cells: link_next_cells, last: link_next_last};
+
+      ann.valid      <= stage2_q.valid;
+      ann.port       <= stage2_q.port;
+      ann.vc         <= VC_W'(stage2_q.vc);
+      ann.cells      <= current.cells;
+    end
+  end
+
+  // STATE UPDATE
+  logic [VOQS-1:0] announce_hit;
+  logic [VOQS-1:0] dequeue_hit;
+  logic [VOQS-1:0] link_hit;
+
+  always_comb begin
+    for (int voq = 0; voq < VOQS; voq++) begin
+      announce_hit[voq] = stage2_q.valid && (stage2_q.voq == VOQ_W'(voq));
+      dequeue_hit[voq]  = deq_valid && deq_last && (deq_voq == VOQ_W'(voq));
+      link_hit[voq]     = link_valid && (link_voq == VOQ_W'(voq));
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pending_q   <= '0;
+      announced_q <= '0;
+    end else begin
+      for (int voq = 0; voq < VOQS; voq++) begin
+        announced_q[voq] <= announced_q[voq] + ANN_W'(announce_hit[voq]) - ANN_W'(dequeue_hit[voq]);
+        if (link_hit[voq]) begin
+          pending_q[voq] <= 1'b1;
+        end else if (announce_hit[voq] && !has_next) begin
+          pending_q[voq] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // A dequeue and a link meet only in the second cycle of a slot, where the link
+  // still sees the cell being dequeued and appends behind it.
+  assign link_empty = !pending_q[link_voq] && (announced_q[link_voq] == '0);
+  assign remain     = !remain_last || pending_q[remain_voq] || (announced_q[remain_voq] != '0);
+
+  // ASSERTIONS
+  a_link_phase :
+  assert property (@(posedge clk) disable iff (!rst_n) link_valid |-> !slot_start)
+  else $error("gr_ibuf_announce: link outside the second cycle of a slot");
+
+  a_deq_phase :
+  assert property (@(posedge clk) disable iff (!rst_n) deq_valid |-> !slot_start)
+  else $error("gr_ibuf_announce: dequeue update outside the second cycle of a slot");
+
+  a_deq_announced :
+  assert property (@(posedge clk) disable iff (!rst_n) deq_valid |-> (announced_q[deq_voq] != '0))
+  else $error("gr_ibuf_announce: dequeue from a VOQ with no announced cell");
+
+  a_pick_pending :
+  assert property (@(posedge clk) disable iff (!rst_n) pick.valid |-> pending_q[pick.voq])
+  else $error("gr_ibuf_announce: pick of a VOQ with nothing pending");
+
+  a_ann_depth :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    stage2_q.valid |-> (announced_q[stage2_q.voq] < ANN_DEPTH) && pending_q[stage2_q.voq])
+  else $error("gr_ibuf_announce: announce beyond the announce depth");
+
+  a_ann_cells :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ann.valid |-> (ann.cells != '0) && (ann.cells <= CELLS_W'(CFG.max_pkt_cells)))
+  else $error("gr_ibuf_announce: announced cell count out of range");
+
+  a_ann_ptr_port :
+  assert property (@(posedge clk) disable iff (!rst_n) !(link_sets_ptr && stage4_valid_q))
+  else $error("gr_ibuf_announce: two announce pointer writes in one cycle");
+
+  a_pick_phase :
+  assert property (@(posedge clk) disable iff (!rst_n) stage2_q.valid |-> slot_start)
+  else $error("gr_ibuf_announce: announce pipeline out of phase");
+
+endmodule
