@@ -7,6 +7,27 @@ rtl/common/gr_rr_arb.sv
 rtl/common/gr_crc16.sv
 rtl/common/gr_rst_sync.sv
 rtl/common/gr_delay.sv
+rtl/ingress/gr_ingress.sv
+rtl/route/gr_route.sv
+rtl/ibuf/gr_ibuf_credit.sv
+rtl/ibuf/gr_ibuf_free.sv
+rtl/ibuf/gr_ibuf_announce.sv
+rtl/ibuf/gr_ibuf.sv
+rtl/sched/gr_sched_xpoint.sv
+rtl/sched/gr_sched_row.sv
+rtl/sched/gr_sched_admit.sv
+rtl/sched/gr_sched_class_pick.sv
+rtl/sched/gr_sched_out.sv
+rtl/sched/gr_sched.sv
+rtl/xbar/gr_xbar_tree.sv
+rtl/xbar/gr_xbar_out.sv
+rtl/xbar/gr_xbar.sv
+rtl/obuf/gr_obuf_free.sv
+rtl/obuf/gr_obuf_queues.sv
+rtl/obuf/gr_obuf.sv
+rtl/egress/gr_egress.sv
+rtl/csr/gr_csr_drop.sv
+rtl/csr/gr_csr.sv
 rtl/core/gr_in_slice.sv
 rtl/core/gr_out_slice.sv
 rtl/core/gr_core.sv

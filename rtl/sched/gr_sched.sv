@@ -1,0 +1,379 @@
+// Pipelined iSLIP scheduler with overlapped match engines and output admission.
+module gr_sched #(
+    parameter gr_pkg::gr_cfg_t CFG = gr_pkg::GR_CFG_FULL,
+    parameter type ann_t = logic,
+    parameter type deq_t = logic,
+    parameter type xb_sel_t = logic,
+    parameter type ob_free_t = logic,
+    parameter type csr_cfg_t = logic,
+    localparam int unsigned P = CFG.ports
+) (
+    input  logic             clk,
+    // rst_n also disables the assertions, which lint counts as a synchronous use
+    /* verilator lint_off SYNCASYNCNET */
+    input  logic             rst_n,
+    /* verilator lint_on SYNCASYNCNET */
+    input  csr_cfg_t         cfg,
+    input  ann_t     [P-1:0] ann,
+    output deq_t     [P-1:0] deq,
+    output xb_sel_t  [P-1:0] xb_sel,
+    input  ob_free_t [P-1:0] ob_free
+);
+
+  localparam int unsigned V = gr_pkg::gr_vcs(CFG);
+  localparam int unsigned C = CFG.classes;
+  localparam int unsigned NE = CFG.max_iter;
+  localparam int unsigned RANKS = 2 * NE;
+  localparam int unsigned PW = gr_pkg::gr_port_w(CFG);
+  localparam int unsigned VIW = gr_pkg::gr_clog2(V);
+  localparam int unsigned CLW = gr_pkg::gr_clog2(C);
+  localparam int unsigned EW = gr_pkg::gr_clog2(NE);
+  localparam int unsigned RKW = gr_pkg::gr_clog2(RANKS);
+  localparam int unsigned CW = gr_pkg::gr_cells_w(CFG);
+  localparam int unsigned LEFT_W = $clog2(NE + 1);
+  localparam int unsigned VCW = gr_pkg::GR_VC_W;
+
+  // SLOT PHASE
+  // Phase 0 grants, phase 1 accepts. Matches issue at phase 0.
+  logic accept_phase;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      accept_phase <= 1'b0;
+    end else begin
+      accept_phase <= !accept_phase;
+    end
+  end
+
+  // ITERATION COUNT
+  logic [LEFT_W-1:0] iterations;
+
+  always_comb begin
+    if (cfg.iterations == '0) begin
+      iterations = LEFT_W'(1);
+    end else if (int'(cfg.iterations) > int'(NE)) begin
+      iterations = LEFT_W'(NE);
+    end else begin
+      iterations = LEFT_W'(cfg.iterations);
+    end
+  end
+
+  // MATCH ENGINES
+  // Each engine holds one match and runs one iteration per slot. left counts the
+  // iterations still to run, including the current slot, so the youngest engine has the
+  // largest value and the engine at 1 issues at the end of the slot.
+  logic [NE-1:0]             engine_active_q;
+  logic [NE-1:0]             engine_first_q;
+  logic [NE-1:0][LEFT_W-1:0] engine_left_q;
+  logic [NE-1:0]             engine_issue;
+  logic [NE-1:0][   RKW-1:0] engine_rank;
+  logic [NE-1:0][    PW-1:0] engine_offset;
+  logic [NE-1:0][    EW-1:0] order_young;
+  logic [NE-1:0][    EW-1:0] order_old;
+
+  always_comb begin
+    for (int e = 0; e < NE; e++) begin
+      engine_issue[e] = accept_phase && engine_active_q[e] && (engine_left_q[e] == LEFT_W'(1));
+    end
+  end
+
+  always_comb begin
+    int active_count;
+    int young_position[NE];
+    int old_position  [NE];
+    active_count = 0;
+    for (int e = 0; e < NE; e++) begin
+      if (engine_active_q[e]) begin
+        active_count++;
+      end
+    end
+    for (int e = 0; e < NE; e++) begin
+      int younger;
+      int older;
+      int idle_before;
+      younger     = 0;
+      older       = 0;
+      idle_before = 0;
+      for (int other = 0; other < NE; other++) begin
+        if (engine_active_q[other] && (engine_left_q[other] > engine_left_q[e])) begin
+          younger++;
+        end
+        if (engine_active_q[other] && (engine_left_q[other] < engine_left_q[e])) begin
+          older++;
+        end
+        if (!engine_active_q[other] && (other < e)) begin
+          idle_before++;
+        end
+      end
+      engine_rank[e]   = RKW'(younger);
+      engine_offset[e] = '0;
+      for (int rank = 1; rank < NE; rank++) begin
+        if (younger == rank) begin
+          engine_offset[e] = PW'((rank * P) / NE);
+        end
+      end
+      young_position[e] = engine_active_q[e] ? younger : active_count + idle_before;
+      old_position[e]   = engine_active_q[e] ? older : active_count + idle_before;
+    end
+    order_young = '0;
+    order_old   = '0;
+    for (int e = 0; e < NE; e++) begin
+      order_young[young_position[e]] = EW'(e);
+      order_old[old_position[e]]     = EW'(e);
+    end
+  end
+
+  // A new match starts at a slot boundary only if no match still in flight would issue in
+  // the same slot. After the count drops, empty slots run until the older matches have
+  // issued. After it rises, the first matches of the new depth issue after idle slots.
+  logic [NE-1:0]             engine_active_d;
+  logic [NE-1:0]             engine_first_d;
+  logic [NE-1:0][LEFT_W-1:0] engine_left_d;
+
+  always_comb begin
+    logic blocked;
+    logic started;
+    engine_active_d = engine_active_q;
+    engine_first_d  = engine_first_q;
+    engine_left_d   = engine_left_q;
+    blocked         = 1'b0;
+    started         = 1'b0;
+    if (accept_phase) begin
+      for (int e = 0; e < NE; e++) begin
+        engine_first_d[e] = 1'b0;
+        if (engine_active_q[e]) begin
+          if (engine_left_q[e] == LEFT_W'(1)) begin
+            engine_active_d[e] = 1'b0;
+            engine_left_d[e]   = '0;
+          end else begin
+            engine_left_d[e] = engine_left_q[e] - 1'b1;
+            blocked          = blocked || (engine_left_d[e] >= iterations);
+          end
+        end
+      end
+      for (int e = 0; e < NE; e++) begin
+        if (!blocked && !started && !engine_active_d[e]) begin
+          engine_active_d[e] = 1'b1;
+          engine_first_d[e]  = 1'b1;
+          engine_left_d[e]   = iterations;
+          started            = 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      engine_active_q <= '0;
+      engine_first_q  <= '0;
+      engine_left_q   <= '0;
+    end else begin
+      engine_active_q <= engine_active_d;
+      engine_first_q  <= engine_first_d;
+      engine_left_q   <= engine_left_d;
+    end
+  end
+
+  // REQUEST MATRIX
+  // Row signals are indexed [input][output], column signals [output][input].
+  logic [ P-1:0][ P-1:0][  C-1:0]          row_req_next;
+  logic [ P-1:0][ P-1:0][  C-1:0]          row_req;
+  logic [ P-1:0][ P-1:0][  C-1:0]          row_req_first;
+  logic [ P-1:0][ P-1:0][  C-1:0][VIW-1:0] row_req_vc;
+  logic [ P-1:0][ P-1:0][  C-1:0]          col_req_next;
+  logic [ P-1:0][ P-1:0][  C-1:0]          col_req;
+  logic [ P-1:0][ P-1:0][  C-1:0]          col_req_first;
+  logic [ P-1:0][ P-1:0][  C-1:0][VIW-1:0] col_req_vc;
+
+  logic [ P-1:0][ V-1:0]                   room_first;
+  logic [ P-1:0]                           out_single;
+
+  // GRANT AND ACCEPT MATRIX
+  logic [ P-1:0][NE-1:0][  P-1:0]          col_grant;  // [output][engine][input]
+  logic [ P-1:0][NE-1:0][  P-1:0]          row_grant;  // [input][engine][output]
+  logic [ P-1:0][NE-1:0][CLW-1:0]          grant_class;  // [output][engine]
+  logic [ P-1:0][NE-1:0][  V-1:0]          grant_room;  // [output][engine]
+  logic [ P-1:0][NE-1:0][  P-1:0]          row_accept;  // [input][engine][output]
+  logic [ P-1:0][NE-1:0][  P-1:0]          col_accept;  // [output][engine][input]
+  logic [ P-1:0][NE-1:0]                   row_in_matched;  // [input][engine]
+  logic [NE-1:0][ P-1:0]                   in_matched;  // [engine][input]
+
+  // FOLD MATRIX
+  logic [ P-1:0][ P-1:0][ NE-1:0]          row_fold_valid;
+  logic [ P-1:0][ P-1:0][ NE-1:0]          row_fold_first;
+  logic [ P-1:0][ P-1:0][ NE-1:0][ CW-1:0] row_fold_cells;
+  logic [ P-1:0][ P-1:0][ NE-1:0][VIW-1:0] row_fold_vc;
+  logic [ P-1:0][ P-1:0][ NE-1:0]          col_fold_valid;
+  logic [ P-1:0][ P-1:0][ NE-1:0]          col_fold_first;
+  logic [ P-1:0][ P-1:0][ NE-1:0][ CW-1:0] col_fold_cells;
+  logic [ P-1:0][ P-1:0][ NE-1:0][VIW-1:0] col_fold_vc;
+
+  for (genvar in = 0; in < P; in++) begin : g_cross
+    for (genvar out = 0; out < P; out++) begin : g_out
+      assign col_req_next[out][in]   = row_req_next[in][out];
+      assign col_req[out][in]        = row_req[in][out];
+      assign col_req_first[out][in]  = row_req_first[in][out];
+      assign col_req_vc[out][in]     = row_req_vc[in][out];
+      assign col_fold_valid[out][in] = row_fold_valid[in][out];
+      assign col_fold_first[out][in] = row_fold_first[in][out];
+      assign col_fold_cells[out][in] = row_fold_cells[in][out];
+      assign col_fold_vc[out][in]    = row_fold_vc[in][out];
+      for (genvar e = 0; e < NE; e++) begin : g_engine
+        assign row_grant[in][e][out]  = col_grant[out][e][in];
+        assign col_accept[out][e][in] = row_accept[in][e][out];
+      end
+    end
+    for (genvar e = 0; e < NE; e++) begin : g_matched
+      assign in_matched[e][in] = row_in_matched[in][e];
+    end
+  end
+
+  // INPUT ROWS
+  logic [P-1:0]          deq_valid;
+  logic [P-1:0][ PW-1:0] deq_port;
+  logic [P-1:0][VIW-1:0] deq_vc;
+
+  for (genvar in = 0; in < P; in++) begin : g_row
+    gr_sched_row #(
+        .CFG(CFG)
+    ) u_row (
+        .clk          (clk),
+        .rst_n        (rst_n),
+        .accept_phase (accept_phase),
+        .in_enable    (cfg.port_en[in]),
+        .out_enable   (cfg.port_en),
+        .class_strict (cfg.class_strict),
+        .ann_valid    (ann[in].valid),
+        .ann_port     (ann[in].port),
+        .ann_vc       (VIW'(ann[in].vc)),
+        .ann_cells    (ann[in].cells),
+        .room_first   (room_first),
+        .req_next     (row_req_next[in]),
+        .req          (row_req[in]),
+        .req_first    (row_req_first[in]),
+        .req_vc       (row_req_vc[in]),
+        .out_single   (out_single),
+        .engine_first (engine_first_q),
+        .engine_issue (engine_issue),
+        .engine_offset(engine_offset),
+        .order_young  (order_young),
+        .order_old    (order_old),
+        .in_matched   (row_in_matched[in]),
+        .grant        (row_grant[in]),
+        .grant_class  (grant_class),
+        .grant_room   (grant_room),
+        .accept       (row_accept[in]),
+        .fold_valid   (row_fold_valid[in]),
+        .fold_first   (row_fold_first[in]),
+        .fold_cells   (row_fold_cells[in]),
+        .fold_vc      (row_fold_vc[in]),
+        .deq_valid    (deq_valid[in]),
+        .deq_port     (deq_port[in]),
+        .deq_vc       (deq_vc[in])
+    );
+
+    assign deq[in] = '{valid: deq_valid[in], port: deq_port[in], vc: VCW'(deq_vc[in])};
+  end
+
+  // OUTPUT COLUMNS
+  logic    [P-1:0]         sel_valid;
+  logic    [P-1:0][PW-1:0] sel_src;
+  xb_sel_t [P-1:0]         sel_now;
+
+  for (genvar out = 0; out < P; out++) begin : g_col
+    gr_sched_out #(
+        .CFG(CFG)
+    ) u_out (
+        .clk          (clk),
+        .rst_n        (rst_n),
+        .accept_phase (accept_phase),
+        .class_strict (cfg.class_strict),
+        .alpha        (cfg.obuf_alpha),
+        .req_next     (col_req_next[out]),
+        .req          (col_req[out]),
+        .req_first    (col_req_first[out]),
+        .req_vc       (col_req_vc[out]),
+        .room_first   (room_first[out]),
+        .out_single   (out_single[out]),
+        .engine_active(engine_active_q),
+        .engine_first (engine_first_q),
+        .engine_issue (engine_issue),
+        .engine_rank  (engine_rank),
+        .engine_offset(engine_offset),
+        .in_matched   (in_matched),
+        .grant        (col_grant[out]),
+        .grant_class  (grant_class[out]),
+        .grant_room   (grant_room[out]),
+        .accept       (col_accept[out]),
+        .fold_valid   (col_fold_valid[out]),
+        .fold_first   (col_fold_first[out]),
+        .fold_cells   (col_fold_cells[out]),
+        .fold_vc      (col_fold_vc[out]),
+        .free_valid   (ob_free[out].valid),
+        .free_vc      (VIW'(ob_free[out].vc)),
+        .free_cells   (ob_free[out].count),
+        .sel_valid    (sel_valid[out]),
+        .sel_src      (sel_src[out])
+    );
+
+    assign sel_now[out] = '{valid: sel_valid[out], src: sel_src[out]};
+  end
+
+  // CROSSBAR SELECT
+  // The select is held for both cycles of the issue slot, then delayed to meet the cell
+  // at the crossbar input.
+  gr_delay #(
+      .T     (xb_sel_t[P-1:0]),
+      .STAGES(gr_pkg::GR_DEQ_LAT)
+  ) u_sel_delay (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .in   (sel_now),
+      .out  (xb_sel)
+  );
+
+  // Only the port enables, strict classes, iterations and obuf alphas are read here
+  /* verilator lint_off UNUSEDSIGNAL */
+  csr_cfg_t unused_cfg;
+  assign unused_cfg = cfg;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // ASSERTIONS
+  // One issue per slot and distinct issue slots for the engines in flight
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(engine_issue))
+  else $error("two matches issue in one slot");
+
+  for (genvar e = 0; e < NE; e++) begin : g_assert_engine
+    for (genvar other = e + 1; other < NE; other++) begin : g_other
+      assert property (@(posedge clk) disable iff (!rst_n)
+          engine_active_q[e] && engine_active_q[other] |->
+          (engine_left_q[e] != engine_left_q[other]))
+      else $error("two engines due in the same slot");
+    end
+  end
+
+  // Each issued match pairs every input and output at most once
+  for (genvar out = 0; out < P; out++) begin : g_assert_match
+    logic [P-1:0] takers;
+
+    always_comb begin
+      for (int in = 0; in < P; in++) begin
+        takers[in] = deq_valid[in] && (deq_port[in] == PW'(out));
+      end
+    end
+
+    assert property (@(posedge clk) disable iff (!rst_n) $onehot0(takers))
+    else $error("output matched to two inputs");
+
+    assert property (@(posedge clk) disable iff (!rst_n)
+        sel_valid[out] && !accept_phase |-> deq_valid[sel_src[out]] &&
+        (deq_port[sel_src[out]] == PW'(out)))
+    else $error("crossbar select disagrees with the dequeue");
+
+    assert property (@(posedge clk) disable iff (!rst_n) $onehot(
+        takers
+    ) && !accept_phase |-> sel_valid[out])
+    else $error("dequeue without a crossbar select");
+  end
+
+endmodule

@@ -1,0 +1,349 @@
+// Scheduler column of one output: grant arbiters, match state and admission.
+module gr_sched_out #(
+    parameter gr_pkg::gr_cfg_t CFG = gr_pkg::GR_CFG_FULL,
+    localparam int unsigned P = CFG.ports,
+    localparam int unsigned V = gr_pkg::gr_vcs(CFG),
+    localparam int unsigned C = CFG.classes,
+    localparam int unsigned NE = CFG.max_iter,
+    localparam int unsigned RANKS = 2 * NE,
+    localparam int unsigned PW = gr_pkg::gr_port_w(CFG),
+    localparam int unsigned VIW = gr_pkg::gr_clog2(V),
+    localparam int unsigned CLW = gr_pkg::gr_clog2(C),
+    localparam int unsigned RKW = gr_pkg::gr_clog2(RANKS),
+    localparam int unsigned CW = gr_pkg::gr_cells_w(CFG)
+) (
+    input logic                                 clk,
+    // rst_n also disables the assertions, which lint counts as a synchronous use
+    /* verilator lint_off SYNCASYNCNET */
+    input logic                                 rst_n,
+    /* verilator lint_on SYNCASYNCNET */
+    input logic                                 accept_phase,
+    input logic [C-1:0]                         class_strict,
+    input logic [C-1:0][gr_pkg::GR_ALPHA_W-1:0] alpha,
+
+    // REQUEST COLUMN
+    input  logic [P-1:0][C-1:0]          req_next,
+    input  logic [P-1:0][C-1:0]          req,
+    input  logic [P-1:0][C-1:0]          req_first,
+    input  logic [P-1:0][C-1:0][VIW-1:0] req_vc,
+    output logic [V-1:0]                 room_first,
+    output logic                         out_single,  // exactly one request at this output
+
+    // ENGINES
+    input logic [NE-1:0]          engine_active,
+    input logic [NE-1:0]          engine_first,
+    input logic [NE-1:0]          engine_issue,
+    input logic [NE-1:0][RKW-1:0] engine_rank,    // 0 for the youngest engine
+    input logic [NE-1:0][ PW-1:0] engine_offset,  // arbiter start past the pointers
+    input logic [NE-1:0][  P-1:0] in_matched,
+
+    // GRANT AND ACCEPT
+    output logic [NE-1:0][  P-1:0] grant,
+    output logic [NE-1:0][CLW-1:0] grant_class,
+    output logic [NE-1:0][  V-1:0] grant_room,
+    input  logic [NE-1:0][  P-1:0] accept,
+
+    // FOLD AND FREE
+    input logic [  P-1:0][NE-1:0]          fold_valid,
+    input logic [  P-1:0][NE-1:0]          fold_first,
+    input logic [  P-1:0][NE-1:0][ CW-1:0] fold_cells,
+    input logic [  P-1:0][NE-1:0][VIW-1:0] fold_vc,
+    input logic                            free_valid,
+    input logic [VIW-1:0]                  free_vc,
+    input logic [ CW-1:0]                  free_cells,
+
+    // ISSUE
+    output logic          sel_valid,
+    output logic [PW-1:0] sel_src
+);
+
+  localparam int unsigned UNF_W = $clog2(NE + 1);
+
+  typedef struct packed {
+    logic          valid;
+    logic [PW-1:0] src;
+  } match_t;
+
+  // ADMISSION
+  logic [ V-1:0][RANKS-1:0] room;
+  logic [NE-1:0]            reserve_valid;
+  logic [NE-1:0][  VIW-1:0] reserve_vc;
+  logic [NE-1:0][   CW-1:0] reserve_cells;
+
+  always_comb begin
+    for (int e = 0; e < NE; e++) begin
+      reserve_valid[e] = 1'b0;
+      reserve_vc[e]    = '0;
+      reserve_cells[e] = '0;
+      for (int in = 0; in < P; in++) begin
+        if (fold_valid[in][e] && fold_first[in][e]) begin
+          reserve_valid[e] = 1'b1;
+          reserve_vc[e]    = reserve_vc[e] | fold_vc[in][e];
+          reserve_cells[e] = reserve_cells[e] | fold_cells[in][e];
+        end
+      end
+    end
+  end
+
+  gr_sched_admit #(
+      .CFG(CFG)
+  ) u_admit (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .alpha        (alpha),
+      .reserve_valid(reserve_valid),
+      .reserve_vc   (reserve_vc),
+      .reserve_cells(reserve_cells),
+      .free_valid   (free_valid),
+      .free_vc      (free_vc),
+      .free_cells   (free_cells),
+      .room         (room)
+  );
+
+  always_comb begin
+    for (int v = 0; v < V; v++) begin
+      room_first[v] = room[v][0];
+    end
+  end
+
+  // SUMMARIES
+  // Registered with the request bits, so the class choice reads no fan-in tree.
+  logic [C-1:0] summary_q;
+  logic [C-1:0] summary_d;
+  logic         out_single_q;
+  logic         req_seen;
+  logic         req_many;
+
+  always_comb begin
+    summary_d = '0;
+    req_seen  = 1'b0;
+    req_many  = 1'b0;
+    for (int in = 0; in < P; in++) begin
+      for (int c = 0; c < C; c++) begin
+        summary_d[c] = summary_d[c] || req_next[in][c];
+        req_many     = req_many || (req_seen && req_next[in][c]);
+        req_seen     = req_seen || req_next[in][c];
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      summary_q    <= '0;
+      out_single_q <= 1'b0;
+    end else if (accept_phase) begin
+      summary_q    <= summary_d;
+      out_single_q <= req_seen && !req_many;
+    end
+  end
+
+  assign out_single = out_single_q;
+
+  // CLASS PICK
+  logic [CLW-1:0] class_pointer_q;
+  logic           pick_valid;
+  logic [CLW-1:0] pick_class;
+
+  gr_sched_class_pick #(
+      .C(C)
+  ) u_class_pick (
+      .summary(summary_q),
+      .strict (class_strict),
+      .pointer(class_pointer_q),
+      .valid  (pick_valid),
+      .pick   (pick_class)
+  );
+
+  // RANKED ROOM PER ENGINE
+  // Accepts of the last accept cycle are not yet in the counters. Each one, on any VC of
+  // this output, moves every engine down one rank, because a packet on another VC can still
+  // take up to one largest packet of the shared pool.
+  logic [UNF_W-1:0]        unfolded_q;
+  logic [   NE-1:0][V-1:0] room_engine;
+
+  always_comb begin
+    for (int e = 0; e < NE; e++) begin
+      for (int v = 0; v < V; v++) begin
+        int index;
+        index = int'(engine_rank[e]) + int'(unfolded_q);
+        room_engine[e][v] = (index < RANKS) ? room[v][index] : 1'b0;
+      end
+    end
+  end
+
+  // GRANT ARBITERS
+  // Older engines start their search a fixed share of the ports past the pointers. All
+  // engines grant from the same request bits in the same cycle, and with one start they
+  // would pick the same input, where only one claim can win a one-cell VOQ.
+  function automatic logic [PW-1:0] wrap_port(logic [PW-1:0] pointer, logic [PW-1:0] offset);
+    logic [PW:0] sum;
+    sum = {1'b0, pointer} + {1'b0, offset};
+    if (sum >= (PW + 1)'(P)) begin
+      sum = sum - (PW + 1)'(P);
+    end
+    return PW'(sum);
+  endfunction
+
+  logic   [ C-1:0][ PW-1:0] grant_pointer_q;
+  logic   [NE-1:0]          out_matched;
+  match_t [NE-1:0]          match_q;
+  logic   [NE-1:0][  P-1:0] grant_q;
+  logic   [NE-1:0][ PW-1:0] grant_index_q;
+  logic   [NE-1:0][ PW-1:0] grant_next_q;
+  logic   [NE-1:0][CLW-1:0] grant_class_q;
+  logic   [NE-1:0][  V-1:0] grant_room_q;
+
+  for (genvar e = 0; e < NE; e++) begin : g_engine
+    logic [C-1:0][ P-1:0] eligible;
+    logic [C-1:0]         arb_valid;
+    logic [C-1:0][ P-1:0] arb_grant;
+    logic [C-1:0][PW-1:0] arb_index;
+    logic [C-1:0][PW-1:0] arb_next;
+    logic                 grant_valid;
+
+    always_comb begin
+      for (int c = 0; c < C; c++) begin
+        for (int in = 0; in < P; in++) begin
+          eligible[c][in] = req[in][c] && !in_matched[e][in] &&
+              (!req_first[in][c] || room_engine[e][req_vc[in][c]]);
+        end
+      end
+    end
+
+    for (genvar c = 0; c < C; c++) begin : g_class
+      logic [PW-1:0] start;
+
+      assign start = wrap_port(grant_pointer_q[c], engine_offset[e]);
+
+      gr_rr_arb #(
+          .N(P)
+      ) u_arb (
+          .request     (eligible[c]),
+          .pointer     (start),
+          .valid       (arb_valid[c]),
+          .grant       (arb_grant[c]),
+          .index       (arb_index[c]),
+          .next_pointer(arb_next[c])
+      );
+    end
+
+    assign grant_valid = !accept_phase && engine_active[e] && !out_matched[e] && pick_valid &&
+        arb_valid[pick_class];
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        grant_q[e]       <= '0;
+        grant_index_q[e] <= '0;
+        grant_next_q[e]  <= '0;
+        grant_class_q[e] <= '0;
+        grant_room_q[e]  <= '0;
+      end else begin
+        grant_q[e]       <= grant_valid ? arb_grant[pick_class] : '0;
+        grant_index_q[e] <= arb_index[pick_class];
+        grant_next_q[e]  <= arb_next[pick_class];
+        grant_class_q[e] <= pick_class;
+        grant_room_q[e]  <= room_engine[e];
+      end
+    end
+
+    assign out_matched[e] = match_q[e].valid;
+  end
+
+  assign grant       = grant_q;
+  assign grant_class = grant_class_q;
+  assign grant_room  = grant_room_q;
+
+  // ACCEPT RESULT
+  logic   [NE-1:0]    accepted;
+  match_t [NE-1:0]    match_next;
+  logic   [UNF_W-1:0] unfolded_d;
+
+  always_comb begin
+    unfolded_d = '0;
+    for (int e = 0; e < NE; e++) begin
+      accepted[e]   = |(grant_q[e] & accept[e]);
+      match_next[e] = match_q[e];
+      if (accepted[e]) begin
+        match_next[e].valid = 1'b1;
+        match_next[e].src   = grant_index_q[e];
+        unfolded_d          = unfolded_d + 1'b1;
+      end
+    end
+  end
+
+  // POINTERS AND MATCH STATE
+  logic   [  C-1:0][PW-1:0] grant_pointer_d;
+  logic   [CLW-1:0]         class_pointer_d;
+  match_t                   issue_d;
+  match_t                   sel_q;
+
+  always_comb begin
+    grant_pointer_d = grant_pointer_q;
+    class_pointer_d = class_pointer_q;
+    issue_d         = '0;
+    for (int e = 0; e < NE; e++) begin
+      if (engine_first[e] && accepted[e]) begin
+        grant_pointer_d[grant_class_q[e]] = grant_next_q[e];
+        if (!class_strict[grant_class_q[e]]) begin
+          class_pointer_d = (grant_class_q[e] == CLW'(C - 1)) ? '0 : grant_class_q[e] + 1'b1;
+        end
+      end
+      if (engine_issue[e]) begin
+        issue_d = match_next[e];
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      grant_pointer_q <= '0;
+      class_pointer_q <= '0;
+      match_q         <= '0;
+      unfolded_q      <= '0;
+      sel_q           <= '0;
+    end else begin
+      grant_pointer_q <= grant_pointer_d;
+      class_pointer_q <= class_pointer_d;
+      unfolded_q      <= accept_phase ? unfolded_d : '0;
+      if (accept_phase) begin
+        sel_q <= issue_d;
+        for (int e = 0; e < NE; e++) begin
+          match_q[e] <= engine_issue[e] ? '0 : match_next[e];
+        end
+      end
+    end
+  end
+
+  assign sel_valid = sel_q.valid;
+  assign sel_src   = sel_q.src;
+
+  // ASSERTIONS
+  for (genvar e = 0; e < NE; e++) begin : g_assert
+    assert property (@(posedge clk) disable iff (!rst_n) $onehot0(grant_q[e]))
+    else $error("more than one grant in one engine");
+
+    assert property (@(posedge clk) disable iff (!rst_n) $onehot0(grant_q[e] & accept[e]))
+    else $error("output accepted twice in one engine");
+
+    assert property (@(posedge clk) disable iff (!rst_n)
+        (grant_q[e] != '0) |-> accept_phase && !match_q[e].valid)
+    else $error("grant from an output already matched in this engine");
+
+    assert property (@(posedge clk) disable iff (!rst_n) (grant_q[e] != '0) |=> (grant_q[e] == '0))
+    else $error("grant held past its accept cycle");
+  end
+
+  for (genvar e = 0; e < NE; e++) begin : g_assert_fold
+    logic [P-1:0] fold_column;
+
+    always_comb begin
+      for (int in = 0; in < P; in++) begin
+        fold_column[in] = fold_valid[in][e];
+      end
+    end
+
+    assert property (@(posedge clk) disable iff (!rst_n) $onehot0(fold_column))
+    else $error("two inputs folded for one engine at one output");
+  end
+
+endmodule

@@ -1,0 +1,276 @@
+// Scheduler row of one input: its crosspoints, accept arbiters and match state.
+module gr_sched_row #(
+    parameter gr_pkg::gr_cfg_t CFG = gr_pkg::GR_CFG_FULL,
+    localparam int unsigned P = CFG.ports,
+    localparam int unsigned V = gr_pkg::gr_vcs(CFG),
+    localparam int unsigned C = CFG.classes,
+    localparam int unsigned NE = CFG.max_iter,
+    localparam int unsigned PW = gr_pkg::gr_port_w(CFG),
+    localparam int unsigned VIW = gr_pkg::gr_clog2(V),
+    localparam int unsigned CLW = gr_pkg::gr_clog2(C),
+    localparam int unsigned EW = gr_pkg::gr_clog2(NE),
+    localparam int unsigned CW = gr_pkg::gr_cells_w(CFG)
+) (
+    input logic         clk,
+    // rst_n also disables the assertions, which lint counts as a synchronous use
+    /* verilator lint_off SYNCASYNCNET */
+    input logic         rst_n,
+    /* verilator lint_on SYNCASYNCNET */
+    input logic         accept_phase,
+    input logic         in_enable,
+    input logic [P-1:0] out_enable,
+    input logic [C-1:0] class_strict,
+
+    // ANNOUNCE
+    input logic           ann_valid,
+    input logic [ PW-1:0] ann_port,
+    input logic [VIW-1:0] ann_vc,
+    input logic [ CW-1:0] ann_cells,
+
+    // REQUEST
+    input  logic [P-1:0][V-1:0]          room_first,
+    output logic [P-1:0][C-1:0]          req_next,
+    output logic [P-1:0][C-1:0]          req,
+    output logic [P-1:0][C-1:0]          req_first,
+    output logic [P-1:0][C-1:0][VIW-1:0] req_vc,
+    input  logic [P-1:0]                 out_single,
+
+    // ENGINES
+    input  logic [NE-1:0]         engine_first,   // the engine in its first iteration
+    input  logic [NE-1:0]         engine_issue,
+    input  logic [NE-1:0][PW-1:0] engine_offset,
+    input  logic [NE-1:0][EW-1:0] order_young,
+    input  logic [NE-1:0][EW-1:0] order_old,
+    output logic [NE-1:0]         in_matched,
+
+    // GRANT AND ACCEPT
+    input  logic [NE-1:0][ P-1:0]          grant,
+    input  logic [ P-1:0][NE-1:0][CLW-1:0] grant_class,
+    input  logic [ P-1:0][NE-1:0][  V-1:0] grant_room,
+    output logic [NE-1:0][ P-1:0]          accept,
+
+    // FOLD
+    output logic [P-1:0][NE-1:0]          fold_valid,
+    output logic [P-1:0][NE-1:0]          fold_first,
+    output logic [P-1:0][NE-1:0][ CW-1:0] fold_cells,
+    output logic [P-1:0][NE-1:0][VIW-1:0] fold_vc,
+
+    // ISSUE
+    output logic           deq_valid,
+    output logic [ PW-1:0] deq_port,
+    output logic [VIW-1:0] deq_vc
+);
+
+  typedef struct packed {
+    logic           valid;
+    logic [PW-1:0]  port;
+    logic [VIW-1:0] vc;
+  } match_t;
+
+  // CROSSPOINTS
+  logic [NE-1:0][ P-1:0]          claim_ok;
+  logic [ P-1:0][NE-1:0][VIW-1:0] claim_vc;
+  logic [ P-1:0][NE-1:0]          claim_ok_xp;
+  logic [ P-1:0][NE-1:0]          grant_xp;
+  logic [ P-1:0][NE-1:0]          accept_xp;
+  logic                           in_single_q;
+
+  for (genvar out = 0; out < P; out++) begin : g_xpoint
+    for (genvar e = 0; e < NE; e++) begin : g_engine
+      assign grant_xp[out][e]  = grant[e][out];
+      assign accept_xp[out][e] = accept[e][out];
+      assign claim_ok[e][out]  = claim_ok_xp[out][e];
+    end
+
+    gr_sched_xpoint #(
+        .CFG(CFG)
+    ) u_xpoint (
+        .clk         (clk),
+        .rst_n       (rst_n),
+        .accept_phase(accept_phase),
+        .port_ok     (in_enable && out_enable[out]),
+        .room_first  (room_first[out]),
+        .ann_valid   (ann_valid && (ann_port == PW'(out))),
+        .ann_vc      (ann_vc),
+        .ann_cells   (ann_cells),
+        .req_next    (req_next[out]),
+        .req         (req[out]),
+        .req_first   (req_first[out]),
+        .req_vc      (req_vc[out]),
+        .grant       (grant_xp[out]),
+        .grant_class (grant_class[out]),
+        .grant_room  (grant_room[out]),
+        .order_young (order_young),
+        .order_old   (order_old),
+        .lone        (in_single_q && out_single[out]),
+        .claim_ok    (claim_ok_xp[out]),
+        .claim_vc    (claim_vc[out]),
+        .accept      (accept_xp[out]),
+        .fold_valid  (fold_valid[out]),
+        .fold_first  (fold_first[out]),
+        .fold_cells  (fold_cells[out]),
+        .fold_vc     (fold_vc[out])
+    );
+  end
+
+  // SINGLE REQUEST DETECT
+  logic [P*C-1:0] req_flat;
+  logic           req_seen;
+  logic           req_many;
+
+  assign req_flat = req_next;
+
+  always_comb begin
+    req_seen = 1'b0;
+    req_many = 1'b0;
+    for (int k = 0; k < P * C; k++) begin
+      req_many = req_many || (req_seen && req_flat[k]);
+      req_seen = req_seen || req_flat[k];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      in_single_q <= 1'b0;
+    end else if (accept_phase) begin
+      in_single_q <= req_seen && !req_many;
+    end
+  end
+
+  // ACCEPT ARBITERS
+  // Strict-priority grants first, then round robin from the accept pointer. The two
+  // arbiters run in parallel and the strict one wins when it has anything.
+  logic   [PW-1:0]         accept_pointer_q;
+  logic   [NE-1:0]         accept_valid;
+  logic   [NE-1:0][PW-1:0] accept_index;
+  logic   [NE-1:0][PW-1:0] accept_next;
+  match_t [NE-1:0]         match_q;
+  match_t [NE-1:0]         match_next;
+
+  // Older engines start a fixed share of the ports past the accept pointer, for the same
+  // reason as the grant arbiters.
+  function automatic logic [PW-1:0] wrap_port(logic [PW-1:0] pointer, logic [PW-1:0] offset);
+    logic [PW:0] sum;
+    sum = {1'b0, pointer} + {1'b0, offset};
+    if (sum >= (PW + 1)'(P)) begin
+      sum = sum - (PW + 1)'(P);
+    end
+    return PW'(sum);
+  endfunction
+
+  for (genvar e = 0; e < NE; e++) begin : g_accept
+    logic [PW-1:0] start;
+    logic [ P-1:0] candidate;
+    logic [ P-1:0] strict_candidate;
+    logic          strict_valid;
+    logic [ P-1:0] strict_grant;
+    logic [PW-1:0] strict_index;
+    logic [PW-1:0] strict_next;
+    logic          all_valid;
+    logic [ P-1:0] all_grant;
+    logic [PW-1:0] all_index;
+    logic [PW-1:0] all_next;
+
+    always_comb begin
+      for (int out = 0; out < P; out++) begin
+        candidate[out]        = accept_phase && grant[e][out] && claim_ok[e][out];
+        strict_candidate[out] = candidate[out] && class_strict[grant_class[out][e]];
+      end
+    end
+
+    assign start = wrap_port(accept_pointer_q, engine_offset[e]);
+
+    gr_rr_arb #(
+        .N(P)
+    ) u_strict_arb (
+        .request     (strict_candidate),
+        .pointer     (start),
+        .valid       (strict_valid),
+        .grant       (strict_grant),
+        .index       (strict_index),
+        .next_pointer(strict_next)
+    );
+
+    gr_rr_arb #(
+        .N(P)
+    ) u_all_arb (
+        .request     (candidate),
+        .pointer     (start),
+        .valid       (all_valid),
+        .grant       (all_grant),
+        .index       (all_index),
+        .next_pointer(all_next)
+    );
+
+    assign accept[e]       = strict_valid ? strict_grant : all_grant;
+    assign accept_valid[e] = all_valid;
+    assign accept_index[e] = strict_valid ? strict_index : all_index;
+    assign accept_next[e]  = strict_valid ? strict_next : all_next;
+
+    always_comb begin
+      match_next[e] = match_q[e];
+      if (accept_valid[e]) begin
+        match_next[e].valid = 1'b1;
+        match_next[e].port  = accept_index[e];
+        match_next[e].vc    = claim_vc[accept_index[e]][e];
+      end
+    end
+
+    assign in_matched[e] = match_q[e].valid;
+  end
+
+  // MATCH STATE AND POINTER
+  logic   [PW-1:0] pointer_d;
+  match_t          issue_d;
+  match_t          issue_q;
+
+  always_comb begin
+    pointer_d = accept_pointer_q;
+    issue_d   = '0;
+    for (int e = 0; e < NE; e++) begin
+      if (engine_first[e] && accept_valid[e]) begin
+        pointer_d = accept_next[e];
+      end
+      if (accept_phase && engine_issue[e]) begin
+        issue_d = match_next[e];
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      accept_pointer_q <= '0;
+      match_q          <= '0;
+      issue_q          <= '0;
+    end else begin
+      accept_pointer_q <= pointer_d;
+      issue_q          <= issue_d;
+      if (accept_phase) begin
+        for (int e = 0; e < NE; e++) begin
+          match_q[e] <= engine_issue[e] ? '0 : match_next[e];
+        end
+      end
+    end
+  end
+
+  assign deq_valid = issue_q.valid;
+  assign deq_port  = issue_q.port;
+  assign deq_vc    = issue_q.vc;
+
+  // ASSERTIONS
+  for (genvar e = 0; e < NE; e++) begin : g_assert
+    assert property (@(posedge clk) disable iff (!rst_n) $onehot0(accept[e]))
+    else $error("more than one accept in one engine");
+
+    assert property (@(posedge clk) disable iff (!rst_n)
+        (accept[e] != '0) |-> accept_phase && !match_q[e].valid)
+    else $error("accept at an input already matched in this engine");
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(engine_issue))
+  else $error("two engines issue in one slot");
+
+  assert property (@(posedge clk) disable iff (!rst_n) deq_valid |-> !accept_phase)
+  else $error("dequeue outside the first cycle of a slot");
+
+endmodule

@@ -1,0 +1,335 @@
+// Request state, request bits and claim check of one input and output pair.
+module gr_sched_xpoint #(
+    parameter gr_pkg::gr_cfg_t CFG = gr_pkg::GR_CFG_FULL,
+    localparam int unsigned V = gr_pkg::gr_vcs(CFG),
+    localparam int unsigned C = CFG.classes,
+    localparam int unsigned VPC = CFG.vcs_per_class,
+    localparam int unsigned D = CFG.ann_depth,
+    localparam int unsigned NE = CFG.max_iter,
+    localparam int unsigned VIW = gr_pkg::gr_clog2(V),
+    localparam int unsigned CLW = gr_pkg::gr_clog2(C),
+    localparam int unsigned VPW = gr_pkg::gr_clog2(VPC),
+    localparam int unsigned EW = gr_pkg::gr_clog2(NE),
+    localparam int unsigned CW = gr_pkg::gr_cells_w(CFG)
+) (
+    input logic         clk,
+    // rst_n also disables the assertions, which lint counts as a synchronous use
+    /* verilator lint_off SYNCASYNCNET */
+    input logic         rst_n,
+    /* verilator lint_on SYNCASYNCNET */
+    input logic         accept_phase,
+    input logic         port_ok,
+    input logic [V-1:0] room_first,    // rank-1 room per output VC
+
+    // ANNOUNCE
+    input logic           ann_valid,
+    input logic [VIW-1:0] ann_vc,
+    input logic [ CW-1:0] ann_cells,
+
+    // REQUEST
+    output logic [C-1:0]          req_next,
+    output logic [C-1:0]          req,
+    output logic [C-1:0]          req_first,
+    output logic [C-1:0][VIW-1:0] req_vc,
+
+    // CLAIM
+    input  logic [NE-1:0]          grant,
+    input  logic [NE-1:0][CLW-1:0] grant_class,
+    input  logic [NE-1:0][  V-1:0] grant_room,
+    input  logic [NE-1:0][ EW-1:0] order_young,  // engine at each claim priority
+    input  logic [NE-1:0][ EW-1:0] order_old,
+    input  logic                   lone,
+    output logic [NE-1:0]          claim_ok,
+    output logic [NE-1:0][VIW-1:0] claim_vc,
+    input  logic [NE-1:0]          accept,
+
+    // FOLD
+    output logic [NE-1:0]          fold_valid,
+    output logic [NE-1:0]          fold_first,
+    output logic [NE-1:0][ CW-1:0] fold_cells,
+    output logic [NE-1:0][VIW-1:0] fold_vc
+);
+
+  localparam int unsigned CNT_W = 2;
+  localparam logic [CNT_W-1:0] CNT_SAT = 2'd3;
+  localparam int unsigned TAKE_W = $clog2(NE + 1);
+
+  typedef struct packed {
+    logic                 started;  // head packet has had a cell taken
+    logic [D-1:0][CW-1:0] cells;    // [0] cells left in the head packet
+  } voq_t;
+
+  function automatic voq_t take_one(voq_t state);
+    voq_t result;
+    result = state;
+    if (state.cells[0] > CW'(1)) begin
+      result.cells[0] = state.cells[0] - 1'b1;
+      result.started  = 1'b1;
+    end else if (state.cells[0] == CW'(1)) begin
+      for (int d = 0; d < D - 1; d++) begin
+        result.cells[d] = state.cells[d+1];
+      end
+      result.cells[D-1] = '0;
+      result.started    = 1'b0;
+    end
+    return result;
+  endfunction
+
+  // VOQ STATE
+  voq_t [ V-1:0]             voq_q;
+  voq_t [ V-1:0]             voq_d;
+  logic [ C-1:0][   VPW-1:0] vc_pointer_q;
+  logic [ C-1:0][   VPW-1:0] vc_pointer_d;
+
+  // Registered request, loaded once per slot at the end of the accept cycle
+  logic [ C-1:0]             req_q;
+  logic [ C-1:0]             req_first_q;
+  logic [ C-1:0][   VIW-1:0] req_vc_q;
+  logic [ C-1:0][ CNT_W-1:0] req_count_q;
+
+  // Accepts of the last accept cycle, folded in the grant cycle
+  logic [NE-1:0]             accept_q;
+  logic [NE-1:0][   VIW-1:0] accept_vc_q;
+
+  // TAKES PER VOQ
+  logic [ V-1:0][TAKE_W-1:0] takes;
+
+  always_comb begin
+    for (int v = 0; v < V; v++) begin
+      takes[v] = '0;
+      for (int e = 0; e < NE; e++) begin
+        if (accept_q[e] && (accept_vc_q[e] == VIW'(v))) begin
+          takes[v] = takes[v] + 1'b1;
+        end
+      end
+    end
+  end
+
+  // FOLD
+  // Engines that took the same VOQ get its cells in engine order. The order does not change
+  // the set of cells taken, only which engine reports which packet to admission.
+  always_comb begin
+    for (int e = 0; e < NE; e++) begin
+      voq_t position;
+      int   ahead;
+      ahead = 0;
+      for (int other = 0; other < e; other++) begin
+        if (accept_q[other] && (accept_vc_q[other] == accept_vc_q[e])) begin
+          ahead++;
+        end
+      end
+      position = voq_q[accept_vc_q[e]];
+      for (int k = 0; k < NE - 1; k++) begin
+        if (k < ahead) begin
+          position = take_one(position);
+        end
+      end
+      fold_valid[e] = accept_q[e];
+      fold_first[e] = accept_q[e] && !position.started;
+      fold_cells[e] = position.cells[0];
+      fold_vc[e]    = accept_vc_q[e];
+    end
+  end
+
+  // NEXT STATE
+  logic [V-1:0] ann_lost;
+  logic [V-1:0] take_lost;
+
+  always_comb begin
+    for (int v = 0; v < V; v++) begin
+      voq_t state;
+      logic placed;
+      state        = voq_q[v];
+      take_lost[v] = 1'b0;
+      for (int k = 0; k < NE; k++) begin
+        if (TAKE_W'(k) < takes[v]) begin
+          take_lost[v] = take_lost[v] || (state.cells[0] == '0);
+          state        = take_one(state);
+        end
+      end
+      placed = 1'b0;
+      if (ann_valid && (ann_vc == VIW'(v))) begin
+        for (int d = 0; d < D; d++) begin
+          if (!placed && (state.cells[d] == '0)) begin
+            state.cells[d] = ann_cells;
+            placed         = 1'b1;
+          end
+        end
+      end
+      ann_lost[v] = ann_valid && (ann_vc == VIW'(v)) && !placed;
+      voq_d[v]    = state;
+    end
+  end
+
+  always_comb begin
+    vc_pointer_d = vc_pointer_q;
+    for (int c = 0; c < C; c++) begin
+      for (int j = 0; j < VPC; j++) begin
+        for (int e = 0; e < NE; e++) begin
+          if (accept_q[e] && (accept_vc_q[e] == VIW'(c * VPC + j))) begin
+            vc_pointer_d[c] = (j == VPC - 1) ? '0 : VPW'(j + 1);
+          end
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      voq_q        <= '0;
+      vc_pointer_q <= '0;
+    end else begin
+      voq_q        <= voq_d;
+      vc_pointer_q <= vc_pointer_d;
+    end
+  end
+
+  // REQUEST FORMATION
+  // A VC is a candidate only if its next cell continues a packet or its output VC has room,
+  // so a full output VC never hides another VC of the class.
+  logic [C-1:0]            cand_valid;
+  logic [C-1:0]            cand_first;
+  logic [C-1:0][  VIW-1:0] cand_vc;
+  logic [C-1:0][CNT_W-1:0] cand_count;
+
+  always_comb begin
+    for (int c = 0; c < C; c++) begin
+      cand_valid[c] = 1'b0;
+      cand_first[c] = 1'b0;
+      cand_vc[c]    = VIW'(c * VPC);
+      cand_count[c] = '0;
+      for (int step = VPC - 1; step >= 0; step--) begin
+        int j;
+        int v;
+        logic ready;
+        logic [CW+1:0] total;
+        j = int'(vc_pointer_q[c]) + step;
+        if (j >= VPC) begin
+          j = j - VPC;
+        end
+        v = c * VPC + j;
+        ready = port_ok && (voq_q[v].cells[0] != '0) && (voq_q[v].started || room_first[v]);
+        total = '0;
+        if (ready) begin
+          for (int d = 0; d < D; d++) begin
+            total = total + (CW + 2)'(voq_q[v].cells[d]);
+          end
+          cand_valid[c] = 1'b1;
+          cand_first[c] = !voq_q[v].started;
+          cand_vc[c]    = VIW'(v);
+          cand_count[c] = (total >= (CW + 2)'(CNT_SAT)) ? CNT_SAT : CNT_W'(total);
+        end
+      end
+    end
+  end
+
+  assign req_next = cand_valid;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      req_q       <= '0;
+      req_first_q <= '0;
+      req_vc_q    <= '0;
+      req_count_q <= '0;
+    end else if (accept_phase) begin
+      req_q       <= cand_valid;
+      req_first_q <= cand_first;
+      req_vc_q    <= cand_vc;
+      req_count_q <= cand_count;
+    end
+  end
+
+  // STALE REQUEST MASK
+  // The request register misses the accepts being folded this cycle. A request whose whole
+  // count was just taken is dropped here, so no output grants a VOQ it knows to be empty.
+  always_comb begin
+    for (int c = 0; c < C; c++) begin
+      logic spent;
+      spent  = (req_count_q[c] != CNT_SAT) && (TAKE_W'(req_count_q[c]) <= takes[req_vc_q[c]]);
+      req[c] = req_q[c] && !spent;
+    end
+  end
+
+  assign req_first = req_first_q;
+  assign req_vc    = req_vc_q;
+
+  // CLAIM CHECK
+  // Several engines can grant this pair in one cycle. Claims are ordered by engine priority
+  // and each takes the next unscheduled cell of the VOQ. A claim is valid only if the cell
+  // exists and, when any cell up to its position starts a packet, the grant had room.
+  // Checking every position up to its own keeps the claim safe whichever earlier claims end
+  // up accepted.
+  logic [C-1:0][NE-1:0] exists;
+  logic [C-1:0][NE-1:0] any_first;
+
+  always_comb begin
+    for (int c = 0; c < C; c++) begin
+      voq_t position;
+      logic first_seen;
+      position   = voq_q[req_vc_q[c]];
+      first_seen = 1'b0;
+      for (int k = 0; k < NE; k++) begin
+        first_seen      = first_seen || ((position.cells[0] != '0) && !position.started);
+        exists[c][k]    = (position.cells[0] != '0);
+        any_first[c][k] = first_seen;
+        position        = take_one(position);
+      end
+    end
+  end
+
+  always_comb begin
+    int next_position[C];
+    for (int c = 0; c < C; c++) begin
+      next_position[c] = 0;
+    end
+    claim_ok = '0;
+    for (int e = 0; e < NE; e++) begin
+      claim_vc[e] = req_vc_q[grant_class[e]];
+    end
+    for (int p = 0; p < NE; p++) begin
+      logic [EW-1:0] engine;
+      logic [CLW-1:0] cls;
+      int slot;
+      engine = lone ? order_old[p] : order_young[p];
+      cls    = grant_class[engine];
+      slot   = next_position[cls];
+      if (grant[engine] && (slot < NE)) begin
+        if (exists[cls][slot] && (!any_first[cls][slot] || grant_room[engine][req_vc_q[cls]])) begin
+          claim_ok[engine]   = 1'b1;
+          next_position[cls] = slot + 1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      accept_q    <= '0;
+      accept_vc_q <= '0;
+    end else begin
+      accept_q    <= accept_phase ? accept : '0;
+      accept_vc_q <= claim_vc;
+    end
+  end
+
+  // ASSERTIONS
+  for (genvar v = 0; v < V; v++) begin : g_assert_voq
+    // Request state holds at most ann_depth packets
+    assert property (@(posedge clk) disable iff (!rst_n) !ann_lost[v])
+    else $error("announce into a full VOQ state");
+
+    // Never take a cell that was not announced
+    assert property (@(posedge clk) disable iff (!rst_n) !take_lost[v])
+    else $error("cell taken from an empty VOQ");
+
+    assert property (@(posedge clk) disable iff (!rst_n)
+        (voq_q[v].cells[0] == '0) |-> !voq_q[v].started)
+    else $error("started flag set on an empty VOQ");
+  end
+
+  for (genvar e = 0; e < NE; e++) begin : g_assert_claim
+    assert property (@(posedge clk) disable iff (!rst_n) accept[e] |-> grant[e] && claim_ok[e])
+    else $error("accept without a valid claim");
+  end
+
+endmodule
