@@ -12,20 +12,32 @@ SLANG := slang --quiet
 
 export SIM_RUN SIM_TOP SIM_SEED
 
-.PHONY: all ci lint lint-verilator lint-slang test elab model mutants clean
+.PHONY: all ci lint lint-verilator lint-sched-full lint-slang test elab model mutants clean
 
 all: lint test elab
 
 ci: lint test elab mutants
 
 # LINT
+# Verilator runs the whole layout build, the whole core at radix 16, and the full
+# build's slices, crossbar and register file at full parameters. The full-size
+# scheduler needs about 5 GB and 15 minutes, so it runs outside CI (lint-sched-full).
+# slang elaborates both shipped builds whole.
+VERILATOR_TOPS := gr_core_layout gr_lint_r16 gr_lint_full
+LINT_FILES := -f $(RTL_LIST) rtl/lint_waivers.vlt dv/lint/lint_waivers.vlt \
+  dv/lint/gr_lint_r16.sv dv/lint/gr_lint_full.sv
+
 lint: lint-verilator lint-slang
 
 lint-verilator:
-	@for top in $(LINT_BUILDS); do \
+	@for top in $(VERILATOR_TOPS); do \
 	  echo "verilator lint: $$top"; \
-	  $(VERILATOR_LINT) -f $(RTL_LIST) rtl/lint_waivers.vlt --top-module $$top || exit 1; \
+	  $(VERILATOR_LINT) $(LINT_FILES) --top-module $$top || exit 1; \
 	done
+
+lint-sched-full:
+	$(VERILATOR_LINT) -fno-dfg --unroll-count 1 -f dv/unit/sched/lint.f rtl/lint_waivers.vlt \
+	  --top-module gr_sched_lint
 
 lint-slang:
 	@for top in $(LINT_BUILDS); do \
