@@ -7,12 +7,14 @@ run. The simulator command comes from the environment (SIM_RUN, SIM_TOP,
 SIM_SEED), which the Makefile sets from the tool include.
 """
 import argparse
+import collections
 import concurrent.futures
 import os
 import re
 import shlex
 import subprocess
 import sys
+import threading
 import time
 
 RESULT = re.compile(r"^(?:\w+:\s*)?(\d+) passed, (\d+) failed")
@@ -83,6 +85,46 @@ def command_for(test, root, workdir, seed):
     return [build, run]
 
 
+LOG_CAP = 64 << 20
+TAIL_LINES = 400
+
+
+def run_capped(command, workdir, log, timeout):
+    """Run a command, copying its output to the log up to LOG_CAP bytes.
+
+    A run that prints past the cap is stopped: only a flood of error messages
+    gets there. The last lines are kept so the result line is never lost.
+    """
+    process = subprocess.Popen(command, cwd=workdir, stdout=subprocess.PIPE,
+                               stderr=subprocess.STDOUT, env=dict(os.environ, HOME=workdir))
+    deadline = time.time() + timeout
+    written = 0
+    tail = collections.deque(maxlen=TAIL_LINES)
+    flooded = False
+    timer = threading.Timer(timeout, process.kill)
+    timer.start()
+    try:
+        for raw in process.stdout:
+            line = raw.decode(errors="replace")
+            if written < LOG_CAP:
+                log.write(line)
+                written += len(raw)
+            else:
+                tail.append(line)
+                if not flooded:
+                    flooded = True
+                    process.kill()
+        process.wait()
+    finally:
+        timer.cancel()
+    if tail:
+        log.write("... log cut ...\n")
+        log.writelines(tail)
+    if time.time() >= deadline and not flooded:
+        raise subprocess.TimeoutExpired(command, timeout)
+    return process.returncode, flooded
+
+
 def run_one(test, root, build_root, seed):
     workdir = os.path.join(build_root, test["name"])
     os.makedirs(workdir, exist_ok=True)
@@ -98,10 +140,12 @@ def run_one(test, root, build_root, seed):
                 remaining = test["timeout"] - (time.time() - start)
                 if remaining <= 0:
                     raise subprocess.TimeoutExpired(command, test["timeout"])
-                done = subprocess.run(command, cwd=workdir, stdout=log, stderr=subprocess.STDOUT,
-                                      timeout=remaining, env=dict(os.environ, HOME=workdir))
-                if done.returncode != 0:
-                    reason = f"exit {done.returncode}"
+                returncode, flooded = run_capped(command, workdir, log, remaining)
+                if flooded:
+                    reason = f"error flood, log cut at {LOG_CAP >> 20} MB"
+                    break
+                if returncode != 0:
+                    reason = f"exit {returncode}"
                     break
             else:
                 reason = "no result line"
