@@ -1,0 +1,331 @@
+Protocol models
+===============
+
+The scheduler, the input buffers and the output buffers share three pieces of state that no
+single unit owns: link credits, the VOQ request state, and the output admission counters. We
+checked the rules that keep them consistent with two Murphi models before the scheduler RTL is
+written. The message model (``dv/model/gr_msg.m``) treats every unit as a process that exchanges
+messages, and any message that arrives in a state that does not expect it is an error. The
+pipeline model (``dv/model/gr_sched_pipe.m``) steps the scheduler cycle by cycle, with its
+request registers, match engines, pointers and admission counters. Both are checked with rumur.
+``make model`` runs them outside CI.
+
+Message model
+-------------
+
+The model has two ports, each with a link partner, an input buffer of two cells, a slice of the
+scheduler and an output buffer of four cells. Each link partner offers two packets of one or two
+cells, to either output. Ports are a scalarset, so rumur folds states that differ only by a swap
+of the two ports. The units talk through bounded FIFO channels of depth one:
+
+- cells and credit returns on the link;
+- announces from the ibuf to the scheduler;
+- dequeue commands from the scheduler to the ibuf;
+- cells through the crossbar;
+- freed cells from the obuf back to the admission counters.
+
+Normal operation runs as follows. The ibuf grants credits for its free cells, the partner spends
+one credit per cell, and the ibuf assembles the packet and links it into its VOQ when the last
+cell is written. The ibuf announces packets to the scheduler, which keeps the packet being
+scheduled plus two more per VOQ. An output grants one VOQ at a time. A grant of a first cell holds
+room for a largest packet, and the accept replaces that hold by the packet's own cell count. The
+accepted cell is dequeued from the head of the VOQ, crosses to the output and is reassembled per
+input. The egress sends whole packets and returns their cells to the admission counters.
+
+On top of this the model has one fault per run, which is either a link drop or a port disable.
+A link drop voids the credits at both ends, loses the cells on the wire and drops the partial
+packet at either end. The link comes back up at once and the ibuf grants its credits afresh. A
+port disable takes the link down, masks the port in the scheduler, waits until no announce,
+grant, dequeue or crossbar cell touches the port, and then flushes the queues to the port at
+every input, all queues of the port, its obuf, and the partial packets from the port at every
+other output. The port is then enabled again.
+
+A ghost record per packet holds where each of its cells is. The units never read it.
+
+.. list-table:: Message model properties
+   :header-rows: 1
+
+   * - property
+     - how it is checked
+   * - ownership
+     - every unit move checks that the ghost places the cell in the sending unit; the ibuf and
+       obuf counters must equal the cells the ghost places there; free, outstanding credits,
+       assembly and queued cells add up to the ibuf capacity
+   * - credits
+     - outstanding credits equal credits held by the partner plus credits and cells in flight,
+       and are zero while the link is down; a cell without credit is an error
+   * - admission
+     - the admission counter equals occupied cells plus reserved cells not yet arrived plus freed
+       cells not yet reported plus the hold of a pending first-cell grant
+   * - request state
+     - each VOQ request state holds exactly the announced packets with an unclaimed cell; an
+       announce to a full request state is an error
+   * - data
+     - each packet is delivered at most once, whole, at its own output, and never after it was
+       dropped; a packet is dropped only by a link drop, a flush or a disabled destination
+   * - order
+     - per VOQ, cells reach the obuf in link order (checked by the reassembly context); per input
+       and output, packets leave in the order the partner sent them
+   * - deadlock
+     - no reachable state without an enabled rule, and from every state a state is reachable in
+       which every offered packet is delivered or dropped (a rumur liveness property)
+
+Left out of the message model:
+
+- one VC and one class, and all of the buffer is reserved for that VC (no shared pool);
+- a full request state, because with two packets per input a VOQ never holds three, so the
+  check of an announce to a full request state cannot fire at this size;
+- the iSLIP arbiters, which are replaced by a free choice of grant and accept;
+- timing, because every channel is asynchronous;
+- pointer ECC fences, UGAL routing and table swaps;
+- more than one fault in a run.
+
+Pipeline model
+--------------
+
+The pipeline model is a radix-2 scheduler with two VCs in one class. A slot is a grant cycle and
+an accept cycle. The model holds:
+
+- the cells of every VOQ with their first-cell flags, and how many of the head cells are claimed;
+- the request registers, taken at the start of each accept cycle, so grants see request state an
+  iteration old;
+- up to three match engines, indexed by the slot in which they issue. A new engine starts every
+  slot and every active engine runs one grant and accept iteration per slot. The engine due in the
+  current slot issues after its accept cycle;
+- the iteration register, written once per run at any slot;
+- one grant pointer per output, one accept pointer per input, and one VC pointer per crosspoint;
+- per output and VC, the admission counter (occupied plus reserved), the cells of whole packets
+  waiting for the egress, and the reassembly context per input;
+- the room terms, registered from the admission counters in the accept cycle before the counters
+  take that cycle's reservations.
+
+Each input offers two packets of one or two cells, at any slot, into any VOQ that keeps its input
+buffer within two cells. Input 0 sends to both outputs and input 1 only to output 0, so requests
+collide at output 0 and at input 0. Output 0 has a reserve of two cells (one largest packet) per
+VC and a shared pool of one cell, with alpha = 2. The egress frees a cell of a whole packet at any
+time, or never.
+
+A grant cycle works as follows. Each crosspoint picks a candidate VC from the VC pointer. Each
+output arbiter picks an input by its grant pointer. A grant that could take a first cell is
+checked for room at its rank. Several engines that grant one VOQ get its unscheduled cells in
+claim order, and a claim past the unscheduled count is masked. In the accept cycle each input
+runs one accept arbiter per engine. The accepted claims of a VOQ then take its cells in claim
+order and are checked against the cells they actually take. A first cell reserves the packet's
+cell count at its output VC. Pointers move on accepts of a first iteration, and the VC pointer
+moves on every accepted claim.
+
+.. list-table:: Pipeline model properties
+   :header-rows: 1
+
+   * - property
+     - how it is checked
+   * - valid matching
+     - an accept into an engine that already matched the input or output is an error
+   * - no grant of an empty VOQ
+     - an issued match must name a VOQ with a claimed cell
+   * - no first cell without room
+     - a first cell that leaves the ibuf must belong to a reserved packet
+   * - one issue per slot
+     - starting an engine in a slot that already has one is an error
+   * - link order
+     - per VOQ, a packet parity bit set at arrival must match the reassembly context at the
+       output, and every reassembly must begin with a first cell
+   * - no overbooked output
+     - the shared use of both VCs never exceeds the shared pool, and each admission counter
+       equals whole packets plus partial packets plus reserved cells still in the ibuf
+   * - bounded wait
+     - a request of VOQ (input 0, output 0, VC 1) whose next cell is a continuation or whose VC
+       has room for a largest packet is claimed within ``WAIT_BOUND`` slots
+
+Left out of the pipeline model:
+
+- class arbitration (strict priority and deficit round robin), because one class is modelled;
+- the announce protocol, because with two cells per input every cell fits the request state;
+- the crossbar delay and the egress pacing, because a dequeued cell reaches the obuf at once;
+- port masks, fences and flushes, which the message model covers;
+- traffic beyond two packets per input and a second write of the iteration register.
+
+The bounded wait is checked for one VOQ only. It is the VOQ that the VC pointer passes over
+first, and it competes with the other input at its output and with the other output at its
+input.
+
+Rule variants
+-------------
+
+Two constants at the top of ``gr_sched_pipe.m`` select the rules from the plan review. The
+default (1) is the fixed rule. Setting a constant to 0 brings back the naive rule and its
+counterexample.
+
+.. list-table:: Rule variants
+   :header-rows: 1
+
+   * - constant
+     - 0 (naive)
+     - 1 (fixed, default)
+   * - ``ADMIT_RULE``
+     - a first cell at rank r is admitted if the unused reserve plus the dynamic threshold room
+       (alpha times the free shared cells, less the VC's shared use) covers r largest packets
+     - the free shared cells must also cover what r largest packets need beyond the VC's unused
+       reserve
+   * - ``CANDIDATE_RULE``
+     - the crosspoint picks its VC by the VC pointer and then checks room, so a VC without room
+       hides the other VC
+     - a VC is a candidate only if its next cell is a continuation or its VC has room
+
+Results
+-------
+
+Both models were compiled with ``cc -O2 -mcx16`` and run with eight threads on one machine. The
+times are wall-clock times of the checker alone.
+
+.. list-table:: Runs
+   :header-rows: 1
+
+   * - model
+     - setting
+     - states
+     - rules fired
+     - time
+     - result
+   * - gr_msg
+     - default, stopped after 285 s
+     - over 14,760,000
+     - over 9,300,000 (one thread)
+     - not finished
+     - no error in the part explored
+   * - gr_sched_pipe
+     - default (``WAIT_BOUND`` = 7)
+     - 4,894,124
+     - 9,085,427
+     - 101 s
+     - no error
+   * - gr_sched_pipe
+     - ``WAIT_BOUND`` = 6
+     - 85,713
+     - 121,229
+     - 1 s
+     - bound exceeded
+   * - gr_sched_pipe
+     - ``ADMIT_RULE`` = 0
+     - 1,415
+     - 1,882
+     - under 1 s
+     - output overbooked
+   * - gr_sched_pipe
+     - ``CANDIDATE_RULE`` = 0
+     - 1,450,601
+     - 2,515,753
+     - 22 s
+     - bound exceeded
+
+The message model does not finish within five minutes at this size, so its run is a partial
+search and its liveness property was never evaluated. It must be cut down further before its
+result counts, for example by allowing only one kind of fault (link drop or port disable) per
+run. An earlier setting with a three-cell input buffer and a two-cell crossbar
+queue also ran past five minutes without an error.
+
+The longest wait of a persistent request is seven slots at this size. It is made of the first
+slot, in which the request registers are still empty, two slots lost to empty matches after the
+iteration count drops from three to one, and the slots in which the other VC and the other input
+win the output. The figure holds for this size only. The formal bound at radix 4 is stated in the
+specification.
+
+Findings and decisions
+----------------------
+
+Each item is a rule that the RTL must follow.
+
+1. **Room is checked only for the cells a grant can take.** An early version of the pipeline
+   model checked room whenever any of the next three cells of a request was a first cell. It
+   deadlocked. A VC sat at its reserve plus the shared pool, its last packet still had a
+   continuation cell in the ibuf, and a one-cell packet had arrived behind it. The continuation
+   needs no room, but the first cell behind it made every grant wait for room that the
+   continuation's own reservation blocked. A grant must therefore look only at the cells up to
+   its claim position, which is the number of engines that claim ahead of it at that input. The
+   engine that claims first looks only at the head cell.
+2. **Accepted claims are checked against the cells they take.** At accept, the accepted claims
+   of a VOQ take its cells in claim order, counted from the current request state. A claim whose
+   cell is a first cell is cancelled unless its grant passed the room check. This covers request
+   registers that are an iteration old, and a claim ahead of it that its own input did not
+   accept.
+3. **Unfolded reservations count as largest packets.** The room terms are registered a cycle
+   ahead, so they miss the reservations made in the last accept cycle. Each first-cell accept at
+   an output in that cycle adds one largest packet to the rank of every grant at that output.
+   The model shows the cost. With a reserve of one largest packet and a small shared pool, a VC
+   admits a new packet only every second slot. At full size this matters only when the shared
+   pool is nearly used up.
+4. **The shared pool must cover the rank (alpha above 1).** With alpha above 1 the dynamic
+   threshold can exceed the free shared space, so at rank r the free shared cells must also
+   cover what r largest packets need beyond the VC's unused reserve.
+5. **A VC is a candidate only if it can be granted.** A crosspoint offers a VC only if its next
+   cell is a continuation or its output VC has room at the grant's rank. Otherwise a full VC,
+   held by a stalled egress, hides the other VCs of the same class at that crosspoint for good.
+6. **Iteration changes start empty matches.** A real match starts only when no match in flight
+   issues in the same or a later slot. This held in every run, including a drop from three
+   iterations to one under load.
+7. **A request slot is held until the last cell leaves.** The ibuf cannot see claims, so it
+   counts a packet against the three request slots of its VOQ from the announce until its last
+   cell is dequeued. The scheduler frees the slot earlier, at the last claim, and so never sees
+   an announce while it is full.
+8. **The obuf never stalls the crossbar.** The message model needed a cap on cells in flight
+   to one output, which the hardware gets from one match per slot and the fixed crossbar delay.
+   The obuf must take a cell in every slot.
+9. **A flushed partial packet returns its whole count.** When a flush drops a partial packet
+   at an output, the obuf frees its arrived cells and reports the packet's full cell count to
+   the admission counters, which also releases the cells that will never arrive. The count comes
+   from the packet cells field of the first cell.
+10. **A flush waits for the port's traffic to drain.** It starts only when no announce, grant,
+    dequeue or crossbar cell names the port, and the ibuf stops announcing VOQs of a masked port.
+    Otherwise an announce that lands after the flush leaves request state for a packet that no
+    longer exists, and its dequeue finds an empty VOQ.
+11. **A link drop loses the wire.** When link_up falls, the ibuf returns its outstanding credits
+    to the free count, drops its partial packet, and ignores nothing else. Cells on the wire are
+    lost with the partner's partial packet, and the ibuf grants afresh when the link comes up.
+
+Tests for the test plan
+-----------------------
+
+Each counterexample becomes a directed test. Sizes are given for the full build. The layout
+build runs the same tests with its own sizes.
+
+.. list-table:: Tests from the models
+   :header-rows: 1
+
+   * - test
+     - stimulus
+     - expected outcome
+   * - continuation behind a full VC
+     - one iteration. Fill output VC v to its reserve plus all of the shared pool. Send a
+       two-cell packet on v from input 0 and, after its first cell is matched, a one-cell packet
+       on v from input 0 behind it. Stall the egress of v until the continuation has left.
+     - the continuation is matched in the next slots although v has no room, and the one-cell
+       packet waits until the egress frees room
+   * - alpha above 1
+     - alpha = 2 for the class, shared pool nearly used, VC v at its reserve. Two inputs send a
+       largest packet on v to one output in consecutive slots, at three iterations.
+     - the second packet is admitted only after cells are freed. The obuf invariant (free plus
+       queued plus reassembly plus reserved equals capacity) holds and nothing is dropped
+   * - full VC beside a VC with room
+     - two VCs of one class at one crosspoint. Stall the egress of VC 0 until it is full, keep a
+       first cell queued on VC 0, and send a continuation and further packets on VC 1.
+     - VC 1 is served within the wait bound while VC 0 stays blocked
+   * - stale request at accept
+     - three iterations, one input with a three-cell packet followed by a one-cell packet on the
+       same VOQ, and a competing input that wins some of the accepts.
+     - no first cell leaves without a reservation, and cells leave in link order
+   * - iteration drop under load
+     - change the iteration count from 3 to 1 while a VOQ with a lone request is waiting
+     - empty matches for two slots, one issue per slot, and the request is matched within the
+       bound
+   * - flush of a partial packet
+     - disable input p while a largest packet from p is half reassembled at output q
+     - the obuf at q frees the arrived cells, the admission count at q drops by the whole packet,
+       and later packets to q from other inputs are admitted as before
+   * - announce during disable
+     - disable output p while inputs hold VOQs for p with packets not yet announced
+     - no announce for p reaches the scheduler after the mask, and the flush completes with
+       every VOQ for p empty
+   * - link drop with credits out
+     - drop link_up while the partner holds credits and a packet is half sent, then raise it
+     - the partial packet is counted as a link drop, the ibuf grants exactly its free cells
+       again, and no cell arrives without credit

@@ -1,0 +1,238 @@
+Top-level test plan
+===================
+
+The top-level testbench (``gr_tb``) drives every port of ``gr_core`` with
+behavioral link partners and receivers, configures the core through an
+AXI4-Lite host, and checks every packet against a transaction-level
+reference model. The model and the tests are written from the Grimsby-RTR
+interface specification alone. Where the design and the specification
+disagree, the specification decides and the test stays in the suite as a
+known issue.
+
+Environment
+-----------
+
+The testbench is plain SystemVerilog. It runs in the simulator (4-state) and
+in Verilator 5.052 with ``--binary --timing --assert``. The configuration is
+chosen by a define and the test by plusargs.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Item
+     - How it is chosen
+   * - Configuration
+     - ``GR_TB_CFG_R8`` (default), ``GR_TB_CFG_FULL`` (radix 64) or
+       ``GR_TB_CFG_LAYOUT``
+   * - Test
+     - ``+test=NAME``
+   * - Seed
+     - ``+seed=N``. Stimulus comes from a seeded xorshift generator in the
+       testbench, so both simulators see the same packets.
+   * - Scheduler iterations
+     - ``+iterations=N`` (1 by default, 3 in ``random`` and ``swap``)
+   * - Size knobs
+     - ``+packets=N`` (``random``), ``+stride=N`` (``lengths``),
+       ``+swaps=N`` (``swap``), ``+cycles=N`` (``speed``)
+   * - Delivery trace
+     - ``+trace``
+
+The file list is ``dv/tb/files.f``. It reads the design list first and must
+be used from the repository root.
+
+The environment has these parts, all in ``dv/tb``:
+
+- A link partner per input port. It keeps a queue per VC, sends a cell only
+  against a granted credit, voids its credits when ``link_up`` falls and
+  waits for fresh grants after it rises. It can idle between and inside
+  packets, and it injects every error of the specification (``tuser.err``,
+  bad CRC, VC and class mismatch, bad length, early and late ``tlast``, a
+  short last ``tkeep`` and a cell without credit).
+- A receiver per output port. It stalls ``tx_tready`` at a programmed rate,
+  checks ``tkeep``, ``tlast`` against the header length, the header CRC and
+  ``tuser``, and returns a credit per cell after a programmed round trip. It
+  grants a programmed number of cells per VC when ``link_up`` rises, and it
+  fails any packet the core starts without credits for all of its cells.
+- ``link_up`` per port, raised only while ``port_ready`` is high and lowered
+  when it falls.
+- An AXI4-Lite host that checks OKAY and SLVERR against the register map.
+- The reference model. It keeps both table banks as the host writes them and
+  records each swap. For a packet it gives every legal outcome: the drop
+  cause, or the output port and rewritten header for each table version that
+  can have been active when the header was routed, and for both ports of an
+  adaptive group entry.
+- The scoreboard. Each packet carries a unique tag in header bytes 7 to 10.
+  Every delivery must match one sent packet, once, on a legal port with the
+  header of one table version, with payload and reserved bytes intact, and
+  in arrival order per input, output and output VC. At the end the drop
+  counters and ``IRQ_STATUS`` are read and compared with the packets that
+  were not delivered, cause by cause.
+- A watchdog fails the run after 20,000 cycles without a beat or a register
+  access, and every drain has a timeout that fails the test.
+
+Each test prints ``N passed, M failed`` over its checks and exits with an
+error when ``M`` is not zero.
+
+Tests
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 48 40
+
+   * - Test
+     - Stimulus
+     - Checks
+   * - ``smoke``
+     - One 64-byte packet from port 0 to port 1.
+     - Delivery, header rewrite, no drop counted.
+   * - ``regs``
+     - Reset values, byte strobes, table windows written with one strobe,
+       writes to read-only registers, unmapped addresses.
+     - Read values, OKAY and SLVERR, refused reads return 0, refused writes
+       have no effect.
+   * - ``lengths``
+     - Every length from 16 bytes to the largest packet on every input port,
+       with VC and output rotating, receiver stalls of 10 %.
+     - Framing of every length, payload, credits, order.
+   * - ``drops``
+     - Every drop cause alone and under a lower cause (for example ERR with a
+       bad CRC, CRC with a VC mismatch, FRAMING with a route miss, PHASE on a
+       disabled global port). OVERRUN is a cell sent in the cycle
+       ``link_up`` rises. LINK is ``link_up`` falling under a 2,048-byte
+       packet.
+     - Each ``DROP_COUNT`` and ``IRQ_STATUS`` bit against the model, every
+       cause counted at least once, ``IRQ_STATUS`` write-one-to-clear and
+       ``irq`` against ``IRQ_ENABLE``.
+   * - ``reset``
+     - Traffic with partners holding credits, ``rst_n`` asserted between
+       edges, a write and a read of ``IRQ_ENABLE`` presented in the first
+       cycle after ``rst_n`` rises, then new traffic.
+     - Streams, credits and AXI4-Lite idle in reset. The read returns the
+       value written in the same cycle. Counters are cleared. No overrun and
+       no lost or duplicated packet after reset.
+   * - ``swap``
+     - Random tables and traffic. Twelve swaps under traffic, some doubled,
+       each followed at once by table writes, one entry written twice.
+     - Every packet matches one table version. Shadow reads return the
+       written values and, after a swap, the bank in force. The run prints
+       how many deliveries fell inside a swap window where two versions give
+       different routes.
+   * - ``random``
+     - Uniform traffic over every route kind with mixed port types and class
+       profiles, random lengths, gaps, stalls and credit round trips. Then
+       50 % hotspot on port 0 at alpha 8, with ``CTRL`` iterations changed
+       under load. One shorter run at FULL.
+       A third phase slows the receivers (credit round trips of 200 to 600
+       cycles) so that the output and input buffers fill.
+     - Full scoreboard and counter check. The run prints how many
+       deliveries had an adaptive choice and how many took the alternate
+       port.
+   * - ``link``
+     - ``link_up`` falls under a packet on an input and under a packet on an
+       output, then rises again, with traffic in both directions afterwards.
+     - The cut input packet is counted as LINK. The cut output packet ends
+       with ``tuser.err`` and is discarded. No overrun in either direction
+       and the next packet starts with a header.
+   * - ``link_rx``
+     - Short case of ``link``: ``link_up`` falls after three beats of a
+       2,048-byte packet on port 0, rises 100 cycles later, and port 0 then
+       sends two 256-byte packets to port 1.
+     - One LINK drop, both later packets delivered.
+   * - ``latency``
+     - Idle switch, four single 64-byte packets between different ports.
+     - Cycles from beat 0 accepted to the first ``tx_tvalid`` of the packet.
+       The specification limits it to 32 cycles. Run at FULL.
+   * - ``speed``
+     - Uniform load of short packets for a fixed number of cycles.
+     - Prints simulated cycles per wall-clock second. Run at FULL in both
+       simulators.
+
+The testbench drives ``rst_n`` high at time 0 and low one time unit later,
+so the asynchronous reset sees an edge before the first clock edge. The
+reset test, and any other, can also start from a random initial state.
+In the simulator this is ``--two-state=random:N --two-state-module gr_core``.
+In Verilator the model is built with ``--x-initial unique`` and run with
+``+verilator+rand+reset+2 +verilator+seed+N``.
+
+Cover points
+------------
+
+We count these as covered when a passing test reaches them.
+
+- Every drop cause, and each pair of adjacent causes where the lower one
+  wins.
+- Every packet length from 16 bytes to the largest, every input port and
+  every VC.
+- Group, switch and endpoint lookups, the non-minimal flag cleared at the
+  own group, and a non-minimal packet routed on its intermediate group.
+- Deterministic, adaptive, UGAL-as-adaptive and ordered class profiles.
+- Endpoint, local and global output ports, and a global hop at hop phase 2.
+- A swap under traffic, a second swap while ``swap_busy`` is set, and a table
+  write straight after a swap.
+- ``link_up`` falling in mid-packet on an input and on an output.
+- ``rst_n`` under traffic and an AXI4-Lite read and write meeting in the
+  first cycle after reset.
+- Iteration count changed under load.
+- Receiver stalls, credit round trips up to 100 cycles and partner gaps.
+
+Design review coverage
+----------------------
+
+Rows refer to the Grimsby-RTR design review. Rows that no top-level test
+covers are covered by unit tests, or wait for units that are not built.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Row
+     - Top-level cover
+   * - First review 1 (lone VOQ, idle switch at 3 iterations)
+     - ``latency`` and ``smoke`` with ``+iterations=3``, ``random`` at 3
+       iterations with a hotspot
+   * - First review 2 (claims of one VOQ by two matches)
+     - ``random`` and ``lengths`` at 3 iterations, order and payload checks
+   * - First review 3 (uncorrectable error in mid-packet)
+     - none, ECC is not built
+   * - First review 4 (reset while the partner holds credits)
+     - ``reset`` and ``link``
+   * - First review 5 (iterations cut from 3 to 1)
+     - ``random`` changes ``CTRL`` under load
+   * - First review 6 (host rewrites a bank in use)
+     - ``swap``
+   * - First review 7 (UGAL draws)
+     - none, UGAL is not built. ``random`` checks that UGAL mode acts as
+       adaptive minimal.
+   * - First review 8 (ordered class on two VCs)
+     - order check in every test
+   * - First review 9 (RAM ports per slot)
+     - ``lengths`` and ``random`` at line rate, indirectly
+   * - First review 10 (scheduler timing)
+     - none, a synthesis result
+   * - First review 11 (size of the full design)
+     - ``speed`` at FULL
+   * - First review 12 (counter clearing)
+     - ``regs`` and ``reset`` check that ``DROP_COUNT`` reads 0 after reset.
+       Statistics are not built.
+   * - Second review 1 (admission at alpha above 1)
+     - ``random`` hotspot at alpha 8, lossless check
+   * - Second review 2 (full VC hides others)
+     - ``random`` hotspot with receiver stalls, partly
+   * - Second review 3 (idle VCs keep shared credits)
+     - none, shared credits are not built
+   * - Second review 4 (link drop in mid-packet on tx)
+     - ``link``
+   * - Second review 5 (fenced output queue)
+     - none, fencing is not built
+
+Limits
+------
+
+- The model cannot see when a header enters the route pipeline. A packet may
+  use any table version active from beat 0 acceptance to 24 cycles later,
+  with a swap taken to land between its register write and 8 cycles after
+  its response.
+- An overrun cell that meets a grant one edge later can be either outcome.
+  The run prints a note when that happens.
+- CE in a delivered header may be set when ECT is set, and is otherwise
+  carried through.

@@ -1,0 +1,1361 @@
+// Top-level testbench of the switching core.
+`ifdef GR_TB_CFG_FULL
+`define GR_TB_CFG gr_pkg::GR_CFG_FULL
+`elsif GR_TB_CFG_LAYOUT
+`define GR_TB_CFG gr_pkg::GR_CFG_LAYOUT
+`else
+`define GR_TB_CFG gr_pkg::GR_CFG_R8
+`endif
+
+module gr_tb #(
+    parameter gr_pkg::gr_cfg_t CFG = `GR_TB_CFG
+);
+  import gr_tb_pkg::*;
+
+  localparam int P = CFG.ports;
+  localparam int DATA_W = CFG.beat_bits;
+  localparam int KEEP_W = DATA_W / 8;
+  localparam int BEAT_BYTES = DATA_W / 8;
+  localparam int CELL_BEATS = CFG.cell_beats;
+  localparam int MAX_BYTES = CFG.max_pkt_cells * BEAT_BYTES * CELL_BEATS;
+  localparam int ADDR_W = 16;
+
+  localparam int WATCHDOG_CYCLES = 20000;
+  localparam int AXI_TIMEOUT = 4000;
+  localparam int OWN_GROUP = 8'h21;
+  localparam int OWN_SWITCH = 6'h05;
+
+  // REGISTER MAP
+  localparam int REG_ID = 'h0000;
+  localparam int REG_BUILD = 'h0004;
+  localparam int REG_STATUS = 'h0008;
+  localparam int REG_CTRL = 'h000C;
+  localparam int REG_IDENTITY = 'h0010;
+  localparam int REG_SWAP = 'h0014;
+  localparam int REG_CLASS_STRICT = 'h0018;
+  localparam int REG_IRQ_STATUS = 'h0020;
+  localparam int REG_IRQ_ENABLE = 'h0024;
+  localparam int REG_DROP_COUNT = 'h0040;
+  localparam int REG_CLASS_PROFILE = 'h0080;
+  localparam int REG_THRESHOLD = 'h00A0;
+  localparam int REG_PORT_CTRL = 'h0100;
+  localparam int REG_GROUP_TABLE = 'h1000;
+  localparam int REG_SWITCH_TABLE = 'h1400;
+  localparam int REG_ENDPOINT_TABLE = 'h1500;
+  localparam logic [31:0] ID_VALUE = 32'h4752_5452;
+  localparam logic [1:0] RESP_OKAY = 2'b00;
+  localparam logic [1:0] RESP_SLVERR = 2'b10;
+
+  // DUT SIGNALS
+  logic clk;
+  logic rst_n;
+
+  logic [P-1:0] rx_tvalid;
+  logic [P-1:0] rx_tready;
+  logic [P-1:0][DATA_W-1:0] rx_tdata;
+  logic [P-1:0][KEEP_W-1:0] rx_tkeep;
+  logic [P-1:0] rx_tlast;
+  logic [P-1:0][4:0] rx_tuser;
+  logic [P-1:0] rx_crd_valid;
+  logic [P-1:0][3:0] rx_crd_vc;
+  logic [P-1:0][4:0] rx_crd_count;
+
+  logic [P-1:0] tx_tvalid;
+  logic [P-1:0] tx_tready;
+  logic [P-1:0][DATA_W-1:0] tx_tdata;
+  logic [P-1:0][KEEP_W-1:0] tx_tkeep;
+  logic [P-1:0] tx_tlast;
+  logic [P-1:0][4:0] tx_tuser;
+  logic [P-1:0] tx_crd_valid;
+  logic [P-1:0][3:0] tx_crd_vc;
+  logic [P-1:0][4:0] tx_crd_count;
+
+  logic [P-1:0] link_up;
+  logic [P-1:0] port_ready;
+
+  logic s_axil_awvalid;
+  logic s_axil_awready;
+  logic [ADDR_W-1:0] s_axil_awaddr;
+  logic [2:0] s_axil_awprot;
+  logic s_axil_wvalid;
+  logic s_axil_wready;
+  logic [31:0] s_axil_wdata;
+  logic [3:0] s_axil_wstrb;
+  logic s_axil_bvalid;
+  logic s_axil_bready;
+  logic [1:0] s_axil_bresp;
+  logic s_axil_arvalid;
+  logic s_axil_arready;
+  logic [ADDR_W-1:0] s_axil_araddr;
+  logic [2:0] s_axil_arprot;
+  logic s_axil_rvalid;
+  logic s_axil_rready;
+  logic [31:0] s_axil_rdata;
+  logic [1:0] s_axil_rresp;
+  logic irq;
+
+  gr_core #(
+      .CFG(CFG)
+  ) dut (
+      .clk(clk),
+      .rst_n(rst_n),
+      .rx_tvalid(rx_tvalid),
+      .rx_tready(rx_tready),
+      .rx_tdata(rx_tdata),
+      .rx_tkeep(rx_tkeep),
+      .rx_tlast(rx_tlast),
+      .rx_tuser(rx_tuser),
+      .rx_crd_valid(rx_crd_valid),
+      .rx_crd_vc(rx_crd_vc),
+      .rx_crd_count(rx_crd_count),
+      .tx_tvalid(tx_tvalid),
+      .tx_tready(tx_tready),
+      .tx_tdata(tx_tdata),
+      .tx_tkeep(tx_tkeep),
+      .tx_tlast(tx_tlast),
+      .tx_tuser(tx_tuser),
+      .tx_crd_valid(tx_crd_valid),
+      .tx_crd_vc(tx_crd_vc),
+      .tx_crd_count(tx_crd_count),
+      .link_up(link_up),
+      .port_ready(port_ready),
+      .s_axil_awvalid(s_axil_awvalid),
+      .s_axil_awready(s_axil_awready),
+      .s_axil_awaddr(s_axil_awaddr),
+      .s_axil_awprot(s_axil_awprot),
+      .s_axil_wvalid(s_axil_wvalid),
+      .s_axil_wready(s_axil_wready),
+      .s_axil_wdata(s_axil_wdata),
+      .s_axil_wstrb(s_axil_wstrb),
+      .s_axil_bvalid(s_axil_bvalid),
+      .s_axil_bready(s_axil_bready),
+      .s_axil_bresp(s_axil_bresp),
+      .s_axil_arvalid(s_axil_arvalid),
+      .s_axil_arready(s_axil_arready),
+      .s_axil_araddr(s_axil_araddr),
+      .s_axil_arprot(s_axil_arprot),
+      .s_axil_rvalid(s_axil_rvalid),
+      .s_axil_rready(s_axil_rready),
+      .s_axil_rdata(s_axil_rdata),
+      .s_axil_rresp(s_axil_rresp),
+      .irq(irq)
+  );
+
+  // CLOCK
+  initial clk = 1'b0;
+  always #5 clk = ~clk;
+
+  // ENVIRONMENT
+  gr_tb_model model;
+  gr_tb_scoreboard sb;
+  gr_tb_partner partners[P];
+  gr_tb_receiver receivers[P];
+  gr_tb_rand rng;
+
+  longint cycle;
+  bit env_ready;
+  bit running;
+  bit link_want[P];
+  bit in_reset_check;
+  int unsigned next_tag;
+  int unsigned drop_base[CAUSES];
+  string test_name;
+  int seed;
+  int iterations;
+
+  // PORT MODELS
+  always @(posedge clk) begin
+    cycle = cycle + 1;
+    gr_tb_log::cycle = cycle;
+    if (env_ready) begin
+      for (int p = 0; p < P; p++) begin
+        bit link_now;
+        bit link_next;
+        link_now = (link_up[p] === 1'b1);
+        link_next = link_want[p] && (port_ready[p] === 1'b1);
+
+        partners[p].step(rx_tready[p] === 1'b1, rx_crd_valid[p] === 1'b1, int'(rx_crd_vc[p]),
+                         int'(rx_crd_count[p]), link_now, link_next, cycle);
+        rx_tvalid[p] <= partners[p].out_valid;
+        rx_tdata[p] <= partners[p].out_data[DATA_W-1:0];
+        rx_tkeep[p] <= partners[p].out_keep[KEEP_W-1:0];
+        rx_tlast[p] <= partners[p].out_last;
+        rx_tuser[p] <= partners[p].out_user;
+
+        receivers[p].step(tx_tvalid[p] === 1'b1, beat_t'(tx_tdata[p]), keep_t'(tx_tkeep[p]), tx_tlast[p] === 1'b1,
+                          tx_tuser[p], link_now, link_next, cycle);
+        tx_tready[p] <= receivers[p].out_ready;
+        tx_crd_valid[p] <= receivers[p].out_crd_valid;
+        tx_crd_vc[p] <= 4'(receivers[p].out_crd_vc);
+        tx_crd_count[p] <= 5'(receivers[p].out_crd_count);
+
+        link_up[p] <= link_next;
+      end
+    end
+
+    // nothing moves while the core is in reset
+    if (in_reset_check && rst_n === 1'b0) begin
+      gr_tb_log::check(rx_tready === '0 && tx_tvalid === '0 && rx_crd_valid === '0,
+                       $sformatf("stream or credit output active in reset: rx_tready %b tx_tvalid %b rx_crd_valid %b",
+                                 rx_tready, tx_tvalid, rx_crd_valid));
+      gr_tb_log::check(s_axil_awready !== 1'b1 && s_axil_wready !== 1'b1 && s_axil_arready !== 1'b1 &&
+                       s_axil_bvalid !== 1'b1 && s_axil_rvalid !== 1'b1,
+                       "AXI4-Lite ready or valid high in reset");
+    end
+
+    if (running && cycle - gr_tb_log::last_progress > WATCHDOG_CYCLES) begin
+      gr_tb_log::fail($sformatf("watchdog: no progress for %0d cycles", WATCHDOG_CYCLES));
+      dump_state();
+      finish_run();
+    end
+  end
+
+  // PROTOCOL CHECKS
+  for (genvar p = 0; p < P; p++) begin : g_port_check
+    property tx_hold;
+      @(posedge clk) disable iff (rst_n !== 1'b1)
+      tx_tvalid[p] && !tx_tready[p] |=> tx_tvalid[p] && $stable(tx_tdata[p]) && $stable(tx_tkeep[p]) &&
+          $stable(tx_tlast[p]) && $stable(tx_tuser[p]);
+    endproperty
+
+    a_tx_hold :
+    assert property (tx_hold)
+    else gr_tb_log::fail($sformatf("port %0d tx beat changed or withdrawn before tready", p));
+
+    a_outputs_known :
+    assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+        !$isunknown({tx_tvalid[p], rx_tready[p], rx_crd_valid[p], port_ready[p]}))
+    else gr_tb_log::fail($sformatf("port %0d control output unknown", p));
+
+    a_credit_known :
+    assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+        rx_crd_valid[p] |-> !$isunknown({rx_crd_vc[p], rx_crd_count[p]}))
+    else gr_tb_log::fail($sformatf("port %0d credit grant fields unknown", p));
+  end
+
+  a_b_hold :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+      s_axil_bvalid && !s_axil_bready |=> s_axil_bvalid && $stable(s_axil_bresp))
+  else gr_tb_log::fail("bvalid or bresp changed before bready");
+
+  a_r_hold :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+      s_axil_rvalid && !s_axil_rready |=> s_axil_rvalid && $stable(s_axil_rdata) && $stable(s_axil_rresp))
+  else gr_tb_log::fail("rvalid or rdata changed before rready");
+
+  a_irq_known :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) !$isunknown(irq))
+  else gr_tb_log::fail("irq unknown");
+
+  // AXI4-LITE HOST
+  function automatic bit mapped(int address, bit write);
+    if (address[1:0] != 2'b00) return 0;
+    if (address == REG_ID || address == REG_BUILD || address == REG_STATUS) return !write;
+    if (address >= REG_DROP_COUNT && address < REG_DROP_COUNT + 4 * CAUSES) return !write;
+    if (address == REG_CTRL || address == REG_IDENTITY || address == REG_CLASS_STRICT) return 1;
+    if (address == REG_SWAP) return 1;
+    if (address == REG_IRQ_STATUS || address == REG_IRQ_ENABLE) return 1;
+    if (address >= REG_CLASS_PROFILE && address < REG_CLASS_PROFILE + 16) return 1;
+    if (address >= REG_THRESHOLD && address < REG_THRESHOLD + 16) return 1;
+    if (address >= REG_PORT_CTRL && address < REG_PORT_CTRL + 4 * P) return 1;
+    if (address >= REG_GROUP_TABLE && address < REG_ENDPOINT_TABLE + 4 * 64) return 1;
+    return 0;
+  endfunction
+
+  task automatic axil_write(input int address, input logic [31:0] data, input logic [3:0] strobe = 4'hF,
+                            input bit expect_error = 0);
+    bit address_done;
+    bit data_done;
+    longint start;
+    logic [1:0] response;
+    if (address == REG_SWAP && data[0] && strobe != 0 && !expect_error) model.swap_issued(cycle);
+    if (!expect_error && strobe != 0) model.table_write(address, data);
+    s_axil_awvalid <= 1'b1;
+    s_axil_awaddr <= ADDR_W'(address);
+    s_axil_wvalid <= 1'b1;
+    s_axil_wdata <= data;
+    s_axil_wstrb <= strobe;
+    address_done = 0;
+    data_done = 0;
+    start = cycle;
+    while (!(address_done && data_done)) begin
+      @(posedge clk);
+      if (s_axil_awvalid && s_axil_awready === 1'b1) begin
+        address_done = 1;
+        s_axil_awvalid <= 1'b0;
+      end
+      if (s_axil_wvalid && s_axil_wready === 1'b1) begin
+        data_done = 1;
+        s_axil_wvalid <= 1'b0;
+      end
+      if (cycle - start > AXI_TIMEOUT) begin
+        gr_tb_log::fail($sformatf("write 0x%04h not accepted", address));
+        s_axil_awvalid <= 1'b0;
+        s_axil_wvalid <= 1'b0;
+        return;
+      end
+    end
+    s_axil_bready <= 1'b1;
+    do begin
+      @(posedge clk);
+      if (cycle - start > AXI_TIMEOUT) begin
+        gr_tb_log::fail($sformatf("write 0x%04h got no response", address));
+        s_axil_bready <= 1'b0;
+        return;
+      end
+    end while (s_axil_bvalid !== 1'b1);
+    response = s_axil_bresp;
+    s_axil_bready <= 1'b0;
+    gr_tb_log::progress();
+    gr_tb_log::check(response === (expect_error ? RESP_SLVERR : RESP_OKAY),
+                     $sformatf("write 0x%04h answered %b, expected %s", address, response,
+                               expect_error ? "SLVERR" : "OKAY"));
+    if (address == REG_SWAP && data[0] && strobe != 0 && !expect_error) model.swap_answered(cycle);
+  endtask
+
+  task automatic axil_read(input int address, output logic [31:0] data, input bit expect_error = 0);
+    longint start;
+    logic [1:0] response;
+    s_axil_arvalid <= 1'b1;
+    s_axil_araddr <= ADDR_W'(address);
+    start = cycle;
+    data = 'x;
+    do begin
+      @(posedge clk);
+      if (cycle - start > AXI_TIMEOUT) begin
+        gr_tb_log::fail($sformatf("read 0x%04h not accepted", address));
+        s_axil_arvalid <= 1'b0;
+        return;
+      end
+    end while (s_axil_arready !== 1'b1);
+    s_axil_arvalid <= 1'b0;
+    s_axil_rready <= 1'b1;
+    do begin
+      @(posedge clk);
+      if (cycle - start > AXI_TIMEOUT) begin
+        gr_tb_log::fail($sformatf("read 0x%04h got no data", address));
+        s_axil_rready <= 1'b0;
+        return;
+      end
+    end while (s_axil_rvalid !== 1'b1);
+    data = s_axil_rdata;
+    response = s_axil_rresp;
+    s_axil_rready <= 1'b0;
+    gr_tb_log::progress();
+    gr_tb_log::check(response === (expect_error ? RESP_SLVERR : RESP_OKAY),
+                     $sformatf("read 0x%04h answered %b, expected %s", address, response,
+                               expect_error ? "SLVERR" : "OKAY"));
+    if (expect_error) gr_tb_log::check(data === 32'h0, $sformatf("refused read 0x%04h returned %h", address, data));
+  endtask
+
+  task automatic read_expect(input int address, input logic [31:0] expect_value, input logic [31:0] mask = '1);
+    logic [31:0] data;
+    axil_read(address, data);
+    gr_tb_log::check((data & mask) === (expect_value & mask),
+                     $sformatf("register 0x%04h reads %h, expected %h (mask %h)", address, data, expect_value, mask));
+  endtask
+
+  task automatic wait_cycles(input int count);
+    repeat (count) @(posedge clk);
+  endtask
+
+  // RESET AND BRING-UP
+  task automatic clear_bus();
+    s_axil_awvalid <= 1'b0;
+    s_axil_awaddr <= '0;
+    s_axil_awprot <= '0;
+    s_axil_wvalid <= 1'b0;
+    s_axil_wdata <= '0;
+    s_axil_wstrb <= '0;
+    s_axil_bready <= 1'b0;
+    s_axil_arvalid <= 1'b0;
+    s_axil_araddr <= '0;
+    s_axil_arprot <= '0;
+    s_axil_rready <= 1'b0;
+  endtask
+
+  task automatic apply_reset(input int cycles);
+    in_reset_check = 1;
+    rst_n = 1'b0;
+    model.reset();
+    sb.clear();
+    foreach (partners[p]) begin
+      foreach (partners[p].queue[v]) partners[p].queue[v].delete();
+    end
+    foreach (receivers[p]) receivers[p].core_reset = 1;
+    clear_bus();
+    wait_cycles(cycles);
+    @(posedge clk);
+    rst_n <= 1'b1;
+  endtask
+
+  task automatic wait_init();
+    logic [31:0] status;
+    longint start;
+    start = cycle;
+    status = '0;
+    while (status[0] !== 1'b1) begin
+      axil_read(REG_STATUS, status);
+      if (cycle - start > 3000) begin
+        gr_tb_log::fail("STATUS.init_done not set within 3000 cycles");
+        return;
+      end
+    end
+    gr_tb_log::check(cycle - start <= 1024 + 64, $sformatf("initialization took %0d cycles", cycle - start));
+  endtask
+
+  task automatic wait_swap_idle();
+    logic [31:0] status;
+    longint start;
+    start = cycle;
+    status = 32'h4;
+    while (status[2] !== 1'b0) begin
+      axil_read(REG_STATUS, status);
+      if (cycle - start > 3000) begin
+        gr_tb_log::fail("STATUS.swap_busy stuck");
+        return;
+      end
+    end
+  endtask
+
+  task automatic write_port(input int port, input bit enable, input int kind);
+    axil_write(REG_PORT_CTRL + 4 * port, {29'd0, 2'(kind), enable});
+    model.port_enable[port] = enable;
+    model.port_type[port] = kind;
+  endtask
+
+  task automatic write_identity(input int group, input int switch_id);
+    axil_write(REG_IDENTITY, {18'd0, 6'(switch_id), 8'(group)});
+    model.own_group = group;
+    model.own_switch = switch_id;
+  endtask
+
+  // Endpoint table maps endpoint e to port e mod P, the other tables get fixed patterns
+  task automatic write_tables(input bit randomize_ports, input int miss_percent);
+    for (int e = 0; e < 64; e++) begin
+      int port;
+      port = randomize_ports ? int'(rng.below(P)) : e % P;
+      axil_write(REG_ENDPOINT_TABLE + 4 * e, {1'b1, 23'd0, 8'(port)});
+    end
+    for (int s = 0; s < 64; s++) begin
+      bit valid;
+      valid = !rng.chance(miss_percent);
+      axil_write(REG_SWITCH_TABLE + 4 * s, {valid, 23'd0, 8'(rng.below(P))});
+    end
+    for (int g = 0; g < 256; g++) begin
+      bit valid;
+      valid = !rng.chance(miss_percent);
+      axil_write(REG_GROUP_TABLE + 4 * g, {valid, 15'd0, 8'(rng.below(P)), 8'(rng.below(P))});
+    end
+  endtask
+
+  task automatic write_profiles(input logic [2:0] profile0, input logic [2:0] profile1, input logic [2:0] profile2,
+                                input logic [2:0] profile3);
+    axil_write(REG_CLASS_PROFILE + 0, {29'd0, profile0});
+    axil_write(REG_CLASS_PROFILE + 4, {29'd0, profile1});
+    axil_write(REG_CLASS_PROFILE + 8, {29'd0, profile2});
+    axil_write(REG_CLASS_PROFILE + 12, {29'd0, profile3});
+  endtask
+
+  task automatic swap_tables();
+    axil_write(REG_SWAP, 32'h1);
+    wait_swap_idle();
+  endtask
+
+  task automatic read_drop_counts(output int unsigned counts[CAUSES]);
+    for (int c = 0; c < CAUSES; c++) begin
+      logic [31:0] value;
+      axil_read(REG_DROP_COUNT + 4 * c, value);
+      counts[c] = value;
+    end
+  endtask
+
+  // Mixed port types, every port enabled
+  task automatic write_ports(input bit mixed_types);
+    for (int p = 0; p < P; p++) write_port(p, 1'b1, mixed_types ? p % 3 : PORT_ENDPOINT);
+  endtask
+
+  task automatic bring_up(input bit random_tables, input bit mixed_types);
+    logic [31:0] value;
+    apply_reset(16);
+    wait_init();
+    read_expect(REG_ID, ID_VALUE);
+    read_expect(REG_BUILD, {16'(DATA_W), 4'd3, 4'd4, 8'(P)});
+    write_identity(OWN_GROUP, OWN_SWITCH);
+    write_ports(mixed_types);
+    write_tables(random_tables, random_tables ? 5 : 0);
+    write_profiles(3'b000, 3'b001, 3'b010, 3'b101);
+    swap_tables();
+    axil_write(REG_CTRL, 32'(iterations));
+    foreach (link_want[p]) link_want[p] = 1;
+    wait_cycles(64);
+    read_drop_counts(drop_base);
+    axil_write(REG_IRQ_STATUS, 32'h7FF);
+    axil_write(REG_IRQ_ENABLE, 32'h7FF);
+    gr_tb_log::progress();
+  endtask
+
+  // STIMULUS
+  function automatic gr_tb_packet make_packet(input int source, input int vc, input fields_t fields,
+                                              input int wire_length);
+    gr_tb_packet p;
+    hdr_t head;
+    p = new();
+    p.tag = next_tag++;
+    p.source = source;
+    p.wire_vc = vc;
+    p.fault = "";
+    p.bytes = new[wire_length];
+    head = '0;
+    head[8*0+:8] = fields.group;
+    head[8*1+:8] = {fields.cls, fields.switch_id};
+    head[8*2+:8] = {fields.phase, fields.endpoint};
+    head[8*3+:8] = {rng.chance(50) ? 1'b1 : 1'b0, fields.ce, fields.ect, fields.nonmin, fields.vc};
+    head[8*4+:8] = fields.inter;
+    head[8*5+:8] = fields.length[7:0];
+    head[8*6+:8] = {4'(rng.below(16)), fields.length[11:8]};
+    head[8*7+:32] = p.tag;
+    head[8*11+:24] = 24'(rng.next());
+    head = with_crc(head);
+    for (int i = 0; i < wire_length; i++) p.bytes[i] = (i < HDR_BYTES) ? head[8*i+:8] : 8'(rng.next());
+    return p;
+  endfunction
+
+  // A header that the endpoint table sends to one output
+  function automatic fields_t to_port(input int port, input int vc, input int length);
+    fields_t f;
+    f = '0;
+    f.group = 8'(model.own_group);
+    f.switch_id = 6'(model.own_switch);
+    f.endpoint = 6'(port);
+    f.cls = 2'(vc / VCS_PER_CLASS);
+    f.vc = 4'(vc);
+    f.phase = 2'(vc % VCS_PER_CLASS);
+    f.ect = rng.chance(30);
+    f.length = 12'(length);
+    return f;
+  endfunction
+
+  // A header drawn over every route kind
+  function automatic fields_t random_fields(input int vc, input int length);
+    fields_t f;
+    int kind;
+    f = '0;
+    f.cls = 2'(vc / VCS_PER_CLASS);
+    f.vc = 4'(vc);
+    f.phase = rng.chance(60) ? 2'd0 : (rng.chance(70) ? 2'd1 : 2'd2);
+    f.ect = rng.chance(30);
+    f.ce = rng.chance(10);
+    f.length = 12'(length);
+    f.endpoint = 6'(rng.below(64));
+    f.switch_id = 6'(rng.below(64));
+    f.group = 8'(rng.below(256));
+    f.inter = 8'(rng.below(256));
+    kind = rng.below(100);
+    if (kind < 45) begin
+      f.group = 8'(model.own_group);
+      f.switch_id = 6'(model.own_switch);
+    end else if (kind < 65) begin
+      f.group = 8'(model.own_group);
+    end else if (kind < 90) begin
+      if (f.group == 8'(model.own_group)) f.group = f.group + 1;
+    end else if (kind < 95) begin
+      f.nonmin = 1'b1;
+      f.inter = 8'(model.own_group);
+    end else begin
+      f.nonmin = 1'b1;
+    end
+    return f;
+  endfunction
+
+  function automatic int random_length(input int short_percent);
+    int pick;
+    pick = rng.below(100);
+    if (pick < short_percent) return 64;
+    if (pick < short_percent + (100 - short_percent) / 2) return rng.range(16, 256);
+    return rng.range(16, MAX_BYTES);
+  endfunction
+
+  function automatic void send(input gr_tb_packet p);
+    partners[p.source].push(p);
+  endfunction
+
+  function automatic void set_receivers(input int stall_percent, input int round_trip_min, input int round_trip_max,
+                                        input int grant_min, input int grant_max);
+    foreach (receivers[p]) begin
+      receivers[p].stall_percent = stall_percent;
+      receivers[p].round_trip_min = round_trip_min;
+      receivers[p].round_trip_max = round_trip_max;
+      foreach (receivers[p].initial_grant[v]) receivers[p].initial_grant[v] = rng.range(grant_min, grant_max);
+    end
+  endfunction
+
+  function automatic void set_gaps(input int gap_percent);
+    foreach (partners[p]) partners[p].gap_percent = gap_percent;
+  endfunction
+
+  function automatic bit partners_idle();
+    foreach (partners[p]) if (!partners[p].idle()) return 0;
+    return 1;
+  endfunction
+
+  // Wait until everything that must arrive has arrived, then a quiet tail for late or extra packets
+  task automatic drain(input int timeout);
+    longint start;
+    start = cycle;
+    forever begin
+      wait_cycles(64);
+      if (partners_idle() && sb.pending() == 0) break;
+      if (cycle - start > timeout) begin
+        gr_tb_log::fail($sformatf("drain timeout after %0d cycles: %0d packets outstanding", timeout, sb.pending()));
+        dump_state();
+        break;
+      end
+      if (partners_idle()) gr_tb_log::progress();
+    end
+    wait_cycles(400);
+  endtask
+
+  task automatic check_counters(input bit check_irq);
+    int unsigned counts[CAUSES];
+    int unsigned delta[CAUSES];
+    logic [31:0] status;
+    logic [31:0] enable;
+    read_drop_counts(counts);
+    foreach (delta[c]) delta[c] = counts[c] - drop_base[c];
+    axil_read(REG_IRQ_STATUS, status);
+    axil_read(REG_IRQ_ENABLE, enable);
+    sb.final_check(delta, status, check_irq);
+    wait_cycles(2);
+    gr_tb_log::check(irq === ((status & enable & 32'h7FF) != 0),
+                     $sformatf("irq is %b with IRQ_STATUS %h and IRQ_ENABLE %h", irq, status, enable));
+    $display("drops counted:");
+    for (int c = 0; c < CAUSES; c++) if (delta[c] != 0) $display("  %s %0d", cause_name(c), delta[c]);
+  endtask
+
+  // Port state for a stuck run
+  function automatic void dump_state();
+    foreach (partners[p]) begin
+      string credit_text;
+      credit_text = "";
+      foreach (partners[p].credits[v]) credit_text = {credit_text, $sformatf(" %0d", partners[p].credits[v])};
+      if (!partners[p].idle())
+        $display("  input %0d: %0d packets waiting, current %s beat %0d, credits%s, link %b ready %b", p,
+                 partners[p].queued(), partners[p].current == null ? "none" : partners[p].current.describe(),
+                 partners[p].beat, credit_text, link_up[p], port_ready[p]);
+    end
+    foreach (receivers[p]) begin
+      string held_text;
+      held_text = "";
+      foreach (receivers[p].held[v]) held_text = {held_text, $sformatf(" %0d", receivers[p].held[v])};
+      $display("  output %0d: in packet %b, beats %0d, credits held by the core%s", p, receivers[p].in_packet,
+               receivers[p].beats, held_text);
+    end
+  endfunction
+
+  function automatic void finish_run();
+    $display("%s: %0d packets arrived, %0d delivered, %0d aborted by link, %0d cut on input", test_name,
+             sb.arrived.size(), sb.delivered, sb.lost_count, sb.cut_count);
+    $display("cover: %0d deliveries inside a swap window, %0d with an adaptive choice, %0d on the alternate port",
+             sb.cover_swap_window, sb.cover_adaptive_choice, sb.cover_alternate);
+    $display("%0d passed, %0d failed", gr_tb_log::passed, gr_tb_log::failed);
+    if (gr_tb_log::failed != 0) $fatal(1, "%s failed", test_name);
+    $finish;
+  endfunction
+
+  // TESTS
+  task automatic test_smoke();
+    bring_up(0, 0);
+    send(make_packet(0, 0, to_port(1, 0, 64), 64));
+    drain(5000);
+    check_counters(1);
+    gr_tb_log::check(sb.delivered == 1, $sformatf("smoke delivered %0d packets", sb.delivered));
+  endtask
+
+  task automatic test_regs();
+    logic [31:0] value;
+    apply_reset(16);
+
+    // reset values
+    read_expect(REG_ID, ID_VALUE);
+    read_expect(REG_CTRL, 32'h1);
+    read_expect(REG_IDENTITY, 32'h0);
+    read_expect(REG_CLASS_STRICT, 32'h1);
+    read_expect(REG_IRQ_STATUS, 32'h0);
+    read_expect(REG_IRQ_ENABLE, 32'h0);
+    for (int c = 0; c < 4; c++) read_expect(REG_THRESHOLD + 4 * c, 32'h303);
+    for (int c = 0; c < CAUSES; c++) read_expect(REG_DROP_COUNT + 4 * c, 32'h0);
+    for (int p = 0; p < P; p++) read_expect(REG_PORT_CTRL + 4 * p, 32'h0);
+    wait_init();
+    read_expect(REG_STATUS, 32'h1, 32'h7);
+    for (int c = 0; c < 4; c++) read_expect(REG_CLASS_PROFILE + 4 * c, 32'h0);
+    read_expect(REG_GROUP_TABLE + 4 * 17, 32'h0);
+    read_expect(REG_ENDPOINT_TABLE + 4 * 63, 32'h0);
+
+    // read-write fields and strobes
+    axil_write(REG_IDENTITY, 32'h0000_2A5C);
+    read_expect(REG_IDENTITY, 32'h0000_2A5C, 32'h3FFF);
+    axil_write(REG_IDENTITY, 32'h0000_1100, 4'b0010);
+    read_expect(REG_IDENTITY, 32'h0000_115C, 32'h3FFF);
+    axil_write(REG_CTRL, 32'h3);
+    read_expect(REG_CTRL, 32'h3, 32'h3);
+    axil_write(REG_THRESHOLD + 8, 32'h0000_0506);
+    read_expect(REG_THRESHOLD + 8, 32'h0000_0506, 32'h707);
+    axil_write(REG_PORT_CTRL + 4 * (P - 1), 32'h5);
+    read_expect(REG_PORT_CTRL + 4 * (P - 1), 32'h5, 32'h7);
+    axil_write(REG_PORT_CTRL + 4 * (P - 1), 32'h0);
+
+    // table windows write the whole word on any strobe
+    axil_write(REG_GROUP_TABLE + 4 * 200, 32'h8000_0302, 4'b0001);
+    read_expect(REG_GROUP_TABLE + 4 * 200, 32'h8000_0302, 32'h8000_FFFF);
+    axil_write(REG_SWITCH_TABLE + 4 * 9, 32'h8000_0004);
+    read_expect(REG_SWITCH_TABLE + 4 * 9, 32'h8000_0004, 32'h8000_00FF);
+
+    // read-only and unmapped
+    axil_write(REG_ID, 32'hFFFF_FFFF, 4'hF, 1);
+    read_expect(REG_ID, ID_VALUE);
+    axil_write(REG_DROP_COUNT, 32'h1234, 4'hF, 1);
+    read_expect(REG_DROP_COUNT, 32'h0);
+    axil_write(REG_STATUS, 32'h0, 4'hF, 1);
+    axil_read('h001C, value, 1);
+    axil_read('h0070, value, 1);
+    axil_write('h0070, 32'h1, 4'hF, 1);
+    if (P < 64) begin
+      axil_read(REG_PORT_CTRL + 4 * P, value, 1);
+      axil_write(REG_PORT_CTRL + 4 * P, 32'h1, 4'hF, 1);
+    end
+    axil_read('h1600, value, 1);
+    axil_read('h3FFC, value, 1);
+
+    // every word of the low map reads or refuses as the map says
+    for (int address = 0; address < 'h200; address += 4) begin
+      if (address != REG_SWAP) axil_read(address, value, !mapped(address, 0));
+    end
+    axil_write('h0002, 32'h0, 4'hF, !mapped('h0002, 1));
+    drain(200);
+  endtask
+
+  task automatic test_lengths();
+    int stride;
+    if (!$value$plusargs("stride=%d", stride)) stride = 1;
+    bring_up(0, 0);
+    set_receivers(10, 6, 40, 16, 32);
+    for (int length = 16; length <= MAX_BYTES; length += stride) begin
+      for (int p = 0; p < P; p++) begin
+        int vc;
+        int out;
+        vc = (length + 5 * p) % VCS;
+        out = (p + length) % P;
+        send(make_packet(p, vc, to_port(out, vc, length), length));
+      end
+    end
+    drain(400000);
+    check_counters(1);
+  endtask
+
+  // Drop every cause at least once, alone and under a lower cause
+  task automatic test_drops();
+    int global_port;
+    int disabled_port;
+    int dead_port;
+    int overrun_port;
+    int link_port;
+    fields_t f;
+    gr_tb_packet p;
+    logic [31:0] status;
+
+    bring_up(0, 0);
+    global_port = P - 1;
+    disabled_port = P - 2;
+    dead_port = P - 3;
+    overrun_port = 4;
+    link_port = 3;
+    write_port(global_port, 1'b1, PORT_GLOBAL);
+    write_port(disabled_port, 1'b0, PORT_ENDPOINT);
+    write_port(dead_port, 1'b0, PORT_GLOBAL);
+    link_want[disabled_port] = 0;
+    link_want[dead_port] = 0;
+    axil_write(REG_ENDPOINT_TABLE + 4 * 40, 32'h0000_0001);
+    axil_write(REG_ENDPOINT_TABLE + 4 * 41, 32'h8000_00C8);
+    axil_write(REG_ENDPOINT_TABLE + 4 * 42, {24'h800000, 8'(global_port)});
+    axil_write(REG_ENDPOINT_TABLE + 4 * 43, {24'h800000, 8'(disabled_port)});
+    axil_write(REG_ENDPOINT_TABLE + 4 * 44, {24'h800000, 8'(dead_port)});
+    for (int i = 1; i <= 4; i++) begin
+      axil_write(REG_GROUP_TABLE + 4 * (OWN_GROUP + i), 32'h0000_0101);
+      axil_write(REG_SWITCH_TABLE + 4 * (OWN_SWITCH + i), 32'h0000_0001);
+    end
+    swap_tables();
+    wait_cycles(50);
+
+    for (int source = 0; source < 4; source++) begin
+      int vc;
+      vc = (source * 4) % VCS;
+      // good
+      send(make_packet(source, vc, to_port(1, vc, 200), 200));
+      // ERR, and ERR over CRC
+      p = make_packet(source, vc, to_port(1, vc, 100), 100);
+      p.err_last = 1;
+      p.fault = "err";
+      send(p);
+      p = make_packet(source, vc, to_port(1, vc, 300), 300);
+      p.err_last = 1;
+      p.bytes[15] ^= 8'h01;
+      p.fault = "err+crc";
+      send(p);
+      // CRC, and CRC over VC
+      p = make_packet(source, vc, to_port(1, vc, 64), 64);
+      p.bytes[14] ^= 8'h80;
+      p.fault = "crc";
+      send(p);
+      f = to_port(1, vc, 64);
+      f.vc = 4'((vc + 1) % VCS);
+      p = make_packet(source, vc, f, 64);
+      p.bytes[15] ^= 8'h10;
+      p.fault = "crc+vc";
+      send(p);
+      // VC, and VC over CLASS
+      f = to_port(1, vc, 80);
+      f.vc = 4'((vc + 1) % VCS);
+      f.cls = 2'(((vc + 1) % VCS) / VCS_PER_CLASS);
+      p = make_packet(source, vc, f, 80);
+      p.fault = "vc";
+      send(p);
+      f = to_port(1, vc, 80);
+      f.vc = 4'((vc + 3) % VCS);
+      p = make_packet(source, vc, f, 80);
+      p.fault = "vc+class";
+      send(p);
+      // CLASS, and CLASS over LENGTH
+      f = to_port(1, vc, 64);
+      f.cls = 2'(f.cls + 1);
+      send(make_packet(source, vc, f, 64));
+      f = to_port(1, vc, 8);
+      f.cls = 2'(f.cls + 1);
+      p = make_packet(source, vc, f, 16);
+      p.fault = "class+length";
+      send(p);
+      // LENGTH, short and long, and LENGTH over FRAMING
+      p = make_packet(source, vc, to_port(1, vc, 12), 16);
+      p.fault = "length short";
+      send(p);
+      p = make_packet(source, vc, to_port(1, vc, MAX_BYTES + 1 + source * 100), MAX_BYTES);
+      p.fault = "length long";
+      send(p);
+      p = make_packet(source, vc, to_port(1, vc, 0), 3 * BEAT_BYTES);
+      p.fault = "length zero+framing";
+      send(p);
+      // FRAMING: tlast early, tlast late, last tkeep
+      p = make_packet(source, vc, to_port(1, vc, 5 * BEAT_BYTES), 3 * BEAT_BYTES);
+      p.fault = "tlast early";
+      send(p);
+      p = make_packet(source, vc, to_port(1, vc, BEAT_BYTES), 4 * BEAT_BYTES + 5);
+      p.fault = "tlast late";
+      send(p);
+      p = make_packet(source, vc, to_port(1, vc, BEAT_BYTES + 40), BEAT_BYTES + 30);
+      p.fault = "tkeep";
+      send(p);
+      // FRAMING over MISS
+      p = make_packet(source, vc, to_port(40, vc, 2 * BEAT_BYTES), 3 * BEAT_BYTES);
+      p.fault = "framing+miss";
+      send(p);
+      // MISS: invalid entry, port that does not exist, group and switch tables
+      p = make_packet(source, vc, to_port(40, vc, 64), 64);
+      p.fault = "miss invalid";
+      send(p);
+      p = make_packet(source, vc, to_port(41, vc, 64), 64);
+      p.fault = "miss port";
+      send(p);
+      f = to_port(1, vc, 64);
+      f.group = 8'(OWN_GROUP + 1 + source);
+      p = make_packet(source, vc, f, 64);
+      p.fault = "miss group";
+      send(p);
+      f = to_port(1, vc, 64);
+      f.switch_id = 6'(OWN_SWITCH + 1 + source);
+      p = make_packet(source, vc, f, 64);
+      p.fault = "miss switch";
+      send(p);
+      // PHASE, and PHASE over DISABLED
+      f = to_port(42, vc, 64);
+      f.phase = 2'd2;
+      p = make_packet(source, vc, f, 64);
+      p.fault = "phase";
+      send(p);
+      f = to_port(44, vc, 64);
+      f.phase = 2'd2;
+      p = make_packet(source, vc, f, 64);
+      p.fault = "phase+disabled";
+      send(p);
+      // a global hop below phase 2 is fine
+      f = to_port(42, vc, 64);
+      f.phase = 2'd1;
+      send(make_packet(source, vc, f, 64));
+      // DISABLED
+      p = make_packet(source, vc, to_port(43, vc, 64), 64);
+      p.fault = "disabled";
+      send(p);
+      send(make_packet(source, vc, to_port(2, vc, 500), 500));
+    end
+
+    // OVERRUN: a cell sent in the cycle the link comes up, before any grant
+    link_want[overrun_port] = 0;
+    wait_cycles(40);
+    p = make_packet(overrun_port, VCS - 1, to_port(1, VCS - 1, BEAT_BYTES * 2), BEAT_BYTES * 2);
+    p.force_overrun = 1;
+    p.fault = "overrun";
+    send(p);
+    send(make_packet(overrun_port, 0, to_port(1, 0, 64), 64));
+    wait_cycles(4);
+    link_want[overrun_port] = 1;
+
+    // LINK: link_up falls under a long packet
+    begin
+      longint start;
+      start = cycle;
+      while (!partners[link_port].idle() && cycle - start < 60000) @(posedge clk);
+      send(make_packet(link_port, 2, to_port(1, 2, MAX_BYTES), MAX_BYTES));
+      start = cycle;
+      while (!(partners[link_port].current != null && partners[link_port].current.beats_accepted >= 3)) begin
+        @(posedge clk);
+        if (cycle - start > 5000) break;
+      end
+    end
+    gr_tb_log::check(partners[link_port].current != null, "link drop did not land inside a packet");
+    link_want[link_port] = 0;
+    wait_cycles(100);
+    link_want[link_port] = 1;
+    send(make_packet(link_port, 2, to_port(1, 2, 256), 256));
+
+    drain(60000);
+    check_counters(1);
+
+    // every cause seen
+    begin
+      int unsigned counts[CAUSES];
+      read_drop_counts(counts);
+      for (int c = 0; c < CAUSES; c++)
+        gr_tb_log::check(counts[c] - drop_base[c] != 0, $sformatf("no drop counted for cause %s", cause_name(c)));
+    end
+
+    // IRQ_STATUS is write-one-to-clear and irq follows the enables
+    axil_read(REG_IRQ_STATUS, status);
+    axil_write(REG_IRQ_ENABLE, 32'h001);
+    wait_cycles(2);
+    gr_tb_log::check(irq === status[0], $sformatf("irq %b with only ERR enabled, status %h", irq, status));
+    axil_write(REG_IRQ_STATUS, 32'h001);
+    read_expect(REG_IRQ_STATUS, status & 32'h7FE, 32'h7FF);
+    wait_cycles(2);
+    gr_tb_log::check(irq === 1'b0, "irq still high after its only enabled bit was cleared");
+    axil_write(REG_IRQ_ENABLE, 32'h7FF);
+    wait_cycles(2);
+    gr_tb_log::check(irq === ((status & 32'h7FE) != 0), "irq does not follow IRQ_ENABLE");
+    axil_write(REG_IRQ_STATUS, 32'h7FF);
+    read_expect(REG_IRQ_STATUS, 32'h0, 32'h7FF);
+    wait_cycles(2);
+    gr_tb_log::check(irq === 1'b0, "irq high with IRQ_STATUS clear");
+  endtask
+
+  // Uniform or hotspot traffic; hotspot sends the given share to port 0
+  task automatic random_traffic(input int packets_per_port, input int hotspot_percent);
+    for (int i = 0; i < packets_per_port; i++) begin
+      for (int p = 0; p < P; p++) begin
+        int vc;
+        int length;
+        fields_t f;
+        vc = rng.below(VCS);
+        length = random_length(40);
+        if (hotspot_percent != 0 && rng.chance(hotspot_percent)) f = to_port(0, vc, length);
+        else f = random_fields(vc, length);
+        send(make_packet(p, vc, f, length));
+      end
+    end
+  endtask
+
+  task automatic test_random();
+    int packets;
+    if (!$value$plusargs("packets=%d", packets)) packets = (P > 8) ? 8 : 150;
+    if (!$value$plusargs("iterations=%d", iterations)) iterations = 3;
+    bring_up(1, 1);
+    set_receivers(20, 4, 64, 16, 40);
+    set_gaps(10);
+    random_traffic(packets, 0);
+    drain(200000);
+
+    // hotspot at alpha 8, with the iteration count changed under load
+    for (int c = 0; c < 4; c++) axil_write(REG_THRESHOLD + 4 * c, 32'h0606);
+    set_receivers(35, 4, 100, 16, 24);
+    random_traffic(packets, 50);
+    for (int i = 0; i < 6; i++) begin
+      wait_cycles(rng.range(100, 600));
+      axil_write(REG_CTRL, 32'(1 + (i + iterations) % 3));
+    end
+    axil_write(REG_CTRL, 32'(iterations));
+    drain(400000);
+
+    // slow partners with long credit round trips fill the output and input buffers
+    for (int c = 0; c < 4; c++) axil_write(REG_THRESHOLD + 4 * c, 32'h0303);
+    set_receivers(50, 200, 600, 16, 16);
+    random_traffic(packets / 2, 70);
+    drain(800000);
+    check_counters(1);
+  endtask
+
+  // Reset under traffic, AXI4-Lite in the first cycle after reset, then traffic again
+  task automatic test_reset();
+    logic [31:0] value;
+    bit write_done;
+    bit read_done;
+    longint start;
+
+    bring_up(0, 0);
+    set_receivers(20, 8, 40, 16, 24);
+    for (int i = 0; i < 60; i++) begin
+      for (int p = 0; p < P; p++) begin
+        int vc;
+        int length;
+        vc = rng.below(VCS);
+        length = random_length(30);
+        send(make_packet(p, vc, to_port(rng.below(P), vc, length), length));
+      end
+    end
+    wait_cycles(1200);
+
+    // assert reset between edges and hold it
+    #2;
+    in_reset_check = 1;
+    rst_n = 1'b0;
+    model.reset();
+    sb.clear();
+    foreach (partners[p]) foreach (partners[p].queue[v]) partners[p].queue[v].delete();
+    foreach (receivers[p]) receivers[p].core_reset = 1;
+    clear_bus();
+    wait_cycles(24);
+
+    // release, with a write and a read of IRQ_ENABLE presented in the first cycle
+    @(posedge clk);
+    rst_n <= 1'b1;
+    s_axil_awvalid <= 1'b1;
+    s_axil_awaddr <= ADDR_W'(REG_IRQ_ENABLE);
+    s_axil_wvalid <= 1'b1;
+    s_axil_wdata <= 32'h0000_0155;
+    s_axil_wstrb <= 4'hF;
+    s_axil_bready <= 1'b1;
+    s_axil_arvalid <= 1'b1;
+    s_axil_araddr <= ADDR_W'(REG_IRQ_ENABLE);
+    s_axil_rready <= 1'b1;
+    write_done = 0;
+    read_done = 0;
+    value = 'x;
+    start = cycle;
+    while (!(write_done && read_done) && cycle - start < 200) begin
+      @(posedge clk);
+      if (s_axil_awvalid && s_axil_awready === 1'b1) s_axil_awvalid <= 1'b0;
+      if (s_axil_wvalid && s_axil_wready === 1'b1) s_axil_wvalid <= 1'b0;
+      if (s_axil_arvalid && s_axil_arready === 1'b1) s_axil_arvalid <= 1'b0;
+      if (s_axil_bvalid === 1'b1 && !write_done) begin
+        write_done = 1;
+        s_axil_bready <= 1'b0;
+        gr_tb_log::check(s_axil_bresp === RESP_OKAY, "first-cycle write not OKAY");
+      end
+      if (s_axil_rvalid === 1'b1 && !read_done) begin
+        read_done = 1;
+        value = s_axil_rdata;
+        s_axil_rready <= 1'b0;
+      end
+    end
+    gr_tb_log::check(write_done && read_done,
+                     $sformatf("AXI4-Lite access in the first cycle after reset: write %b read %b answered",
+                               write_done, read_done));
+    gr_tb_log::check(value === 32'h0000_0155,
+                     $sformatf("read meeting a write after reset returned %h, expected the written 00000155", value));
+    clear_bus();
+    in_reset_check = 0;
+
+    // configure again and run traffic that must all arrive
+    wait_init();
+    read_expect(REG_ID, ID_VALUE);
+    read_expect(REG_IRQ_ENABLE, 32'h155, 32'h7FF);
+    write_identity(OWN_GROUP, OWN_SWITCH);
+    write_ports(0);
+    write_tables(0, 0);
+    write_profiles(3'b000, 3'b001, 3'b010, 3'b101);
+    swap_tables();
+    wait_cycles(64);
+    read_drop_counts(drop_base);
+    foreach (drop_base[c]) gr_tb_log::check(drop_base[c] == 0, $sformatf("DROP_COUNT[%0d] not cleared by reset", c));
+    axil_write(REG_IRQ_STATUS, 32'h7FF);
+    for (int i = 0; i < 60; i++) begin
+      for (int p = 0; p < P; p++) begin
+        int vc;
+        int length;
+        vc = rng.below(VCS);
+        length = random_length(30);
+        send(make_packet(p, vc, to_port(rng.below(P), vc, length), length));
+      end
+    end
+    drain(200000);
+    check_counters(1);
+  endtask
+
+  // Route tables swapped under traffic
+  task automatic test_swap();
+    int swaps;
+    logic [31:0] value;
+    if (!$value$plusargs("swaps=%d", swaps)) swaps = 24;
+    if (!$value$plusargs("iterations=%d", iterations)) iterations = 3;
+    bring_up(1, 0);
+    set_receivers(10, 4, 40, 16, 32);
+    random_traffic((P > 8) ? 4 : 40, 0);
+    for (int s = 0; s < swaps; s++) begin
+      wait_cycles(rng.range(20, 100));
+      // edit a slice of each table in the shadow bank
+      for (int i = 0; i < 24; i++) begin
+        int index;
+        index = rng.below(256);
+        axil_write(REG_GROUP_TABLE + 4 * index, {!rng.chance(5), 15'd0, 8'(rng.below(P)), 8'(rng.below(P))});
+      end
+      for (int i = 0; i < 16; i++) axil_write(REG_SWITCH_TABLE + 4 * rng.below(64), {1'b1, 23'd0, 8'(rng.below(P))});
+      for (int e = 0; e < 64; e++) axil_write(REG_ENDPOINT_TABLE + 4 * e, {1'b1, 23'd0, 8'(rng.below(P))});
+      axil_write(REG_CLASS_PROFILE + 4 * rng.below(4), {29'd0, 1'(rng.below(2)), 2'(rng.below(3))});
+
+      // swap while a fresh burst is on the links
+      random_traffic((P > 8) ? 1 : 12, 0);
+      wait_cycles(rng.range(30, 200));
+      axil_write(REG_SWAP, 32'h1);
+      if (s % 4 == 3) axil_write(REG_SWAP, 32'h1);
+      // writes straight after the swap land in the new shadow bank, one entry twice
+      begin
+        int index;
+        index = rng.below(64);
+        axil_write(REG_ENDPOINT_TABLE + 4 * index, {1'b1, 23'd0, 8'(rng.below(P))});
+        axil_write(REG_ENDPOINT_TABLE + 4 * index, {1'b1, 23'd0, 8'(rng.below(P))});
+        axil_write(REG_GROUP_TABLE + 4 * rng.below(256), {1'b1, 15'd0, 8'(rng.below(P)), 8'(rng.below(P))});
+        read_expect(REG_ENDPOINT_TABLE + 4 * index, model.table_read(REG_ENDPOINT_TABLE + 4 * index),
+                    32'h8000_00FF);
+      end
+      // the shadow holds a copy of the bank in force
+      for (int i = 0; i < 4; i++) begin
+        int address;
+        address = REG_GROUP_TABLE + 4 * rng.below(256);
+        read_expect(address, model.table_read(address), 32'h8000_FFFF);
+      end
+    end
+    wait_swap_idle();
+    axil_read(REG_STATUS, value);
+    drain(300000);
+    check_counters(1);
+    $display("swap: %0d table versions", model.versions.size());
+  endtask
+
+  // link_up falls under a packet on an input and under a packet on an output
+  task automatic test_link();
+    int in_port;
+    int out_port;
+    longint start;
+    bring_up(0, 0);
+    set_receivers(10, 6, 30, 16, 24);
+    in_port = 2;
+    out_port = 6;
+    for (int i = 0; i < 12; i++) begin
+      send(make_packet(in_port, i % VCS, to_port(3, i % VCS, MAX_BYTES), MAX_BYTES));
+      send(make_packet(4, i % VCS, to_port(out_port, i % VCS, MAX_BYTES - 8 * i), MAX_BYTES - 8 * i));
+      send(make_packet(5, (i + 3) % VCS, to_port(out_port, (i + 3) % VCS, MAX_BYTES / 2), MAX_BYTES / 2));
+    end
+
+    // input side
+    start = cycle;
+    while (!(partners[in_port].current != null && partners[in_port].current.beats_accepted >= 5)) begin
+      @(posedge clk);
+      if (cycle - start > 20000) break;
+    end
+    gr_tb_log::check(partners[in_port].current != null, "input link drop missed its packet");
+    link_want[in_port] = 0;
+    wait_cycles(150);
+    link_want[in_port] = 1;
+
+    // output side
+    start = cycle;
+    while (!(receivers[out_port].in_packet && receivers[out_port].beats >= 4)) begin
+      @(posedge clk);
+      if (cycle - start > 20000) break;
+    end
+    gr_tb_log::check(receivers[out_port].in_packet, "output link drop missed its packet");
+    link_want[out_port] = 0;
+    wait_cycles(300);
+    link_want[out_port] = 1;
+
+    for (int i = 0; i < 8; i++) begin
+      send(make_packet(in_port, i, to_port(out_port, i, 300), 300));
+      send(make_packet(out_port, i, to_port(in_port, i, 300), 300));
+    end
+    drain(100000);
+    check_counters(1);
+    gr_tb_log::check(sb.cut_count >= 1, "no input packet was cut by link_up");
+    gr_tb_log::check(receivers[out_port].aborted >= 1, "no output packet was aborted by link_up");
+  endtask
+
+  // Short case: one input link drop in mid-packet, then two packets on the same input
+  task automatic test_link_rx();
+    longint start;
+    bring_up(0, 0);
+    send(make_packet(0, 0, to_port(1, 0, MAX_BYTES), MAX_BYTES));
+    start = cycle;
+    while (!(partners[0].current != null && partners[0].current.beats_accepted >= 3) && cycle - start < 5000)
+      @(posedge clk);
+    link_want[0] = 0;
+    wait_cycles(100);
+    link_want[0] = 1;
+    wait_cycles(100);
+    send(make_packet(0, 0, to_port(1, 0, 256), 256));
+    send(make_packet(0, 1, to_port(1, 1, 256), 256));
+    drain(5000);
+    check_counters(1);
+    gr_tb_log::check(sb.cut_count == 1, "link_up did not fall inside the packet");
+  endtask
+
+  // Idle switch, one 64-byte packet, first rx beat accepted to first tx beat valid
+  task automatic test_latency();
+    int worst;
+    bring_up(0, 0);
+    set_receivers(0, 4, 4, 16, 16);
+    worst = 0;
+    for (int i = 0; i < 4; i++) begin
+      int source;
+      int target;
+      source = (i * 5) % P;
+      target = (i * 11 + 1) % P;
+      if (target == source) target = (target + 1) % P;
+      wait_cycles(200);
+      send(make_packet(source, 0, to_port(target, 0, 64), 64));
+      drain(5000);
+      $display("latency port %0d to port %0d: %0d cycles", source, target, sb.latency_last);
+      if (sb.latency_last > worst) worst = sb.latency_last;
+    end
+    $display("latency: %0d cycles worst, limit 32", worst);
+    gr_tb_log::check(sb.delivered == 4, "latency packets not delivered");
+    gr_tb_log::check(worst <= 32, $sformatf("latency %0d cycles is over the limit of 32", worst));
+    check_counters(1);
+  endtask
+
+  // Simulated cycles per wall-clock second under uniform load
+  function automatic longint wall_ms();
+    int fd;
+    longint value;
+    string file;
+    // The clock is read through a scratch file in /tmp so that nothing lands in the working directory.
+    file = $sformatf("/tmp/gr_tb_clock_%0d_%0d.txt", seed, P);
+    void'($system($sformatf("date +%%s%%3N > %s", file)));
+    fd = $fopen(file, "r");
+    value = 0;
+    if (fd != 0) begin
+      void'($fscanf(fd, "%d", value));
+      $fclose(fd);
+    end
+    void'($system($sformatf("rm -f %s", file)));
+    return value;
+  endfunction
+
+  task automatic test_speed();
+    int cycles;
+    longint start_ms;
+    longint stop_ms;
+    longint start_cycle;
+    if (!$value$plusargs("cycles=%d", cycles)) cycles = 2000;
+    bring_up(0, 0);
+    set_receivers(5, 8, 30, 16, 32);
+    for (int i = 0; i < 40; i++) begin
+      for (int p = 0; p < P; p++) begin
+        int vc;
+        int length;
+        vc = rng.below(VCS);
+        length = 64 + 64 * rng.below(4);
+        send(make_packet(p, vc, to_port(rng.below(P), vc, length), length));
+      end
+    end
+    wait_cycles(100);
+    start_ms = wall_ms();
+    start_cycle = cycle;
+    wait_cycles(cycles);
+    stop_ms = wall_ms();
+    $display("speed: %0d cycles in %0d ms, %0d cycles per second (%0d ports)", cycle - start_cycle,
+             stop_ms - start_ms, (stop_ms > start_ms) ? (cycle - start_cycle) * 1000 / (stop_ms - start_ms) : 0, P);
+    gr_tb_log::check(stop_ms > start_ms, "wall clock not readable");
+    drain(200000);
+    check_counters(1);
+  endtask
+
+  // MAIN
+  initial begin
+    // Start high and fall at once, so the asynchronous reset sees an edge even from a random two-state start.
+    rst_n = 1'b1;
+    #1 rst_n = 1'b0;
+    cycle = 0;
+    env_ready = 0;
+    running = 0;
+    in_reset_check = 0;
+    next_tag = 1;
+    rx_tvalid = '0;
+    rx_tdata = '0;
+    rx_tkeep = '0;
+    rx_tlast = '0;
+    rx_tuser = '0;
+    tx_tready = '0;
+    tx_crd_valid = '0;
+    tx_crd_vc = '0;
+    tx_crd_count = '0;
+    link_up = '0;
+    s_axil_awvalid = 1'b0;
+    s_axil_awaddr = '0;
+    s_axil_awprot = '0;
+    s_axil_wvalid = 1'b0;
+    s_axil_wdata = '0;
+    s_axil_wstrb = '0;
+    s_axil_bready = 1'b0;
+    s_axil_arvalid = 1'b0;
+    s_axil_araddr = '0;
+    s_axil_arprot = '0;
+    s_axil_rready = 1'b0;
+    foreach (link_want[p]) link_want[p] = 0;
+
+    if (!$value$plusargs("test=%s", test_name)) test_name = "smoke";
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if (!$value$plusargs("iterations=%d", iterations)) iterations = 1;
+    rng = new(longint'(seed));
+    model = new(P, BEAT_BYTES, CELL_BEATS, CFG.max_pkt_cells);
+    sb = new(model);
+    if ($test$plusargs("trace")) sb.log_deliveries = 1;
+    for (int p = 0; p < P; p++) begin
+      partners[p] = new(p, BEAT_BYTES, CELL_BEATS, sb, longint'(seed) * 1000 + p);
+      receivers[p] = new(p, BEAT_BYTES, CELL_BEATS, sb, longint'(seed) * 1000 + 500 + p);
+    end
+    void'(check_crc_model());
+    env_ready = 1;
+    running = 1;
+    $display("test %s, seed %0d, %0d ports, %0d-bit beat", test_name, seed, P, DATA_W);
+
+    case (test_name)
+      "smoke": test_smoke();
+      "regs": test_regs();
+      "lengths": test_lengths();
+      "drops": test_drops();
+      "reset": test_reset();
+      "swap": test_swap();
+      "random": test_random();
+      "link": test_link();
+      "link_rx": test_link_rx();
+      "latency": test_latency();
+      "speed": test_speed();
+      default: gr_tb_log::fail($sformatf("unknown test %s", test_name));
+    endcase
+    finish_run();
+  end
+
+  function automatic bit check_crc_model();
+    hdr_t text;
+    text = '0;
+    for (int i = 0; i < 9; i++) text[8*i+:8] = 8'h31 + 8'(i);
+    gr_tb_log::check(crc16_bytes(text, 9) == 16'h29B1, "CRC model fails its check value");
+    return 1;
+  endfunction
+
+endmodule

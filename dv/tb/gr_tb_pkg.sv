@@ -1,0 +1,1160 @@
+// Link models, reference model and scoreboard for the core testbench.
+package gr_tb_pkg;
+
+  localparam int unsigned MAX_BEAT_BYTES = 64;
+  localparam int unsigned VCS = 12;
+  localparam int unsigned VCS_PER_CLASS = 3;
+  localparam int unsigned CAUSES = 11;
+  localparam int unsigned HDR_BYTES = 16;
+  localparam int DELIVER = -1;
+  localparam int ROUTE_WINDOW = 24;        // beat 0 accepted to route lookup, upper bound
+  localparam int SWAP_SLACK = 8;           // swap response to bank flip, upper bound
+
+  localparam int CAUSE_ERR = 0;
+  localparam int CAUSE_OVERRUN = 1;
+  localparam int CAUSE_CRC = 2;
+  localparam int CAUSE_VC = 3;
+  localparam int CAUSE_CLASS = 4;
+  localparam int CAUSE_LENGTH = 5;
+  localparam int CAUSE_FRAMING = 6;
+  localparam int CAUSE_MISS = 7;
+  localparam int CAUSE_PHASE = 8;
+  localparam int CAUSE_DISABLED = 9;
+  localparam int CAUSE_LINK = 10;
+
+  localparam int PORT_ENDPOINT = 0;
+  localparam int PORT_LOCAL = 1;
+  localparam int PORT_GLOBAL = 2;
+
+  typedef logic [8*MAX_BEAT_BYTES-1:0] beat_t;
+  typedef logic [MAX_BEAT_BYTES-1:0] keep_t;
+  typedef logic [8*HDR_BYTES-1:0] hdr_t;
+
+  // Header fields as the generator fills them in
+  typedef struct packed {
+    logic [7:0]  group;
+    logic [5:0]  switch_id;
+    logic [5:0]  endpoint;
+    logic [1:0]  cls;
+    logic [1:0]  phase;
+    logic [3:0]  vc;
+    logic        nonmin;
+    logic        ect;
+    logic        ce;
+    logic [7:0]  inter;
+    logic [11:0] length;
+  } fields_t;
+
+  function automatic string cause_name(int cause);
+    case (cause)
+      CAUSE_ERR: return "ERR";
+      CAUSE_OVERRUN: return "OVERRUN";
+      CAUSE_CRC: return "CRC";
+      CAUSE_VC: return "VC";
+      CAUSE_CLASS: return "CLASS";
+      CAUSE_LENGTH: return "LENGTH";
+      CAUSE_FRAMING: return "FRAMING";
+      CAUSE_MISS: return "MISS";
+      CAUSE_PHASE: return "PHASE";
+      CAUSE_DISABLED: return "DISABLED";
+      CAUSE_LINK: return "LINK";
+      default: return "DELIVER";
+    endcase
+  endfunction
+
+  // CHECK COUNTING
+  class gr_tb_log;
+    static int passed = 0;
+    static int failed = 0;
+    static longint cycle = 0;
+    static longint last_progress = 0;
+
+    static function void fail(string message);
+      failed++;
+      if (failed <= 60) $display("[%0d] FAIL %s", cycle, message);
+      if (failed == 60) $display("[%0d] further failures are counted but not printed", cycle);
+    endfunction
+
+    static function void check(bit condition, string message);
+      if (condition) passed++;
+      else fail(message);
+    endfunction
+
+    static function void progress();
+      last_progress = cycle;
+    endfunction
+  endclass
+
+  // Seeded xorshift, so both simulators draw the same stimulus
+  class gr_tb_rand;
+    longint unsigned state;
+
+    function new(longint unsigned seed);
+      state = (seed + 64'd1) * 64'h9E37_79B9_7F4A_7C15;
+      if (state == 0) state = 64'h1234_5678_9ABC_DEF1;
+      void'(next());
+      void'(next());
+    endfunction
+
+    function int unsigned next();
+      state = state ^ (state << 13);
+      state = state ^ (state >> 7);
+      state = state ^ (state << 17);
+      return state[63:32];
+    endfunction
+
+    function int unsigned below(int unsigned limit);
+      if (limit == 0) return 0;
+      return next() % limit;
+    endfunction
+
+    function int range(int low, int high);
+      return low + int'(below(high - low + 1));
+    endfunction
+
+    function bit chance(int percent);
+      return below(100) < percent;
+    endfunction
+  endclass
+
+  // HEADER FIELDS AND CRC
+  // Bitwise CRC-16/0x1021, init 0xFFFF, MSB first, no reflection, no final xor.
+  function automatic logic [15:0] crc16_bytes(hdr_t head, int count);
+    logic [15:0] crc;
+    crc = 16'hFFFF;
+    for (int i = 0; i < count; i++) begin
+      crc = crc ^ {head[8*i+:8], 8'h00};
+      for (int b = 0; b < 8; b++) begin
+        if (crc[15]) crc = {crc[14:0], 1'b0} ^ 16'h1021;
+        else crc = {crc[14:0], 1'b0};
+      end
+    end
+    return crc;
+  endfunction
+
+  function automatic logic [15:0] header_crc(hdr_t head);
+    return crc16_bytes(head, 14);
+  endfunction
+
+  function automatic hdr_t with_crc(hdr_t head);
+    hdr_t result;
+    logic [15:0] crc;
+    result = head;
+    crc = header_crc(head);
+    result[8*14+:8] = crc[15:8];
+    result[8*15+:8] = crc[7:0];
+    return result;
+  endfunction
+
+  function automatic logic [15:0] stored_crc(hdr_t head);
+    return {head[8*14+:8], head[8*15+:8]};
+  endfunction
+
+  function automatic int hdr_length(hdr_t head);
+    return int'({head[8*6+:4], head[8*5+:8]});
+  endfunction
+
+  function automatic int unsigned hdr_tag(hdr_t head);
+    return {head[8*10+:8], head[8*9+:8], head[8*8+:8], head[8*7+:8]};
+  endfunction
+
+  // PACKET
+  class gr_tb_packet;
+    int unsigned tag;
+    int source;
+    int wire_vc;                // tuser vc and the credit it uses
+    byte unsigned bytes[];      // as sent on the wire
+    bit err_last;
+    bit force_overrun;
+    string fault;
+
+    // arrival
+    int beats_accepted;
+    bit complete;
+    bit link_cut;
+    bit overrun_seen;
+    bit overrun_unsure;
+    longint t_head;
+    longint t_done;
+    int arrival;
+    longint port_enable;        // configuration seen at beat 0
+    longint port_type_lo;
+    longint port_type_hi;
+    int own_group;
+    int own_switch;
+
+    // result
+    bit delivered;
+    bit lost;
+    int out_port;
+    int out_version;
+    int epoch;
+
+    function hdr_t header();
+      hdr_t head;
+      head = '0;
+      for (int i = 0; i < HDR_BYTES && i < bytes.size(); i++) head[8*i+:8] = bytes[i];
+      return head;
+    endfunction
+
+    function int wire_beats(int beat_bytes);
+      return (bytes.size() + beat_bytes - 1) / beat_bytes;
+    endfunction
+
+    function string describe();
+      return $sformatf("tag %0d src %0d vc %0d len %0d wire %0d fault '%s'", tag, source, wire_vc,
+                       hdr_length(header()), bytes.size(), fault);
+    endfunction
+  endclass
+
+  // One legal outcome of a packet under one table version
+  class gr_tb_outcome;
+    int cause;
+    int port;
+    int version;
+    hdr_t head;   // expected header with CE as sent
+  endclass
+
+  // ROUTE TABLES, ONE BANK
+  class gr_tb_tables;
+    logic [31:0] group_entry[256];
+    logic [31:0] switch_entry[64];
+    logic [31:0] endpoint_entry[64];
+    logic [31:0] profile[4];
+
+    function new();
+      foreach (group_entry[i]) group_entry[i] = '0;
+      foreach (switch_entry[i]) switch_entry[i] = '0;
+      foreach (endpoint_entry[i]) endpoint_entry[i] = '0;
+      foreach (profile[i]) profile[i] = '0;
+    endfunction
+
+    function gr_tb_tables copy();
+      gr_tb_tables result;
+      result = new();
+      result.group_entry = group_entry;
+      result.switch_entry = switch_entry;
+      result.endpoint_entry = endpoint_entry;
+      result.profile = profile;
+      return result;
+    endfunction
+  endclass
+
+  // REFERENCE MODEL
+  class gr_tb_model;
+    int ports;
+    int beat_bytes;
+    int cell_beats;
+    int cell_bytes;
+    int max_bytes;
+
+    int own_group;
+    int own_switch;
+    int port_enable[];
+    int port_type[];
+
+    gr_tb_tables shadow;
+    gr_tb_tables versions[$];
+    longint swap_issue[$];      // swap k creates version k + 1
+    longint swap_resp[$];
+
+    gr_tb_outcome outcomes[$];  // filled by evaluate()
+
+    function new(int ports_count, int beat_bytes_count, int cell_beats_count, int max_cells);
+      ports = ports_count;
+      beat_bytes = beat_bytes_count;
+      cell_beats = cell_beats_count;
+      cell_bytes = beat_bytes * cell_beats;
+      max_bytes = max_cells * cell_bytes;
+      port_enable = new[ports];
+      port_type = new[ports];
+      reset();
+    endfunction
+
+    // Register state after rst_n
+    function void reset();
+      own_group = 0;
+      own_switch = 0;
+      foreach (port_enable[i]) port_enable[i] = 0;
+      foreach (port_type[i]) port_type[i] = 0;
+      shadow = new();
+      versions.delete();
+      versions.push_back(shadow.copy());
+      swap_issue.delete();
+      swap_resp.delete();
+    endfunction
+
+    function int cells_of(int length);
+      return (length + cell_bytes - 1) / cell_bytes;
+    endfunction
+
+    // Shadow writes and swaps as the host performs them
+    function void table_write(int address, logic [31:0] data);
+      if (address >= 'h1000 && address < 'h1400) shadow.group_entry[(address - 'h1000) / 4] = data & 32'h8000_FFFF;
+      else if (address >= 'h1400 && address < 'h1500) shadow.switch_entry[(address - 'h1400) / 4] = data & 32'h8000_00FF;
+      else if (address >= 'h1500 && address < 'h1600) shadow.endpoint_entry[(address - 'h1500) / 4] = data & 32'h8000_00FF;
+      else if (address >= 'h80 && address < 'h90) shadow.profile[(address - 'h80) / 4] = data & 32'h7;
+    endfunction
+
+    function logic [31:0] table_read(int address);
+      if (address >= 'h1000 && address < 'h1400) return shadow.group_entry[(address - 'h1000) / 4];
+      if (address >= 'h1400 && address < 'h1500) return shadow.switch_entry[(address - 'h1400) / 4];
+      if (address >= 'h1500 && address < 'h1600) return shadow.endpoint_entry[(address - 'h1500) / 4];
+      if (address >= 'h80 && address < 'h90) return shadow.profile[(address - 'h80) / 4];
+      return '0;
+    endfunction
+
+    function void swap_issued(longint now);
+      versions.push_back(shadow.copy());
+      swap_issue.push_back(now);
+      swap_resp.push_back(-1);
+    endfunction
+
+    function void swap_answered(longint now);
+      swap_resp[swap_resp.size() - 1] = now;
+    endfunction
+
+    // Versions that may have been active when the header reached the route pipeline
+    function void version_window(longint t_head, output int first, output int last);
+      first = versions.size() - 1;
+      last = 0;
+      for (int v = 0; v < versions.size(); v++) begin
+        longint start_min;
+        longint end_max;
+        bit open_end;
+        start_min = (v == 0) ? 0 : swap_issue[v-1];
+        open_end = (v == versions.size() - 1) || (swap_resp[v] < 0);
+        end_max = open_end ? 0 : swap_resp[v] + SWAP_SLACK;
+        if (start_min <= t_head + ROUTE_WINDOW && (open_end || end_max >= t_head)) begin
+          if (v < first) first = v;
+          if (v > last) last = v;
+        end
+      end
+    endfunction
+
+    // Causes 0 to 6, found from the bytes and beats the partner sent
+    function int header_cause(gr_tb_packet p);
+      hdr_t head;
+      int length;
+      int expect_beats;
+      int expect_last;
+      int wire_last;
+      head = p.header();
+      length = hdr_length(head);
+      if (p.complete && p.err_last) return CAUSE_ERR;
+      if (p.overrun_seen) return CAUSE_OVERRUN;
+      if (header_crc(head) != stored_crc(head)) return CAUSE_CRC;
+      if (int'(head[8*3+:4]) != p.wire_vc) return CAUSE_VC;
+      if (int'(head[8*1+6+:2]) != int'(head[8*3+:4]) / VCS_PER_CLASS) return CAUSE_CLASS;
+      if (length < HDR_BYTES || length > max_bytes) return CAUSE_LENGTH;
+      if (p.complete) begin
+        expect_beats = (length + beat_bytes - 1) / beat_bytes;
+        expect_last = ((length - 1) % beat_bytes) + 1;
+        wire_last = ((p.bytes.size() - 1) % beat_bytes) + 1;
+        if (p.wire_beats(beat_bytes) != expect_beats || wire_last != expect_last) return CAUSE_FRAMING;
+      end
+      return DELIVER;
+    endfunction
+
+    // Route one header under one bank with the configuration latched in the packet
+    function void route(gr_tb_packet p, int version);
+      gr_tb_tables bank;
+      hdr_t head;
+      int dst_group, dst_switch, dst_endpoint, cls, phase, inter;
+      bit nonmin, use_group;
+      logic [31:0] entry;
+      logic [31:0] profile;
+      int candidates[$];
+      bank = versions[version];
+      head = p.header();
+      dst_group = head[8*0+:8];
+      dst_switch = head[8*1+:6];
+      cls = head[8*1+6+:2];
+      dst_endpoint = head[8*2+:6];
+      phase = head[8*2+6+:2];
+      nonmin = head[8*3+4];
+      inter = head[8*4+:8];
+      profile = bank.profile[cls];
+
+      if (nonmin && inter == p.own_group) nonmin = 0;
+      use_group = 0;
+      if (nonmin) begin
+        entry = bank.group_entry[inter];
+        use_group = 1;
+      end else if (dst_group != p.own_group) begin
+        entry = bank.group_entry[dst_group];
+        use_group = 1;
+      end else if (dst_switch != p.own_switch) begin
+        entry = bank.switch_entry[dst_switch];
+      end else begin
+        entry = bank.endpoint_entry[dst_endpoint];
+      end
+
+      if (!entry[31] || int'(entry[7:0]) >= ports) begin
+        add_outcome(CAUSE_MISS, -1, version, '0);
+        return;
+      end
+      candidates.push_back(int'(entry[7:0]));
+      if (use_group && profile[1:0] != 2'd0 && !profile[2] && entry[15:8] != entry[7:0] &&
+          int'(entry[15:8]) < ports)
+        candidates.push_back(int'(entry[15:8]));
+
+      foreach (candidates[i]) begin
+        int port;
+        int kind;
+        hdr_t out;
+        port = candidates[i];
+        kind = int'((port < 32) ? ((p.port_type_lo >> (2 * port)) & 3)
+                                : ((p.port_type_hi >> (2 * (port - 32))) & 3));
+        if (kind == PORT_GLOBAL && phase >= 2) begin
+          add_outcome(CAUSE_PHASE, port, version, '0);
+        end else if (!p.port_enable[port]) begin
+          add_outcome(CAUSE_DISABLED, port, version, '0);
+        end else begin
+          out = head;
+          out[8*3+:4] = 4'(cls * VCS_PER_CLASS + phase);
+          if (kind == PORT_GLOBAL) out[8*2+6+:2] = 2'(phase + 1);
+          out[8*3+4] = nonmin;
+          out[8*4+:8] = 8'(inter);
+          add_outcome(DELIVER, port, version, with_crc(out));
+        end
+      end
+    endfunction
+
+    function void add_outcome(int cause, int port, int version, hdr_t head);
+      gr_tb_outcome outcome;
+      outcome = new();
+      outcome.cause = cause;
+      outcome.port = port;
+      outcome.version = version;
+      outcome.head = head;
+      outcomes.push_back(outcome);
+    endfunction
+
+    // Every legal outcome of a packet that reached the core
+    function void evaluate(gr_tb_packet p);
+      int cause;
+      int first;
+      int last;
+      outcomes.delete();
+      cause = header_cause(p);
+      if (cause != DELIVER) begin
+        add_outcome(cause, -1, -1, '0);
+        return;
+      end
+      version_window(p.t_head, first, last);
+      for (int v = first; v <= last; v++) route(p, v);
+      if (p.link_cut) begin
+        foreach (outcomes[i]) if (outcomes[i].cause == DELIVER) outcomes[i].cause = CAUSE_LINK;
+      end
+      if (p.overrun_unsure) begin
+        // The partner could not tell whether a grant beat the cell in.
+        add_outcome(CAUSE_OVERRUN, -1, -1, '0);
+      end
+    endfunction
+  endclass
+
+  // DELIVERED PACKET AS SEEN BY A RECEIVER
+  class gr_tb_delivery;
+    int port;
+    int tuser_vc;
+    byte unsigned bytes[$];
+    longint t_first_valid;
+  endclass
+
+  // SCOREBOARD
+  class gr_tb_scoreboard;
+    gr_tb_model model;
+    gr_tb_packet by_tag[int unsigned];
+    gr_tb_packet arrived[$];        // at least one beat accepted, this epoch
+    int last_arrival[longint];      // (input, output, output vc) -> arrival index
+    int arrival_count[];
+    int epoch;
+    int delivered;
+    int lost_count;
+    int late_count;                 // deliveries from an earlier epoch
+    longint latency_sum;
+    int latency_last;
+    int latency_max;
+    int cut_count;
+    bit log_deliveries;
+    int cover_swap_window;          // delivered while two table versions gave different routes
+    int cover_adaptive_choice;      // delivered with two legal ports
+    int cover_alternate;            // delivered on the alternate port
+
+    function new(gr_tb_model m);
+      model = m;
+      arrival_count = new[m.ports];
+      epoch = 0;
+      clear();
+    endfunction
+
+    // Forget everything in flight, as after rst_n
+    function void clear();
+      epoch++;
+      by_tag.delete();
+      arrived.delete();
+      last_arrival.delete();
+      foreach (arrival_count[i]) arrival_count[i] = 0;
+      delivered = 0;
+      lost_count = 0;
+      cut_count = 0;
+      latency_sum = 0;
+      latency_max = 0;
+    endfunction
+
+    function void register(gr_tb_packet p);
+      p.epoch = epoch;
+      by_tag[p.tag] = p;
+    endfunction
+
+    // Beat 0 accepted
+    function void head_arrived(gr_tb_packet p, longint now);
+      p.t_head = now;
+      p.arrival = arrival_count[p.source]++;
+      p.own_group = model.own_group;
+      p.own_switch = model.own_switch;
+      p.port_enable = 0;
+      p.port_type_lo = 0;
+      p.port_type_hi = 0;
+      for (int i = 0; i < model.ports; i++) begin
+        if (model.port_enable[i] != 0) p.port_enable[i] = 1'b1;
+        if (i < 32) p.port_type_lo |= longint'(model.port_type[i] & 3) << (2 * i);
+        else p.port_type_hi |= longint'(model.port_type[i] & 3) << (2 * (i - 32));
+      end
+      arrived.push_back(p);
+    endfunction
+
+    function void link_cut(gr_tb_packet p);
+      p.link_cut = 1;
+      cut_count++;
+      $display("[%0d] link_up fell under %s after %0d beats", gr_tb_log::cycle, p.describe(), p.beats_accepted);
+    endfunction
+
+    function void deliver(gr_tb_delivery d, longint now);
+      hdr_t head;
+      int unsigned tag;
+      gr_tb_packet p;
+      bit matched;
+      int match_index;
+      longint key;
+      head = '0;
+      for (int i = 0; i < HDR_BYTES && i < d.bytes.size(); i++) head[8*i+:8] = d.bytes[i];
+      tag = hdr_tag(head);
+      if (!by_tag.exists(tag)) begin
+        gr_tb_log::fail($sformatf("port %0d delivered a packet with unknown tag %0d (len %0d)",
+                                  d.port, tag, d.bytes.size()));
+        return;
+      end
+      p = by_tag[tag];
+      if (p.epoch != epoch) begin
+        late_count++;
+        gr_tb_log::fail($sformatf("port %0d delivered %s, sent before the last reset", d.port, p.describe()));
+        return;
+      end
+      if (p.delivered || p.lost) begin
+        gr_tb_log::fail($sformatf("port %0d delivered %s a second time", d.port, p.describe()));
+        return;
+      end
+      if (!p.complete) begin
+        gr_tb_log::fail($sformatf("port %0d delivered %s, which never fully arrived", d.port, p.describe()));
+        return;
+      end
+      p.delivered = 1;
+      delivered++;
+
+      // header against every legal outcome
+      model.evaluate(p);
+      matched = 0;
+      foreach (model.outcomes[i]) begin
+        gr_tb_outcome o;
+        hdr_t expect_head;
+        hdr_t seen_head;
+        o = model.outcomes[i];
+        if (o.cause != DELIVER || o.port != d.port || matched) continue;
+        expect_head = o.head;
+        seen_head = head;
+        // CE may be set by the output buffer only when ECT is set
+        if (seen_head[8*3+6] && !expect_head[8*3+6] && expect_head[8*3+5]) begin
+          expect_head[8*3+6] = 1'b1;
+          expect_head = with_crc(expect_head);
+        end
+        if (seen_head == expect_head) begin
+          matched = 1;
+          match_index = i;
+          p.out_port = d.port;
+          p.out_version = o.version;
+        end
+      end
+      if (matched) begin
+        bit versions_differ;
+        versions_differ = 0;
+        foreach (model.outcomes[i]) begin
+          if (model.outcomes[i].version != p.out_version &&
+              (model.outcomes[i].cause != DELIVER || model.outcomes[i].port != d.port))
+            versions_differ = 1;
+        end
+        if (versions_differ) cover_swap_window++;
+        if (model.outcomes.size() > 1 && !versions_differ) cover_adaptive_choice++;
+        if (match_index > 0 && model.outcomes[match_index-1].version == p.out_version) cover_alternate++;
+      end
+      if (!matched) begin
+        string legal;
+        legal = "";
+        foreach (model.outcomes[i]) begin
+          if (model.outcomes[i].cause == DELIVER)
+            legal = {legal, $sformatf(" port %0d v%0d hdr %h;", model.outcomes[i].port,
+                                      model.outcomes[i].version, model.outcomes[i].head)};
+          else
+            legal = {legal, $sformatf(" drop %s;", cause_name(model.outcomes[i].cause))};
+        end
+        gr_tb_log::fail($sformatf("port %0d delivered %s with header %h, legal:%s", d.port, p.describe(),
+                                  head, legal));
+        return;
+      end
+      gr_tb_log::check(d.tuser_vc == int'(head[8*3+:4]),
+                       $sformatf("port %0d tuser vc %0d differs from header vc of %s", d.port, d.tuser_vc,
+                                 p.describe()));
+
+      // payload
+      begin
+        int length;
+        bit same;
+        length = hdr_length(head);
+        same = (d.bytes.size() == length) && (p.bytes.size() == length);
+        for (int i = HDR_BYTES; same && i < length; i++) same = (d.bytes[i] == p.bytes[i]);
+        for (int i = 7; same && i < 14; i++) same = (d.bytes[i] == p.bytes[i]);
+        gr_tb_log::check(same, $sformatf("port %0d payload of %s corrupted", d.port, p.describe()));
+      end
+
+      // order per (input, output, output vc)
+      key = (longint'(p.source) * 256 + d.port) * 16 + int'(head[8*3+:4]);
+      if (last_arrival.exists(key)) begin
+        gr_tb_log::check(p.arrival > last_arrival[key],
+                         $sformatf("port %0d delivered %s (arrival %0d) after arrival %0d of the same flow",
+                                   d.port, p.describe(), p.arrival, last_arrival[key]));
+      end
+      last_arrival[key] = p.arrival;
+
+      // latency from beat 0 accepted to the first tx beat valid
+      begin
+        int latency;
+        latency = int'(d.t_first_valid - p.t_head);
+        latency_last = latency;
+        latency_sum += latency;
+        if (latency > latency_max) latency_max = latency;
+      end
+      if (log_deliveries) $display("[%0d] delivered %s on port %0d", now, p.describe(), d.port);
+    endfunction
+
+    // A packet the receiver discarded because the output link fell under it
+    function void lost(int port, int unsigned tag);
+      gr_tb_packet p;
+      if (!by_tag.exists(tag)) begin
+        gr_tb_log::fail($sformatf("port %0d aborted a packet with unknown tag %0d", port, tag));
+        return;
+      end
+      p = by_tag[tag];
+      if (p.delivered || p.lost) begin
+        gr_tb_log::fail($sformatf("port %0d aborted %s after it was delivered", port, p.describe()));
+        return;
+      end
+      p.lost = 1;
+      lost_count++;
+      gr_tb_log::passed++;
+    endfunction
+
+    // Packets whose only legal outcome is delivery and that have not been delivered yet
+    function int pending();
+      int count;
+      count = 0;
+      foreach (arrived[i]) begin
+        gr_tb_packet p;
+        bit may_drop;
+        p = arrived[i];
+        if (p.delivered || p.lost) continue;
+        if (!p.complete && !p.link_cut) begin
+          count++;
+          continue;
+        end
+        model.evaluate(p);
+        may_drop = 0;
+        foreach (model.outcomes[k]) if (model.outcomes[k].cause != DELIVER) may_drop = 1;
+        if (!may_drop) count++;
+      end
+      return count;
+    endfunction
+
+    // Final accounting against the counters read from the core
+    function void final_check(int unsigned drop_delta[CAUSES], logic [31:0] irq_status, bit check_irq);
+      int minimum[CAUSES];
+      int maximum[CAUSES];
+      int undelivered;
+      int missing;
+      int unsigned counted;
+      foreach (minimum[c]) begin
+        minimum[c] = 0;
+        maximum[c] = 0;
+      end
+      undelivered = 0;
+      missing = 0;
+      foreach (arrived[i]) begin
+        gr_tb_packet p;
+        bit causes[CAUSES];
+        int distinct;
+        int only;
+        bit may_deliver;
+        p = arrived[i];
+        if (p.delivered || p.lost) begin
+          if (p.delivered) gr_tb_log::passed++;
+          continue;
+        end
+        model.evaluate(p);
+        foreach (causes[c]) causes[c] = 0;
+        may_deliver = 0;
+        foreach (model.outcomes[k]) begin
+          if (model.outcomes[k].cause == DELIVER) may_deliver = 1;
+          else causes[model.outcomes[k].cause] = 1;
+        end
+        distinct = 0;
+        only = -1;
+        foreach (causes[c]) if (causes[c]) begin
+          distinct++;
+          only = c;
+          maximum[c]++;
+        end
+        if (distinct == 0) begin
+          string ports;
+          ports = "";
+          foreach (model.outcomes[k]) ports = {ports, $sformatf(" %0d", model.outcomes[k].port)};
+          missing++;
+          if (missing <= 20)
+            gr_tb_log::fail($sformatf("%s was never delivered (beat 0 at %0d, tlast at %0d, arrival %0d, output%s)",
+                                      p.describe(), p.t_head, p.t_done, p.arrival, ports));
+          continue;
+        end
+        undelivered++;
+        if (distinct == 1) minimum[only]++;
+      end
+      if (missing > 20) gr_tb_log::fail($sformatf("%0d packets never delivered in all", missing));
+
+      counted = 0;
+      for (int c = 0; c < CAUSES; c++) begin
+        counted += drop_delta[c];
+        gr_tb_log::check(drop_delta[c] >= minimum[c] && drop_delta[c] <= maximum[c],
+                         $sformatf("DROP_COUNT[%0d] (%s) is %0d, expected %0d to %0d", c, cause_name(c),
+                                   drop_delta[c], minimum[c], maximum[c]));
+        if (check_irq)
+          gr_tb_log::check(irq_status[c] == (drop_delta[c] != 0),
+                           $sformatf("IRQ_STATUS[%0d] (%s) is %0d with %0d drops counted", c,
+                                     cause_name(c), irq_status[c], drop_delta[c]));
+      end
+      gr_tb_log::check(counted == undelivered,
+                       $sformatf("%0d drops counted, %0d packets not delivered", counted, undelivered));
+    endfunction
+  endclass
+
+  // LINK PARTNER ON AN INPUT PORT
+  class gr_tb_partner;
+    int port;
+    int beat_bytes;
+    int cell_beats;
+    gr_tb_scoreboard sb;
+    gr_tb_rand rng;
+
+    gr_tb_packet queue[VCS][$];
+    int credits[VCS];
+    int rr;
+    int gap_percent;           // idle cycles between and inside packets
+    int sent_cells;
+
+    gr_tb_packet current;
+    int beat;
+    gr_tb_packet overrun_watch;
+    bit link_seen;
+
+    bit out_valid;
+    beat_t out_data;
+    keep_t out_keep;
+    bit out_last;
+    logic [4:0] out_user;
+
+    function new(int port_index, int beat_bytes_count, int cell_beats_count, gr_tb_scoreboard scoreboard,
+                 longint unsigned seed);
+      port = port_index;
+      beat_bytes = beat_bytes_count;
+      cell_beats = cell_beats_count;
+      sb = scoreboard;
+      rng = new(seed);
+      gap_percent = 0;
+      clear();
+    endfunction
+
+    function void clear();
+      foreach (queue[v]) queue[v].delete();
+      foreach (credits[v]) credits[v] = 0;
+      rr = 0;
+      current = null;
+      overrun_watch = null;
+      beat = 0;
+      out_valid = 0;
+      out_data = '0;
+      out_keep = '0;
+      out_last = 0;
+      out_user = '0;
+      sent_cells = 0;
+    endfunction
+
+    function void push(gr_tb_packet p);
+      sb.register(p);
+      queue[p.wire_vc].push_back(p);
+    endfunction
+
+    function bit idle();
+      if (current != null) return 0;
+      foreach (queue[v]) if (queue[v].size() != 0) return 0;
+      return 1;
+    endfunction
+
+    function int queued();
+      int count;
+      count = (current != null);
+      foreach (queue[v]) count += queue[v].size();
+      return count;
+    endfunction
+
+    function void make_beat();
+      int base;
+      int size;
+      base = beat * beat_bytes;
+      size = current.bytes.size();
+      out_data = '0;
+      out_keep = '0;
+      for (int k = 0; k < beat_bytes; k++) begin
+        if (base + k < size) begin
+          out_data[8*k+:8] = current.bytes[base+k];
+          out_keep[k] = 1'b1;
+        end else begin
+          out_data[8*k+:8] = 8'hC3;
+        end
+      end
+      out_last = (base + beat_bytes >= size);
+      out_user = {out_last && current.err_last, 4'(current.wire_vc)};
+      out_valid = 1;
+    endfunction
+
+    // One clock edge. Inputs are the values the core sampled at this edge.
+    function void step(bit ready, bit crd_valid, int crd_vc, int crd_count, bit link_now, bit link_next,
+                       longint now);
+      bit accepted;
+      bit grant_here[VCS];
+      foreach (grant_here[v]) grant_here[v] = 0;
+      accepted = out_valid && ready && link_now;
+
+      // an overrun cell is unsure when a grant for its VC shows up one edge late
+      if (overrun_watch != null) begin
+        if (link_now && crd_valid && crd_vc == overrun_watch.wire_vc && overrun_watch.overrun_seen) begin
+          overrun_watch.overrun_unsure = 1;
+          $display("[%0d] port %0d overrun cell met a grant, outcome left open", now, port);
+        end
+        overrun_watch = null;
+      end
+
+      if (accepted) begin
+        gr_tb_log::progress();
+        if (beat == 0) begin
+          sb.head_arrived(current, now);
+          if (current.force_overrun) begin
+            current.overrun_seen = (credits[current.wire_vc] == 0);
+            if (link_now && crd_valid && crd_vc == current.wire_vc) current.overrun_unsure = 1;
+            overrun_watch = current;
+          end
+        end
+        current.beats_accepted++;
+        if (out_last) begin
+          current.complete = 1;
+          current.t_done = now;
+          current = null;
+          beat = 0;
+        end else begin
+          beat++;
+        end
+      end
+
+      if (link_now && crd_valid) begin
+        if (crd_vc < VCS) credits[crd_vc] += crd_count;
+        gr_tb_log::check(crd_count >= 1 && crd_count <= 16 && crd_vc < VCS,
+                         $sformatf("port %0d credit grant vc %0d count %0d out of range", port, crd_vc, crd_count));
+      end
+
+      if (!link_next) begin
+        if (current != null) begin
+          if (current.beats_accepted > 0) begin
+            sb.link_cut(current);
+          end else if (current.epoch == sb.epoch) begin
+            queue[current.wire_vc].push_front(current);
+          end
+        end
+        current = null;
+        beat = 0;
+        foreach (credits[v]) credits[v] = 0;
+        out_valid = 0;
+        link_seen = 0;
+        return;
+      end
+      if (!link_now) foreach (credits[v]) credits[v] = 0;
+
+      if (out_valid && !accepted) return;
+      out_valid = 0;
+
+      if (current == null) begin
+        if (gap_percent != 0 && rng.chance(gap_percent)) return;
+        for (int i = 0; i < VCS; i++) begin
+          int v;
+          gr_tb_packet head;
+          v = (rr + i) % VCS;
+          if (queue[v].size() == 0) continue;
+          head = queue[v][0];
+          if (head.force_overrun) begin
+            // sent in the cycle the link comes up, before any grant can exist
+            if (link_now) continue;
+          end else if (credits[v] == 0) begin
+            continue;
+          end
+          current = queue[v].pop_front();
+          beat = 0;
+          rr = (v + 1) % VCS;
+          break;
+        end
+        if (current == null) return;
+      end else if (gap_percent != 0 && rng.chance(gap_percent / 2)) begin
+        return;
+      end
+
+      if (beat % cell_beats == 0 && !current.force_overrun) begin
+        if (credits[current.wire_vc] == 0) return;
+        credits[current.wire_vc]--;
+        sent_cells++;
+      end
+      make_beat();
+    endfunction
+  endclass
+
+  // RECEIVER ON AN OUTPUT PORT
+  class gr_tb_receiver;
+    int port;
+    int beat_bytes;
+    int cell_beats;
+    gr_tb_scoreboard sb;
+    gr_tb_rand rng;
+
+    int stall_percent;
+    int round_trip_min;
+    int round_trip_max;
+    int initial_grant[VCS];
+
+    int held[VCS];              // credits the core holds, as granted less cells received
+    int ready_credits[VCS];
+    longint due_time[$];
+    int due_vc[$];
+    int rr;
+
+    bit in_packet;
+    bit discard;
+    bit core_reset;             // rst_n was asserted while the link was down
+    bit valid_seen;
+    longint first_valid;
+    gr_tb_delivery delivery;
+    int beats;
+    int received;
+    int aborted;
+
+    bit out_ready;
+    bit out_crd_valid;
+    int out_crd_vc;
+    int out_crd_count;
+
+    function new(int port_index, int beat_bytes_count, int cell_beats_count, gr_tb_scoreboard scoreboard,
+                 longint unsigned seed);
+      port = port_index;
+      beat_bytes = beat_bytes_count;
+      cell_beats = cell_beats_count;
+      sb = scoreboard;
+      rng = new(seed);
+      stall_percent = 0;
+      round_trip_min = 8;
+      round_trip_max = 8;
+      foreach (initial_grant[v]) initial_grant[v] = 16;
+      clear();
+    endfunction
+
+    function void clear();
+      foreach (held[v]) held[v] = 0;
+      foreach (ready_credits[v]) ready_credits[v] = 0;
+      due_time.delete();
+      due_vc.delete();
+      rr = 0;
+      in_packet = 0;
+      discard = 0;
+      core_reset = 0;
+      valid_seen = 0;
+      beats = 0;
+      out_ready = 0;
+      out_crd_valid = 0;
+      out_crd_vc = 0;
+      out_crd_count = 0;
+    endfunction
+
+    function void finish_packet(longint now, logic err);
+      hdr_t head;
+      int length;
+      int expect_beats;
+      int last_bytes;
+      head = '0;
+      for (int i = 0; i < HDR_BYTES && i < delivery.bytes.size(); i++) head[8*i+:8] = delivery.bytes[i];
+      if (discard) begin
+        aborted++;
+        gr_tb_log::check(err === 1'b1, $sformatf("port %0d packet cut by link_up ends without tuser.err", port));
+        if (delivery.bytes.size() >= 11) sb.lost(port, hdr_tag(head));
+        return;
+      end
+      received++;
+      length = hdr_length(head);
+      expect_beats = (length + beat_bytes - 1) / beat_bytes;
+      last_bytes = delivery.bytes.size() - (beats - 1) * beat_bytes;
+      if (err !== 1'b0) begin
+        gr_tb_log::fail($sformatf("port %0d packet tag %0d ends with tuser.err", port, hdr_tag(head)));
+        return;
+      end
+      if (beats != expect_beats || last_bytes != ((length - 1) % beat_bytes) + 1 || length < HDR_BYTES) begin
+        gr_tb_log::fail($sformatf("port %0d framing: header length %0d, %0d beats, %0d bytes on the last",
+                                  port, length, beats, last_bytes));
+        return;
+      end
+      if (header_crc(head) != stored_crc(head)) begin
+        gr_tb_log::fail($sformatf("port %0d header CRC %h, computed %h, header %h", port, stored_crc(head),
+                                  header_crc(head), head));
+        return;
+      end
+      gr_tb_log::passed++;
+      sb.deliver(delivery, now);
+    endfunction
+
+    function void step(bit tvalid, beat_t data, keep_t keep, bit last, logic [4:0] user, bit link_now,
+                       bit link_next, longint now);
+      if (tvalid && !in_packet && !valid_seen) begin
+        valid_seen = 1;
+        first_valid = now;
+      end
+
+      if (tvalid && out_ready) begin
+        bit contiguous;
+        int count;
+        gr_tb_log::progress();
+        if (!in_packet) begin
+          in_packet = 1;
+          discard = !link_now;
+          beats = 0;
+          delivery = new();
+          delivery.port = port;
+          delivery.tuser_vc = int'(user[3:0]);
+          delivery.t_first_valid = valid_seen ? first_valid : now;
+        end
+        contiguous = 1;
+        count = 0;
+        for (int k = 0; k < beat_bytes; k++) begin
+          if (keep[k] === 1'b1) begin
+            if (count != k) contiguous = 0;
+            count++;
+            if (!discard && $isunknown(data[8*k+:8]))
+              gr_tb_log::fail($sformatf("port %0d beat %0d byte %0d kept but unknown", port, beats, k));
+            delivery.bytes.push_back(data[8*k+:8]);
+          end else if (keep[k] !== 1'b0) begin
+            contiguous = 0;
+          end
+        end
+        if (!discard) begin
+          gr_tb_log::check(contiguous && count > 0 && (last || count == beat_bytes),
+                           $sformatf("port %0d beat %0d tkeep %h not contiguous or short", port, beats, keep));
+          if (beats == 0) begin
+            int length;
+            int cells;
+            int vc;
+            length = int'({data[8*6+:4], data[8*5+:8]});
+            cells = (length + beat_bytes * cell_beats - 1) / (beat_bytes * cell_beats);
+            vc = int'(user[3:0]);
+            if (vc < VCS) begin
+              gr_tb_log::check(held[vc] >= cells,
+                               $sformatf("port %0d started a %0d-cell packet on vc %0d holding %0d credits",
+                                         port, cells, vc, held[vc]));
+              held[vc] -= cells;
+            end else begin
+              gr_tb_log::fail($sformatf("port %0d tuser vc %0d out of range", port, vc));
+            end
+          end
+          if (beats % cell_beats == 0 && delivery.tuser_vc < VCS) begin
+            due_time.push_back(now + rng.range(round_trip_min, round_trip_max));
+            due_vc.push_back(delivery.tuser_vc);
+          end
+        end
+        beats++;
+        if (last === 1'b1) begin
+          finish_packet(now, user[4]);
+          in_packet = 0;
+          discard = 0;
+          valid_seen = 0;
+        end
+      end
+
+      // link
+      if (link_now && !link_next) begin
+        if (in_packet) discard = 1;
+        foreach (held[v]) held[v] = 0;
+        foreach (ready_credits[v]) ready_credits[v] = 0;
+        due_time.delete();
+        due_vc.delete();
+      end
+      if (!link_now && link_next) begin
+        // A core reset ends the stream without the aborted packet's tail.
+        if (in_packet && discard && core_reset) begin
+          in_packet = 0;
+          discard = 0;
+          valid_seen = 0;
+        end else if (in_packet) begin
+          gr_tb_log::fail($sformatf("port %0d aborted packet still open when link_up rose", port));
+          in_packet = 0;
+          discard = 0;
+          valid_seen = 0;
+        end
+        core_reset = 0;
+        foreach (ready_credits[v]) ready_credits[v] += initial_grant[v];
+      end
+
+      // credit return, one grant per cycle
+      while (due_time.size() != 0 && due_time[0] <= now) begin
+        ready_credits[due_vc[0]]++;
+        void'(due_time.pop_front());
+        void'(due_vc.pop_front());
+      end
+      out_crd_valid = 0;
+      if (link_now && link_next) begin
+        for (int i = 0; i < VCS; i++) begin
+          int v;
+          v = (rr + i) % VCS;
+          if (ready_credits[v] != 0) begin
+            out_crd_valid = 1;
+            out_crd_vc = v;
+            out_crd_count = (ready_credits[v] > 16) ? 16 : ready_credits[v];
+            ready_credits[v] -= out_crd_count;
+            held[v] += out_crd_count;
+            rr = (v + 1) % VCS;
+            break;
+          end
+        end
+      end
+
+      out_ready = !link_next || !rng.chance(stall_percent);
+    endfunction
+  endclass
+
+endpackage
