@@ -75,8 +75,11 @@ def command_for(test, root, workdir, seed):
         command += [f"+define+{define}" for define in test["defines"]]
         command += test["plusargs"] + [f"+seed={seed}"]
         return [command]
+    # The generated C++ is compiled without optimization: large testbenches
+    # otherwise take longer to build than to run.
     build = ["verilator", "--binary", "--timing", "--assert", "-Wno-fatal", "-Wno-lint",
-             "-Wno-style", "-O2", "--x-assign", "unique", "--x-initial", "unique",
+             "-Wno-style", "--x-assign", "unique", "--x-initial", "unique",
+             "-MAKEFLAGS", "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0",
              "-j", "2", "--Mdir", os.path.join(workdir, "obj"),
              "--top-module", test["top"], "-f", filelist, "-o", "sim"]
     build += [f"-D{define}" for define in test["defines"]]
