@@ -473,4 +473,15 @@ Not built yet
 
 Port disable with flush, statistics counters, ECC and error injection, ECN
 marking, deficit round robin among classes, pacing and UGAL are described in
-the architecture but not built. See the known-issues list.
+the architecture but not built. See the known-issues list. Two rules for
+those parts are settled here so that the model and tests can follow them:
+
+- Shared input-buffer credits. A VC starts each link-up with its reserve of
+  16 credits only. Shared credits are granted to a VC only as its cells
+  arrive, while its shared use stays below alpha times the free shared space.
+  A sender returns shared credits it does not need over the link, so idle VCs
+  hold no more than their reserve. Today the core grants the reserve only.
+- Fenced output queue. A packet whose output VC queue is fenced after an
+  uncorrectable pointer error is dropped, with a counter, when it would be
+  linked into its VOQ. Unstarted packets already waiting in VOQs for that
+  queue are flushed. Other outputs and VCs keep their credits flowing.
