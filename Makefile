@@ -10,7 +10,7 @@ LINT_BUILDS := gr_core gr_core_layout
 VERILATOR_LINT := verilator --lint-only -Wall -Wno-MULTITOP --bbox-unsup
 SLANG := slang --quiet
 
-export SIM_RUN SIM_TOP SIM_SEED
+export SIM_RUN SIM_TOP SIM_SEED SIM_RANDOM_START
 
 .PHONY: all ci lint lint-verilator lint-sched-full lint-slang test elab model mutants clean
 

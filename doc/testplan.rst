@@ -33,7 +33,12 @@ chosen by a define and the test by plusargs.
      - ``+iterations=N`` (1 by default, 3 in ``random`` and ``swap``)
    * - Size knobs
      - ``+packets=N`` (``random``), ``+stride=N`` (``lengths``),
-       ``+swaps=N`` (``swap``), ``+cycles=N`` (``speed``)
+       ``+swaps=N`` (``swap``), ``+cycles=N`` (``speed``),
+       ``+window=N`` and ``+warmup=N`` in cycles (target tests)
+   * - Target test options
+     - ``+load=N`` in percent of the line rate (``throughput``),
+       ``+part=inputs`` or ``+part=classes`` (``fairness``, both by
+       default), ``+class_strict=H`` (``isolation``)
    * - Delivery trace
      - ``+trace``
 
@@ -147,6 +152,24 @@ Tests
      - Uniform load of short packets for a fixed number of cycles.
      - Prints simulated cycles per wall-clock second. Run at FULL in both
        simulators.
+   * - ``throughput``
+     - Bernoulli arrivals of 64-byte packets on every input at 95 % of the
+       line rate, uniform over all outputs and VCs, 3 iterations.
+     - Deliveries in the window over packets offered in it, at least 0.995.
+       No drop counted. Full scoreboard after the drain.
+   * - ``fairness``
+     - All inputs but the hot output's own (7 at R8, 32 at FULL) keep class
+       1 backlogged to output ``P - 1``. Then the same inputs keep all four
+       classes backlogged with ``CLASS_STRICT`` cleared and lengths of 64
+       to 256 bytes.
+     - Each input's packet share within 10 % of 1/N. Class byte shares
+       within 3 % of 8/15, 4/15, 2/15 and 1/15.
+   * - ``isolation``
+     - Class 0 at 50 % of the line rate on every input, uniform over all
+       outputs but ``P - 1``. A second run adds the ``fairness`` hotspot in
+       class 1 and offers the same class 0 packets at the same cycles.
+     - Class 0 99th-percentile latency with the hotspot at most 1.2 times
+       the value without it.
 
 The testbench drives ``rst_n`` high at time 0 and low one time unit later,
 so the asynchronous reset sees an edge before the first clock edge. The
@@ -154,6 +177,68 @@ reset test, and any other, can also start from a random initial state.
 In the simulator this is ``--two-state=random:N --two-state-module gr_core``.
 In Verilator the model is built with ``--x-initial unique`` and run with
 ``+verilator+rand+reset+2 +verilator+seed+N``.
+
+From a random start the reset net inside the core can already be low when
+``rst_n`` falls, and an event-driven simulator then leaves the asynchronous
+flops at their start values until the first clock edge, where silicon clears
+them at once. The quiet-in-reset check of the start-up reset therefore holds
+from the first rising edge inside reset to the end of reset, and every reset
+of the testbench lasts at least 4 cycles. A reset asserted under traffic is
+checked from its first edge as before.
+
+Target measurements
+-------------------
+
+The link partners of the target tests pace their packet starts to the line
+rate of 100 Gb/s at the 480 MHz core clock, counting 20 bytes of line
+overhead per packet. A 64-byte packet thus takes 3.23 cycles of the link, and
+95 % load offers one with probability 0.2945 per cycle and input. Receivers
+do not stall and return credits after 8 to 16 cycles.
+
+- Throughput counts every delivery whose first ``tx_tvalid`` falls in the
+  window, against the packets offered in it, after a warm-up of 5,000
+  cycles.
+- Fairness counts the deliveries to the hot output whose first
+  ``tx_tvalid`` falls in the window. The limits are relative, so a share of
+  1/N must lie between 0.9/N and 1.1/N, and a class weight ``w`` of 15
+  between 0.97 w/15 and 1.03 w/15. The specification has no class weight
+  register yet, so the weighted part checks the 8:4:2:1 target with nothing
+  programmed.
+- Isolation measures latency as the scoreboard does, from beat 0 accepted
+  to the first ``tx_tvalid``. It also prints the latency from the cycle the
+  packet was offered to the partner, which includes waiting for the input
+  link, but does not check it. With the hotspot the input links run near
+  full load, so a class 0 packet can wait behind a class 1 packet on its own
+  link before the core sees it.
+
+The window is 200,000 cycles in all three, which is 100,000 slots. At R8
+each test takes under a minute in the simulator, so the test list runs the
+full window. The table gives the figures of seed 1 at R8 with the test
+list's options.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Target
+     - Measured
+     - Result
+   * - ``throughput``
+     - delivered over offered at least 0.995, no drop
+     - 471,375 of 471,390 (1.000), no drop
+     - pass
+   * - ``fairness``, inputs
+     - each share 0.9 to 1.1 of 1/7
+     - 1.000 for every input, 100,000 packets
+     - pass
+   * - ``fairness``, classes
+     - byte shares 0.533, 0.267, 0.133, 0.067 within 3 %
+     - 0.250, 0.250, 0.249, 0.250
+     - fail, deficit round robin is not built
+   * - ``isolation``
+     - 99th percentile ratio at most 1.2
+     - 37 and 37 cycles (1.000). From the offer, 43 and 54.
+     - pass
 
 Cover points
 ------------

@@ -73,7 +73,11 @@ def command_for(test, root, workdir, seed):
         command += ["-f", filelist, os.environ["SIM_TOP"], test["top"],
                     os.environ["SIM_SEED"], str(seed)]
         command += [f"+define+{define}" for define in test["defines"]]
-        command += test["plusargs"] + [f"+seed={seed}"]
+        plusargs = test["plusargs"]
+        if "+random_start" in plusargs:
+            command += shlex.split(os.environ["SIM_RANDOM_START"])
+            plusargs = [word for word in plusargs if word != "+random_start"]
+        command += plusargs + [f"+seed={seed}"]
         return [command]
     # The generated C++ is compiled without optimization: large testbenches
     # otherwise take longer to build than to run.

@@ -21,6 +21,7 @@ module gr_tb #(
   localparam int ADDR_W = 16;
 
   localparam int WATCHDOG_CYCLES = 20000;
+  localparam int RESET_MIN_CYCLES = 4;
   localparam int AXI_TIMEOUT = 4000;
   localparam int OWN_GROUP = 8'h21;
   localparam int OWN_SWITCH = 6'h05;
@@ -157,6 +158,8 @@ module gr_tb #(
   bit running;
   bit link_want[P];
   bit in_reset_check;
+  bit startup_reset;
+  int reset_edges;
   int unsigned next_tag;
   int unsigned drop_base[CAUSES];
   string test_name;
@@ -194,7 +197,14 @@ module gr_tb #(
     end
 
     // nothing moves while the core is in reset
-    if (in_reset_check && rst_n === 1'b0) begin
+    // From a random two-state start the reset net inside the core can already be low when rst_n falls, so
+    // asynchronous flops see no edge and keep their start values until the first clock edge. The start-up
+    // reset is therefore checked on the values after that edge. A later reset is checked from its first edge.
+    if (rst_n === 1'b1) begin
+      startup_reset = 0;
+      reset_edges = 0;
+    end
+    if (in_reset_check && rst_n === 1'b0 && (reset_edges != 0 || !startup_reset)) begin
       gr_tb_log::check(rx_tready === '0 && tx_tvalid === '0 && rx_crd_valid === '0,
                        $sformatf("stream or credit output active in reset: rx_tready %b tx_tvalid %b rx_crd_valid %b",
                                  rx_tready, tx_tvalid, rx_crd_valid));
@@ -202,6 +212,7 @@ module gr_tb #(
                        s_axil_bvalid !== 1'b1 && s_axil_rvalid !== 1'b1,
                        "AXI4-Lite ready or valid high in reset");
     end
+    if (rst_n === 1'b0) reset_edges = reset_edges + 1;
 
     if (running && cycle - gr_tb_log::last_progress > WATCHDOG_CYCLES) begin
       gr_tb_log::fail($sformatf("watchdog: no progress for %0d cycles", WATCHDOG_CYCLES));
@@ -375,6 +386,7 @@ module gr_tb #(
   endtask
 
   task automatic apply_reset(input int cycles);
+    if (cycles < RESET_MIN_CYCLES) cycles = RESET_MIN_CYCLES;
     in_reset_check = 1;
     rst_n = 1'b0;
     model.reset();
@@ -386,6 +398,8 @@ module gr_tb #(
     clear_bus();
     wait_cycles(cycles);
     @(posedge clk);
+    gr_tb_log::check(reset_edges >= RESET_MIN_CYCLES,
+                     $sformatf("rst_n held low for %0d edges, at least %0d needed", reset_edges, RESET_MIN_CYCLES));
     rst_n <= 1'b1;
   endtask
 
@@ -1284,6 +1298,273 @@ module gr_tb #(
     check_counters(1);
   endtask
 
+  // TARGET TESTS
+  // A 64-byte packet with its line overhead, in pacing units
+  localparam int SHORT_PACKET_COST = (64 + LINE_OVERHEAD_BYTES) * PACE_BYTE_COST;
+
+  function automatic void set_pacing(input bit on);
+    foreach (partners[p]) begin
+      partners[p].paced = on;
+      partners[p].pace_budget = 0;
+    end
+  endfunction
+
+  // Bernoulli draw that offers load_percent of the line rate in 64-byte packets
+  function automatic bit offer_now(input gr_tb_rand source, input int load_percent);
+    return source.below(100 * SHORT_PACKET_COST) < load_percent * PACE_CYCLE_GAIN;
+  endfunction
+
+  function automatic gr_tb_packet offer(input int source, input int vc, input int target, input int length);
+    gr_tb_packet p;
+    p = make_packet(source, vc, to_port(target, vc, length), length);
+    p.t_offer = cycle;
+    send(p);
+    return p;
+  endfunction
+
+  // Keep a VC of an input backlogged, so the input saturates whatever it is sent to
+  function automatic void keep_backlog(input int source, input int vc, input int target, input int length,
+                                       ref gr_tb_packet sent[$]);
+    while (partners[source].queue[vc].size() < 4) sent.push_back(offer(source, vc, target, length));
+  endfunction
+
+  function automatic bit delivered_in(input gr_tb_packet p, input longint first, input longint last);
+    return p.delivered && p.t_first_valid >= first && p.t_first_valid < last;
+  endfunction
+
+  function automatic int percentile(input int values[$], input int percent);
+    int index;
+    if (values.size() == 0) return 0;
+    values.sort();
+    index = (values.size() * percent + 99) / 100 - 1;
+    if (index < 0) index = 0;
+    return values[index];
+  endfunction
+
+  function automatic string fixed3(input real value);
+    return $sformatf("%0.3f", value);
+  endfunction
+
+  // Uniform 64-byte traffic on every port at 95 % of the line rate
+  task automatic test_throughput();
+    int window;
+    int warmup;
+    int load_percent;
+    int offered;
+    int delivered_start;
+    int delivered_window;
+    int unsigned counts[CAUSES];
+    int unsigned dropped;
+    real ratio;
+
+    if (!$value$plusargs("window=%d", window)) window = 200000;
+    if (!$value$plusargs("warmup=%d", warmup)) warmup = 5000;
+    if (!$value$plusargs("load=%d", load_percent)) load_percent = 95;
+    iterations = 3;
+    bring_up(0, 0);
+    set_receivers(0, 8, 16, 32, 32);
+    set_pacing(1);
+
+    offered = 0;
+    delivered_start = 0;
+    for (int t = 0; t < warmup + window; t++) begin
+      @(posedge clk);
+      if (t == warmup) delivered_start = sb.delivered;
+      for (int p = 0; p < P; p++) begin
+        if (offer_now(rng, load_percent)) begin
+          int vc;
+          vc = rng.below(VCS);
+          void'(offer(p, vc, rng.below(P), 64));
+          if (t >= warmup) offered++;
+        end
+      end
+    end
+    delivered_window = sb.delivered - delivered_start;
+    ratio = (offered == 0) ? 0.0 : real'(delivered_window) / real'(offered);
+
+    read_drop_counts(counts);
+    dropped = 0;
+    foreach (counts[c]) dropped += counts[c] - drop_base[c];
+    $display("throughput: %0d ports, load %0d %%, %0d iterations, window %0d cycles after %0d of warm-up", P,
+             load_percent, iterations, window, warmup);
+    $display("throughput: %0d offered, %0d delivered in the window, ratio %s, target 0.995, %0d dropped", offered,
+             delivered_window, fixed3(ratio), dropped);
+    gr_tb_log::check(offered > 0, "no packet offered in the window");
+    gr_tb_log::check(ratio >= 0.995, $sformatf("delivered %s of the offered packets, target 0.995", fixed3(ratio)));
+    gr_tb_log::check(dropped == 0, $sformatf("%0d packets dropped under uniform load", dropped));
+    drain(400000);
+    check_counters(1);
+  endtask
+
+  // All inputs but the hot output's own saturate one output, first in one class, then in four classes
+  task automatic test_fairness();
+    int window;
+    int warmup;
+    int hot;
+    int inputs;
+    string part;
+
+    if (!$value$plusargs("window=%d", window)) window = 200000;
+    if (!$value$plusargs("warmup=%d", warmup)) warmup = 2000;
+    if (!$value$plusargs("iterations=%d", iterations)) iterations = 3;
+    if (!$value$plusargs("part=%s", part)) part = "both";
+    hot = P - 1;
+    inputs = (P > 32) ? 32 : P - 1;
+    bring_up(0, 0);
+    set_receivers(0, 8, 16, 32, 32);
+    set_pacing(1);
+    gr_tb_log::check(part == "both" || part == "inputs" || part == "classes", $sformatf("unknown part %s", part));
+    if (part != "classes") fairness_inputs(window, warmup, hot, inputs);
+    if (part != "inputs") fairness_classes(window, warmup, hot, inputs);
+    check_counters(1);
+  endtask
+
+  task automatic fairness_inputs(input int window, input int warmup, input int hot, input int inputs);
+    int share_count[];
+    longint total;
+    longint first;
+    longint last;
+    gr_tb_packet sent[$];
+
+    first = cycle + warmup;
+    last = first + window;
+    while (cycle < last) begin
+      @(posedge clk);
+      for (int s = 0; s < inputs; s++) keep_backlog(s, 3, hot, 64, sent);
+    end
+    share_count = new[inputs];
+    total = 0;
+    foreach (sent[i]) begin
+      if (delivered_in(sent[i], first, last)) begin
+        share_count[sent[i].source]++;
+        total++;
+      end
+    end
+    $display("fairness: %0d inputs to output %0d in class 1, window %0d cycles, %0d packets", inputs, hot, window,
+             total);
+    gr_tb_log::check(total > 0, "nothing delivered to the hot output");
+    for (int s = 0; s < inputs; s++) begin
+      real share;
+      share = (total == 0) ? 0.0 : real'(share_count[s]) * inputs / real'(total);
+      $display("fairness: input %0d share %s of 1/%0d", s, fixed3(share), inputs);
+      gr_tb_log::check(share >= 0.9 && share <= 1.1,
+                       $sformatf("input %0d got %s of its fair share at output %0d, limit 10 %%", s, fixed3(share),
+                                 hot));
+    end
+    drain(200000);
+  endtask
+
+  // The specification has no weight register yet, so the 8:4:2:1 target is checked as it stands.
+  task automatic fairness_classes(input int window, input int warmup, input int hot, input int inputs);
+    int weight[4];
+    longint class_bytes[4];
+    longint total;
+    longint first;
+    longint last;
+    gr_tb_packet sent[$];
+
+    weight = '{8, 4, 2, 1};
+    axil_write(REG_CLASS_STRICT, 32'h0);
+    first = cycle + warmup;
+    last = first + window;
+    while (cycle < last) begin
+      @(posedge clk);
+      for (int s = 0; s < inputs; s++) begin
+        for (int c = 0; c < 4; c++) keep_backlog(s, c * VCS_PER_CLASS, hot, 64 + 16 * rng.below(13), sent);
+      end
+    end
+    foreach (class_bytes[c]) class_bytes[c] = 0;
+    total = 0;
+    foreach (sent[i]) begin
+      if (delivered_in(sent[i], first, last)) begin
+        class_bytes[sent[i].wire_vc / VCS_PER_CLASS] += sent[i].bytes.size();
+        total += sent[i].bytes.size();
+      end
+    end
+    gr_tb_log::check(total > 0, "nothing delivered in the class phase");
+    for (int c = 0; c < 4; c++) begin
+      real share;
+      real target;
+      share = (total == 0) ? 0.0 : real'(class_bytes[c]) / real'(total);
+      target = real'(weight[c]) / 15.0;
+      $display("fairness: class %0d byte share %s, target %s", c, fixed3(share), fixed3(target));
+      gr_tb_log::check(share >= 0.97 * target && share <= 1.03 * target,
+                       $sformatf("class %0d byte share %s, weight %0d of 15 gives %s, limit 3 %%", c, fixed3(share),
+                                 weight[c], fixed3(target)));
+    end
+    drain(200000);
+  endtask
+
+  // Class 0 latency at 50 % uniform load, alone and beside a class 1 hotspot
+  task automatic test_isolation();
+    int window;
+    int warmup;
+    int hot;
+    int inputs;
+    int p99[2];
+    int offered_p99[2];
+    int strict;
+
+    if (!$value$plusargs("window=%d", window)) window = 200000;
+    if (!$value$plusargs("warmup=%d", warmup)) warmup = 2000;
+    if (!$value$plusargs("iterations=%d", iterations)) iterations = 3;
+    hot = P - 1;
+    inputs = (P > 32) ? 32 : P - 1;
+    bring_up(0, 0);
+    set_receivers(0, 8, 16, 32, 32);
+    set_pacing(1);
+    if ($value$plusargs("class_strict=%h", strict)) axil_write(REG_CLASS_STRICT, 32'(strict));
+
+    // Both runs draw class 0 from the same seed, so they offer the same packets at the same times.
+    for (int run = 0; run < 2; run++) begin
+      gr_tb_rand uniform;
+      gr_tb_packet sent[$];
+      gr_tb_packet hotspot[$];
+      int latency[$];
+      int offered_latency[$];
+      longint first;
+      longint last;
+      uniform = new(longint'(seed) * 7919 + 17);
+      first = cycle + warmup;
+      last = first + window;
+      while (cycle < last) begin
+        @(posedge clk);
+        for (int p = 0; p < P; p++) begin
+          if (offer_now(uniform, 50)) begin
+            gr_tb_packet packet;
+            packet = offer(p, 0, uniform.below(P - 1), 64);
+            if (cycle >= first) sent.push_back(packet);
+          end
+        end
+        if (run == 1) for (int s = 0; s < inputs; s++) keep_backlog(s, 3, hot, 64, hotspot);
+      end
+      drain(200000);
+      foreach (sent[i]) begin
+        if (sent[i].delivered) begin
+          latency.push_back(int'(sent[i].t_first_valid - sent[i].t_head));
+          offered_latency.push_back(int'(sent[i].t_first_valid - sent[i].t_offer));
+        end
+      end
+      p99[run] = percentile(latency, 99);
+      offered_p99[run] = percentile(offered_latency, 99);
+      $display("isolation: %s, %0d class 0 packets, 99th percentile %0d cycles in the core, %0d from the offer",
+               (run == 0) ? "without hotspot" : "with hotspot", latency.size(), p99[run], offered_p99[run]);
+      if (run == 1) begin
+        int hot_delivered;
+        hot_delivered = 0;
+        foreach (hotspot[i]) if (hotspot[i].delivered) hot_delivered++;
+        $display("isolation: hotspot of %0d inputs delivered %0d class 1 packets to output %0d", inputs,
+                 hot_delivered, hot);
+      end
+      gr_tb_log::check(latency.size() > 0, "no class 0 packet measured");
+    end
+    $display("isolation: ratio %s, limit 1.2", fixed3((p99[0] == 0) ? 0.0 : real'(p99[1]) / real'(p99[0])));
+    gr_tb_log::check(real'(p99[1]) <= 1.2 * real'(p99[0]),
+                     $sformatf("class 0 99th percentile %0d cycles with the hotspot, %0d without, limit 1.2 times",
+                               p99[1], p99[0]));
+    check_counters(1);
+  endtask
+
   // MAIN
   initial begin
     // Start high and fall at once, so the asynchronous reset sees an edge even from a random two-state start.
@@ -1293,6 +1574,8 @@ module gr_tb #(
     env_ready = 0;
     running = 0;
     in_reset_check = 0;
+    startup_reset = 1;
+    reset_edges = 0;
     next_tag = 1;
     rx_tvalid = '0;
     rx_tdata = '0;
@@ -1345,6 +1628,9 @@ module gr_tb #(
       "link_rx": test_link_rx();
       "latency": test_latency();
       "speed": test_speed();
+      "throughput": test_throughput();
+      "fairness": test_fairness();
+      "isolation": test_isolation();
       default: gr_tb_log::fail($sformatf("unknown test %s", test_name));
     endcase
     finish_run();

@@ -10,6 +10,12 @@ package gr_tb_pkg;
   localparam int ROUTE_WINDOW = 24;        // beat 0 accepted to route lookup, upper bound
   localparam int SWAP_SLACK = 8;           // swap response to bank flip, upper bound
 
+  // LINE PACING
+  // 100 Gb/s at 480 MHz is 26.04 bytes a cycle. Both sides are scaled by 96 to stay in integers.
+  localparam int LINE_OVERHEAD_BYTES = 20;  // preamble, delimiter and gap per packet
+  localparam int PACE_BYTE_COST = 96;
+  localparam int PACE_CYCLE_GAIN = 2500;
+
   localparam int CAUSE_ERR = 0;
   localparam int CAUSE_OVERRUN = 1;
   localparam int CAUSE_CRC = 2;
@@ -176,6 +182,7 @@ package gr_tb_pkg;
     bit overrun_unsure;
     longint t_head;
     longint t_done;
+    longint t_offer;            // pushed into the partner queue
     int arrival;
     longint port_enable;        // configuration seen at beat 0
     longint port_type_lo;
@@ -189,6 +196,7 @@ package gr_tb_pkg;
     int out_port;
     int out_version;
     int epoch;
+    longint t_first_valid;      // first tx_tvalid of the delivery
 
     function hdr_t header();
       hdr_t head;
@@ -561,6 +569,7 @@ package gr_tb_pkg;
         return;
       end
       p.delivered = 1;
+      p.t_first_valid = d.t_first_valid;
       delivered++;
 
       // header against every legal outcome
@@ -767,6 +776,8 @@ package gr_tb_pkg;
     int rr;
     int gap_percent;           // idle cycles between and inside packets
     int sent_cells;
+    bit paced;                 // packet starts held to the line rate
+    int pace_budget;
 
     gr_tb_packet current;
     int beat;
@@ -803,6 +814,8 @@ package gr_tb_pkg;
       out_last = 0;
       out_user = '0;
       sent_cells = 0;
+      paced = 0;
+      pace_budget = 0;
     endfunction
 
     function void push(gr_tb_packet p);
@@ -850,6 +863,13 @@ package gr_tb_pkg;
       bit grant_here[VCS];
       foreach (grant_here[v]) grant_here[v] = 0;
       accepted = out_valid && ready && link_now;
+
+      // A packet may start once the budget is not negative, and then pays for its bytes and line overhead.
+      // The budget is capped near zero so that an idle link does not save up a burst.
+      if (paced) begin
+        pace_budget += PACE_CYCLE_GAIN;
+        if (pace_budget > PACE_CYCLE_GAIN) pace_budget = PACE_CYCLE_GAIN;
+      end
 
       // an overrun cell is unsure when a grant for its VC shows up one edge late
       if (overrun_watch != null) begin
@@ -921,7 +941,9 @@ package gr_tb_pkg;
           end else if (credits[v] == 0) begin
             continue;
           end
+          if (paced && pace_budget < 0) break;
           current = queue[v].pop_front();
+          if (paced) pace_budget -= (current.bytes.size() + LINE_OVERHEAD_BYTES) * PACE_BYTE_COST;
           beat = 0;
           rr = (v + 1) % VCS;
           break;

@@ -303,8 +303,11 @@ module gr_core #(
   end
 
   // ASSERTIONS
+  // Checked from the second edge in reset: from a random start the reset net
+  // can begin low with no edge, and the flops clear only at the first clock.
   a_quiet_in_reset : assert property (@(posedge clk)
-    !core_rst_n |-> (rx_tready == '0) && (tx_tvalid == '0) && (rx_crd_valid == '0))
+    !core_rst_n && $past(!core_rst_n) |-> (rx_tready == '0) && (tx_tvalid == '0)
+        && (rx_crd_valid == '0))
   else $error("gr_core: port active while in reset");
 
   a_outputs_known : assert property (@(posedge clk) disable iff (!core_rst_n)
