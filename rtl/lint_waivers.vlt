@@ -14,3 +14,6 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/core/gr_core.sv" -match "*s_axil_*prot*"
 
 // Table reads are answered by port 0's route unit only; the other ports' answers are left open.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/core/gr_core.sv" -match "*rt_rd_rsp*"
+
+// A testbench-only flag starts at 0 so the reset assertion can skip the first clock edge.
+lint_off -rule PROCASSINIT -file "*rtl/core/gr_core.sv" -match "*clock_seen*"

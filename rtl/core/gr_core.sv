@@ -303,12 +303,20 @@ module gr_core #(
   end
 
   // ASSERTIONS
-  // Checked from the second edge in reset: from a random start the reset net
-  // can begin low with no edge, and the flops clear only at the first clock.
+  // Checked from the second edge on: from a random start the reset net can
+  // begin low with no edge, and the flops clear only at the first clock.
+`ifndef SYNTHESIS
+  bit clock_seen = 1'b0;
+
+  always @(posedge clk) begin
+    clock_seen <= 1'b1;
+  end
+
   a_quiet_in_reset : assert property (@(posedge clk)
-    !core_rst_n && $past(!core_rst_n) |-> (rx_tready == '0) && (tx_tvalid == '0)
+    clock_seen && !core_rst_n |-> (rx_tready == '0) && (tx_tvalid == '0)
         && (rx_crd_valid == '0))
   else $error("gr_core: port active while in reset");
+`endif
 
   a_outputs_known : assert property (@(posedge clk) disable iff (!core_rst_n)
     !$isunknown({rx_tready, tx_tvalid, rx_crd_valid, port_ready, irq}))
