@@ -173,12 +173,24 @@ Link and port state
 -------------------
 
 When ``crd_enable`` falls in the middle of a packet, the packet is ended at once
-with ``GR_DROP_LINK`` (or a lower cause that already applies) and the rest of its
-beats are discarded up to its tlast. A port disable closes the port in the same
-way, because the MAC takes the link down when ``port_ready`` falls. A packet
-whose beat 0 arrives while the port is closed is discarded silently up to its
-tlast, with no route request, record or drop, even if the port opens in the
-meantime.
+with ``GR_DROP_LINK`` (or a lower cause that already applies) and none of its
+later cells are presented.
+
+The MAC abandons a packet when ``link_up`` falls and starts the next one with a
+header beat after ``link_up`` rises. In every cycle in which ``link_up`` is low
+the beat index and the cell half are cleared, and an offered beat is taken off
+the stream (``rx_ready`` keeps its slot rule) but not captured or checked. The
+first beat after the rise is therefore always beat 0 of a new packet. A MAC that
+still sends the rest of a cut packet while the link is down is handled the same
+way. ``link_up`` is used as it arrives, like ``rx_valid``, because a registered
+copy would disagree with the MAC in the cycle the link changes.
+
+A port disable closes the port in the same way, because the MAC takes the link
+down when ``port_ready`` falls. Beats that still arrive between the disable and
+the fall of ``link_up`` are discarded. A packet whose beat 0 arrives while the
+link is up and the port is closed is discarded silently up to its tlast or the
+fall of ``link_up``, with no route request, record or drop, even if the port
+opens in the meantime.
 
 Decisions beyond the interface contract
 ---------------------------------------
@@ -189,6 +201,9 @@ Decisions beyond the interface contract
   ingress, as described above.
 - A port disable with ``link_up`` still high is treated as a link cut, so a
   partial packet is dropped as ``GR_DROP_LINK``.
+- The contract does not say what the MAC does with the rest of a packet when
+  ``link_up`` falls. We assume that it abandons the packet, as the output side
+  requires of the core, so beats are framed only while ``link_up`` is high.
 - ``ib_pkt.bytes`` is the header length, also for dropped packets.
 
 Assertions
@@ -216,9 +231,13 @@ and long length, early and late tlast, bad keep on the last and on a middle beat
 err on the last and on a middle beat, CRC with err), as are overruns with no
 credit, with partial credit and with credit arriving after the overrun, link
 drops in mid-packet, a packet on a down link, a port disable, and a reset in
-mid-traffic with a beat offered from the first cycle after it. After each
-phase the test waits for quiet and checks that the partner and the buffer agree
-on every VC's outstanding credits, and that no output is left over.
+mid-traffic with a beat offered from the first cycle after it. At a link drop
+the partner either abandons the packet or sends its rest while the link is
+down. A directed case cuts a longest packet on VC 0 after three or four beats,
+holds the link down for 100 cycles and then sends a two-cell packet on each of
+VC 0 and VC 1, both of which must arrive whole. After each phase the test waits
+for quiet and checks that the partner and the buffer agree on every VC's
+outstanding credits, and that no output is left over.
 
 .. list-table::
    :header-rows: 1
@@ -231,29 +250,32 @@ on every VC's outstanding credits, and that no output is left over.
    * - FULL
      - 1, 2, 3
      - simulator
-     - 34,175 to 34,926
+     - 34,099 to 35,582
      - 0
    * - LAYOUT
      - 1, 2, 3
      - simulator
-     - 33,319 to 35,559
+     - 34,220 to 35,761
      - 0
    * - FORMAL
      - 1, 2, 3
      - simulator
-     - 15,412 to 15,935
+     - 15,743 to 16,559
      - 0
    * - FULL, random start state
      - 5, 6
      - simulator
-     - 34,593 to 34,834
+     - 34,816 to 35,696
      - 0
    * - FULL, random start state
-     - 1, 2
+     - 1, 2, 3
      - Verilator
-     - 34,850 to 35,883
+     - 34,673 to 36,789
      - 0
 
 Ten single-line faults (keep check, cause order, credit return, tail cell
 flag, CRC check, sticky overrun, route drop in the record, length limit, length
-cut-off of cells, link abort) were each caught by seed 1.
+cut-off of cells, link abort) were each caught by seed 1. With the beat count
+kept across a link drop, the directed case fails at FULL seed 1 (766 failed
+checks), because the first packet after the rise is discarded as the rest of
+the cut one.

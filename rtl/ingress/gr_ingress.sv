@@ -113,8 +113,11 @@ module gr_ingress #(
   logic      half_d;
   beat_idx_t beat_idx_q;
 
-  assign accept = rx_valid && rx_ready;
-  assign half_d = accept ? (!rx_beat.last && !half_q) : half_q;
+  // The MAC abandons a packet when link_up falls and starts the next one with a header beat
+  // after it rises. Beats offered while the link is down are taken off the stream and ignored,
+  // and the beat count restarts, so the first beat after the rise is always beat 0.
+  assign accept = rx_valid && rx_ready && link_up;
+  assign half_d = !link_up ? 1'b0 : (accept ? (!rx_beat.last && !half_q) : half_q);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -124,7 +127,9 @@ module gr_ingress #(
     end else begin
       rx_ready <= init_done && (half_d ? phase_q : !phase_q);
       half_q   <= half_d;
-      if (accept) begin
+      if (!link_up) begin
+        beat_idx_q <= '0;
+      end else if (accept) begin
         if (rx_beat.last) begin
           beat_idx_q <= '0;
         end else if (beat_idx_q != '1) begin
@@ -592,6 +597,10 @@ module gr_ingress #(
       {rx_beat.last, rx_beat.err, rx_beat.vc}
   ))
   else $error("gr_ingress: unknown rx control");
+
+  a_restart_after_link :
+  assert property (@(posedge clk) disable iff (!rst_n) !link_up |=> (beat_idx_q == '0) && !half_q)
+  else $error("gr_ingress: beat count kept across a link drop");
 
   a_cell_phase :
   assert property (@(posedge clk) disable iff (!rst_n) ib_cell.valid |-> phase_q)

@@ -365,9 +365,11 @@ module tb;
   end
 
   // PARTNER DRIVER
-  int idle_percent;
-  int cut_after_beat;  // beat index of the next packet after which link_up drops, or -1
-  int cut_cycles;
+  int   idle_percent;
+  int   saved_idle;
+  int   cut_after_beat;  // beat index of the next packet after which link_up drops, or -1
+  int   cut_cycles;
+  logic cut_flush;  // the MAC sends the rest of a cut packet while the link is down
 
   task automatic send_beat(data_t data, keep_t keep, logic last, logic err, int unsigned vc);
     while ($urandom_range(0, 99) < idle_percent) @(negedge clk);
@@ -400,8 +402,10 @@ module tb;
   task automatic send_packet(pkt_t pkt, logic allow_overrun = 1'b0);
     int unsigned cells;
     int          waited;
-    cells  = cells_of(pkt);
-    waited = 0;
+    logic        was_cut;
+    cells   = cells_of(pkt);
+    waited  = 0;
+    was_cut = 1'b0;
     if (link_up && !allow_overrun) begin
       while (partner_credits[pkt.vc] < cells && waited < 4000) begin
         @(negedge clk);
@@ -417,6 +421,8 @@ module tb;
       model_packet(pkt);
       sent.push_back(pkt);
     end
+    // After a cut the MAC either abandons the packet or sends its rest while the link is
+    // down. Either way the next packet after the link rises starts with its header beat.
     for (int i = 0; i < pkt.data.size(); i++) begin
       send_beat(pkt.data[i], pkt.keep[i], i == pkt.data.size() - 1, pkt.err[i], pkt.vc);
       if (i == cut_after_beat) begin
@@ -427,13 +433,13 @@ module tb;
         model_packet(cut);
         sent[sent.size()-1] = cut;
         cut_after_beat = -1;
-        fork
-          begin
-            repeat (cut_cycles) @(negedge clk);
-            link_up = 1'b1;
-          end
-        join_none
+        was_cut = 1'b1;
+        if (!cut_flush) break;
       end
+    end
+    if (was_cut) begin
+      repeat (cut_cycles) @(negedge clk);
+      link_up = 1'b1;
     end
   endtask
 
@@ -696,6 +702,7 @@ module tb;
     grant_rate      = 30;
     cut_after_beat  = -1;
     cut_cycles      = 20;
+    cut_flush       = 1'b0;
     foreach (grant_pause[v]) grant_pause[v] = 1'b0;
     grant_only_vc = -1;
     foreach (kind_seen[k]) kind_seen[k] = 0;
@@ -783,7 +790,10 @@ module tb;
 
     // Overrun on the first cell, with credit arriving for the later cells: the rest of the
     // packet stays discarded. The partner has broken the credit protocol, so the link is
-    // cycled afterwards to bring both ends back to zero.
+    // cycled afterwards to bring both ends back to zero. The packet is sent without idle
+    // cycles, because a late beat 0 would meet the delayed grant and not overrun at all.
+    saved_idle   = idle_percent;
+    idle_percent = 0;
     for (int n = 0; n < 6; n++) begin
       pkt_t pkt;
       int   v;
@@ -811,6 +821,30 @@ module tb;
       repeat (4) @(negedge clk);
       quiesce_and_check();
     end
+    idle_percent = saved_idle;
+
+    // Link down after three or four beats of a longest packet on VC 0. The MAC abandons it,
+    // and after the link rises sends a two-cell packet on VC 0 and one on VC 1. Both must be
+    // delivered whole, with their credits back in step.
+    cut_flush = 1'b0;
+    for (int n = 0; n < 4; n++) begin
+      pkt_t pkt;
+      pkt = make_packet(MAX_BYTES, 0, 0);
+      cut_after_beat = 2 + n % 2;
+      cut_cycles = 100;
+      send_packet(pkt);
+      repeat (100) @(negedge clk);
+      check(crd_enable, "credits enabled again after the link returns");
+      if (n < 2) begin
+        send_packet(make_packet(2 * CELL_BYTES, 0, 0));
+        send_packet(make_packet(2 * CELL_BYTES, 0, 1));
+      end else begin
+        send_packet(make_packet(2 * CELL_BYTES, 0, 1));
+        send_packet(make_packet(2 * CELL_BYTES, 0, 0));
+      end
+      check(sent.size() == 3, "three live packets around the link drop");
+      quiesce_and_check();
+    end
 
     // Link down in the middle of a packet, then traffic again
     for (int n = 0; n < 12; n++) begin
@@ -819,6 +853,7 @@ module tb;
                         $urandom_range(0, CFG.classes - 1), 0);
       cut_after_beat = $urandom_range(0, pkt.data.size() - 2);
       cut_cycles = $urandom_range(4, 30);
+      cut_flush = (n % 2 == 1);
       send_packet(pkt);
       wait (link_up);
       repeat (6) @(negedge clk);
