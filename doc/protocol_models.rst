@@ -14,9 +14,11 @@ Message model
 -------------
 
 The model has two ports, each with a link partner, an input buffer of two cells, a slice of the
-scheduler and an output buffer of four cells. Each link partner offers two packets of one or two
-cells, to either output. Ports are a scalarset, so rumur folds states that differ only by a swap
-of the two ports. The units talk through bounded FIFO channels of depth one:
+scheduler and an output buffer of four cells. The two link partners offer three packets in all,
+at most two each, of one or two cells, to either output. This is the smallest traffic at which
+one input requests both outputs and both inputs request one output. Ports are a scalarset, so
+rumur folds states that differ only by a swap of the two ports. The units talk through bounded
+FIFO channels of depth one:
 
 - cells and credit returns on the link;
 - announces from the ibuf to the scheduler;
@@ -40,7 +42,9 @@ grant, dequeue or crossbar cell touches the port, and then flushes the queues to
 every input, all queues of the port, its obuf, and the partial packets from the port at every
 other output. The port is then enabled again.
 
-A ghost record per packet holds where each of its cells is. The units never read it.
+A ghost record per packet holds where each of its cells is. The units never read it. When a
+packet is delivered or dropped, its record keeps only the status, so states that differ only in
+the size or output of a finished packet are folded.
 
 .. list-table:: Message model properties
    :header-rows: 1
@@ -73,8 +77,10 @@ A ghost record per packet holds where each of its cells is. The units never read
 Left out of the message model:
 
 - one VC and one class, and all of the buffer is reserved for that VC (no shared pool);
+- a fourth packet, and two packets from each input in the same run;
 - a full request state, because with two packets per input a VOQ never holds three, so the
-  check of an announce to a full request state cannot fire at this size;
+  three-deep announce limit is never reached and the check of an announce to a full request
+  state cannot fire at this size;
 - the iSLIP arbiters, which are replaced by a free choice of grant and accept;
 - timing, because every channel is asynchronous;
 - pointer ECC fences, UGAL routing and table swaps;
@@ -176,7 +182,9 @@ Results
 -------
 
 Both models were compiled with ``cc -O2 -mcx16`` and run with eight threads on one machine. The
-times are wall-clock times of the checker alone.
+times are wall-clock times of the checker alone. The machine was shared with other jobs, so the
+times vary from run to run. The two default rows come from one run of the model Makefile, and
+the message model was then run a second time on its own.
 
 .. list-table:: Runs
    :header-rows: 1
@@ -188,16 +196,16 @@ times are wall-clock times of the checker alone.
      - time
      - result
    * - gr_msg
-     - default, stopped after 285 s
-     - over 14,760,000
-     - over 9,300,000 (one thread)
-     - not finished
-     - no error in the part explored
+     - default (three packets, one fault)
+     - 1,353,721
+     - 6,883,999
+     - 93 s, 62 s alone
+     - no error, liveness proved
    * - gr_sched_pipe
      - default (``WAIT_BOUND`` = 7)
      - 4,894,124
      - 9,085,427
-     - 101 s
+     - 194 s
      - no error
    * - gr_sched_pipe
      - ``WAIT_BOUND`` = 6
@@ -218,11 +226,12 @@ times are wall-clock times of the checker alone.
      - 22 s
      - bound exceeded
 
-The message model does not finish within five minutes at this size, so its run is a partial
-search and its liveness property was never evaluated. It must be cut down further before its
-result counts, for example by allowing only one kind of fault (link drop or port disable) per
-run. An earlier setting with a three-cell input buffer and a two-cell crossbar
-queue also ran past five minutes without an error.
+The message model with two packets from each partner did not finish within five minutes, so
+we cut the traffic to three packets. Even without faults that setting has about 2,760,000
+states, and its liveness check did not finish within five minutes. With three packets, a run
+with link drops only has 942,355 states and a run with port disables only has 1,094,559, so
+both fault kinds stay in one run. A flush that reports only the arrived cells of a
+partial packet to the admission counters is still found, after 2,541 states.
 
 The longest wait of a persistent request is seven slots at this size. It is made of the first
 slot, in which the request registers are still empty, two slots lost to empty matches after the

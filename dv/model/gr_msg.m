@@ -3,7 +3,7 @@
 -- SIZES
 const
   PORTS      : 2;
-  PKTS       : 2;   -- packets offered by each link partner
+  PKTS       : 2;   -- most packets offered by one link partner
   MAXPKT     : 2;   -- largest packet in cells
   IBUF       : 2;   -- input buffer cells, one VC, all reserved
   OBUF       : 4;   -- output buffer cells, one VC, all reserved
@@ -12,6 +12,7 @@ const
   ANNQ       : 1;
   DEQQ       : 1;
   XBARQ      : 1;   -- cells in flight from match to obuf, per output
+  OFFERED    : 3;   -- packets offered by both partners together
   FAULTS     : 1;   -- link drops plus port disables per run
 
 type
@@ -25,7 +26,7 @@ type
 
   -- GHOST STATE
   status_t : enum { G_UNSENT, G_LIVE, G_DELIVERED, G_DROPPED };
-  loc_t    : enum { L_PARTNER, L_LINK, L_ASM, L_VOQ, L_XBAR, L_REASM, L_OQ, L_GONE };
+  loc_t    : enum { L_PARTNER, L_LINK, L_ASM, L_VOQ, L_XBAR, L_REASM, L_OQ };
 
   ghost_pkt_t : record
     status : status_t;
@@ -251,9 +252,9 @@ procedure ghost_drop(i : port_t; k : seq_t);
 begin
   if ghost[i][k].status != G_LIVE then error "drop of a packet that is not live" endif;
   ghost[i][k].status := G_DROPPED;
-  for c : cell_t do
-    if c < ghost[i][k].size then ghost[i][k].loc[c] := L_GONE; endif;
-  endfor;
+  undefine ghost[i][k].dest;
+  undefine ghost[i][k].size;
+  undefine ghost[i][k].loc;
 end;
 
 procedure ghost_move(i : port_t; k : seq_t; c : cell_t; here : loc_t; there : loc_t);
@@ -491,18 +492,30 @@ begin
   return n;
 end;
 
+function started() : 0..PORTS * PKTS;
+var n : 0..PORTS * PKTS;
+begin
+  n := 0;
+  for i : port_t do
+    n := n + partner[i].next;
+    if partner[i].sent > 0 then n := n + 1; endif;
+  endfor;
+  return n;
+end;
+
 function all_finished() : boolean;
 begin
-  return forall i : port_t do forall k : seq_t do
-    ghost[i][k].status = G_DELIVERED | ghost[i][k].status = G_DROPPED
-  endforall endforall;
+  return started() = OFFERED &
+    forall i : port_t do forall k : seq_t do
+      ghost[i][k].status != G_LIVE
+    endforall endforall;
 end;
 
 -- LINK PARTNER
 ruleset i : port_t; d : port_t; s : size_t do
   rule "partner starts a packet"
     link_up[i] & partner[i].credits > 0 & partner[i].sent = 0 & partner[i].next < PKTS &
-    link_q[i].count < LINKQ
+    started() < OFFERED & link_q[i].count < LINKQ
   ==>
   var m : cell_msg_t;
   begin
@@ -819,10 +832,12 @@ ruleset o : port_t do
       for c : cell_t do
         if c < g.size then
           if g.loc[c] != L_OQ then error "packet sent incomplete" endif;
-          g.loc[c] := L_GONE;
         endif;
       endfor;
       g.status := G_DELIVERED;
+      undefine g.dest;
+      undefine g.size;
+      undefine g.loc;
     end;
     if last_out[p.src][o] >= p.seq then error "packets out of order" endif;
     last_out[p.src][o] := p.seq;
