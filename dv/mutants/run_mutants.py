@@ -26,6 +26,9 @@ Results:
 
 Rows with status pending are not run. Rows with status waived run and are
 reported but not counted; at most two may be waived, each with a reason.
+Rows with status equivalent were proved equivalent to the design; their
+reason names the proof (dv/mutants/equiv/run_equiv.py) and they are listed,
+not run.
 The last line is "N passed, M failed", where passed counts killed mutants
 and failed counts every other active row. The exit code is 1 when an
 active mutant is not killed or the table breaks a rule.
@@ -42,7 +45,7 @@ import subprocess
 import sys
 
 COLUMNS = ["id", "unit", "file", "line", "class", "old", "new", "test", "status", "reason"]
-STATUSES = ("active", "pending", "waived")
+STATUSES = ("active", "pending", "waived", "equivalent")
 MAX_WAIVED = 2
 COPIED = ["rtl", "dv", "tools", "Makefile"]
 # Compiler-style diagnostics: FILE:LINE[:COLUMN]: error, and PROGRAM: warning and the like.
@@ -90,7 +93,7 @@ def check_table(rows):
             problems.append(f"{row['id']}: unknown status {row['status']!r}")
         if row["old"].strip() == row["new"].strip():
             problems.append(f"{row['id']}: new text equals old text")
-        if row["status"] == "waived" and not row["reason"].strip():
+        if row["status"] in ("waived", "equivalent") and not row["reason"].strip():
             problems.append(f"{row['id']}: waived without a reason")
     waived = [row["id"] for row in rows if row["status"] == "waived"]
     if len(waived) > MAX_WAIVED:
@@ -261,6 +264,9 @@ def main():
         selected = [row for row in selected if row["id"] in args.ids]
     pending = sum(1 for row in rows if row["status"] == "pending")
     print(f"{len(selected)} mutants to run, {pending} pending")
+    for row in rows:
+        if row["status"] == "equivalent":
+            print(f"{row['id']:6} proved equivalent  {row['file']}:{row['line']}  {row['reason']}")
 
     runner = load_runner(root)
     tests = {test["name"]: test

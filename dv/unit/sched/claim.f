@@ -1,0 +1,11 @@
++incdir+rtl/pkg
+rtl/pkg/gr_pkg.sv
+rtl/common/gr_rr_arb.sv
+rtl/common/gr_delay.sv
+rtl/sched/gr_sched_xpoint.sv
+rtl/sched/gr_sched_row.sv
+rtl/sched/gr_sched_admit.sv
+rtl/sched/gr_sched_class_pick.sv
+rtl/sched/gr_sched_out.sv
+rtl/sched/gr_sched.sv
+dv/unit/sched/tb_sched_claim.sv
