@@ -99,6 +99,7 @@ Unit notes
    :maxdepth: 1
 
    arch/unit_interfaces
+   arch/latency
    arch/ingress
    arch/route
    arch/ibuf

@@ -67,10 +67,13 @@ Eligibility and selection
    replaced by a deficit round robin over classes without touching the rest.
 
 Reads
-   ``rd`` is issued only in the first cycle of a slot, so the decision is made
-   in the second cycle and registered. A packet starts when no packet is being
-   read, a VC was picked, ``link_up`` is high, the output FIFO has room and an
-   in-flight entry is free. The remaining cells of the packet are read in the
+   ``rd`` is issued only in the second cycle of a slot, so the decision is made
+   in the first cycle and registered. Cells reach the output buffer with beat 0
+   in the first cycle of a slot, and a packet that lands on an empty queue is
+   shown on ``head`` two cycles later, again in a first cycle, so it is decided
+   on at once. A packet starts when no packet is being read, a VC was picked,
+   ``link_up`` is high, the output FIFO has room and an in-flight entry is
+   free. The remaining cells of the packet are read in the
    following slots. Every read reserves two FIFO places until its beats come
    back, so ``rd_beat`` never finds the FIFO full.
 
@@ -95,8 +98,8 @@ Pipeline
 --------
 
 Cycle numbers count from the cycle in which a head becomes eligible, for a
-decision in the second cycle of a slot. A head that becomes eligible in the
-first cycle of a slot waits one more cycle.
+decision in the first cycle of a slot. A head that becomes eligible in the
+second cycle of a slot waits one more cycle.
 
 .. list-table::
    :header-rows: 1
@@ -107,7 +110,7 @@ first cycle of a slot waits one more cycle.
      - eligibility from registered credits and ``head``, class pick, round
        robin, room check; ``rd``, read tag and credit update registered
    * - 1
-     - ``rd`` at the output buffer, first cycle of a slot
+     - ``rd`` at the output buffer, second cycle of a slot
    * - 4
      - beat 0 on ``rd_beat``; header rewrite and CRC, keep and last, pushed
        into the FIFO
@@ -154,7 +157,7 @@ Invariants and assertions
    * - ``a_tx_hold``
      - ``tvalid`` held and the beat stable until ``tready``
    * - ``a_rd_phase``, ``a_rd_one_per_slot``
-     - ``rd`` only in the first cycle of a slot, so never two in one slot
+     - ``rd`` only in the second cycle of a slot, so never two in one slot
    * - ``a_credit_cover``
      - a packet starts only with credits for all its cells, so no counter
        goes negative
@@ -204,17 +207,17 @@ separately from the RTL and is checked against the standard check value
      - Simulator
      - Verilator
    * - LAYOUT (default)
-     - 35,964 passed, 0 failed
-     - 35,723 passed, 0 failed
+     - 36,026 passed, 0 failed
+     - 35,939 passed, 0 failed
    * - FULL
-     - 35,395 passed, 0 failed
-     - 35,361 passed, 0 failed
+     - 35,393 passed, 0 failed
+     - 35,048 passed, 0 failed
    * - R8 and R16
-     - 35,395 passed, 0 failed
-     - 35,361 passed, 0 failed
+     - 35,393 passed, 0 failed
+     - 35,048 passed, 0 failed
    * - FORMAL
-     - 21,374 passed, 0 failed
-     - 21,535 passed, 0 failed
+     - 21,462 passed, 0 failed
+     - 21,430 passed, 0 failed
 
 Counts differ between simulators because random streams differ. The measured
 throughput phase had no idle cycle, and the idle-port latency was 5 cycles.

@@ -58,7 +58,8 @@ Ports
      - one record per packet, in packet order
    * - ``ann``
      - out
-     - one announcement per slot at most, visible in phase 1
+     - at most one announcement per cycle: a direct announcement in phase 0,
+       one from the announce pipeline in phase 1
    * - ``deq``
      - in
      - phase 0 only, names a VOQ with an announced cell
@@ -144,7 +145,8 @@ those of the pipelines below (D for dequeue, K for link, A for announce).
      - write by a link (K1)
    * - announce pointer
      - write of the next packet (A4)
-     - read (A1), write by a link into a VOQ with nothing pending (K1)
+     - read (A1), write by a link into a VOQ with nothing pending that is at its
+       announce depth (K1)
    * - free list
      - write of a dequeued cell (D2) or a dropped cell
      - write of a deferred first cell or a dropped cell
@@ -180,7 +182,8 @@ Records are taken in phase 0, one per slot:
 - K1 (phase 1): if the VOQ is empty (nothing pending and nothing announced),
   the head is written. Otherwise the link of the old tail is written with the
   packet's first cell, cell count and last cell. The tail and descriptor are
-  written. If nothing was pending, the packet also becomes the VOQ's announce
+  written. If nothing was pending, the packet is announced directly (see
+  Announce) or, when the VOQ is at its announce depth, becomes the VOQ's announce
   pointer.
 
 A dropped packet is not linked. Its log entries go to a drop job queue
@@ -190,9 +193,18 @@ free list write port is idle. A linked packet skips its entries in the log.
 Announce
 --------
 
-One VOQ is picked per slot by a flat round robin over (port, VC), built as two
-levels so that it fits one cycle: the rest of the pointer's port first, then
-the next port with any eligible VOQ. A VOQ is eligible while it has a pending
+A packet linked into a VOQ with nothing pending is announced directly from the
+link register when the VOQ has fewer than ``ann_depth`` announced packets. In
+K1 (phase 1) ``ann`` is loaded with the link's cell count and the packet is
+counted as announced, so ``ann`` is visible in the following phase 0. This is
+the path of every packet on an idle switch. The VOQ index of the link is
+decoded into port and VC against constants. A link into a VOQ that is at its
+announce depth sets ``pending`` and writes the announce pointer instead.
+
+Packets that find others pending go through the announce pipeline. One VOQ
+is picked per slot by a flat round robin over (port, VC), built as two levels
+so that it fits one cycle: the rest of the pointer's port first, then the next
+port with any eligible VOQ. A VOQ is eligible while it has a pending
 packet and fewer than ``ann_depth`` announced packets, counting one still in
 the pipeline.
 
@@ -207,17 +219,24 @@ the pipeline.
 
 The tail read in A1 shares its cycle with a link's tail write, and the RAM
 returns the new tail, so a packet linked up to A1 is found as a successor. A
-link after A1 sees ``pending`` already cleared and writes the pointer itself.
+link after A1 sees ``pending`` already cleared and is announced directly, or
+writes the pointer itself.
 
 A VOQ can be picked again in the next slot, before its pointer is rewritten.
 That pick takes the successor from A4 instead of the RAM, and it is cancelled
 in A1 when the earlier pick found no successor.
 
-A linked packet is announced five cycles after its record is taken (K0 to
-A3). The loop from a dequeue that finishes a packet to the next announcement
-of that VOQ is five cycles, which lets a single VOQ of one-cell packets run
-at one cell per slot with an announce depth of 3 when the scheduler answers
-in the next slot.
+A directly announced packet is visible on ``ann`` two cycles after its record
+is taken (K0 to the phase 0 after K1). One that goes through the pipeline is
+announced at the earliest five cycles after its record is taken (K0 to A3).
+Direct announcements use phase 0 and the pipeline phase 1, so they never meet.
+The scheduler grants an announcement made in phase 0 one cycle sooner than one
+made in phase 1.
+
+The loop from a dequeue that finishes a packet to the next announcement of
+that VOQ is five cycles, which lets a single VOQ of one-cell packets run at one
+cell per slot with an announce depth of 3 when the scheduler answers in the
+next slot.
 
 Dequeue
 -------
@@ -287,6 +306,8 @@ These hold in every cycle and are concurrent assertions in the RTL:
 - No VC holds more than its reserve in occupancy plus outstanding credits.
 - A dequeue names a VOQ with an announced cell, and an announcement never
   takes a VOQ past ``ann_depth``.
+- A direct announcement never falls in the cycle in which the pipeline loads
+  ``ann``.
 - No RAM sees two reads or two writes in one cycle.
 - Beat 0 of a dequeued cell is at ``xb_out`` ``GR_DEQ_LAT`` cycles after the
   dequeue and beat 1 in the cycle after.
@@ -296,8 +317,9 @@ Decisions on the contract
 
 - The first cell of a multi-cell packet is freed after the last one, as
   described under Dequeue.
-- Credit grants and announcements are issued at most once per slot, within
-  the contract's limit of once per cycle.
+- Credit grants are issued at most once per slot, within the contract's
+  limit of once per cycle. Announcements can come in both cycles of a slot,
+  a direct one in phase 0 and a pipelined one in phase 1.
 - A record may overtake its packet's last cell while that cell waits for its
   write slot. The record then waits.
 - A dropped cell returns to the free list after the record, so it stays in
@@ -310,6 +332,11 @@ Timing notes
   (port x VCs + VC, a constant multiply). This saves the cycle that makes the
   single-VOQ loop fit one cell per slot. If it does not close, the
   scheduler can send the VOQ index a cycle early.
+- The direct announce selects ``pending`` and ``announced`` at the link's VOQ,
+  as ``link_empty`` already does in K1, and feeds ``ann`` and the announce
+  counters. A synthesis estimate of ``gr_ibuf_announce`` alone at FULL, slow
+  corner, with the RAM as a black box and a fifth of the period charged at
+  every input, met the clock with 21 ps to spare.
 - The announce pick reads 2,304 flops through a two-level round robin
   (12-input, then 64-input with lookahead) in one cycle.
 

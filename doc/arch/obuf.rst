@@ -99,12 +99,20 @@ has no slot phase of its own, so a can be either phase.
        whole cell is placed in ``pend_q``
    * - a+2
      - ``pend_q`` is written to the cell RAM (a+3 if a read holds the port), and a
-       last cell's packet is spliced onto its queue
+       last cell's packet is spliced onto its queue. A packet spliced onto an
+       empty queue is shown on ``head[v]`` from the splice register
    * - a+3
-     - ``head[v]`` shows the packet if it is first in its queue
+     - ``head[v]`` shows the packet from the front if it is first in its queue
 
 A cell's context is written in a+1 and the next cell of any context is read no
 earlier than a+2, so the context RAM needs no bypass.
+
+A packet that lands on an empty queue (nothing in the front and nothing
+linked) is shown in a+2, a cycle before it is in the front. An ``rd`` in a+2
+starts it from the splice register, and the splice is then not written to the
+front. The cell RAM read for that ``rd`` is in a+3. The last cell's write can
+be held to a+3 only by a read in a+2, which would need an ``rd`` in a+1, so
+the cell is always written before it is read.
 
 Read pipeline
 -------------
@@ -237,8 +245,10 @@ reads with random gaps at either phase and switches between VCs. The
 testbench checks every beat on ``rd_beat`` (data, sideband, beat index and
 timing), ``head[]`` against the model in every cycle, a bound on how long a
 whole packet may wait to appear on ``head[]``, the exact ``depth`` value,
-per-VC and total return counts, and the drop count. A watchdog fails the run
-when work is pending and no cell has moved for 20,000 cycles. The phases are:
+per-VC and total return counts, and the drop count. The egress model may
+read in the cycle a packet is shown, and the run fails if no packet was started
+in its splice cycle. A watchdog fails the run when work is pending and no cell
+has moved for 20,000 cycles. The phases are:
 
 - mixed sizes with 10 % of packets poisoned,
 - back-to-back single-cell packets with an eager egress,
@@ -257,19 +267,19 @@ when work is pending and no cell has moved for 20,000 cycles. The phases are:
      - Verilator
    * - R8
      - 1
-     - 3,839,992 passed, 0 failed
-     - 3,802,025 passed, 0 failed
+     - 3,870,445 passed, 0 failed
+     - 3,785,650 passed, 0 failed
    * - R8
      - 2, 3
-     - 3,678,509 and 3,671,431 passed, 0 failed
+     - 3,795,617 and 3,786,325 passed, 0 failed
      - not run
    * - FULL
      - 1
-     - 5,140,377 passed, 0 failed
-     - 5,084,128 passed, 0 failed
+     - 5,062,375 passed, 0 failed
+     - 5,294,894 passed, 0 failed
    * - FULL
      - 2, 3
-     - 5,002,011 and 5,075,076 passed, 0 failed
+     - 5,154,579 and 5,070,564 passed, 0 failed
      - not run
 
 LAYOUT, R16 and FORMAL pass in the simulator with seed 1. The two simulators

@@ -199,7 +199,9 @@ module gr_egress #(
   logic    [    OPEN_W-1:0] alloc_q;
 
   // READ ISSUE
-  // Reads go out in the first cycle of a slot, so they are decided in the second.
+  // Reads go out in the second cycle of a slot, so they are decided in the first. Cells
+  // reach the obuf with beat 0 in the first cycle, and a packet landing on an empty
+  // queue shows on head two cycles later, again in the first cycle.
   logic                     reading_q;
   logic    [VC_INDEX_W-1:0] read_vc_q;
   logic    [   CELLS_W-1:0] cells_left_q;
@@ -214,7 +216,7 @@ module gr_egress #(
   ob_rd_t                   rd_q;
   rd_tag_t                  rd_tag_q;
 
-  assign decide     = slot_phase_q;
+  assign decide     = !slot_phase_q;
   assign start      = decide && !reading_q && pick_valid && room && link_up && !open_q[alloc_q];
   assign next_read  = decide && reading_q && room;
   assign issue      = start || next_read;
@@ -460,8 +462,8 @@ module gr_egress #(
   else $error("gr_egress: tx beat changed or dropped before tready");
 
   a_rd_phase :
-  assert property (@(posedge clk) disable iff (!rst_n) rd.valid |-> !slot_phase_q)
-  else $error("gr_egress: rd outside the first cycle of a slot");
+  assert property (@(posedge clk) disable iff (!rst_n) rd.valid |-> slot_phase_q)
+  else $error("gr_egress: rd outside the second cycle of a slot");
 
   a_rd_one_per_slot :
   assert property (@(posedge clk) disable iff (!rst_n) rd.valid |=> !rd.valid)

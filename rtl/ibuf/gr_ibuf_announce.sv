@@ -170,6 +170,30 @@ module gr_ibuf_announce #(
     end
   end
 
+  // DIRECT ANNOUNCE
+  // A link into a VOQ with nothing pending and room under the announce depth is
+  // announced straight from the link register, without the pick and pointer read.
+  // It loads ann in the second cycle of a slot, where the pipeline never does.
+  logic                link_direct;
+  logic [  PORT_W-1:0] link_voq_port;
+  logic [VC_IDX_W-1:0] link_voq_vc;
+
+  assign link_direct = link_valid && !pending_q[link_voq] && (announced_q[link_voq] < ANN_DEPTH);
+
+  // The link names its VOQ by index, so port and VC are decoded against constants.
+  always_comb begin
+    link_voq_port = '0;
+    link_voq_vc   = '0;
+    for (int port = 0; port < PORTS; port++) begin
+      for (int vc = 0; vc < VCS; vc++) begin
+        if (link_voq == voq_of(PORT_W'(port), VC_IDX_W'(vc))) begin
+          link_voq_port |= PORT_W'(port);
+          link_voq_vc |= VC_IDX_W'(vc);
+        end
+      end
+    end
+  end
+
   // ANNOUNCE POINTER RAM
   // A link into a VOQ with nothing pending writes it in the second cycle of a slot,
   // the step to the next packet writes it in the first.
@@ -178,7 +202,7 @@ module gr_ibuf_announce #(
   pkt_ref_t             ann_ptr_wr_data;
   logic                 link_sets_ptr;
 
-  assign link_sets_ptr = link_valid && !pending_q[link_voq];
+  assign link_sets_ptr = link_valid && !pending_q[link_voq] && !link_direct;
 
   always_comb begin
     ann_ptr_wr_en   = 1'b0;
@@ -246,10 +270,15 @@ module gr_ibuf_announce #(
       stage4_voq_q   <= stage3_voq_q;
       stage4_next_q  <= '{cells: link_next_cells, last: link_next_last};
 
-      ann.valid      <= stage2_q.valid;
+      ann.valid      <= stage2_q.valid || link_direct;
       ann.port       <= stage2_q.port;
       ann.vc         <= VC_W'(stage2_q.vc);
       ann.cells      <= current.cells;
+      if (link_direct) begin
+        ann.port  <= link_voq_port;
+        ann.vc    <= VC_W'(link_voq_vc);
+        ann.cells <= link_cells;
+      end
     end
   end
 
@@ -260,9 +289,10 @@ module gr_ibuf_announce #(
 
   always_comb begin
     for (int voq = 0; voq < VOQS; voq++) begin
-      announce_hit[voq] = stage2_q.valid && (stage2_q.voq == VOQ_W'(voq));
-      dequeue_hit[voq]  = deq_valid && deq_last && (deq_voq == VOQ_W'(voq));
-      link_hit[voq]     = link_valid && (link_voq == VOQ_W'(voq));
+      announce_hit[voq] = (stage2_q.valid && (stage2_q.voq == VOQ_W'(voq)))
+                        || (link_direct && (link_voq == VOQ_W'(voq)));
+      dequeue_hit[voq] = deq_valid && deq_last && (deq_voq == VOQ_W'(voq));
+      link_hit[voq] = link_valid && !link_direct && (link_voq == VOQ_W'(voq));
     end
   end
 
@@ -317,6 +347,10 @@ module gr_ibuf_announce #(
   a_ann_ptr_port :
   assert property (@(posedge clk) disable iff (!rst_n) !(link_sets_ptr && stage4_valid_q))
   else $error("gr_ibuf_announce: two announce pointer writes in one cycle");
+
+  a_direct_phase :
+  assert property (@(posedge clk) disable iff (!rst_n) link_direct |-> !stage2_q.valid)
+  else $error("gr_ibuf_announce: direct announce meets the pipeline");
 
   a_pick_phase :
   assert property (@(posedge clk) disable iff (!rst_n) stage2_q.valid |-> slot_start)

@@ -259,6 +259,12 @@ module gr_obuf #(
   logic  [QUEUES-1:0] pop;
   logic  [QUEUES-1:0] head_valid;
   desc_t [QUEUES-1:0] head_desc;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // The drop queue is never shown on head, so its landing bit is not read.
+  logic  [QUEUES-1:0] landing;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic  [   VCS-1:0] shown_valid;
+  desc_t [   VCS-1:0] shown_desc;
 
   gr_obuf_queues #(
       .CFG   (CFG),
@@ -273,15 +279,22 @@ module gr_obuf #(
       .splice_desc (splice_desc_q),
       .pop         (pop),
       .head_valid  (head_valid),
-      .head_desc   (head_desc)
+      .head_desc   (head_desc),
+      .landing     (landing)
   );
 
+  // HEAD
+  // A packet spliced onto an empty queue is shown from the splice register, a
+  // cycle before it reaches the front, and an rd in that cycle starts it from there.
   for (genvar vc = 0; vc < VCS; vc++) begin : g_head
+    assign shown_valid[vc] = head_valid[vc] || landing[vc];
+    assign shown_desc[vc]  = head_valid[vc] ? head_desc[vc] : splice_desc_q;
+
     always_comb begin
       head[vc]       = '0;
-      head[vc].valid = head_valid[vc];
-      head[vc].cells = head_desc[vc].info.cells;
-      head[vc].bytes = head_desc[vc].info.bytes;
+      head[vc].valid = shown_valid[vc];
+      head[vc].cells = shown_desc[vc].info.cells;
+      head[vc].bytes = shown_desc[vc].info.bytes;
     end
   end
 
@@ -311,7 +324,7 @@ module gr_obuf #(
       if (rd_select[vc]) begin
         left |= read_left_q[vc];
         pointer |= read_ptr_q[vc];
-        first |= head_desc[vc];
+        first |= shown_desc[vc];
       end
     end
     read_started   = (left != '0);
@@ -642,7 +655,7 @@ module gr_obuf #(
 
   a_rd_has_packet :
   assert property (@(posedge clk) disable iff (!rst_n)
-    (rd.valid && !read_started) |-> |(rd_select & head_valid[VCS-1:0]))
+    (rd.valid && !read_started) |-> |(rd_select & shown_valid))
   else $error("gr_obuf: rd with no packet to start");
 
   a_read_link_known :

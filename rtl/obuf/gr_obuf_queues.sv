@@ -16,7 +16,8 @@ module gr_obuf_queues #(
     input  desc_t               splice_desc,
     input  logic  [ QUEUES-1:0] pop,
     output logic  [ QUEUES-1:0] head_valid,
-    output desc_t [ QUEUES-1:0] head_desc
+    output desc_t [ QUEUES-1:0] head_desc,
+    output logic  [ QUEUES-1:0] landing
 );
 
   localparam int unsigned FRONT = 2;
@@ -65,7 +66,10 @@ module gr_obuf_queues #(
   // SPLICE ROUTING
   // A splice goes straight to the front only when nothing is behind the front
   // and the front has room after this cycle's pop. Per-queue values are picked
-  // by one-hot AND-OR so no index can read past the last queue.
+  // by one-hot AND-OR so no index can read past the last queue. A splice onto an
+  // empty queue is landing: it is shown on head already, and a pop in the same
+  // cycle takes it before it is written to the front.
+  logic  [QUEUES-1:0] pop_front;
   logic  [QUEUES-1:0] splice_here;
   logic  [QUEUES-1:0] to_front;
   logic  [QUEUES-1:0] to_rest;
@@ -77,9 +81,11 @@ module gr_obuf_queues #(
     link_addr  = '0;
     fetch_addr = '0;
     for (int q = 0; q < QUEUES; q++) begin
+      pop_front[q] = pop[q] && (front_count_q[q] != '0);
       splice_here[q] = splice_valid && (splice_queue == queue_t'(q));
+      landing[q] = splice_here[q] && (rest_q[q] == '0) && (front_count_q[q] == '0);
       to_front[q]    = splice_here[q] && (rest_q[q] == '0)
-          && ((front_count_q[q] - front_count_t'(pop[q])) < front_count_t'(FRONT));
+          && ((front_count_q[q] - front_count_t'(pop_front[q])) < front_count_t'(FRONT));
       to_rest[q] = splice_here[q] && !to_front[q];
       link_behind[q] = to_rest[q] && (rest_q[q] != '0);
       if (link_behind[q]) begin
@@ -161,13 +167,13 @@ module gr_obuf_queues #(
     front_count_t kept;
 
     assign refill_done = refill_done_q[q];
-    assign append      = refill_done || to_front[q];
+    assign append      = refill_done || (to_front[q] && !(landing[q] && pop[q]));
     assign append_desc = refill_done ? fetched : splice_desc;
-    assign kept        = front_count_q[q] - front_count_t'(pop[q]);
+    assign kept        = front_count_q[q] - front_count_t'(pop_front[q]);
 
     // Front payload needs no reset, front_count_q qualifies it.
     always_ff @(posedge clk) begin
-      if (pop[q]) begin
+      if (pop_front[q]) begin
         front_q[q][0] <= front_q[q][1];
       end
       if (append) begin
@@ -211,7 +217,7 @@ module gr_obuf_queues #(
 
     // ASSERTIONS
     a_pop_nonempty :
-    assert property (@(posedge clk) disable iff (!rst_n) pop[q] |-> head_valid[q])
+    assert property (@(posedge clk) disable iff (!rst_n) pop[q] |-> head_valid[q] || landing[q])
     else $error("gr_obuf_queues: pop of empty queue %0d", q);
 
     a_front_bound :

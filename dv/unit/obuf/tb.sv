@@ -109,6 +109,7 @@ module tb;
   longint freed_vc[VCS];
   int drops_expected;
   int drops_seen;
+  int landing_starts;  // rd that starts a packet in the cycle it is spliced
   int occupancy;
   int peak_occupancy;
   int occupancy_hist[$];
@@ -268,6 +269,11 @@ module tb;
     // drops
     if (dut.drop_pulse === 1'b1) begin
       drops_seen++;
+    end
+
+    if (rd.valid === 1'b1 && rd.vc < VCS && dut.landing[rd.vc] === 1'b1
+        && dut.head_valid[rd.vc] === 1'b0) begin
+      landing_starts++;
     end
 
     // depth lags the cell_index events by two cycles
@@ -536,6 +542,7 @@ module tb;
     $display("obuf testbench: %0d ports, %0d VCs, %0d cells, %0d-bit beats", P, VCS, CELLS, BEAT_W);
     passed = 0;
     failed = 0;
+    landing_starts = 0;
     cycle = 0;
     uid_next = 0;
     rst_n = 1'b0;
@@ -560,6 +567,9 @@ module tb;
     repeat (700) step();
     reset_dut();
     run_phase("after reset", 600, 10, 20, 10, 2, 60, FLOWS);
+
+    $display("packets started in their splice cycle: %0d", landing_starts);
+    check(landing_starts != 0, "no packet started in its splice cycle");
 
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) begin
