@@ -26,16 +26,21 @@ First review
      - Every engine sees every VOQ. Same-cycle claims go to the youngest
        match, except a request alone at its input and output, which goes to
        the oldest. Output space is ranked youngest first.
-     - Scheduler unit test (lone request, convergence); hotspot with a lone
-       packet at 3 iterations, idle layout switch at 3 iterations and the
-       bounded-wait proof are planned.
+     - ``sched_r8`` (lone request at 1 to 3 iterations, convergence of all
+       inputs on one output), ``sched_claim`` (claim order at 3 iterations),
+       ``top_latency_layout_i3`` (idle layout switch at 3 iterations),
+       ``top_throughput`` at 3 iterations, and the wait bound of 7 slots in
+       the scheduler pipeline model (``make model``). A hotspot test with a
+       lone packet at 3 iterations and a SymbiYosys bounded-wait proof are
+       planned.
    * - A younger match claims a VOQ's first cell and an older one its second,
        so the claims issue out of order.
      - none
      - A match names a VOQ and the ibuf binds the head cell at dequeue. The
        plan now says so.
-     - ibuf assertion of per-VOQ link order; scheduler unit test with 3-cell
-       packets under contention at 3 iterations.
+     - Per-VOQ order checks in ``ibuf_r8`` and in the scoreboard of every
+       top-level test; ``sched_r8`` random load with multi-cell packets at 3
+       iterations.
    * - An uncorrectable link error in cell 6 of a 16-cell packet left 11 cells
        reserved at the output for ever. An obuf fence was not masked in
        admission.
@@ -51,21 +56,24 @@ First review
      - high
      - Per-port ``link_up`` input and ``port_ready`` output. Both ends clear
        credit state when the link drops.
-     - Top-level tests ``reset`` and ``link``.
+     - ``top_reset``, ``top_reset_random_start``, ``top_link`` and
+       ``top_link_rx``.
    * - Cutting the iteration count from 3 to 1 left matches due at later slots
        beside new ones due at the same slots.
      - high
      - Never two matches for one slot. Empty matches run until the in-flight
        ones issue.
-     - Scheduler unit test of iteration changes under load with the
-       one-issue-per-slot assertion.
+     - ``sched_r8`` iteration changes 3, 1, 2, 3 under load with the
+       one-issue-per-slot assertion, and the pipeline model.
    * - A packet latched bank A, a swap made A the shadow, and the host
        rewrote A while the packet's lookups still read it.
      - high
      - Shadow accesses are held after a swap until packets that latched that
        bank have left the route pipeline.
-     - Route unit test (swap with packets in the pipe) and top-level test
-       ``swap``.
+     - ``route_full`` (swap with packets in the pipe) and ``top_swap``
+       (swaps and writes under adaptive traffic, each packet checked against
+       exactly one table version). UGAL is not built, so the UGAL part is
+       planned.
    * - UGAL drew invalid intermediate groups (87 % of draws with 33 groups)
        and drew the own group.
      - high
@@ -78,14 +86,16 @@ First review
      - Order is kept per input, output and VC, which keeps every flow of an
        ordered class in order end to end.
      - Scoreboard order check per input, output and VC in every top-level
-       test.
+       test. A directed test of phase-0 and phase-1 traffic of one ordered
+       class over one link is planned.
    * - One enqueue and one dequeue per slot need more accesses per slot on the
        link and head/tail RAMs than a single-port RAM gives.
      - high
      - 1R1W pointer RAMs, free lists as their own FIFO RAMs, head, tail and
        announce pointers in separate RAMs, and a per-RAM port table.
-     - RAM wrapper assertions, ibuf unit test (single flow at line rate,
-       packets ending while cells leave).
+     - RAM wrapper and ibuf port-conflict assertions, ``ibuf_r8`` (single
+       VOQ at one cell per slot, packets ending while cells leave). Scrub is
+       not built.
    * - Class pick, a 64-way round robin and the threshold arithmetic in series
        do not close at 480 MHz.
      - high
@@ -100,7 +110,7 @@ First review
      - Hierarchical synthesis of identical slices, rows and trees. Simulation
        speed is measured and full-size target runs go as parallel jobs.
      - Planned: ``make synth``. Simulation speed at full size is measured by
-       the top-level ``speed`` test.
+       ``top_speed_full``.
    * - About 2,000 counter words cannot be cleared in 1,024 cycles, and X RAM
        models make the first update X.
      - medium
@@ -125,16 +135,19 @@ Second review
      - high
      - At rank ``r`` the free shared cells must also cover what ``r`` largest
        packets need beyond the VC's unused reserve.
-     - Scheduler admission assertion and unit test at alpha 8; the Murphi
-       message model.
+     - The scheduler's admission assertions in every scheduler and
+       top-level run, and the pipeline model (``make model``), whose naive
+       rule variant reproduces the overbooking. A directed unit test at alpha
+       8 is planned.
    * - Class and VC are picked before room is checked, so a full output VC
        (or class) hides other VCs and classes behind it and can close a
        dependency cycle.
      - high
      - Room is computed per VC first. A VC is a candidate, and counts in its
        class summary, only if its next cell is a continuation or has room.
-     - Scheduler unit test with a full control VC and other classes and VCs
-       waiting behind it.
+     - ``sched_r8`` (full output VC with another VC and another class behind
+       it) and the pipeline model, whose naive rule variant reproduces the
+       starvation.
    * - Idle VCs keep shared input-buffer credits they never use, so one busy
        VC is held to about 80 cells with 90 % of the buffer empty.
      - high
@@ -149,7 +162,7 @@ Second review
      - The packet in progress is ended with ``err`` and discarded by the MAC
        up to its ``tlast``. The first packet after the link returns starts
        with a header beat and is charged in full.
-     - Egress unit test and top-level test ``link``.
+     - ``egress_layout`` (link down mid-packet) and ``top_link``.
    * - A fenced output queue stops its feeding VCs for every output, because
        packets for it keep being accepted and fill the arrival VC's
        allowance.

@@ -18,11 +18,21 @@ Failing tests
 Targets not yet met or not yet measured
 ---------------------------------------
 
-- Throughput, isolation and fairness targets are not measured at full size.
-  The simulator runs the full build at about 165 cycles per second, so the
-  200,000-cycle window takes over 20 minutes per run.
-- The weighted fairness target (byte shares 8:4:2:1) cannot be met until
-  deficit round robin among classes is built.
+- Throughput, isolation and fairness are measured at radix 8 only
+  (``doc/results.rst``). The simulator runs the full build at a few hundred
+  cycles per second, so a 200,000-cycle window at radix 64 takes hours and
+  has not been run.
+- ``top_fairness_classes``: the weighted fairness target (byte shares
+  8:4:2:1 within 3 %) is missed, every class gets 0.250, because deficit round
+  robin among classes is not built and no weight register exists yet.
+- Isolation is met when latency is counted inside the core (ratio 1.00). If
+  it is counted from the moment the link partner offers the packet, the ratio
+  is 1.26, because class 0 then also waits for the input link that the class 1
+  hotspot shares. We read the requirement as the core's latency.
+- Timing has not been closed. A synthesis estimate of the layout output slice
+  shows the egress path from ``head`` through eligibility to the credit
+  counters at about 65 ps of negative slack at the slow corner. ``make synth``
+  is not wired, so no full-size timing figure exists.
 
 Features not built yet
 ----------------------
@@ -65,4 +75,12 @@ Weaknesses found
   16 inside the whole core.
 - Verilator cannot build the full-size top-level testbench in 24 GB of
   memory. Full-size top-level runs use the simulator only.
-- The protocol message model has not finished within five minutes.
+- The protocol message model reaches an announce depth of two packets per
+  VOQ, not three, at the size at which it completes in five minutes.
+- Mutant M011 (input buffer free list) is waived: it is unreachable while the
+  input buffer grants reserve credits only, and it becomes testable with
+  shared credits. Mutant M026 is proved equivalent by k-induction rather than
+  by an equivalence checker.
+- The input side of the idle-switch latency takes 9 cycles against the
+  architecture's budget of 8 (``doc/arch/latency.rst``). The total is within
+  the limit.
