@@ -304,11 +304,16 @@ covers are covered by unit tests, or wait for units that are not built.
    * - Second review 2 (full VC hides others)
      - ``random`` hotspot with receiver stalls, partly
    * - Second review 3 (idle VCs keep shared credits)
-     - none, shared credits are not built
+     - Planned with shared credits: one busy VC with the other eleven idle and
+       a credit round trip longer than 80 cells must still carry 100 Gb/s of
+       64-byte packets, and an idle VC must hold no more than its reserve.
    * - Second review 4 (link drop in mid-packet on tx)
      - ``link``
    * - Second review 5 (fenced output queue)
-     - none, fencing is not built
+     - Planned with ECC: an injected uncorrectable pointer error fences one
+       output VC queue. Packets for it are dropped with a counter when they
+       would be linked, packets already waiting for it are flushed, and the
+       feeding VCs keep delivering to every other output.
 
 Limits
 ------
