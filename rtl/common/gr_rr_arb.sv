@@ -43,4 +43,17 @@ module gr_rr_arb #(
 
   assign next_pointer = (index == IDX_W'(N - 1)) ? '0 : index + 1'b1;
 
+  // ASSERTIONS
+  // The arbiter has no clock, so its checks are immediate.
+`ifndef SYNTHESIS
+  always_comb begin
+    if (!$isunknown(request) && !$isunknown(pointer)) begin
+      a_one_grant : assert ($onehot0(grant) && (valid == (grant != '0)))
+      else $error("gr_rr_arb: grant not one-hot or valid without a grant");
+      a_grant_requested : assert ((grant & ~request) == '0)
+      else $error("gr_rr_arb: grant without a request");
+    end
+  end
+`endif
+
 endmodule
