@@ -101,7 +101,7 @@ Simulation speed
      - Measured by
    * - the team's simulator
      - full (radix 64)
-     - 279, on a machine shared with other jobs
+     - 327, with the test list running on two cores
      - ``make test`` (``top_speed_full``)
 
 Verilator cannot build the full-size top-level testbench in 24 GB of memory.
