@@ -94,7 +94,7 @@ def check_table(rows):
         if row["old"].strip() == row["new"].strip():
             problems.append(f"{row['id']}: new text equals old text")
         if row["status"] in ("waived", "equivalent") and not row["reason"].strip():
-            problems.append(f"{row['id']}: waived without a reason")
+            problems.append(f"{row['id']}: {row['status']} without a reason")
     waived = [row["id"] for row in rows if row["status"] == "waived"]
     if len(waived) > MAX_WAIVED:
         problems.append(f"{len(waived)} rows waived ({' '.join(waived)}), at most {MAX_WAIVED}")
