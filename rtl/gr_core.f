@@ -1,6 +1,8 @@
 +incdir+rtl/pkg
 rtl/pkg/gr_pkg.sv
+rtl/common/gr_mem_sp.sv
 rtl/common/gr_ram_sp.sv
+rtl/common/gr_mem_1r1w.sv
 rtl/common/gr_ram_1r1w.sv
 rtl/common/gr_fifo.sv
 rtl/common/gr_rr_arb.sv

@@ -15,22 +15,22 @@ module gr_ram_1r1w #(
 );
 
   // STORAGE
-  logic [WIDTH-1:0] mem[DEPTH];
   logic [WIDTH-1:0] array_q;
   logic [WIDTH-1:0] bypass_q;
   logic             bypass_sel_q;
 
-  always_ff @(posedge clk) begin
-    if (wr_en) begin
-      mem[wr_addr] <= wr_data;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (rd_en) begin
-      array_q <= mem[rd_addr];
-    end
-  end
+  gr_mem_1r1w #(
+      .DEPTH(DEPTH),
+      .WIDTH(WIDTH)
+  ) u_mem (
+      .clk    (clk),
+      .wr_en  (wr_en),
+      .wr_addr(wr_addr),
+      .wr_data(wr_data),
+      .rd_en  (rd_en),
+      .rd_addr(rd_addr),
+      .rd_data(array_q)
+  );
 
   // WRITE-FIRST BYPASS
   // The macros leave a same-address read and write undefined, so the wrapper

@@ -14,20 +14,17 @@ module gr_ram_sp #(
 );
 
   // STORAGE
-  // Behavioral array. Synthesis maps arrays over 4,096 bits to the PDK's macros.
-  logic [WIDTH-1:0] mem[DEPTH];
-
-  always_ff @(posedge clk) begin
-    if (enable && write) begin
-      mem[addr] <= wdata;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (enable && !write) begin
-      rdata <= mem[addr];
-    end
-  end
+  gr_mem_sp #(
+      .DEPTH(DEPTH),
+      .WIDTH(WIDTH)
+  ) u_mem (
+      .clk   (clk),
+      .enable(enable),
+      .write (write),
+      .addr  (addr),
+      .wdata (wdata),
+      .rdata (rdata)
+  );
 
   // ASSERTIONS
   a_addr_range : assert property (@(posedge clk) disable iff (!rst_n)

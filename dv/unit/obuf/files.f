@@ -1,6 +1,8 @@
 rtl/pkg/gr_pkg.sv
 +incdir+rtl/pkg
+rtl/common/gr_mem_sp.sv
 rtl/common/gr_ram_sp.sv
+rtl/common/gr_mem_1r1w.sv
 rtl/common/gr_ram_1r1w.sv
 rtl/common/gr_rr_arb.sv
 rtl/obuf/gr_obuf_free.sv

@@ -1,5 +1,6 @@
 +incdir+rtl/pkg
 rtl/pkg/gr_pkg.sv
+rtl/common/gr_mem_1r1w.sv
 rtl/common/gr_ram_1r1w.sv
 rtl/route/gr_route.sv
 dv/unit/route/tb_route.sv
