@@ -103,6 +103,16 @@ Ports
      - in
      - 1, 4, 5 per port
      - credits from the downstream partner
+   * - ``rx_rls_valid``, ``rx_rls_vc``, ``rx_rls_count``
+     - in
+     - 1, 4, 5 per port
+     - credit release from upstream, ``count`` unused credits (1 to 16) of
+       ``vc`` given back by the sender
+   * - ``tx_rls_valid``, ``tx_rls_vc``, ``tx_rls_count``
+     - out
+     - 1, 4, 5 per port
+     - credit release downstream, ``count`` credits of ``vc`` that the core
+       gives back to the downstream partner
    * - ``link_up``
      - in
      - 1 per port
@@ -248,9 +258,20 @@ granted again.
    * - 10
      - LINK
      - ``link_up`` fell while the packet was arriving
+   * - 11
+     - FENCED
+     - the packet's queue is fenced after an uncorrectable pointer error
+   * - 12
+     - POISON
+     - the packet met an uncorrectable cell or pointer error on its way
+   * - 13
+     - FLUSH
+     - a port disable removed the packet from a queue
 
 A packet whose ``tlast`` comes before or after the beat its length gives
-ends at its ``tlast``.
+ends at its ``tlast``. Causes 0 to 10 are decided at the input port. FENCED
+can be decided at either end, POISON at the output port, and FLUSH at the
+port whose queue was flushed (see Port disable).
 
 Routing
 -------
@@ -274,8 +295,40 @@ The output VC is ``class * 3 + hop phase``. In deterministic mode the group
 table's primary port is used. In adaptive minimal mode (a non-ordered class
 and a valid alternate different from the primary) the port with the lower
 quantized output depth is used, ties to the primary. A class marked ordered
-always routes deterministically. UGAL mode is not built yet and acts as
-adaptive minimal.
+always routes deterministically, whatever its mode field says.
+
+UGAL
+~~~~
+
+In UGAL mode a packet that enters on an endpoint port (``PORT_CTRL.type`` 0),
+does not carry the non-minimal flag and whose destination group is not the own
+group is routed either minimally or through an intermediate group. Every
+other packet of a UGAL class is routed as in adaptive minimal mode.
+
+- The intermediate group is drawn from the intermediate-group list
+  (``UGAL_LIST``), a shadowed table of group numbers that software fills with
+  the valid groups other than the own group, and whose length is
+  ``UGAL_COUNT`` (1 to 256). Each input port draws with its own
+  pseudo-random generator, so every listed entry can be drawn. The draw is
+  not part of the specification.
+- The packet routes minimally (as in adaptive minimal mode) when the drawn
+  group equals the own group or the destination group, or when the group
+  table entry of the drawn group is invalid.
+- Otherwise ``q_min`` is the quantized depth of the minimal port (the port
+  adaptive minimal mode would choose) and ``q_nonmin`` that of the group
+  table's primary port for the drawn group. The packet takes the non-minimal
+  port when ``q_min > 2 * q_nonmin + bias``, with ``bias`` from
+  ``CLASS_PROFILE.bias`` of its class, and the minimal port otherwise.
+- A non-minimal packet leaves with the non-minimal flag set and the drawn
+  group as its intermediate group. Its output VC is computed as for any
+  packet, so a global hop at hop phase 2 is dropped (PHASE).
+- The quantized depths are the values broadcast by the output buffers, one
+  to a few slots old. Because their age is not specified, a test may expect
+  only that a packet takes the minimal port or the non-minimal port of a
+  listed group, except when every depth has been steady for 64 cycles, in
+  which case the rule above decides.
+- The draw, the tables and the depths that decide one packet all come from
+  the bank the packet latched (see Shadowed tables and the swap).
 
 On the way out the egress rewrites the header: VC becomes the output VC, hop
 phase is increased by one when the output is a global port, the non-minimal
@@ -298,20 +351,197 @@ A credit is one cell of buffer for one VC. The sender may send a cell on VC
 of a port is valid only while ``link_up`` is high.
 
 - Input side. While ``link_up`` is high, the port is enabled and
-  initialization has ended, the core grants credits on ``rx_crd_*``. Each VC
-  is granted its reserve of 16 cells less the cells it holds. When
+  initialization has ended, the core grants credits on ``rx_crd_*``. At each
+  rise of ``link_up`` every VC is granted its reserve of 16 credits. When
   ``link_up`` falls, every outstanding credit is void and a packet in progress
-  is dropped (cause LINK). When it rises, the reserve is granted afresh.
+  is dropped (cause LINK).
+- Input buffer sharing. The input buffer has 16 reserved cells per VC and a
+  shared pool of the rest (832 cells in the full build). For VC ``v`` let
+  ``held`` be its cells in the buffer and ``out`` its outstanding credits.
+  Its shared use is ``max(0, held + out - 16)`` and the free shared space is
+  the pool less the shared use of all VCs. After each cell of ``v`` arrives,
+  the core grants ``v`` one credit back if its shared use is below
+  ``alpha * free shared space`` (alpha from ``THRESHOLD.input_alpha`` of its
+  class). After each cell of ``v`` leaves the buffer (or is freed as a drop),
+  the core grants ``v`` one credit if ``held + out < 16`` or if the shared
+  use is below the same limit. Grants may be merged (count 1 to 16) and leave
+  at most one per cycle, a few cycles after the event. A VC can therefore run
+  at line rate over a long link while the others are idle, and an idle VC
+  holds only its reserve once its sender has released the rest.
+- Credit release from upstream. The sender may give back credits it holds
+  and does not need on ``rx_rls_*``, one record per cycle, while ``link_up``
+  is high. They stop being outstanding in the cycle after the record. A
+  record that names more credits than are outstanding for that VC releases
+  only those outstanding. Records while ``link_up`` is low are ignored.
 - Output side. The core keeps a credit count per VC from ``tx_crd_*``. A
   packet starts only when its VC holds credits for all its cells, and they are
   all taken at its start. When ``link_up`` falls, the counts are cleared. A
   packet in progress is still sent to its end with ``tuser.err`` set on its
   last beat, and the MAC discards every beat of it. The first packet after
   ``link_up`` rises starts with a header beat.
+- Credit release downstream. When a VC has had no packet waiting at the
+  egress and has started none for ``RELEASE.idle`` cycles, and it holds more
+  than ``RELEASE.keep`` credits, the core gives the excess back on
+  ``tx_rls_*`` (at most 16 per record, one record per cycle) and subtracts it
+  from its count. ``RELEASE.idle`` of 0 turns release off. Nothing is
+  released while ``link_up`` is low.
 
 ``port_ready`` is high while the port is enabled and initialization has
 ended. The MAC raises ``link_up`` only while ``port_ready`` is high on both
 ends of the link.
+
+Output buffer admission and ECN
+-------------------------------
+
+Each output buffer has 16 reserved cells per VC and a shared pool of the rest
+(320 cells in the full build). A packet is admitted to output VC ``v`` when
+its first cell is scheduled, and its whole cell count is reserved then. It is
+admitted only while ``v`` has room for a largest packet, either within its
+reserve or within ``alpha * free shared space`` (alpha from
+``THRESHOLD.output_alpha`` of its class), so the output buffer never
+overflows and never drops for congestion.
+
+When a packet's last cell is written into the output buffer, the packet is
+marked if the cells of its output VC held in the output buffer (this packet's
+included) exceed ``ECN_THRESHOLD`` of its class and its ECT bit is set. The
+egress then sets CE and recomputes the CRC. A packet with ECT clear is never
+marked, and CE already set stays set. The occupancy at that moment depends on
+egress timing, so a test may expect a mark only where the occupancy is
+certain to be above the threshold and no mark where it is certain to be at or
+below.
+
+Class arbitration and pacing
+----------------------------
+
+Classes named in ``CLASS_STRICT`` are served first, lowest class number
+first. The other classes share what is left by deficit round robin with a
+quantum per class from ``CLASS_QUANTUM``.
+
+- Scheduler. At each output, in each slot, the class of the grant is chosen
+  among the classes with a request. Deficit round robin counts cells, with
+  ``CLASS_QUANTUM.sched`` cells per round. The input is then chosen by that
+  class's round-robin pointer. Pointers move only on first-iteration accepts.
+- Egress. Among the packets that head their VC queue and have credits for
+  all their cells, the egress picks a class by strict priority and then by
+  deficit round robin in bytes, with ``CLASS_QUANTUM.egress`` bytes per
+  round, and within the class the VC by round robin. Four saturated
+  non-strict classes with quanta 8:4:2:1 therefore get byte shares of 8/15,
+  4/15, 2/15 and 1/15 of the port.
+- Pacing. Each output port is paced by a token bucket at the rate in
+  ``PORT_CTRL.pace`` (100, 50 or 25 Gb/s). The bucket gains the rate's bytes
+  per cycle at 480 MHz, in units of 1/256 byte (6,667, 3,333 and 1,667
+  units per cycle), and holds at most 4,096 bytes. A packet may start only
+  while the bucket is not negative, and its length plus 20 bytes of line
+  overhead are taken from it at its start. While a port has packets and
+  credits, its rate counted as length plus 20 bytes per packet is within
+  0.5 % of the selected rate over any window of 100,000 cycles.
+
+Scheduling bound
+~~~~~~~~~~~~~~~~
+
+A VOQ that holds a packet and whose output VC has room is served within a
+bound stated here as a formula in ports, classes, quanta and iterations.
+
+Errors
+------
+
+Every cell and pointer memory of the input and output buffers is protected by
+SECDED. A single-bit error is corrected and counted, and traffic is not
+affected. A double-bit error is detected and counted, with these effects:
+
+- A cell with an uncorrectable error is poisoned. Its packet is freed at the
+  output buffer and counted (POISON), or, when the error is found as the
+  egress reads the cell, the packet in progress is ended with ``tuser.err``
+  on its last beat and counted (POISON).
+- An uncorrectable error in an input buffer pointer of a VOQ fences that VOQ.
+  A packet that has started leaving is never cut off: its remaining cells and
+  those of packets the scheduler has already been told of are sent as
+  poisoned filler and freed at the output as POISON. Packets that arrive for
+  a fenced VOQ are dropped (FENCED, counted at the input). Other packets left
+  in a fenced VOQ are not delivered, and their cells stay out of use until
+  the input port is disabled and enabled again.
+- An uncorrectable error in an output buffer pointer fences that output VC
+  queue. Its packets, and every later packet for it, are dropped (FENCED,
+  counted at the output). The scheduler stops reserving space for it, so
+  packets waiting for it at every input still leave their VOQs and the feeding
+  VCs keep their credits flowing. New packets for a fenced output VC are
+  dropped at the input (FENCED) when they would be queued.
+- An uncorrectable error in a free-list entry takes that cell out of use and
+  traffic continues.
+- A scrubber reads the pointer memories in cycles without a traffic read and
+  corrects single-bit errors it finds. When no such cycle comes for
+  ``ECC_CTRL.interval`` cycles it takes one. Scrubbing is on while
+  ``ECC_CTRL.scrub`` is set.
+
+Each error is counted in ``ECC_COUNT`` and raises ``IRQ_STATUS`` bit 16
+(corrected) or 17 (uncorrectable). A new fence raises bit 18.
+``PORT_STATUS`` shows which queues of a port are fenced. Disabling and
+enabling a port clears its fences and returns its fenced cells.
+
+Port disable
+------------
+
+Clearing ``PORT_CTRL.enable`` of port ``p`` starts a disable sequence.
+
+#. ``port_ready`` of ``p`` falls, so its MAC takes the link down. The
+   ingress accepts and drops any further beats (cause LINK or DISABLED) and
+   grants no credits. The egress ends any packet in progress with one beat
+   that carries ``tlast`` and ``tuser.err``.
+#. The scheduler stops matching ``p`` as input and as output, and the
+   pipeline drains.
+#. The VOQs for output ``p`` at every input and the reassembly contexts of
+   packets from input ``p`` at every other output are flushed. Each packet
+   removed is counted once (FLUSH) at the port whose buffer held it. Input
+   ``p``'s own buffer and output ``p``'s own buffer are reinitialized, and
+   the packets they held are discarded without a count. Every cell returns
+   to its free list and every output reservation is released.
+#. ``PORT_STATUS.busy`` clears, ``PORT_STATUS.flushed`` is set and
+   ``IRQ_STATUS`` bit 19 is raised.
+
+Setting ``PORT_CTRL.enable`` again brings the port back clean: empty
+buffers, no fences, and credits granted afresh when ``link_up`` rises. Every
+other port keeps forwarding throughout, and its packets are delivered intact
+and in order, except packets to or from ``p``, which are delivered or counted
+as dropped.
+
+Statistics
+----------
+
+The core keeps 64-bit counters per port and class, in the ``STATS`` window.
+They start at zero after reset and wrap at 2^64. The class of a packet is its
+header class field.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Index ``k``
+     - Counter
+     - Counted at
+   * - 0, 1
+     - packets and bytes received (length field), for packets queued
+     - input port
+   * - 2, 3
+     - packets and bytes sent without ``tuser.err``
+     - output port
+   * - 4
+     - packets dropped at the input (any cause decided there)
+     - input port
+   * - 5
+     - packets dropped at the output (FENCED, POISON, FLUSH, or ended with
+       ``tuser.err``)
+     - output port
+   * - 6
+     - packets marked CE
+     - output port
+   * - 7
+     - cycles in which a packet of the class heads one of its VC queues at
+       the egress and that VC's credits do not cover it
+     - output port
+
+A counter reflects an event at most 256 cycles after it happens. Reading the
+low word of a counter returns its low 32 bits and latches its high 32 bits,
+which the next read of any counter's high word returns, so a low-then-high
+read pair gives a value the counter held in one cycle.
 
 Reset and initialization
 ------------------------
@@ -378,35 +608,73 @@ whole word when any strobe is set.
      - RW
      - [3:0] strict-priority classes
      - 0x1
+   * - 0x001C
+     - RELEASE
+     - RW
+     - [15:0] idle cycles before downstream credits are released (0 turns
+       release off), [20:16] credits kept per VC
+     - 0x0010_1000
    * - 0x0020
      - IRQ_STATUS
      - RW1C
-     - bit ``c`` set when a packet is dropped for cause ``c``
+     - bits 0 to 13 set when a packet is dropped for that cause, 16 corrected
+       memory error, 17 uncorrectable memory error, 18 a queue fenced, 19 a
+       port disable completed
      - 0
    * - 0x0024
      - IRQ_ENABLE
      - RW
      - ``irq`` is high while any enabled ``IRQ_STATUS`` bit is set
      - 0
+   * - 0x0028
+     - ECC_CTRL
+     - RW
+     - [0] scrub enable, [31:16] scrub interval in cycles
+     - 0x0100_0001
    * - 0x0040 + 4c
-     - DROP_COUNT[c], c = 0 to 10
+     - DROP_COUNT[c], c = 0 to 13
      - RO
      - packets dropped for cause ``c``, all ports, 32-bit wrapping
      - 0
    * - 0x0080 + 4c
      - CLASS_PROFILE[c], c = 0 to 3
      - RW, shadowed
-     - [1:0] route mode (0 deterministic, 1 adaptive minimal, 2 UGAL), [2] ordered
+     - [1:0] route mode (0 deterministic, 1 adaptive minimal, 2 UGAL), [2]
+       ordered, [7:4] UGAL bias
      - 0
+   * - 0x0090 + 4c
+     - CLASS_QUANTUM[c], c = 0 to 3
+     - RW, shadowed
+     - [7:0] scheduler quantum in cells, [31:16] egress quantum in bytes (0
+       acts as 1 in both)
+     - 0x0800_0010
    * - 0x00A0 + 4c
      - THRESHOLD[c], c = 0 to 3
      - RW
      - [2:0] input alpha code, [10:8] output alpha code, alpha = 2 ** (code - 3)
      - 0x303
+   * - 0x00B0 + 4c
+     - ECN_THRESHOLD[c], c = 0 to 3
+     - RW
+     - [9:0] output VC occupancy in cells above which ECT packets are marked
+     - 0x3FF
+   * - 0x00C0
+     - UGAL_COUNT
+     - RW, shadowed
+     - [8:0] entries in ``UGAL_LIST`` (0 acts as 1)
+     - 1
    * - 0x0100 + 4p
      - PORT_CTRL[p]
      - RW
-     - [0] enable, [2:1] type (0 endpoint, 1 local, 2 global)
+     - [0] enable, [2:1] type (0 endpoint, 1 local, 2 global), [5:4] pacing
+       (0 100 Gb/s, 1 50 Gb/s, 2 and 3 25 Gb/s)
+     - 0
+   * - 0x0200 + 4p
+     - PORT_STATUS[p]
+     - RO
+     - [0] ``port_ready``, [1] disable sequence busy, [2] flushed (set when a
+       disable completes, cleared when the port is enabled), [3] one or more
+       VOQs of input ``p`` fenced, [27:16] output VC queues of ``p`` fenced
      - 0
    * - 0x1000 + 4i
      - GROUP_TABLE[i], i = 0 to 255
@@ -423,14 +691,35 @@ whole word when any strobe is set.
      - RW, shadowed
      - [31] valid, [7:0] port
      - 0
+   * - 0x1600 + 4i
+     - UGAL_LIST[i], i = 0 to 255
+     - RW, shadowed
+     - [7:0] intermediate group
+     - 0
+   * - 0x2000 + 32p + 4k
+     - ECC_COUNT[p][k], k = 0 to 7
+     - RW (a write clears)
+     - errors of port ``p``, saturating at 2^32 - 1: ``k`` = 0 input cell
+       corrected, 1 input cell uncorrectable, 2 input pointer corrected, 3
+       input pointer uncorrectable, 4 to 7 the same for the output buffer
+     - 0
+   * - 0x8000 + 8(16(4p + c) + k)
+     - STATS[p][c][k], k = 0 to 7
+     - RO, 64-bit
+     - low word at the address, high word at the address + 4 (see
+       Statistics)
+     - 0
 
-``PORT_CTRL`` entries above the last port are unmapped.
+``PORT_CTRL``, ``PORT_STATUS``, ``ECC_COUNT`` and ``STATS`` entries above the
+last port are unmapped, as are ``STATS`` indexes 8 to 15.
 
 Shadowed tables and the swap
 ----------------------------
 
-The route tables and class profiles exist in two banks. Reads and writes of
-the table windows and ``CLASS_PROFILE`` reach the shadow bank. The packets
+The route tables, the intermediate-group list and the shadowed registers
+(``CLASS_PROFILE``, ``CLASS_QUANTUM``, ``UGAL_COUNT``) exist in two banks.
+Reads and writes of the table windows and the shadowed registers reach the
+shadow bank. The packets
 use the active bank. Writing ``SWAP`` exchanges the banks at the next slot
 boundary, at the same cycle for every port and profile. Every packet uses
 exactly one bank for all its lookups, the one that was active when its header
@@ -467,21 +756,51 @@ Requests that meet
        goes first is free within the round-robin and class rules.
    * - A credit return and a packet start on one VC in the same cycle
      - Both take effect: the count becomes old + returned - packet cells.
+   * - A credit release on ``rx_rls`` and a cell arrival on one VC in the same cycle
+     - Both take effect. The release is applied to the credits outstanding
+       after the arrival.
+   * - A credit release on ``tx_rls`` and a credit return on ``tx_crd`` for one VC
+     - Both take effect: the count becomes old + returned - released.
+   * - A write to ``ECC_COUNT`` and an error counted in the same cycle
+     - The counter becomes 1.
+   * - A read of a ``STATS`` low word while the counter increments
+     - The read returns the value before or after the increment, and the
+       latched high word belongs to the same value.
+   * - A write of ``PORT_CTRL.enable`` = 1 while a disable sequence of that port runs
+     - The write completes at once. The port is enabled when the sequence
+       ends.
+   * - A swap while the egress or scheduler is in the middle of a deficit round
+     - The new quanta apply from the slot boundary of the swap. Deficits
+       carry over.
+   * - An uncorrectable error and a flush of the same queue
+     - The flush wins: the queue is emptied and not fenced.
 
-Not built yet
--------------
+Memories for error injection
+----------------------------
 
-Port disable with flush, statistics counters, ECC and error injection, ECN
-marking, deficit round robin among classes, pacing and UGAL are described in
-the architecture but not built. See the known-issues list. Two rules for
-those parts are settled here so that the model and tests can follow them:
+The testbench injects memory errors by flipping bits of a stored word in the
+simulation model of a RAM, never through the core's ports. Each RAM stores
+its data in the low bits of a word and its SECDED check bits above them, in
+the array ``mem`` of the storage module ``u_mem`` inside each RAM wrapper.
+These are the instances, under the ``gr_core`` instance:
 
-- Shared input-buffer credits. A VC starts each link-up with its reserve of
-  16 credits only. Shared credits are granted to a VC only as its cells
-  arrive, while its shared use stays below alpha times the free shared space.
-  A sender returns shared credits it does not need over the link, so idle VCs
-  hold no more than their reserve. Today the core grants the reserve only.
-- Fenced output queue. A packet whose output VC queue is fenced after an
-  uncorrectable pointer error is dropped, with a counter, when it would be
-  linked into its VOQ. Unstarted packets already waiting in VOQs for that
-  queue are flushed. Other outputs and VCs keep their credits flowing.
+.. list-table::
+   :header-rows: 1
+
+   * - Memory
+     - Instance
+     - Word ``a`` holds
+   * - input cell RAM of port ``p``
+     - ``g_in[p].u_in_slice.u_ibuf.u_cell_ram.u_mem.mem``
+     - the cell at buffer address ``a``, beat 0 in the low half
+   * - input link RAM of port ``p``
+     - ``g_in[p].u_in_slice.u_ibuf.u_link_ram.u_mem.mem``
+     - the buffer address of the cell after the cell at ``a`` in its VOQ,
+       in the low bits
+   * - output cell RAM of port ``p``
+     - ``g_out[p].u_out_slice.u_obuf.u_cell_ram.u_mem.mem``
+     - the cell at buffer address ``a``, beat 0 in the low half
+   * - output link RAM of port ``p``
+     - ``g_out[p].u_out_slice.u_obuf.u_link_ram.u_mem.mem``
+     - the buffer address of the cell after the cell at ``a`` in its
+       reassembly chain or VC queue, in the low bits

@@ -30,6 +30,9 @@ rtl/obuf/gr_obuf.sv
 rtl/egress/gr_egress.sv
 rtl/csr/gr_csr_drop.sv
 rtl/csr/gr_csr.sv
+rtl/stats/gr_stats_acc.sv
+rtl/stats/gr_stats.sv
+rtl/ecc/gr_ecc.sv
 rtl/core/gr_in_slice.sv
 rtl/core/gr_out_slice.sv
 rtl/core/gr_core.sv

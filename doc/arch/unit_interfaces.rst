@@ -137,4 +137,75 @@ Route tables (``rt_wr_t``, ``rt_swap``, ``rt_swap_busy``, ``rt_rd_t``)
    ``rt_rd_rsp`` within 8 cycles.
 
 Drops (``drop_t``)
-   One record per dropped packet from each ingress, with the cause.
+   One record per dropped packet, with the cause and the header class, from
+   each ingress (``drop``), each ibuf (``ib_drop``: FENCED at link time, FLUSH),
+   each obuf (``ob_drop``: POISON, FENCED, FLUSH) and each egress
+   (``eg_drop``: POISON found at read time, a packet ended with err). The CSR
+   counts them per cause and the slice's statistics accumulator per class.
+
+Active profile (``csr_shadow_t profile``)
+   The active bank of the shadowed registers (class profiles, UGAL bias,
+   scheduler and egress quanta, UGAL list length), registered in the CSR and
+   switched in the swap cycle, the same cycle the route units switch banks.
+   The scheduler and the egresses read it. The route units read ``shadow[b]``
+   of the bank each packet latched.
+
+Port enable (``cfg.port_en``)
+   Every unit sees ``cfg.port_en`` from ``gr_core``, which is the software
+   enable gated by the disable sequence in ``gr_stats``: it falls in the
+   cycle after software clears the enable and rises only when software has
+   set it and no sequence runs on the port.
+
+Flush (``fl_cmd_t``, ``fl_busy``)
+   ``gr_stats`` issues ``fl_cmd`` (valid for one cycle, ``port``) to the
+   scheduler, every ibuf, obuf and egress, ``GR_DRAIN_CYCLES`` after the port
+   was masked. Each unit raises its ``fl_busy`` within two cycles of the
+   command and holds it until its part is done. ``gr_core`` ORs them into one
+   registered bit. The sequencer waits for it to fall. The parts:
+
+   - scheduler: clears the request state of every VOQ of input ``port`` and
+     of every VOQ for output ``port``, and zeroes the admission counts of
+     output ``port``;
+   - ibuf of port ``port``: reinitializes (free list, VOQs, announce state,
+     fences); every other ibuf: flushes its 12 VOQs for output ``port``
+     (list walks, cells to the free list, announce state of those VOQs
+     cleared), counting each packet (FLUSH);
+   - obuf of port ``port``: reinitializes (free list, contexts, queues,
+     fences); every other obuf: frees the reassembly contexts of input
+     ``port``, reports every cell of those packets (full packet counts, so
+     the reservations are released) on ``ob_free``, and counts each packet
+     (FLUSH);
+   - egress: nothing beyond what ``cfg.port_en`` already did.
+
+Fences (``ob_fence``, ``fenced``)
+   ``fence[v]`` of each obuf is set from an uncorrectable pointer error of VC
+   queue ``v`` until the port is reinitialized. ``gr_core`` registers the
+   vector once and sends it to the scheduler (no reservation is made for a
+   fenced VC, and its waiting packets are granted without a room check) and
+   to every ibuf (a packet for a fenced output VC is dropped at link time,
+   FENCED). ``fenced`` of each ibuf is set while any of its VOQs is fenced.
+
+Credit release (``crd_t``)
+   ``rx_rls`` enters the ingress, which forwards it to the ibuf as
+   ``crd_release`` (and lowers its own outstanding count used for the
+   overrun check). ``tx_rls`` leaves the egress.
+
+Statistics (``st_pkt_t``, ``st_upd_t``)
+   The ibuf reports each queued packet (``rx_pkt``: class, bytes), the
+   egress each packet sent without err (``tx_pkt``) and its credit stall
+   bits per class (``stall``), the obuf each marked packet (``mark``). A
+   ``gr_stats_acc`` in each slice keeps narrow per-class accumulators and
+   sends one update (``st_upd``: counter kind, class, value) per cycle to
+   ``gr_stats``, which adds it into the 64-bit counter RAM.
+
+Memory errors (``ecc_evt_t``)
+   Each ibuf and obuf ORs the error outputs of its RAM wrappers per kind
+   (cell, pointer) and reports them per cycle to ``gr_ecc``, which counts
+   them per port and raises the interrupt causes.
+
+Unit registers (``reg_req_t``, ``reg_rsp_t``)
+   The CSR forwards AXI4-Lite accesses of the ``ECC_COUNT`` window to
+   ``gr_ecc`` and of the ``STATS`` window to ``gr_stats`` as one request
+   (``valid`` for one cycle). The unit answers once, any number of cycles
+   later, with ``rsp.valid``, data and ``err``. The CSR holds the AXI4-Lite
+   response until then.

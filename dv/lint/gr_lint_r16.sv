@@ -7,48 +7,54 @@ module gr_lint_r16;
   localparam int unsigned P = CFG.ports;
 
   // Inputs are left undriven on purpose, as in the full-size lint top.
-  logic                                clk;
-  logic                                rst_n;
-  logic [P-1:0]                        rx_tvalid;
-  logic [P-1:0]                        rx_tready;
-  logic [P-1:0][CFG.beat_bits-1:0]     rx_tdata;
-  logic [P-1:0][gr_keep_w(CFG)-1:0]    rx_tkeep;
-  logic [P-1:0]                        rx_tlast;
-  logic [P-1:0][GR_TUSER_W-1:0]        rx_tuser;
-  logic [P-1:0]                        rx_crd_valid;
-  logic [P-1:0][GR_VC_W-1:0]           rx_crd_vc;
-  logic [P-1:0][GR_CRD_COUNT_W-1:0]    rx_crd_count;
-  logic [P-1:0]                        tx_tvalid;
-  logic [P-1:0]                        tx_tready;
-  logic [P-1:0][CFG.beat_bits-1:0]     tx_tdata;
-  logic [P-1:0][gr_keep_w(CFG)-1:0]    tx_tkeep;
-  logic [P-1:0]                        tx_tlast;
-  logic [P-1:0][GR_TUSER_W-1:0]        tx_tuser;
-  logic [P-1:0]                        tx_crd_valid;
-  logic [P-1:0][GR_VC_W-1:0]           tx_crd_vc;
-  logic [P-1:0][GR_CRD_COUNT_W-1:0]    tx_crd_count;
-  logic [P-1:0]                        link_up;
-  logic [P-1:0]                        port_ready;
-  logic                                awvalid;
-  logic                                awready;
-  logic [GR_AXIL_ADDR_W-1:0]           awaddr;
-  logic [2:0]                          awprot;
-  logic                                wvalid;
-  logic                                wready;
-  logic [31:0]                         wdata;
-  logic [3:0]                          wstrb;
-  logic                                bvalid;
-  logic                                bready;
-  logic [1:0]                          bresp;
-  logic                                arvalid;
-  logic                                arready;
-  logic [GR_AXIL_ADDR_W-1:0]           araddr;
-  logic [2:0]                          arprot;
-  logic                                rvalid;
-  logic                                rready;
-  logic [31:0]                         rdata;
-  logic [1:0]                          rresp;
-  logic                                irq;
+  logic                                          clk;
+  logic                                          rst_n;
+  logic [             P-1:0]                     rx_tvalid;
+  logic [             P-1:0]                     rx_tready;
+  logic [             P-1:0][ CFG.beat_bits-1:0] rx_tdata;
+  logic [             P-1:0][gr_keep_w(CFG)-1:0] rx_tkeep;
+  logic [             P-1:0]                     rx_tlast;
+  logic [             P-1:0][    GR_TUSER_W-1:0] rx_tuser;
+  logic [             P-1:0]                     rx_crd_valid;
+  logic [             P-1:0][       GR_VC_W-1:0] rx_crd_vc;
+  logic [             P-1:0][GR_CRD_COUNT_W-1:0] rx_crd_count;
+  logic [             P-1:0]                     rx_rls_valid;
+  logic [             P-1:0][       GR_VC_W-1:0] rx_rls_vc;
+  logic [             P-1:0][GR_CRD_COUNT_W-1:0] rx_rls_count;
+  logic [             P-1:0]                     tx_tvalid;
+  logic [             P-1:0]                     tx_tready;
+  logic [             P-1:0][ CFG.beat_bits-1:0] tx_tdata;
+  logic [             P-1:0][gr_keep_w(CFG)-1:0] tx_tkeep;
+  logic [             P-1:0]                     tx_tlast;
+  logic [             P-1:0][    GR_TUSER_W-1:0] tx_tuser;
+  logic [             P-1:0]                     tx_crd_valid;
+  logic [             P-1:0][       GR_VC_W-1:0] tx_crd_vc;
+  logic [             P-1:0][GR_CRD_COUNT_W-1:0] tx_crd_count;
+  logic [             P-1:0]                     tx_rls_valid;
+  logic [             P-1:0][       GR_VC_W-1:0] tx_rls_vc;
+  logic [             P-1:0][GR_CRD_COUNT_W-1:0] tx_rls_count;
+  logic [             P-1:0]                     link_up;
+  logic [             P-1:0]                     port_ready;
+  logic                                          awvalid;
+  logic                                          awready;
+  logic [GR_AXIL_ADDR_W-1:0]                     awaddr;
+  logic [               2:0]                     awprot;
+  logic                                          wvalid;
+  logic                                          wready;
+  logic [              31:0]                     wdata;
+  logic [               3:0]                     wstrb;
+  logic                                          bvalid;
+  logic                                          bready;
+  logic [               1:0]                     bresp;
+  logic                                          arvalid;
+  logic                                          arready;
+  logic [GR_AXIL_ADDR_W-1:0]                     araddr;
+  logic [               2:0]                     arprot;
+  logic                                          rvalid;
+  logic                                          rready;
+  logic [              31:0]                     rdata;
+  logic [               1:0]                     rresp;
+  logic                                          irq;
 
   gr_core #(
       .CFG(CFG)
@@ -64,6 +70,9 @@ module gr_lint_r16;
       .rx_crd_valid  (rx_crd_valid),
       .rx_crd_vc     (rx_crd_vc),
       .rx_crd_count  (rx_crd_count),
+      .rx_rls_valid  (rx_rls_valid),
+      .rx_rls_vc     (rx_rls_vc),
+      .rx_rls_count  (rx_rls_count),
       .tx_tvalid     (tx_tvalid),
       .tx_tready     (tx_tready),
       .tx_tdata      (tx_tdata),
@@ -73,6 +82,9 @@ module gr_lint_r16;
       .tx_crd_valid  (tx_crd_valid),
       .tx_crd_vc     (tx_crd_vc),
       .tx_crd_count  (tx_crd_count),
+      .tx_rls_valid  (tx_rls_valid),
+      .tx_rls_vc     (tx_rls_vc),
+      .tx_rls_count  (tx_rls_count),
       .link_up       (link_up),
       .port_ready    (port_ready),
       .s_axil_awvalid(awvalid),

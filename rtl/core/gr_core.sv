@@ -24,6 +24,9 @@ module gr_core #(
     output logic [P-1:0]             rx_crd_valid,
     output logic [P-1:0][  VC_W-1:0] rx_crd_vc,
     output logic [P-1:0][COUNT_W-1:0] rx_crd_count,
+    input  logic [P-1:0]              rx_rls_valid,
+    input  logic [P-1:0][   VC_W-1:0] rx_rls_vc,
+    input  logic [P-1:0][COUNT_W-1:0] rx_rls_count,
 
     // TX STREAMS
     output logic [P-1:0]              tx_tvalid,
@@ -35,6 +38,9 @@ module gr_core #(
     input  logic [P-1:0]              tx_crd_valid,
     input  logic [P-1:0][   VC_W-1:0] tx_crd_vc,
     input  logic [P-1:0][COUNT_W-1:0] tx_crd_count,
+    output logic [P-1:0]              tx_rls_valid,
+    output logic [P-1:0][   VC_W-1:0] tx_rls_vc,
+    output logic [P-1:0][COUNT_W-1:0] tx_rls_count,
 
     // LINK STATE
     input  logic [P-1:0] link_up,
@@ -76,9 +82,29 @@ module gr_core #(
       .rst_n      (core_rst_n)
   );
 
+  localparam int unsigned VCS = gr_pkg::gr_vcs(CFG);
+
   // CONFIGURATION
+  csr_cfg_t                          cfg_csr;
   csr_cfg_t                          cfg;
   csr_shadow_t [1:0]                 shadow;
+  csr_shadow_t                       profile;
+  reg_req_t                          stats_req;
+  reg_rsp_t                          stats_rsp;
+  reg_req_t                          ecc_req;
+  reg_rsp_t                          ecc_rsp;
+  drop_t       [P-1:0]               ib_drop;
+  drop_t       [P-1:0]               ob_drop;
+  drop_t       [P-1:0]               eg_drop;
+  logic        [P-1:0]               ib_fenced;
+  logic        [P-1:0][VCS-1:0]      ob_fence;
+  logic        [P-1:0]               port_active;
+  logic        [P-1:0]               disable_busy;
+  logic        [P-1:0]               disable_flushed;
+  logic                              disable_done;
+  logic                              ecc_corr;
+  logic                              ecc_uncorr;
+  logic                              stats_init_done;
   rt_wr_t                            rt_wr;
   logic                              rt_swap;
   logic        [P-1:0]               rt_swap_busy;
@@ -97,7 +123,8 @@ module gr_core #(
     if (!core_rst_n) begin
       init_done_q <= 1'b0;
     end else begin
-      init_done_q <= (&route_init_done) && (&ibuf_init_done) && (&obuf_init_done);
+      init_done_q <= (&route_init_done) && (&ibuf_init_done) && (&obuf_init_done)
+          && stats_init_done;
     end
   end
 
@@ -131,13 +158,15 @@ module gr_core #(
       .rt_wr_t     (rt_wr_t),
       .rt_rd_t     (rt_rd_t),
       .rt_rd_rsp_t (rt_rd_rsp_t),
-      .drop_t      (drop_t)
+      .drop_t      (drop_t),
+      .reg_req_t   (reg_req_t),
+      .reg_rsp_t   (reg_rsp_t)
   ) u_csr (
       .clk         (clk),
       .rst_n       (core_rst_n),
       .axil_req    (axil_req),
       .axil_rsp    (axil_rsp),
-      .cfg         (cfg),
+      .cfg         (cfg_csr),
       .shadow      (shadow),
       .rt_wr       (rt_wr),
       .rt_swap     (rt_swap),
@@ -146,8 +175,101 @@ module gr_core #(
       .rt_rd_rsp   (rt_rd_rsp[0]),
       .drop        (drop),
       .init_done   (init_done_q),
-      .irq         (irq)
+      .irq         (irq),
+      .profile     (profile),
+      .ib_drop     (ib_drop),
+      .ob_drop     (ob_drop),
+      .eg_drop     (eg_drop),
+      .ib_fenced   (ib_fenced),
+      .ob_fence    (ob_fence),
+      .disable_busy(disable_busy),
+      .disable_flushed(disable_flushed),
+      .disable_done(disable_done),
+      .ecc_corr    (ecc_corr),
+      .ecc_uncorr  (ecc_uncorr),
+      .stats_rsp   (stats_rsp),
+      .ecc_rsp     (ecc_rsp),
+      .stats_req   (stats_req),
+      .ecc_req     (ecc_req)
   );
+
+  // The datapath sees a port as enabled only while no disable sequence runs on it.
+  always_comb begin
+    cfg         = cfg_csr;
+    cfg.port_en = port_active;
+  end
+
+  // STATISTICS AND PORT DISABLE
+  st_upd_t [P-1:0] in_upd;
+  st_upd_t [P-1:0] out_upd;
+  fl_cmd_t         fl_cmd;
+  logic            sched_fl_busy;
+  logic    [P-1:0] in_fl_busy;
+  logic    [P-1:0] out_fl_busy;
+  logic            fl_busy_q;
+
+  always_ff @(posedge clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      fl_busy_q <= 1'b0;
+    end else begin
+      fl_busy_q <= sched_fl_busy || (|in_fl_busy) || (|out_fl_busy);
+    end
+  end
+
+  gr_stats #(
+      .CFG      (CFG),
+      .st_upd_t (st_upd_t),
+      .reg_req_t(reg_req_t),
+      .reg_rsp_t(reg_rsp_t),
+      .fl_cmd_t (fl_cmd_t)
+  ) u_stats (
+      .clk            (clk),
+      .rst_n          (core_rst_n),
+      .port_en        (cfg_csr.port_en),
+      .port_active    (port_active),
+      .fl_cmd         (fl_cmd),
+      .fl_busy        (fl_busy_q),
+      .in_upd         (in_upd),
+      .out_upd        (out_upd),
+      .reg_req        (stats_req),
+      .reg_rsp        (stats_rsp),
+      .disable_busy   (disable_busy),
+      .disable_flushed(disable_flushed),
+      .disable_done   (disable_done),
+      .init_done      (stats_init_done)
+  );
+
+  // ERROR COLLECTION
+  ecc_evt_t [P-1:0] ib_ecc;
+  ecc_evt_t [P-1:0] ob_ecc;
+
+  gr_ecc #(
+      .CFG      (CFG),
+      .ecc_evt_t(ecc_evt_t),
+      .reg_req_t(reg_req_t),
+      .reg_rsp_t(reg_rsp_t)
+  ) u_ecc (
+      .clk       (clk),
+      .rst_n     (core_rst_n),
+      .ib_ecc    (ib_ecc),
+      .ob_ecc    (ob_ecc),
+      .reg_req   (ecc_req),
+      .reg_rsp   (ecc_rsp),
+      .irq_corr  (ecc_corr),
+      .irq_uncorr(ecc_uncorr)
+  );
+
+  // FENCE BROADCAST
+  // One register stage between the obufs and the scheduler and every ibuf.
+  logic [P-1:0][VCS-1:0] ob_fence_q;
+
+  always_ff @(posedge clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      ob_fence_q <= '0;
+    end else begin
+      ob_fence_q <= ob_fence;
+    end
+  end
 
   // DEPTH BROADCAST
   // One register stage between the obufs and every route unit.
@@ -170,6 +292,7 @@ module gr_core #(
 
   for (genvar port = 0; port < P; port++) begin : g_in
     beat_t rx_beat;
+    crd_t  rx_rls;
 
     assign rx_beat = '{
             data: rx_tdata[port],
@@ -178,6 +301,8 @@ module gr_core #(
             err: rx_tuser[port][VC_W],
             vc: rx_tuser[port][VC_W-1:0]
         };
+
+    assign rx_rls = '{valid: rx_rls_valid[port], vc: rx_rls_vc[port], count: rx_rls_count[port]};
 
     gr_in_slice #(
         .CFG         (CFG),
@@ -195,7 +320,11 @@ module gr_core #(
         .rt_rd_rsp_t (rt_rd_rsp_t),
         .drop_t      (drop_t),
         .csr_cfg_t   (csr_cfg_t),
-        .csr_shadow_t(csr_shadow_t)
+        .csr_shadow_t(csr_shadow_t),
+        .st_pkt_t    (st_pkt_t),
+        .st_upd_t    (st_upd_t),
+        .ecc_evt_t   (ecc_evt_t),
+        .fl_cmd_t    (fl_cmd_t)
     ) u_in_slice (
         .clk            (clk),
         .rst_n          (core_rst_n),
@@ -220,7 +349,15 @@ module gr_core #(
         .deq            (deq[port]),
         .xb_out         (xb_in[port]),
         .route_init_done(route_init_done[port]),
-        .ibuf_init_done (ibuf_init_done[port])
+        .ibuf_init_done (ibuf_init_done[port]),
+        .rx_rls         (rx_rls),
+        .ob_fence       (ob_fence_q),
+        .fl_cmd         (fl_cmd),
+        .fl_busy        (in_fl_busy[port]),
+        .ib_drop        (ib_drop[port]),
+        .st_upd         (in_upd[port]),
+        .ecc            (ib_ecc[port]),
+        .fenced         (ib_fenced[port])
     );
 
     assign rx_crd_valid[port] = rx_crd[port].valid;
@@ -238,15 +375,21 @@ module gr_core #(
       .deq_t    (deq_t),
       .xb_sel_t (xb_sel_t),
       .ob_free_t(ob_free_t),
-      .csr_cfg_t(csr_cfg_t)
+      .csr_cfg_t(csr_cfg_t),
+      .csr_shadow_t(csr_shadow_t),
+      .fl_cmd_t (fl_cmd_t)
   ) u_sched (
       .clk    (clk),
       .rst_n  (core_rst_n),
       .cfg    (cfg),
       .ann    (ann),
       .deq    (deq),
-      .xb_sel (xb_sel),
-      .ob_free(ob_free)
+      .xb_sel  (xb_sel),
+      .ob_free (ob_free),
+      .profile (profile),
+      .ob_fence(ob_fence_q),
+      .fl_cmd  (fl_cmd),
+      .fl_busy (sched_fl_busy)
   );
 
   // CROSSBAR
@@ -268,6 +411,7 @@ module gr_core #(
   for (genvar port = 0; port < P; port++) begin : g_out
     beat_t tx_beat;
     crd_t  tx_crd;
+    crd_t  tx_rls;
 
     assign tx_crd = '{valid: tx_crd_valid[port], vc: tx_crd_vc[port], count: tx_crd_count[port]};
 
@@ -279,7 +423,13 @@ module gr_core #(
         .ob_free_t  (ob_free_t),
         .ob_head_t  (ob_head_t),
         .ob_rd_t    (ob_rd_t),
-        .csr_cfg_t  (csr_cfg_t)
+        .csr_cfg_t  (csr_cfg_t),
+        .csr_shadow_t(csr_shadow_t),
+        .drop_t     (drop_t),
+        .st_pkt_t   (st_pkt_t),
+        .st_upd_t   (st_upd_t),
+        .ecc_evt_t  (ecc_evt_t),
+        .fl_cmd_t   (fl_cmd_t)
     ) u_out_slice (
         .clk           (clk),
         .rst_n         (core_rst_n),
@@ -293,8 +443,21 @@ module gr_core #(
         .tx_ready      (tx_tready[port]),
         .tx_beat       (tx_beat),
         .tx_crd        (tx_crd),
-        .obuf_init_done(obuf_init_done[port])
+        .obuf_init_done(obuf_init_done[port]),
+        .profile       (profile),
+        .fl_cmd        (fl_cmd),
+        .fl_busy       (out_fl_busy[port]),
+        .tx_rls        (tx_rls),
+        .fence         (ob_fence[port]),
+        .ob_drop       (ob_drop[port]),
+        .eg_drop       (eg_drop[port]),
+        .st_upd        (out_upd[port]),
+        .ecc           (ob_ecc[port])
     );
+
+    assign tx_rls_valid[port] = tx_rls.valid;
+    assign tx_rls_vc[port]    = tx_rls.vc;
+    assign tx_rls_count[port] = tx_rls.count;
 
     assign tx_tdata[port] = tx_beat.data;
     assign tx_tkeep[port] = tx_beat.keep;
@@ -314,12 +477,12 @@ module gr_core #(
 
   a_quiet_in_reset : assert property (@(posedge clk)
     clock_seen && !core_rst_n |-> (rx_tready == '0) && (tx_tvalid == '0)
-        && (rx_crd_valid == '0))
+        && (rx_crd_valid == '0) && (tx_rls_valid == '0))
   else $error("gr_core: port active while in reset");
 `endif
 
   a_outputs_known : assert property (@(posedge clk) disable iff (!core_rst_n)
-    !$isunknown({rx_tready, tx_tvalid, rx_crd_valid, port_ready, irq}))
+    !$isunknown({rx_tready, tx_tvalid, rx_crd_valid, tx_rls_valid, port_ready, irq}))
   else $error("gr_core: unknown control output");
 
 endmodule

@@ -9,25 +9,44 @@ module gr_csr #(
     parameter type rt_rd_t = logic,
     parameter type rt_rd_rsp_t = logic,
     parameter type drop_t = logic,
+    parameter type reg_req_t = logic,
+    parameter type reg_rsp_t = logic,
     localparam int unsigned P = CFG.ports
 ) (
-    input  logic                clk,
+    input  logic                                         clk,
     // The assertions' disable iff reads rst_n, which lint counts as a synchronous use
     /* verilator lint_off SYNCASYNCNET */
-    input  logic                rst_n,
+    input  logic                                         rst_n,
     /* verilator lint_on SYNCASYNCNET */
-    input  axil_req_t           axil_req,
-    output axil_rsp_t           axil_rsp,
-    output csr_cfg_t            cfg,
-    output csr_shadow_t [  1:0] shadow,
-    output rt_wr_t              rt_wr,
-    output logic                rt_swap,
-    input  logic                rt_swap_busy,
-    output rt_rd_t              rt_rd,
-    input  rt_rd_rsp_t          rt_rd_rsp,
-    input  drop_t       [P-1:0] drop,
-    input  logic                init_done,
-    output logic                irq
+    input  axil_req_t                                    axil_req,
+    output axil_rsp_t                                    axil_rsp,
+    output csr_cfg_t                                     cfg,
+    output csr_shadow_t [  1:0]                          shadow,
+    output rt_wr_t                                       rt_wr,
+    output logic                                         rt_swap,
+    input  logic                                         rt_swap_busy,
+    output rt_rd_t                                       rt_rd,
+    input  rt_rd_rsp_t                                   rt_rd_rsp,
+    input  drop_t       [P-1:0]                          drop,
+    input  logic                                         init_done,
+    output logic                                         irq,
+    output csr_shadow_t                                  profile,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  drop_t       [P-1:0]                          ib_drop,
+    input  drop_t       [P-1:0]                          ob_drop,
+    input  drop_t       [P-1:0]                          eg_drop,
+    input  logic        [P-1:0]                          ib_fenced,
+    input  logic        [P-1:0][gr_pkg::gr_vcs(CFG)-1:0] ob_fence,
+    input  logic        [P-1:0]                          disable_busy,
+    input  logic        [P-1:0]                          disable_flushed,
+    input  logic                                         disable_done,
+    input  logic                                         ecc_corr,
+    input  logic                                         ecc_uncorr,
+    input  reg_rsp_t                                     stats_rsp,
+    input  reg_rsp_t                                     ecc_rsp,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output reg_req_t                                     stats_req,
+    output reg_req_t                                     ecc_req
 );
 
   import gr_pkg::*;
@@ -571,6 +590,12 @@ module gr_csr #(
   end
 
   assign irq = |(irq_status_q & irq_enable_q);
+
+  // ACTIVE PROFILE AND UNIT REGISTERS
+  // Tied off until the full register file lands.
+  assign profile = shadow[0];
+  assign stats_req = '0;
+  assign ecc_req = '0;
 
   // ASSERTIONS
   a_b_hold :

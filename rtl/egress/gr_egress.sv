@@ -7,27 +7,40 @@ module gr_egress #(
     parameter type ob_rd_t = logic,
     parameter type cell_beat_t = logic,
     parameter type csr_cfg_t = logic,
+    parameter type csr_shadow_t = logic,
+    parameter type drop_t = logic,
+    parameter type st_pkt_t = logic,
+    parameter type fl_cmd_t = logic,
     localparam int unsigned PORT_W = gr_pkg::gr_port_w(CFG),
     localparam int unsigned VCS = gr_pkg::gr_vcs(CFG)
 ) (
-    input  logic                    clk,
+    input  logic                          clk,
     // The assertions' disable iff reads rst_n, which lint counts as a synchronous use
     /* verilator lint_off SYNCASYNCNET */
-    input  logic                    rst_n,
+    input  logic                          rst_n,
     /* verilator lint_on SYNCASYNCNET */
-    input  logic       [PORT_W-1:0] port_index,
+    input  logic        [     PORT_W-1:0] port_index,
     /* verilator lint_off UNUSEDSIGNAL */
     // The egress reads only the port type and the strict-class mask of the shared struct.
-    input  csr_cfg_t                cfg,
+    input  csr_cfg_t                      cfg,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic                    link_up,
-    output logic                    tx_valid,
-    input  logic                    tx_ready,
-    output beat_t                   tx_beat,
-    input  crd_t                    tx_crd,
-    input  ob_head_t   [   VCS-1:0] head,
-    output ob_rd_t                  rd,
-    input  cell_beat_t              rd_beat
+    input  logic                          link_up,
+    output logic                          tx_valid,
+    input  logic                          tx_ready,
+    output beat_t                         tx_beat,
+    input  crd_t                          tx_crd,
+    input  ob_head_t    [        VCS-1:0] head,
+    output ob_rd_t                        rd,
+    input  cell_beat_t                    rd_beat,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  csr_shadow_t                   profile,
+    input  fl_cmd_t                       fl_cmd,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic                          fl_busy,
+    output crd_t                          tx_rls,
+    output st_pkt_t                       tx_pkt,
+    output logic        [CFG.classes-1:0] stall,
+    output drop_t                         drop
 );
 
   import gr_pkg::*;
@@ -452,6 +465,14 @@ module gr_egress #(
       pending_q <= pending_q + (issue ? OUT_COUNT_W'(2) : '0) - OUT_COUNT_W'(rx_valid);
     end
   end
+
+  // CREDIT RELEASE, FLUSH AND STATISTICS
+  // Tied off until these features land.
+  assign fl_busy = 1'b0;
+  assign tx_rls  = '0;
+  assign tx_pkt  = '0;
+  assign stall   = '0;
+  assign drop    = '0;
 
   // ASSERTIONS
   a_tx_hold :

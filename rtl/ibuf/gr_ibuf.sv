@@ -7,19 +7,35 @@ module gr_ibuf #(
     parameter type ann_t = logic,
     parameter type deq_t = logic,
     parameter type cell_beat_t = logic,
+    parameter type csr_cfg_t = logic,
+    parameter type drop_t = logic,
+    parameter type st_pkt_t = logic,
+    parameter type ecc_evt_t = logic,
+    parameter type fl_cmd_t = logic,
     localparam int unsigned PORT_W = gr_pkg::gr_port_w(CFG)
 ) (
-    input  logic                    clk,
-    input  logic                    rst_n,
-    input  logic       [PORT_W-1:0] port_index,
-    input  logic                    crd_enable,
-    output crd_t                    crd_grant,
-    input  ib_cell_t                ib_cell,
-    input  ib_pkt_t                 ib_pkt,
-    output ann_t                    ann,
-    input  deq_t                    deq,
-    output cell_beat_t              xb_out,
-    output logic                    init_done
+    input  logic                                                clk,
+    input  logic                                                rst_n,
+    input  logic       [   PORT_W-1:0]                          port_index,
+    input  logic                                                crd_enable,
+    output crd_t                                                crd_grant,
+    input  ib_cell_t                                            ib_cell,
+    input  ib_pkt_t                                             ib_pkt,
+    output ann_t                                                ann,
+    input  deq_t                                                deq,
+    output cell_beat_t                                          xb_out,
+    output logic                                                init_done,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  csr_cfg_t                                            cfg,
+    input  crd_t                                                crd_release,
+    input  logic       [CFG.ports-1:0][gr_pkg::gr_vcs(CFG)-1:0] ob_fence,
+    input  fl_cmd_t                                             fl_cmd,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic                                                fl_busy,
+    output drop_t                                               drop,
+    output st_pkt_t                                             rx_pkt,
+    output ecc_evt_t                                            ecc,
+    output logic                                                fenced
 );
 
   import gr_pkg::*;
@@ -676,6 +692,14 @@ module gr_ibuf #(
           - COUNT_W'(recycle_valid && recycle_dropped);
     end
   end
+
+  // SHARED CREDITS, FENCES, FLUSH AND STATISTICS
+  // Tied off until these features land.
+  assign fl_busy = 1'b0;
+  assign drop    = '0;
+  assign rx_pkt  = '0;
+  assign ecc     = '0;
+  assign fenced  = 1'b0;
 
   // ASSERTIONS
   a_capacity :

@@ -31,7 +31,9 @@ module gr_ingress #(
     input  rt_rsp_t               rt_rsp,
     output ib_cell_t              ib_cell,
     output ib_pkt_t               ib_pkt,
-    output drop_t                 drop
+    output drop_t                 drop,
+    input  crd_t                  rx_rls,
+    output crd_t                  crd_release
 );
 
   import gr_pkg::*;
@@ -567,6 +569,12 @@ module gr_ingress #(
       end
     end
   end
+
+  // CREDIT RELEASE
+  // Tied off until shared credits land.
+  assign crd_release = '0;
+  logic unused_rls;
+  assign unused_rls = ^rx_rls;
 
   // ASSERTIONS
   logic [REQ_COUNT_W-1:0] req_outstanding_q;

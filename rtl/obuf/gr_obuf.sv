@@ -5,6 +5,11 @@ module gr_obuf #(
     parameter type ob_free_t = logic,
     parameter type ob_head_t = logic,
     parameter type ob_rd_t = logic,
+    parameter type csr_cfg_t = logic,
+    parameter type drop_t = logic,
+    parameter type st_pkt_t = logic,
+    parameter type ecc_evt_t = logic,
+    parameter type fl_cmd_t = logic,
     localparam int unsigned PORT_W = gr_pkg::gr_port_w(CFG),
     localparam int unsigned VCS = gr_pkg::gr_vcs(CFG)
 ) (
@@ -20,7 +25,16 @@ module gr_obuf #(
     output ob_head_t   [               VCS-1:0] head,
     input  ob_rd_t                              rd,
     output cell_beat_t                          rd_beat,
-    output logic                                init_done
+    output logic                                init_done,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  csr_cfg_t                            cfg,
+    input  fl_cmd_t                             fl_cmd,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic                                fl_busy,
+    output logic       [               VCS-1:0] fence,
+    output drop_t                               drop,
+    output st_pkt_t                             mark,
+    output ecc_evt_t                            ecc
 );
 
   localparam int unsigned P = CFG.ports;
@@ -576,6 +590,14 @@ module gr_obuf #(
       dropping_count_q <= dropping_count_q + (drop_pulse ? splice_cells : '0) - count_t'(walk_step);
     end
   end
+
+  // ECN, FENCES, FLUSH AND STATISTICS
+  // Tied off until these features land.
+  assign fl_busy = 1'b0;
+  assign fence   = '0;
+  assign drop    = '0;
+  assign mark    = '0;
+  assign ecc     = '0;
 
   // ASSERTIONS
   a_invariant :

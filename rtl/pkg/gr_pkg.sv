@@ -276,17 +276,24 @@ package gr_pkg;
     GR_DROP_MISS     = 4'd7,   // invalid route table entry
     GR_DROP_PHASE    = 4'd8,   // global hop at the last hop phase
     GR_DROP_DISABLED = 4'd9,   // destination port disabled
-    GR_DROP_LINK     = 4'd10   // partial packet when link_up fell
+    GR_DROP_LINK     = 4'd10,  // partial packet when link_up fell
+    GR_DROP_FENCED   = 4'd11,  // output VC queue fenced after a pointer error
+    GR_DROP_POISON   = 4'd12,  // uncorrectable cell or pointer error
+    GR_DROP_FLUSH    = 4'd13   // discarded by a port disable
   } gr_drop_e;
 
-  localparam int unsigned GR_DROP_CAUSES = 11;
+  localparam int unsigned GR_DROP_CAUSES = 14;
 
   // ROUTE TABLES
   typedef enum logic [1:0] {
     GR_TABLE_GROUP    = 2'd0,
     GR_TABLE_SWITCH   = 2'd1,
-    GR_TABLE_ENDPOINT = 2'd2
+    GR_TABLE_ENDPOINT = 2'd2,
+    GR_TABLE_UGAL     = 2'd3   // intermediate-group list, entry.primary holds the group
   } gr_table_e;
+
+  localparam int unsigned GR_UGAL_LIST = 256;
+  localparam int unsigned GR_UGAL_COUNT_W = 9;     // list length, 1 to 256
 
   localparam int unsigned GR_TABLE_INDEX_W = 8;
   localparam int unsigned GR_TABLE_PORT_W = 8;  // register field; units use the low port bits
@@ -304,6 +311,40 @@ package gr_pkg;
     gr_route_mode_e mode;
   } gr_class_profile_t;
 
+  // CLASS ARBITRATION AND RATES
+  localparam int unsigned GR_BIAS_W = 4;           // UGAL bias, quantized depth units
+  localparam int unsigned GR_SCHED_QUANTUM_W = 8;  // scheduler DRR quantum, cells
+  localparam int unsigned GR_EGRESS_QUANTUM_W = 16;  // egress DRR quantum, bytes
+  localparam int unsigned GR_ECN_W = 10;           // ECN threshold, cells of VC occupancy
+  localparam int unsigned GR_IDLE_W = 16;          // credit release idle time, cycles
+
+  typedef enum logic [1:0] {
+    GR_PACE_100G = 2'd0,
+    GR_PACE_50G  = 2'd1,
+    GR_PACE_25G  = 2'd2
+  } gr_pace_e;
+
+  // ERRORS AND STATISTICS
+  localparam int unsigned GR_SCRUB_W = 16;         // scrub interval, cycles
+  localparam int unsigned GR_MEM_KINDS = 2;        // memory kinds per buffer
+  localparam int unsigned GR_MEM_CELL = 0;
+  localparam int unsigned GR_MEM_PTR = 1;
+  localparam int unsigned GR_STAT_ACC_W = 16;      // slice accumulator width
+
+  // Statistics counters per port and class, in register order
+  typedef enum logic [3:0] {
+    GR_STAT_RX_PKTS  = 4'd0,
+    GR_STAT_RX_BYTES = 4'd1,
+    GR_STAT_TX_PKTS  = 4'd2,
+    GR_STAT_TX_BYTES = 4'd3,
+    GR_STAT_RX_DROPS = 4'd4,
+    GR_STAT_TX_DROPS = 4'd5,
+    GR_STAT_ECN      = 4'd6,
+    GR_STAT_STALL    = 4'd7
+  } gr_stat_e;
+
+  localparam int unsigned GR_STAT_KINDS = 8;
+
   // REGISTERS
   localparam int unsigned GR_AXIL_ADDR_W = 16;
 
@@ -317,5 +358,6 @@ package gr_pkg;
   localparam int unsigned GR_XBAR_LAT = 3;     // crossbar input to output register
   localparam int unsigned GR_OBUF_RD_LAT = 3;  // egress read request to beat 0 from the obuf
   localparam int unsigned GR_INIT_CYCLES = 1024;
+  localparam int unsigned GR_DRAIN_CYCLES = 64;  // port disable: mask to flush
 
 endpackage

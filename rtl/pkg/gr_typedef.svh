@@ -9,6 +9,7 @@
   typedef logic [gr_pkg::GR_VC_W-1:0] vc_t; \
   typedef logic [gr_pkg::gr_cells_w(CFG)-1:0] cells_t; \
   typedef logic [gr_pkg::GR_LEN_W-1:0] len_t; \
+  typedef logic [gr_pkg::GR_CLASS_W-1:0] cls_t; \
   \
   typedef struct packed { \
     logic [CFG.beat_bits-1:0] data; \
@@ -135,7 +136,44 @@
   typedef struct packed { \
     logic valid; \
     gr_pkg::gr_drop_e cause; \
+    cls_t cls; \
   } drop_t; \
+  \
+  typedef struct packed { \
+    logic valid; \
+    cls_t cls; \
+    len_t bytes; \
+  } st_pkt_t; \
+  \
+  typedef struct packed { \
+    logic valid; \
+    gr_pkg::gr_stat_e kind; \
+    cls_t cls; \
+    logic [gr_pkg::GR_STAT_ACC_W-1:0] value; \
+  } st_upd_t; \
+  \
+  typedef struct packed { \
+    logic [gr_pkg::GR_MEM_KINDS-1:0] corr; \
+    logic [gr_pkg::GR_MEM_KINDS-1:0] uncorr; \
+  } ecc_evt_t; \
+  \
+  typedef struct packed { \
+    logic valid; \
+    port_t port; \
+  } fl_cmd_t; \
+  \
+  typedef struct packed { \
+    logic valid; \
+    logic write; \
+    logic [gr_pkg::GR_AXIL_ADDR_W-1:0] addr; \
+    logic [31:0] wdata; \
+  } reg_req_t; \
+  \
+  typedef struct packed { \
+    logic valid; \
+    logic err; \
+    logic [31:0] rdata; \
+  } reg_rsp_t; \
   \
   typedef struct packed { \
     logic [CFG.ports-1:0] port_en; \
@@ -146,10 +184,20 @@
     logic [CFG.classes-1:0] class_strict; \
     logic [CFG.classes-1:0][2:0] ibuf_alpha; \
     logic [CFG.classes-1:0][2:0] obuf_alpha; \
+    logic [CFG.classes-1:0][gr_pkg::GR_ECN_W-1:0] ecn_threshold; \
+    gr_pkg::gr_pace_e [CFG.ports-1:0] port_pace; \
+    logic [gr_pkg::GR_IDLE_W-1:0] release_idle; \
+    logic [gr_pkg::GR_CRD_COUNT_W-1:0] release_keep; \
+    logic scrub_enable; \
+    logic [gr_pkg::GR_SCRUB_W-1:0] scrub_interval; \
   } csr_cfg_t; \
   \
   typedef struct packed { \
     gr_pkg::gr_class_profile_t [CFG.classes-1:0] class_profile; \
+    logic [CFG.classes-1:0][gr_pkg::GR_BIAS_W-1:0] ugal_bias; \
+    logic [CFG.classes-1:0][gr_pkg::GR_SCHED_QUANTUM_W-1:0] sched_quantum; \
+    logic [CFG.classes-1:0][gr_pkg::GR_EGRESS_QUANTUM_W-1:0] egress_quantum; \
+    logic [gr_pkg::GR_UGAL_COUNT_W-1:0] ugal_count; \
   } csr_shadow_t; \
   \
   typedef struct packed { \

@@ -6,18 +6,26 @@ module gr_sched #(
     parameter type xb_sel_t = logic,
     parameter type ob_free_t = logic,
     parameter type csr_cfg_t = logic,
+    parameter type csr_shadow_t = logic,
+    parameter type fl_cmd_t = logic,
     localparam int unsigned P = CFG.ports
 ) (
-    input  logic             clk,
+    input  logic                                         clk,
     // rst_n also disables the assertions, which lint counts as a synchronous use
     /* verilator lint_off SYNCASYNCNET */
-    input  logic             rst_n,
+    input  logic                                         rst_n,
     /* verilator lint_on SYNCASYNCNET */
-    input  csr_cfg_t         cfg,
-    input  ann_t     [P-1:0] ann,
-    output deq_t     [P-1:0] deq,
-    output xb_sel_t  [P-1:0] xb_sel,
-    input  ob_free_t [P-1:0] ob_free
+    input  csr_cfg_t                                     cfg,
+    input  ann_t        [P-1:0]                          ann,
+    output deq_t        [P-1:0]                          deq,
+    output xb_sel_t     [P-1:0]                          xb_sel,
+    input  ob_free_t    [P-1:0]                          ob_free,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  csr_shadow_t                                  profile,
+    input  logic        [P-1:0][gr_pkg::gr_vcs(CFG)-1:0] ob_fence,
+    input  fl_cmd_t                                      fl_cmd,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic                                         fl_busy
 );
 
   localparam int unsigned V = gr_pkg::gr_vcs(CFG);
@@ -337,6 +345,10 @@ module gr_sched #(
   csr_cfg_t unused_cfg;
   assign unused_cfg = cfg;
   /* verilator lint_on UNUSEDSIGNAL */
+
+  // FENCES AND FLUSH
+  // Tied off until these features land.
+  assign fl_busy = 1'b0;
 
   // ASSERTIONS
   // One issue per slot and distinct issue slots for the engines in flight
