@@ -1,7 +1,7 @@
 // Single-port storage array behind the RAM wrapper, one-cycle read latency.
 module gr_mem_sp #(
-    parameter int unsigned DEPTH = 64,
-    parameter int unsigned WIDTH = 32,
+    parameter  int unsigned DEPTH  = 64,
+    parameter  int unsigned WIDTH  = 32,
     localparam int unsigned ADDR_W = (DEPTH <= 1) ? 1 : $clog2(DEPTH)
 ) (
     input  logic              clk,
@@ -12,6 +12,92 @@ module gr_mem_sp #(
     output logic [ WIDTH-1:0] rdata
 );
 
+`ifdef GR_ASAP7_MACROS
+  // MACRO TILES
+  // Arrays over 4,096 bits go on fakeram7 macros, 256 words deep, or 64 deep
+  // where the array is that shallow. Smaller arrays stay as flops.
+  localparam int unsigned MACRO_MIN_BITS = 4096;
+  localparam int unsigned TILE_WIDTH = 256;
+  localparam int unsigned TILE_DEPTH = (DEPTH <= 64) ? 64 : 256;
+  localparam int unsigned TILE_ADDR_W = $clog2(TILE_DEPTH);
+  localparam int unsigned ROWS = (DEPTH + TILE_DEPTH - 1) / TILE_DEPTH;
+  localparam int unsigned COLUMNS = (WIDTH + TILE_WIDTH - 1) / TILE_WIDTH;
+  localparam int unsigned ROW_W = (ROWS <= 1) ? 1 : $clog2(ROWS);
+
+  if (DEPTH * WIDTH > MACRO_MIN_BITS) begin : g_macro
+    logic [             ROW_W-1:0] row;
+    logic [       TILE_ADDR_W-1:0] tile_addr;
+    logic [COLUMNS*TILE_WIDTH-1:0] tile_wdata;
+    logic [COLUMNS*TILE_WIDTH-1:0] tile_rdata [ROWS];
+    logic                          read_q;
+    logic [             ROW_W-1:0] row_q;
+    logic [             WIDTH-1:0] hold_q;
+
+    // Address split
+    always_comb begin
+      row                   = '0;
+      tile_addr             = '0;
+      tile_wdata            = '0;
+      tile_wdata[WIDTH-1:0] = wdata;
+      if (ROWS > 1) begin
+        row = ROW_W'(addr >> TILE_ADDR_W);
+      end
+      tile_addr = TILE_ADDR_W'(addr);
+    end
+
+    for (genvar r = 0; r < ROWS; r++) begin : g_row
+      for (genvar c = 0; c < COLUMNS; c++) begin : g_column
+        if (TILE_DEPTH == 64) begin : g_shallow
+          fakeram7_64x256 u_macro (
+              .clk   (clk),
+              .ce_in (enable && (row == ROW_W'(r))),
+              .we_in (write),
+              .addr_in(tile_addr),
+              .wd_in (tile_wdata[c*TILE_WIDTH+:TILE_WIDTH]),
+              .rd_out(tile_rdata[r][c*TILE_WIDTH+:TILE_WIDTH])
+          );
+        end else begin : g_deep
+          fakeram7_256x256 u_macro (
+              .clk   (clk),
+              .ce_in (enable && (row == ROW_W'(r))),
+              .we_in (write),
+              .addr_in(tile_addr),
+              .wd_in (tile_wdata[c*TILE_WIDTH+:TILE_WIDTH]),
+              .rd_out(tile_rdata[r][c*TILE_WIDTH+:TILE_WIDTH])
+          );
+        end
+      end
+    end
+
+    // Read hold
+    // The macro output is only good in the cycle after a read, so the last
+    // word read is held here, as the flop array holds it. read_q has no reset
+    // because rdata is undefined until the first read in both forms.
+    always_ff @(posedge clk) begin
+      read_q <= enable && !write;
+      if (enable && !write) begin
+        row_q <= row;
+      end
+      hold_q <= rdata;
+    end
+
+    assign rdata = read_q ? tile_rdata[row_q][WIDTH-1:0] : hold_q;
+  end else begin : g_flops
+    logic [WIDTH-1:0] mem[DEPTH];
+
+    always_ff @(posedge clk) begin
+      if (enable && write) begin
+        mem[addr] <= wdata;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (enable && !write) begin
+        rdata <= mem[addr];
+      end
+    end
+  end
+`else
   // STORAGE
   // Reads X until written, like the macros.
   logic [WIDTH-1:0] mem[DEPTH];
@@ -27,5 +113,6 @@ module gr_mem_sp #(
       rdata <= mem[addr];
     end
   end
+`endif
 
 endmodule
