@@ -13,3 +13,7 @@ ELAB_RUN = gatesyn lint --rules chip --no-latches
 ELAB_TOP = --top
 
 TOOL_VERSIONS = poppy --version; gatesyn --version; laypnr -version; eqcheck --version
+
+# Synthesis: one unit a run, by the script in this folder. syn/run_synth.py adds the unit's words.
+SYNTH_THREADS ?= 2
+SYNTH_RUN = gatesyn --run-record {out}/record.json tools/gr_synth.tcl
