@@ -60,6 +60,16 @@ elab:
 	  tail -3 $(BUILD)/elab/$$top.log; \
 	done
 
+# SYNTHESIS
+# Every unit is synthesized once at full parameters and timed at the slow corner
+# (syn/README.rst). ONLY picks units by name. The table is written even where a
+# unit failed, and make fails after it.
+.PHONY: synth
+synth:
+	@SYNTH_RUN='$(SYNTH_RUN)' python3 syn/run_synth.py --build $(BUILD)/synth \
+	  --threads $(SYNTH_THREADS) --only '$(ONLY)'; status=$$?; \
+	python3 syn/read_reports.py --build $(BUILD)/synth --only '$(ONLY)' && exit $$status
+
 # PROTOCOL MODELS (outside CI)
 model:
 	$(MAKE) -C dv/model BUILD=$(abspath $(BUILD))/model
