@@ -1,0 +1,7 @@
++incdir+rtl/pkg
+rtl/pkg/gr_pkg.sv
+rtl/common/gr_mem_sp.sv
+rtl/common/gr_ram_sp.sv
+rtl/common/gr_mem_1r1w.sv
+rtl/common/gr_ram_1r1w.sv
+dv/unit/ecc/tb_ram_ecc.sv
