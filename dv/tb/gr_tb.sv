@@ -34,15 +34,26 @@ module gr_tb #(
   localparam int REG_IDENTITY = 'h0010;
   localparam int REG_SWAP = 'h0014;
   localparam int REG_CLASS_STRICT = 'h0018;
+  localparam int REG_RELEASE = 'h001C;
   localparam int REG_IRQ_STATUS = 'h0020;
   localparam int REG_IRQ_ENABLE = 'h0024;
+  localparam int REG_ECC_CTRL = 'h0028;
   localparam int REG_DROP_COUNT = 'h0040;
   localparam int REG_CLASS_PROFILE = 'h0080;
+  localparam int REG_CLASS_QUANTUM = 'h0090;
   localparam int REG_THRESHOLD = 'h00A0;
+  localparam int REG_ECN_THRESHOLD = 'h00B0;
+  localparam int REG_UGAL_COUNT = 'h00C0;
   localparam int REG_PORT_CTRL = 'h0100;
+  localparam int REG_PORT_STATUS = 'h0200;
   localparam int REG_GROUP_TABLE = 'h1000;
   localparam int REG_SWITCH_TABLE = 'h1400;
   localparam int REG_ENDPOINT_TABLE = 'h1500;
+  localparam int REG_UGAL_LIST = 'h1600;
+  localparam int REG_ECC_COUNT = 'h2000;
+  localparam int REG_STATS = 'h8000;
+  localparam logic [31:0] IRQ_DROPS = 32'h0000_3FFF;
+  localparam logic [31:0] IRQ_ALL = 32'h000F_3FFF;
   localparam logic [31:0] ID_VALUE = 32'h4752_5452;
   localparam logic [1:0] RESP_OKAY = 2'b00;
   localparam logic [1:0] RESP_SLVERR = 2'b10;
@@ -60,6 +71,9 @@ module gr_tb #(
   logic [P-1:0] rx_crd_valid;
   logic [P-1:0][3:0] rx_crd_vc;
   logic [P-1:0][4:0] rx_crd_count;
+  logic [P-1:0] rx_rls_valid;
+  logic [P-1:0][3:0] rx_rls_vc;
+  logic [P-1:0][4:0] rx_rls_count;
 
   logic [P-1:0] tx_tvalid;
   logic [P-1:0] tx_tready;
@@ -70,6 +84,9 @@ module gr_tb #(
   logic [P-1:0] tx_crd_valid;
   logic [P-1:0][3:0] tx_crd_vc;
   logic [P-1:0][4:0] tx_crd_count;
+  logic [P-1:0] tx_rls_valid;
+  logic [P-1:0][3:0] tx_rls_vc;
+  logic [P-1:0][4:0] tx_rls_count;
 
   logic [P-1:0] link_up;
   logic [P-1:0] port_ready;
@@ -109,6 +126,9 @@ module gr_tb #(
       .rx_crd_valid(rx_crd_valid),
       .rx_crd_vc(rx_crd_vc),
       .rx_crd_count(rx_crd_count),
+      .rx_rls_valid(rx_rls_valid),
+      .rx_rls_vc(rx_rls_vc),
+      .rx_rls_count(rx_rls_count),
       .tx_tvalid(tx_tvalid),
       .tx_tready(tx_tready),
       .tx_tdata(tx_tdata),
@@ -118,6 +138,9 @@ module gr_tb #(
       .tx_crd_valid(tx_crd_valid),
       .tx_crd_vc(tx_crd_vc),
       .tx_crd_count(tx_crd_count),
+      .tx_rls_valid(tx_rls_valid),
+      .tx_rls_vc(tx_rls_vc),
+      .tx_rls_count(tx_rls_count),
       .link_up(link_up),
       .port_ready(port_ready),
       .s_axil_awvalid(s_axil_awvalid),
@@ -184,9 +207,13 @@ module gr_tb #(
         rx_tkeep[p] <= partners[p].out_keep[KEEP_W-1:0];
         rx_tlast[p] <= partners[p].out_last;
         rx_tuser[p] <= partners[p].out_user;
+        rx_rls_valid[p] <= partners[p].out_rls_valid;
+        rx_rls_vc[p] <= 4'(partners[p].out_rls_vc);
+        rx_rls_count[p] <= 5'(partners[p].out_rls_count);
 
         receivers[p].step(tx_tvalid[p] === 1'b1, beat_t'(tx_tdata[p]), keep_t'(tx_tkeep[p]), tx_tlast[p] === 1'b1,
-                          tx_tuser[p], link_now, link_next, cycle);
+                          tx_tuser[p], tx_rls_valid[p] === 1'b1, int'(tx_rls_vc[p]), int'(tx_rls_count[p]),
+                          link_now, link_next, cycle);
         tx_tready[p] <= receivers[p].out_ready;
         tx_crd_valid[p] <= receivers[p].out_crd_valid;
         tx_crd_vc[p] <= 4'(receivers[p].out_crd_vc);
@@ -242,6 +269,11 @@ module gr_tb #(
     assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
         rx_crd_valid[p] |-> !$isunknown({rx_crd_vc[p], rx_crd_count[p]}))
     else gr_tb_log::fail($sformatf("port %0d credit grant fields unknown", p));
+
+    a_release_known :
+    assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+        !$isunknown(tx_rls_valid[p]) && (!tx_rls_valid[p] || !$isunknown({tx_rls_vc[p], tx_rls_count[p]})))
+    else gr_tb_log::fail($sformatf("port %0d credit release unknown", p));
   end
 
   a_b_hold :
@@ -263,13 +295,19 @@ module gr_tb #(
     if (address[1:0] != 2'b00) return 0;
     if (address == REG_ID || address == REG_BUILD || address == REG_STATUS) return !write;
     if (address >= REG_DROP_COUNT && address < REG_DROP_COUNT + 4 * CAUSES) return !write;
+    if (address >= REG_PORT_STATUS && address < REG_PORT_STATUS + 4 * P) return !write;
+    if (address >= REG_STATS && address < REG_STATS + 128 * 4 * P) return !write && (address % 128) < 64;
     if (address == REG_CTRL || address == REG_IDENTITY || address == REG_CLASS_STRICT) return 1;
-    if (address == REG_SWAP) return 1;
+    if (address == REG_SWAP || address == REG_RELEASE || address == REG_ECC_CTRL) return 1;
     if (address == REG_IRQ_STATUS || address == REG_IRQ_ENABLE) return 1;
     if (address >= REG_CLASS_PROFILE && address < REG_CLASS_PROFILE + 16) return 1;
+    if (address >= REG_CLASS_QUANTUM && address < REG_CLASS_QUANTUM + 16) return 1;
     if (address >= REG_THRESHOLD && address < REG_THRESHOLD + 16) return 1;
+    if (address >= REG_ECN_THRESHOLD && address < REG_ECN_THRESHOLD + 16) return 1;
+    if (address == REG_UGAL_COUNT) return 1;
     if (address >= REG_PORT_CTRL && address < REG_PORT_CTRL + 4 * P) return 1;
-    if (address >= REG_GROUP_TABLE && address < REG_ENDPOINT_TABLE + 4 * 64) return 1;
+    if (address >= REG_GROUP_TABLE && address < REG_UGAL_LIST + 4 * 256) return 1;
+    if (address >= REG_ECC_COUNT && address < REG_ECC_COUNT + 32 * P) return 1;
     return 0;
   endfunction
 
@@ -280,7 +318,7 @@ module gr_tb #(
     longint start;
     logic [1:0] response;
     if (address == REG_SWAP && data[0] && strobe != 0 && !expect_error) model.swap_issued(cycle);
-    if (!expect_error && strobe != 0) model.table_write(address, data);
+    if (!expect_error && strobe != 0) model.table_write(address, data, strobe);
     s_axil_awvalid <= 1'b1;
     s_axil_awaddr <= ADDR_W'(address);
     s_axil_wvalid <= 1'b1;
@@ -504,8 +542,8 @@ module gr_tb #(
     foreach (link_want[p]) link_want[p] = 1;
     wait_cycles(64);
     read_drop_counts(drop_base);
-    axil_write(REG_IRQ_STATUS, 32'h7FF);
-    axil_write(REG_IRQ_ENABLE, 32'h7FF);
+    axil_write(REG_IRQ_STATUS, IRQ_ALL);
+    axil_write(REG_IRQ_ENABLE, IRQ_DROPS);
     gr_tb_log::progress();
   endtask
 
@@ -604,6 +642,17 @@ module gr_tb #(
     end
   endfunction
 
+  // Input credit round trip and partner release time, the plusargs winning over the test's choice
+  function automatic void set_credit_loop(input int round_trip);
+    int release_idle;
+    void'($value$plusargs("credit_rtt=%d", round_trip));
+    if (!$value$plusargs("release_idle=%d", release_idle)) release_idle = 512;
+    foreach (partners[p]) begin
+      partners[p].round_trip = round_trip;
+      partners[p].release_idle = release_idle;
+    end
+  endfunction
+
   function automatic void set_gaps(input int gap_percent);
     foreach (partners[p]) partners[p].gap_percent = gap_percent;
   endfunction
@@ -641,7 +690,7 @@ module gr_tb #(
     axil_read(REG_IRQ_ENABLE, enable);
     sb.final_check(delta, status, check_irq);
     wait_cycles(2);
-    gr_tb_log::check(irq === ((status & enable & 32'h7FF) != 0),
+    gr_tb_log::check(irq === ((status & enable & IRQ_ALL) != 0),
                      $sformatf("irq is %b with IRQ_STATUS %h and IRQ_ENABLE %h", irq, status, enable));
     $display("drops counted:");
     for (int c = 0; c < CAUSES; c++) if (delta[c] != 0) $display("  %s %0d", cause_name(c), delta[c]);
@@ -695,16 +744,26 @@ module gr_tb #(
     read_expect(REG_CTRL, 32'h1);
     read_expect(REG_IDENTITY, 32'h0);
     read_expect(REG_CLASS_STRICT, 32'h1);
+    read_expect(REG_RELEASE, 32'h0010_1000, 32'h001F_FFFF);
     read_expect(REG_IRQ_STATUS, 32'h0);
     read_expect(REG_IRQ_ENABLE, 32'h0);
+    read_expect(REG_ECC_CTRL, 32'h0100_0001, 32'hFFFF_0001);
     for (int c = 0; c < 4; c++) read_expect(REG_THRESHOLD + 4 * c, 32'h303);
+    for (int c = 0; c < 4; c++) read_expect(REG_ECN_THRESHOLD + 4 * c, 32'h3FF, 32'h3FF);
     for (int c = 0; c < CAUSES; c++) read_expect(REG_DROP_COUNT + 4 * c, 32'h0);
     for (int p = 0; p < P; p++) read_expect(REG_PORT_CTRL + 4 * p, 32'h0);
     wait_init();
     read_expect(REG_STATUS, 32'h1, 32'h7);
     for (int c = 0; c < 4; c++) read_expect(REG_CLASS_PROFILE + 4 * c, 32'h0);
+    for (int c = 0; c < 4; c++) read_expect(REG_CLASS_QUANTUM + 4 * c, 32'h0800_0010, 32'hFFFF_00FF);
+    read_expect(REG_UGAL_COUNT, 32'h1, 32'h1FF);
     read_expect(REG_GROUP_TABLE + 4 * 17, 32'h0);
     read_expect(REG_ENDPOINT_TABLE + 4 * 63, 32'h0);
+    read_expect(REG_UGAL_LIST + 4 * 255, 32'h0, 32'hFF);
+    for (int p = 0; p < P; p++) read_expect(REG_PORT_STATUS + 4 * p, 32'h0, 32'h0FFF_000F);
+    read_expect(REG_ECC_COUNT + 32 * (P - 1) + 4 * 7, 32'h0);
+    read_expect(REG_STATS + 8 * (16 * (4 * (P - 1) + 3) + 7), 32'h0);
+    read_expect(REG_STATS + 8 * (16 * (4 * (P - 1) + 3) + 7) + 4, 32'h0);
 
     // read-write fields and strobes
     axil_write(REG_IDENTITY, 32'h0000_2A5C);
@@ -715,34 +774,73 @@ module gr_tb #(
     read_expect(REG_CTRL, 32'h3, 32'h3);
     axil_write(REG_THRESHOLD + 8, 32'h0000_0506);
     read_expect(REG_THRESHOLD + 8, 32'h0000_0506, 32'h707);
-    axil_write(REG_PORT_CTRL + 4 * (P - 1), 32'h5);
-    read_expect(REG_PORT_CTRL + 4 * (P - 1), 32'h5, 32'h7);
+    axil_write(REG_PORT_CTRL + 4 * (P - 1), 32'h25);
+    read_expect(REG_PORT_CTRL + 4 * (P - 1), 32'h25, 32'h37);
     axil_write(REG_PORT_CTRL + 4 * (P - 1), 32'h0);
+    axil_write(REG_RELEASE, 32'h0008_0200);
+    read_expect(REG_RELEASE, 32'h0008_0200, 32'h001F_FFFF);
+    axil_write(REG_RELEASE, 32'h0010_3400, 4'b0010);
+    read_expect(REG_RELEASE, 32'h0008_3400, 32'h001F_FFFF);
+    axil_write(REG_RELEASE, 32'h0010_1000);
+    axil_write(REG_ECC_CTRL, 32'h0040_0000, 4'b0100);
+    read_expect(REG_ECC_CTRL, 32'h0140_0001, 32'hFFFF_0001);
+    axil_write(REG_ECC_CTRL, 32'h0100_0001);
+    axil_write(REG_ECN_THRESHOLD + 4, 32'h0000_0123);
+    read_expect(REG_ECN_THRESHOLD + 4, 32'h0000_0123, 32'h3FF);
+    axil_write(REG_CLASS_PROFILE + 8, 32'h0000_00A6);
+    read_expect(REG_CLASS_PROFILE + 8, 32'h0000_00A6, 32'hF7);
+    axil_write(REG_CLASS_QUANTUM + 12, 32'h0040_0002);
+    read_expect(REG_CLASS_QUANTUM + 12, 32'h0040_0002, 32'hFFFF_00FF);
+    axil_write(REG_CLASS_QUANTUM + 12, 32'h0000_0005, 4'b0001);
+    read_expect(REG_CLASS_QUANTUM + 12, 32'h0040_0005, 32'hFFFF_00FF);
+    axil_write(REG_UGAL_COUNT, 32'h0000_0100);
+    read_expect(REG_UGAL_COUNT, 32'h0000_0100, 32'h1FF);
+    axil_write(REG_IRQ_ENABLE, IRQ_ALL);
+    read_expect(REG_IRQ_ENABLE, IRQ_ALL, IRQ_ALL);
+    axil_write(REG_IRQ_ENABLE, 32'h0);
+    axil_write(REG_ECC_COUNT + 4 * 3, 32'hFFFF_FFFF);
+    read_expect(REG_ECC_COUNT + 4 * 3, 32'h0);
 
     // table windows write the whole word on any strobe
     axil_write(REG_GROUP_TABLE + 4 * 200, 32'h8000_0302, 4'b0001);
     read_expect(REG_GROUP_TABLE + 4 * 200, 32'h8000_0302, 32'h8000_FFFF);
     axil_write(REG_SWITCH_TABLE + 4 * 9, 32'h8000_0004);
     read_expect(REG_SWITCH_TABLE + 4 * 9, 32'h8000_0004, 32'h8000_00FF);
+    axil_write(REG_UGAL_LIST + 4 * 77, 32'h0000_00C5, 4'b1000);
+    read_expect(REG_UGAL_LIST + 4 * 77, 32'h0000_00C5, 32'hFF);
 
     // read-only and unmapped
     axil_write(REG_ID, 32'hFFFF_FFFF, 4'hF, 1);
     read_expect(REG_ID, ID_VALUE);
     axil_write(REG_DROP_COUNT, 32'h1234, 4'hF, 1);
     read_expect(REG_DROP_COUNT, 32'h0);
+    axil_write(REG_DROP_COUNT + 4 * 13, 32'h1234, 4'hF, 1);
+    read_expect(REG_DROP_COUNT + 4 * 13, 32'h0);
     axil_write(REG_STATUS, 32'h0, 4'hF, 1);
-    axil_read('h001C, value, 1);
-    axil_read('h0070, value, 1);
-    axil_write('h0070, 32'h1, 4'hF, 1);
+    axil_write(REG_PORT_STATUS, 32'h7, 4'hF, 1);
+    read_expect(REG_PORT_STATUS, 32'h0, 32'h0FFF_000F);
+    axil_write(REG_STATS, 32'h1, 4'hF, 1);
+    axil_write(REG_STATS + 4, 32'h1, 4'hF, 1);
+    read_expect(REG_STATS, 32'h0);
+    axil_read(REG_DROP_COUNT + 4 * CAUSES, value, 1);
+    axil_write(REG_DROP_COUNT + 4 * CAUSES, 32'h1, 4'hF, 1);
+    axil_read('h002C, value, 1);
+    axil_read('h00C4, value, 1);
+    axil_read(REG_STATS + 8 * 8, value, 1);
+    axil_read(REG_STATS + 8 * 15 + 4, value, 1);
     if (P < 64) begin
       axil_read(REG_PORT_CTRL + 4 * P, value, 1);
       axil_write(REG_PORT_CTRL + 4 * P, 32'h1, 4'hF, 1);
+      axil_read(REG_PORT_STATUS + 4 * P, value, 1);
+      axil_read(REG_ECC_COUNT + 32 * P, value, 1);
+      axil_write(REG_ECC_COUNT + 32 * P, 32'h0, 4'hF, 1);
+      axil_read(REG_STATS + 8 * 16 * 4 * P, value, 1);
     end
-    axil_read('h1600, value, 1);
+    axil_read(REG_UGAL_LIST + 4 * 256, value, 1);
     axil_read('h3FFC, value, 1);
 
     // every word of the low map reads or refuses as the map says
-    for (int address = 0; address < 'h200; address += 4) begin
+    for (int address = 0; address < 'h300; address += 4) begin
       if (address != REG_SWAP) axil_read(address, value, !mapped(address, 0));
     end
     axil_write('h0002, 32'h0, 4'hF, !mapped('h0002, 1));
@@ -947,7 +1045,7 @@ module gr_tb #(
     begin
       int unsigned counts[CAUSES];
       read_drop_counts(counts);
-      for (int c = 0; c < CAUSES; c++)
+      for (int c = 0; c <= CAUSE_LINK; c++)
         gr_tb_log::check(counts[c] - drop_base[c] != 0, $sformatf("no drop counted for cause %s", cause_name(c)));
     end
 
@@ -957,14 +1055,14 @@ module gr_tb #(
     wait_cycles(2);
     gr_tb_log::check(irq === status[0], $sformatf("irq %b with only ERR enabled, status %h", irq, status));
     axil_write(REG_IRQ_STATUS, 32'h001);
-    read_expect(REG_IRQ_STATUS, status & 32'h7FE, 32'h7FF);
+    read_expect(REG_IRQ_STATUS, status & (IRQ_DROPS & ~32'h1), IRQ_DROPS);
     wait_cycles(2);
     gr_tb_log::check(irq === 1'b0, "irq still high after its only enabled bit was cleared");
-    axil_write(REG_IRQ_ENABLE, 32'h7FF);
+    axil_write(REG_IRQ_ENABLE, IRQ_DROPS);
     wait_cycles(2);
-    gr_tb_log::check(irq === ((status & 32'h7FE) != 0), "irq does not follow IRQ_ENABLE");
-    axil_write(REG_IRQ_STATUS, 32'h7FF);
-    read_expect(REG_IRQ_STATUS, 32'h0, 32'h7FF);
+    gr_tb_log::check(irq === ((status & (IRQ_DROPS & ~32'h1)) != 0), "irq does not follow IRQ_ENABLE");
+    axil_write(REG_IRQ_STATUS, IRQ_ALL);
+    read_expect(REG_IRQ_STATUS, 32'h0, IRQ_ALL);
     wait_cycles(2);
     gr_tb_log::check(irq === 1'b0, "irq high with IRQ_STATUS clear");
   endtask
@@ -1088,7 +1186,7 @@ module gr_tb #(
     // configure again and run traffic that must all arrive
     wait_init();
     read_expect(REG_ID, ID_VALUE);
-    read_expect(REG_IRQ_ENABLE, 32'h155, 32'h7FF);
+    read_expect(REG_IRQ_ENABLE, 32'h155, IRQ_ALL);
     write_identity(OWN_GROUP, OWN_SWITCH);
     write_ports(0);
     write_tables(0, 0);
@@ -1097,7 +1195,7 @@ module gr_tb #(
     wait_cycles(64);
     read_drop_counts(drop_base);
     foreach (drop_base[c]) gr_tb_log::check(drop_base[c] == 0, $sformatf("DROP_COUNT[%0d] not cleared by reset", c));
-    axil_write(REG_IRQ_STATUS, 32'h7FF);
+    axil_write(REG_IRQ_STATUS, IRQ_ALL);
     for (int i = 0; i < 60; i++) begin
       for (int p = 0; p < P; p++) begin
         int vc;
@@ -1363,6 +1461,7 @@ module gr_tb #(
     iterations = 3;
     bring_up(0, 0);
     set_receivers(0, 8, 16, 32, 32);
+    set_credit_loop(256);
     set_pacing(1);
 
     offered = 0;
@@ -1412,6 +1511,7 @@ module gr_tb #(
     inputs = (P > 32) ? 32 : P - 1;
     bring_up(0, 0);
     set_receivers(0, 8, 16, 32, 32);
+    set_credit_loop(256);
     set_pacing(1);
     gr_tb_log::check(part == "both" || part == "inputs" || part == "classes", $sformatf("unknown part %s", part));
     if (part != "classes") fairness_inputs(window, warmup, hot, inputs);
@@ -1512,6 +1612,7 @@ module gr_tb #(
     inputs = (P > 32) ? 32 : P - 1;
     bring_up(0, 0);
     set_receivers(0, 8, 16, 32, 32);
+    set_credit_loop(0);
     set_pacing(1);
     if ($value$plusargs("class_strict=%h", strict)) axil_write(REG_CLASS_STRICT, 32'(strict));
 
@@ -1582,6 +1683,9 @@ module gr_tb #(
     rx_tkeep = '0;
     rx_tlast = '0;
     rx_tuser = '0;
+    rx_rls_valid = '0;
+    rx_rls_vc = '0;
+    rx_rls_count = '0;
     tx_tready = '0;
     tx_crd_valid = '0;
     tx_crd_vc = '0;
@@ -1611,6 +1715,7 @@ module gr_tb #(
       partners[p] = new(p, BEAT_BYTES, CELL_BEATS, sb, longint'(seed) * 1000 + p);
       receivers[p] = new(p, BEAT_BYTES, CELL_BEATS, sb, longint'(seed) * 1000 + 500 + p);
     end
+    set_credit_loop(0);
     void'(check_crc_model());
     env_ready = 1;
     running = 1;

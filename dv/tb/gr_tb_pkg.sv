@@ -4,11 +4,12 @@ package gr_tb_pkg;
   localparam int unsigned MAX_BEAT_BYTES = 64;
   localparam int unsigned VCS = 12;
   localparam int unsigned VCS_PER_CLASS = 3;
-  localparam int unsigned CAUSES = 11;
+  localparam int unsigned CAUSES = 14;
   localparam int unsigned HDR_BYTES = 16;
   localparam int DELIVER = -1;
   localparam int ROUTE_WINDOW = 24;        // beat 0 accepted to route lookup, upper bound
   localparam int SWAP_SLACK = 8;           // swap response to bank flip, upper bound
+  localparam int CREDIT_RESERVE = 16;      // reserved cells per VC at either buffer
 
   // LINE PACING
   // 100 Gb/s at 480 MHz is 26.04 bytes a cycle. Both sides are scaled by 96 to stay in integers.
@@ -27,6 +28,9 @@ package gr_tb_pkg;
   localparam int CAUSE_PHASE = 8;
   localparam int CAUSE_DISABLED = 9;
   localparam int CAUSE_LINK = 10;
+  localparam int CAUSE_FENCED = 11;
+  localparam int CAUSE_POISON = 12;
+  localparam int CAUSE_FLUSH = 13;
 
   localparam int PORT_ENDPOINT = 0;
   localparam int PORT_LOCAL = 1;
@@ -64,6 +68,9 @@ package gr_tb_pkg;
       CAUSE_PHASE: return "PHASE";
       CAUSE_DISABLED: return "DISABLED";
       CAUSE_LINK: return "LINK";
+      CAUSE_FENCED: return "FENCED";
+      CAUSE_POISON: return "POISON";
+      CAUSE_FLUSH: return "FLUSH";
       default: return "DELIVER";
     endcase
   endfunction
@@ -173,6 +180,8 @@ package gr_tb_pkg;
     bit err_last;
     bit force_overrun;
     string fault;
+    int mark;                   // CE expected from the output: 1 set, 0 clear, -1 either
+    bit minimal_only;           // sent into a steady idle switch, so UGAL must choose the minimal port
 
     // arrival
     int beats_accepted;
@@ -187,6 +196,7 @@ package gr_tb_pkg;
     longint port_enable;        // configuration seen at beat 0
     longint port_type_lo;
     longint port_type_hi;
+    int source_type;
     int own_group;
     int own_switch;
 
@@ -195,6 +205,7 @@ package gr_tb_pkg;
     bit lost;
     int out_port;
     int out_version;
+    bit out_nonmin;             // the route took a non-minimal path
     int epoch;
     longint t_first_valid;      // first tx_tvalid of the delivery
 
@@ -220,6 +231,7 @@ package gr_tb_pkg;
     int cause;
     int port;
     int version;
+    bit nonmin;   // non-minimal UGAL path
     hdr_t head;   // expected header with CE as sent
   endclass
 
@@ -229,12 +241,18 @@ package gr_tb_pkg;
     logic [31:0] switch_entry[64];
     logic [31:0] endpoint_entry[64];
     logic [31:0] profile[4];
+    logic [31:0] quantum[4];
+    logic [31:0] ugal_list[256];
+    logic [31:0] ugal_count;
 
     function new();
       foreach (group_entry[i]) group_entry[i] = '0;
       foreach (switch_entry[i]) switch_entry[i] = '0;
       foreach (endpoint_entry[i]) endpoint_entry[i] = '0;
       foreach (profile[i]) profile[i] = '0;
+      foreach (quantum[i]) quantum[i] = 32'h0800_0010;
+      foreach (ugal_list[i]) ugal_list[i] = '0;
+      ugal_count = 32'd1;
     endfunction
 
     function gr_tb_tables copy();
@@ -244,6 +262,9 @@ package gr_tb_pkg;
       result.switch_entry = switch_entry;
       result.endpoint_entry = endpoint_entry;
       result.profile = profile;
+      result.quantum = quantum;
+      result.ugal_list = ugal_list;
+      result.ugal_count = ugal_count;
       return result;
     endfunction
   endclass
@@ -297,18 +318,30 @@ package gr_tb_pkg;
     endfunction
 
     // Shadow writes and swaps as the host performs them
-    function void table_write(int address, logic [31:0] data);
+    function void table_write(int address, logic [31:0] data, logic [3:0] strobe = 4'hF);
+      // Registers take byte strobes, table windows take the whole word.
+      if (address < 'h1000) begin
+        logic [31:0] old;
+        old = table_read(address);
+        for (int b = 0; b < 4; b++) if (!strobe[b]) data[8*b+:8] = old[8*b+:8];
+      end
       if (address >= 'h1000 && address < 'h1400) shadow.group_entry[(address - 'h1000) / 4] = data & 32'h8000_FFFF;
       else if (address >= 'h1400 && address < 'h1500) shadow.switch_entry[(address - 'h1400) / 4] = data & 32'h8000_00FF;
       else if (address >= 'h1500 && address < 'h1600) shadow.endpoint_entry[(address - 'h1500) / 4] = data & 32'h8000_00FF;
-      else if (address >= 'h80 && address < 'h90) shadow.profile[(address - 'h80) / 4] = data & 32'h7;
+      else if (address >= 'h1600 && address < 'h1A00) shadow.ugal_list[(address - 'h1600) / 4] = data & 32'hFF;
+      else if (address >= 'h80 && address < 'h90) shadow.profile[(address - 'h80) / 4] = data & 32'hF7;
+      else if (address >= 'h90 && address < 'hA0) shadow.quantum[(address - 'h90) / 4] = data & 32'hFFFF_00FF;
+      else if (address == 'hC0) shadow.ugal_count = data & 32'h1FF;
     endfunction
 
     function logic [31:0] table_read(int address);
       if (address >= 'h1000 && address < 'h1400) return shadow.group_entry[(address - 'h1000) / 4];
       if (address >= 'h1400 && address < 'h1500) return shadow.switch_entry[(address - 'h1400) / 4];
       if (address >= 'h1500 && address < 'h1600) return shadow.endpoint_entry[(address - 'h1500) / 4];
+      if (address >= 'h1600 && address < 'h1A00) return shadow.ugal_list[(address - 'h1600) / 4];
       if (address >= 'h80 && address < 'h90) return shadow.profile[(address - 'h80) / 4];
+      if (address >= 'h90 && address < 'hA0) return shadow.quantum[(address - 'h90) / 4];
+      if (address == 'hC0) return shadow.ugal_count;
       return '0;
     endfunction
 
@@ -406,26 +439,55 @@ package gr_tb_pkg;
       if (use_group && profile[1:0] != 2'd0 && !profile[2] && entry[15:8] != entry[7:0] &&
           int'(entry[15:8]) < ports)
         candidates.push_back(int'(entry[15:8]));
+      foreach (candidates[i]) add_port(p, head, version, candidates[i], nonmin, inter, 0);
 
-      foreach (candidates[i]) begin
-        int port;
-        int kind;
-        hdr_t out;
-        port = candidates[i];
-        kind = int'((port < 32) ? ((p.port_type_lo >> (2 * port)) & 3)
-                                : ((p.port_type_hi >> (2 * (port - 32))) & 3));
-        if (kind == PORT_GLOBAL && phase >= 2) begin
-          add_outcome(CAUSE_PHASE, port, version, '0);
-        end else if (!p.port_enable[port]) begin
-          add_outcome(CAUSE_DISABLED, port, version, '0);
-        end else begin
-          out = head;
-          out[8*3+:4] = 4'(cls * VCS_PER_CLASS + phase);
-          if (kind == PORT_GLOBAL) out[8*2+6+:2] = 2'(phase + 1);
-          out[8*3+4] = nonmin;
-          out[8*4+:8] = 8'(inter);
-          add_outcome(DELIVER, port, version, with_crc(out));
+      // UGAL adds the primary port of every listed group it may draw
+      if (profile[1:0] == 2'd2 && !profile[2] && p.source_type == PORT_ENDPOINT && !nonmin &&
+          dst_group != p.own_group && !p.minimal_only) begin
+        int count;
+        bit seen[256];
+        count = int'(bank.ugal_count[8:0]);
+        if (count == 0) count = 1;
+        foreach (seen[g]) seen[g] = 0;
+        for (int i = 0; i < count; i++) begin
+          int group;
+          logic [31:0] via;
+          group = int'(bank.ugal_list[i][7:0]);
+          if (seen[group] || group == p.own_group || group == dst_group) continue;
+          seen[group] = 1;
+          via = bank.group_entry[group];
+          if (!via[31]) continue;
+          if (int'(via[7:0]) >= ports) add_outcome(CAUSE_MISS, -1, version, '0);
+          else add_port(p, head, version, int'(via[7:0]), 1, group, 1);
         end
+      end
+    endfunction
+
+    function int type_of(gr_tb_packet p, int port);
+      return int'((port < 32) ? ((p.port_type_lo >> (2 * port)) & 3) : ((p.port_type_hi >> (2 * (port - 32))) & 3));
+    endfunction
+
+    // Outcome of sending one header out of one port
+    function void add_port(gr_tb_packet p, hdr_t head, int version, int port, bit nonmin, int inter, bit ugal);
+      int kind;
+      int cls;
+      int phase;
+      hdr_t out;
+      cls = head[8*1+6+:2];
+      phase = head[8*2+6+:2];
+      kind = type_of(p, port);
+      if (kind == PORT_GLOBAL && phase >= 2) begin
+        add_outcome(CAUSE_PHASE, port, version, '0);
+      end else if (!p.port_enable[port]) begin
+        add_outcome(CAUSE_DISABLED, port, version, '0);
+      end else begin
+        out = head;
+        out[8*3+:4] = 4'(cls * VCS_PER_CLASS + phase);
+        if (kind == PORT_GLOBAL) out[8*2+6+:2] = 2'(phase + 1);
+        out[8*3+4] = nonmin;
+        out[8*4+:8] = 8'(inter);
+        add_outcome(DELIVER, port, version, with_crc(out));
+        outcomes[outcomes.size() - 1].nonmin = ugal;
       end
     endfunction
 
@@ -435,6 +497,7 @@ package gr_tb_pkg;
       outcome.cause = cause;
       outcome.port = port;
       outcome.version = version;
+      outcome.nonmin = 0;
       outcome.head = head;
       outcomes.push_back(outcome);
     endfunction
@@ -489,6 +552,8 @@ package gr_tb_pkg;
     int cover_swap_window;          // delivered while two table versions gave different routes
     int cover_adaptive_choice;      // delivered with two legal ports
     int cover_alternate;            // delivered on the alternate port
+    int cover_nonminimal;           // delivered on a non-minimal UGAL path
+    int cover_marked;               // delivered with CE set by the core
 
     function new(gr_tb_model m);
       model = m;
@@ -522,6 +587,7 @@ package gr_tb_pkg;
       p.arrival = arrival_count[p.source]++;
       p.own_group = model.own_group;
       p.own_switch = model.own_switch;
+      p.source_type = model.port_type[p.source];
       p.port_enable = 0;
       p.port_type_lo = 0;
       p.port_type_hi = 0;
@@ -583,8 +649,8 @@ package gr_tb_pkg;
         if (o.cause != DELIVER || o.port != d.port || matched) continue;
         expect_head = o.head;
         seen_head = head;
-        // CE may be set by the output buffer only when ECT is set
-        if (seen_head[8*3+6] && !expect_head[8*3+6] && expect_head[8*3+5]) begin
+        // CE may be set by the output buffer only when ECT is set, and must be where the occupancy is certain
+        if (expect_head[8*3+5] && !expect_head[8*3+6] && (p.mark == 1 || (p.mark < 0 && seen_head[8*3+6]))) begin
           expect_head[8*3+6] = 1'b1;
           expect_head = with_crc(expect_head);
         end
@@ -593,6 +659,9 @@ package gr_tb_pkg;
           match_index = i;
           p.out_port = d.port;
           p.out_version = o.version;
+          p.out_nonmin = o.nonmin;
+          if (o.nonmin) cover_nonminimal++;
+          if (seen_head[8*3+6] && !p.header()[8*3+6]) cover_marked++;
         end
       end
       if (matched) begin
@@ -784,11 +853,27 @@ package gr_tb_pkg;
     gr_tb_packet overrun_watch;
     bit link_seen;
 
+    // credit loop
+    int round_trip;            // cycles from a grant leaving the core to the partner using it
+    int release_idle;          // idle cycles of a VC before it gives back credits above the reserve, 0 never
+    int outstanding[VCS];      // credits the core counts as outstanding
+    int idle_cycles[VCS];
+    longint grant_due[$];
+    int grant_vc[$];
+    int grant_count[$];
+    longint granted[VCS];
+    longint released[VCS];
+    longint used[VCS];
+    int rls_rr;
+
     bit out_valid;
     beat_t out_data;
     keep_t out_keep;
     bit out_last;
     logic [4:0] out_user;
+    bit out_rls_valid;
+    int out_rls_vc;
+    int out_rls_count;
 
     function new(int port_index, int beat_bytes_count, int cell_beats_count, gr_tb_scoreboard scoreboard,
                  longint unsigned seed);
@@ -798,12 +883,20 @@ package gr_tb_pkg;
       sb = scoreboard;
       rng = new(seed);
       gap_percent = 0;
+      round_trip = 0;
+      release_idle = 512;
       clear();
     endfunction
 
     function void clear();
       foreach (queue[v]) queue[v].delete();
-      foreach (credits[v]) credits[v] = 0;
+      void_credits();
+      foreach (granted[v]) begin
+        granted[v] = 0;
+        released[v] = 0;
+        used[v] = 0;
+      end
+      rls_rr = 0;
       rr = 0;
       current = null;
       overrun_watch = null;
@@ -816,6 +909,33 @@ package gr_tb_pkg;
       sent_cells = 0;
       paced = 0;
       pace_budget = 0;
+    endfunction
+
+    // Credit state is void while the link is down
+    function void void_credits();
+      foreach (credits[v]) begin
+        credits[v] = 0;
+        outstanding[v] = 0;
+        idle_cycles[v] = 0;
+      end
+      grant_due.delete();
+      grant_vc.delete();
+      grant_count.delete();
+      out_rls_valid = 0;
+      out_rls_vc = 0;
+      out_rls_count = 0;
+    endfunction
+
+    // Credits granted and not yet seen by the partner
+    function int in_flight(int vc);
+      int count;
+      count = 0;
+      foreach (grant_vc[i]) if (grant_vc[i] == vc) count += grant_count[i];
+      return count;
+    endfunction
+
+    function bit vc_busy(int vc);
+      return queue[vc].size() != 0 || (current != null && current.wire_vc == vc);
     endfunction
 
     function void push(gr_tb_packet p);
@@ -864,6 +984,10 @@ package gr_tb_pkg;
       foreach (grant_here[v]) grant_here[v] = 0;
       accepted = out_valid && ready && link_now;
 
+      // the release driven before this edge took effect at it
+      if (link_now && out_rls_valid) outstanding[out_rls_vc] -= out_rls_count;
+      out_rls_valid = 0;
+
       // A packet may start once the budget is not negative, and then pays for its bytes and line overhead.
       // The budget is capped near zero so that an idle link does not save up a burst.
       if (paced) begin
@@ -885,7 +1009,7 @@ package gr_tb_pkg;
         if (beat == 0) begin
           sb.head_arrived(current, now);
           if (current.force_overrun) begin
-            current.overrun_seen = (credits[current.wire_vc] == 0);
+            current.overrun_seen = (outstanding[current.wire_vc] == 0);
             if (link_now && crd_valid && crd_vc == current.wire_vc) current.overrun_unsure = 1;
             overrun_watch = current;
           end
@@ -901,10 +1025,23 @@ package gr_tb_pkg;
         end
       end
 
+      // grants travel the round trip before the partner can use them
       if (link_now && crd_valid) begin
-        if (crd_vc < VCS) credits[crd_vc] += crd_count;
+        if (crd_vc < VCS) begin
+          outstanding[crd_vc] += crd_count;
+          granted[crd_vc] += crd_count;
+          grant_due.push_back(now + round_trip);
+          grant_vc.push_back(crd_vc);
+          grant_count.push_back(crd_count);
+        end
         gr_tb_log::check(crd_count >= 1 && crd_count <= 16 && crd_vc < VCS,
                          $sformatf("port %0d credit grant vc %0d count %0d out of range", port, crd_vc, crd_count));
+      end
+      while (grant_due.size() != 0 && grant_due[0] <= now) begin
+        credits[grant_vc[0]] += grant_count[0];
+        void'(grant_due.pop_front());
+        void'(grant_vc.pop_front());
+        void'(grant_count.pop_front());
       end
 
       if (!link_next) begin
@@ -917,12 +1054,30 @@ package gr_tb_pkg;
         end
         current = null;
         beat = 0;
-        foreach (credits[v]) credits[v] = 0;
+        void_credits();
         out_valid = 0;
         link_seen = 0;
         return;
       end
-      if (!link_now) foreach (credits[v]) credits[v] = 0;
+      if (!link_now) void_credits();
+
+      // give back credits above the reserve on a VC that has had nothing to send
+      for (int v = 0; v < VCS; v++) idle_cycles[v] = vc_busy(v) ? 0 : idle_cycles[v] + 1;
+      if (link_now && release_idle != 0) begin
+        for (int i = 0; i < VCS; i++) begin
+          int v;
+          v = (rls_rr + i) % VCS;
+          if (idle_cycles[v] >= release_idle && credits[v] > CREDIT_RESERVE) begin
+            out_rls_valid = 1;
+            out_rls_vc = v;
+            out_rls_count = (credits[v] - CREDIT_RESERVE > 16) ? 16 : credits[v] - CREDIT_RESERVE;
+            credits[v] -= out_rls_count;
+            released[v] += out_rls_count;
+            rls_rr = (v + 1) % VCS;
+            break;
+          end
+        end
+      end
 
       if (out_valid && !accepted) return;
       out_valid = 0;
@@ -956,6 +1111,8 @@ package gr_tb_pkg;
       if (beat % cell_beats == 0 && !current.force_overrun) begin
         if (credits[current.wire_vc] == 0) return;
         credits[current.wire_vc]--;
+        outstanding[current.wire_vc]--;
+        used[current.wire_vc]++;
         sent_cells++;
       end
       make_beat();
@@ -975,7 +1132,10 @@ package gr_tb_pkg;
     int round_trip_max;
     int initial_grant[VCS];
 
-    int held[VCS];              // credits the core holds, as granted less cells received
+    int held[VCS];              // credits the core holds, as granted less cells received and released
+    int release_keep;           // RELEASE.keep as programmed
+    longint pool;               // released credits back in the partner's shared pool
+    int releases;
     int ready_credits[VCS];
     longint due_time[$];
     int due_vc[$];
@@ -1007,11 +1167,14 @@ package gr_tb_pkg;
       round_trip_min = 8;
       round_trip_max = 8;
       foreach (initial_grant[v]) initial_grant[v] = 16;
+      release_keep = 16;
+      releases = 0;
       clear();
     endfunction
 
     function void clear();
       foreach (held[v]) held[v] = 0;
+      pool = 0;
       foreach (ready_credits[v]) ready_credits[v] = 0;
       due_time.delete();
       due_vc.delete();
@@ -1062,8 +1225,24 @@ package gr_tb_pkg;
       sb.deliver(delivery, now);
     endfunction
 
-    function void step(bit tvalid, beat_t data, keep_t keep, bit last, logic [4:0] user, bit link_now,
-                       bit link_next, longint now);
+    function void step(bit tvalid, beat_t data, keep_t keep, bit last, logic [4:0] user, bit rls_valid,
+                       int rls_vc, int rls_count, bit link_now, bit link_next, longint now);
+      // credits the core gives back return to the pool
+      if (rls_valid) begin
+        releases++;
+        if (!link_now) begin
+          gr_tb_log::fail($sformatf("port %0d released credits while link_up was low", port));
+        end else if (rls_vc >= VCS || rls_count < 1 || rls_count > 16) begin
+          gr_tb_log::fail($sformatf("port %0d release vc %0d count %0d out of range", port, rls_vc, rls_count));
+        end else begin
+          gr_tb_log::check(held[rls_vc] - rls_count >= release_keep,
+                           $sformatf("port %0d released %0d credits of vc %0d holding %0d, keep %0d", port,
+                                     rls_count, rls_vc, held[rls_vc], release_keep));
+          held[rls_vc] -= rls_count;
+          pool += rls_count;
+        end
+      end
+
       if (tvalid && !in_packet && !valid_seen) begin
         valid_seen = 1;
         first_valid = now;
@@ -1132,6 +1311,7 @@ package gr_tb_pkg;
       if (link_now && !link_next) begin
         if (in_packet) discard = 1;
         foreach (held[v]) held[v] = 0;
+        pool = 0;
         foreach (ready_credits[v]) ready_credits[v] = 0;
         due_time.delete();
         due_vc.delete();
