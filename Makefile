@@ -12,7 +12,7 @@ SLANG := slang --quiet
 
 export SIM_RUN SIM_TOP SIM_SEED SIM_RANDOM_START
 
-.PHONY: all ci lint lint-verilator lint-sched-full lint-slang test elab model mutants clean
+.PHONY: all ci lint lint-verilator lint-sched-full lint-slang test targets elab model mutants clean
 
 all: lint test elab
 
@@ -48,6 +48,13 @@ lint-slang:
 # TESTS
 test:
 	python3 dv/run_tests.py --list dv/tests.list --build $(BUILD)/test --jobs $(JOBS) \
+	  --seed $(SEED) --only '$(ONLY)'
+
+# TARGET RUNS (outside CI)
+# The specification's targets at radix 64, as parallel jobs of several hours of
+# simulator time in all. Each log ends with its measured figure.
+targets:
+	python3 dv/run_tests.py --list dv/targets.list --build $(BUILD)/targets --jobs $(JOBS) \
 	  --seed $(SEED) --only '$(ONLY)'
 
 # SYNTHESIS LINT
