@@ -6,6 +6,7 @@ set libs {}
 set includes {}
 set defines {}
 set boxes {}
+set keeps {}
 set sources {}
 
 # ARGUMENTS
@@ -22,6 +23,7 @@ while {$index < [llength $argv]} {
     -include  { lappend includes $value }
     -define   { lappend defines $value }
     -blackbox { lappend boxes $value }
+    -keep     { lappend keeps $value }
     -- {
       set sources [lrange $argv [expr {$index + 1}] end]
       break
@@ -60,6 +62,11 @@ foreach name $boxes {
   lappend options -blackbox $name
 }
 read_rtl {*}$options {*}$sources
+
+# Kept modules are built once for all their places, with their own ports.
+if {[llength $keeps] > 0} {
+  set_keep_hierarchy -ports {*}$keeps
+}
 set_design_rules -same_polarity
 read_sdc $sdc
 
