@@ -75,7 +75,8 @@ elab:
 synth:
 	@SYNTH_RUN='$(SYNTH_RUN)' python3 syn/run_synth.py --build $(BUILD)/synth \
 	  --threads $(SYNTH_THREADS) --only '$(ONLY)'; status=$$?; \
-	python3 syn/read_reports.py --build $(BUILD)/synth --only '$(ONLY)' && exit $$status
+	python3 syn/read_reports.py --build $(BUILD)/synth --only '$(ONLY)' \
+	  --rst $(BUILD)/synth/tables.rst && exit $$status
 
 # PROTOCOL MODELS (outside CI)
 model:

@@ -44,12 +44,27 @@ def parse(path, fields, endpoints=None):
     return values
 
 
+def write_rst(path, header, rows, details):
+    lines = [".. list-table::", "   :header-rows: 1", ""]
+    for row in [header] + rows:
+        lines += [f"   {'*' if i == 0 else ' '} - {value}" for i, value in enumerate(row)]
+    lines += ["", ".. list-table::", "   :header-rows: 1", "",
+              "   * - Unit", "     - Slack ps", "     - Endpoints", "     - Start", "     - End"]
+    for line in details:
+        unit, slack, count, start, _, end = line.split()
+        lines += [f"   * - {unit}", f"     - {slack}", f"     - {count}",
+                  f"     - ``{start}``", f"     - ``{end}``"]
+    with open(path, "w", encoding="utf-8") as handle:
+        handle.write("\n".join(lines) + "\n")
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--units", default="syn/units.list")
     parser.add_argument("--build", required=True)
     parser.add_argument("--only", default=".")
     parser.add_argument("--paths", type=int, default=5)
+    parser.add_argument("--rst", help="also write the tables as reStructuredText")
     args = parser.parse_args()
 
     rows, details = [], []
@@ -79,6 +94,8 @@ def main():
     if details:
         print("\nworst failing groups of registers (slack, endpoints, start, end):")
         print("\n".join(details))
+    if args.rst:
+        write_rst(args.rst, header, rows, details)
     if any(row[2] == "failed" for row in rows):
         sys.exit(1)
 

@@ -18,11 +18,11 @@ def read_units(path):
         if not line:
             continue
         fields = [field.strip() for field in line.split("|")]
-        if len(fields) != 5:
-            sys.exit(f"{path}:{number}: expected 5 fields, got {len(fields)}")
-        name, module, source, copies, boxes = fields
+        if len(fields) != 6:
+            sys.exit(f"{path}:{number}: expected 6 fields, got {len(fields)}")
+        name, module, source, copies, boxes, keeps = fields
         units.append(dict(name=name, module=module, source=source, copies=int(copies),
-                          boxes=boxes.split()))
+                          boxes=boxes.split(), keeps=keeps.split()))
     return units
 
 
@@ -68,6 +68,8 @@ def run_unit(unit, args, libraries, includes, sources):
         command += ["-define", define]
     for box in unit["boxes"]:
         command += ["-blackbox", box]
+    for module in unit["keeps"]:
+        command += ["-keep", module]
     command += ["--"] + sources + [args.types, top_file]
 
     start = time.monotonic()
