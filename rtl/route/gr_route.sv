@@ -12,15 +12,13 @@ module gr_route #(
 ) (
     input  logic                                                clk,
     input  logic                                                rst_n,
-    /* verilator lint_off UNUSEDSIGNAL */
-    // Every slice unit gets its port number; the lookup itself does not need it.
     input  logic        [   PORT_W-1:0]                         port_index,
-    /* verilator lint_on UNUSEDSIGNAL */
     /* verilator lint_off UNUSEDSIGNAL */
     // Only identity, port types and enables of the shared configuration are used here.
     input  csr_cfg_t                                            cfg,
-    /* verilator lint_on UNUSEDSIGNAL */
+    // Of the shadowed registers only the route modes, UGAL biases and list lengths are used.
     input  csr_shadow_t [          1:0]                         shadow,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  rt_wr_t                                              rt_wr,
     input  logic                                                swap,
     output logic                                                swap_busy,
@@ -35,7 +33,7 @@ module gr_route #(
   import gr_pkg::*;
 
   // SIZES
-  localparam int unsigned TABLES = 3;
+  localparam int unsigned TABLES = 4;  // group, switch, endpoint, intermediate-group list
   localparam int unsigned INDEX_W = GR_TABLE_INDEX_W;
   localparam int unsigned RAM_ADDR_W = INDEX_W + 1;  // {bank, index}
   localparam int unsigned ENTRY_W = $bits(gr_route_entry_t);
@@ -54,14 +52,17 @@ module gr_route #(
     case (table_number)
       GR_TABLE_GROUP:  return CFG.group_entries;
       GR_TABLE_SWITCH: return CFG.switch_entries;
+      GR_TABLE_UGAL:   return GR_UGAL_LIST;
       default:         return CFG.endpoint_entries;
     endcase
   endfunction
 
-  localparam int unsigned MAX_ENTRIES =
+  localparam int unsigned ROUTE_ENTRIES =
       (CFG.group_entries > CFG.switch_entries) ?
       ((CFG.group_entries > CFG.endpoint_entries) ? CFG.group_entries : CFG.endpoint_entries) :
       ((CFG.switch_entries > CFG.endpoint_entries) ? CFG.switch_entries : CFG.endpoint_entries);
+  localparam int unsigned MAX_ENTRIES =
+      (ROUTE_ENTRIES > GR_UGAL_LIST) ? ROUTE_ENTRIES : GR_UGAL_LIST;
 
   if (MAX_ENTRIES > (1 << INDEX_W)) begin : g_bad_entries
     $error("gr_route: a table has more entries than the register index can address");
@@ -76,6 +77,8 @@ module gr_route #(
   endfunction
 
   // TABLE RAMS
+  // The table errors are corrected in the wrappers and not counted, and the walk below
+  // clears the tables, so the wrappers' own status outputs are left unused.
   logic            [TABLES-1:0] ram_rd_en;
   ram_addr_t       [TABLES-1:0] ram_rd_addr;
   gr_route_entry_t [TABLES-1:0] ram_rd_data;
@@ -88,23 +91,81 @@ module gr_route #(
     localparam int unsigned ADDR_W = gr_clog2(DEPTH);
 
     logic [ENTRY_W-1:0] rd_word;
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic [        1:0] rd_err;
+    logic [        1:0] scrub_err;
+    logic               scrub_hold;
+    logic               ram_init_done;
+    /* verilator lint_on UNUSEDSIGNAL */
 
     gr_ram_1r1w #(
         .DEPTH(DEPTH),
         .WIDTH(ENTRY_W)
     ) u_ram (
-        .clk    (clk),
-        .rst_n  (rst_n),
-        .wr_en  (ram_wr_en[t]),
-        .wr_addr(ADDR_W'({ram_wr_addr[t][INDEX_W], ram_wr_addr[t][ADDR_W-2:0]})),
-        .wr_data(ram_wr_data[t]),
-        .rd_en  (ram_rd_en[t]),
-        .rd_addr(ADDR_W'({ram_rd_addr[t][INDEX_W], ram_rd_addr[t][ADDR_W-2:0]})),
-        .rd_data(rd_word)
+        .clk           (clk),
+        .rst_n         (rst_n),
+        .wr_en         (ram_wr_en[t]),
+        .wr_addr       (ADDR_W'({ram_wr_addr[t][INDEX_W], ram_wr_addr[t][ADDR_W-2:0]})),
+        .wr_data       (ram_wr_data[t]),
+        .rd_en         (ram_rd_en[t]),
+        .rd_addr       (ADDR_W'({ram_rd_addr[t][INDEX_W], ram_rd_addr[t][ADDR_W-2:0]})),
+        .rd_data       (rd_word),
+        .rd_err        (rd_err),
+        .scrub_en      (1'b0),
+        .scrub_interval('0),
+        .scrub_err     (scrub_err),
+        .scrub_hold    (scrub_hold),
+        .init_done     (ram_init_done)
     );
 
     assign ram_rd_data[t] = rd_word;
   end
+
+  // DRAW RAM
+  // A second copy of the group table's valid bit and primary port, read one cycle after the
+  // lookup at the drawn group. It is written with the group table and copied from its read
+  // data, so its read port serves only the UGAL check.
+  typedef struct packed {
+    logic                       valid;
+    logic [GR_TABLE_PORT_W-1:0] primary;
+  } draw_entry_t;
+
+  localparam int unsigned DRAW_DEPTH = 2 * CFG.group_entries;
+  localparam int unsigned DRAW_ADDR_W = gr_clog2(DRAW_DEPTH);
+
+  logic              draw_rd_en;
+  ram_addr_t         draw_rd_addr;
+  draw_entry_t       draw_rd_data;
+  logic              draw_wr_en;
+  ram_addr_t         draw_wr_addr;
+  draw_entry_t       draw_wr_data;
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic        [1:0] draw_rd_err;
+  logic        [1:0] draw_scrub_err;
+  logic              draw_scrub_hold;
+  logic              draw_init_done;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  gr_ram_1r1w #(
+      .DEPTH(DRAW_DEPTH),
+      .WIDTH($bits(draw_entry_t))
+  ) u_draw_ram (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .wr_en         (draw_wr_en),
+      .wr_addr       (DRAW_ADDR_W'({draw_wr_addr[INDEX_W], draw_wr_addr[DRAW_ADDR_W-2:0]})),
+      .wr_data       (draw_wr_data),
+      .rd_en         (draw_rd_en),
+      .rd_addr       (DRAW_ADDR_W'({draw_rd_addr[INDEX_W], draw_rd_addr[DRAW_ADDR_W-2:0]})),
+      .rd_data       (draw_rd_data),
+      .rd_err        (draw_rd_err),
+      .scrub_en      (1'b0),
+      .scrub_interval('0),
+      .scrub_err     (draw_scrub_err),
+      .scrub_hold    (draw_scrub_hold),
+      .init_done     (draw_init_done)
+  );
 
   // BANK STATE
   logic      active_q;
@@ -118,6 +179,57 @@ module gr_route #(
   logic      stale_in_flight;
 
   assign lookup_bank = swap ? !active_q : active_q;
+
+  // DRAW
+  // A 16-bit LFSR advanced eight steps per cycle gives a fresh byte every cycle; the port
+  // number is folded in so that ports draw different groups. The byte times the list length
+  // of each bank is registered, so a request only picks the bank's index.
+  localparam int unsigned LFSR_W = 16;
+  localparam logic [LFSR_W-1:0] LFSR_SEED = 16'hACE1;
+
+  typedef logic [GR_UGAL_COUNT_W-1:0] count_t;
+
+  function automatic logic [LFSR_W-1:0] lfsr_advance(logic [LFSR_W-1:0] state);
+    logic [LFSR_W-1:0] next;
+    next = state;
+    for (int step = 0; step < 8; step++) begin
+      next = {next[LFSR_W-2:0], next[15] ^ next[13] ^ next[12] ^ next[10]};
+    end
+    return next;
+  endfunction
+
+  // A length of 0 acts as 1, and lengths above the list size are taken as the list size.
+  function automatic count_t list_length(count_t count);
+    if (count == '0) begin
+      return count_t'(1);
+    end else if (32'(count) > GR_UGAL_LIST) begin
+      return count_t'(GR_UGAL_LIST);
+    end
+    return count;
+  endfunction
+
+  logic   [LFSR_W-1:0] lfsr_q;
+  logic   [       7:0] draw_byte;
+  index_t [       1:0] draw_index_q;
+
+  assign draw_byte = lfsr_q[7:0] ^ 8'(port_index);
+
+  count_t incoming_count;
+
+  assign incoming_count = shadow[!active_q].ugal_count;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lfsr_q       <= LFSR_SEED;
+      draw_index_q <= '0;
+    end else begin
+      lfsr_q <= lfsr_advance(lfsr_q);
+      for (int b = 0; b < 2; b++) begin
+        draw_index_q[b] <=
+            index_t'(({9'd0, draw_byte} * 17'(list_length(shadow[b].ugal_count))) >> 8);
+      end
+    end
+  end
 
   // STAGE 0: REQUEST AND TABLE READ
   /* verilator lint_off UNUSEDSIGNAL */
@@ -161,9 +273,26 @@ module gr_route #(
   assign adaptive = leave_group && !profile.ordered &&
       ((profile.mode == GR_ROUTE_ADAPTIVE) || (profile.mode == GR_ROUTE_UGAL));
 
+  // UGAL decides only packets that enter on an endpoint port, lack the flag and leave the group.
+  logic                 ugal;
+  logic [GR_BIAS_W-1:0] bias;
+
+  assign ugal = leave_group && !hdr.nonmin && !profile.ordered &&
+      (profile.mode == GR_ROUTE_UGAL) && (cfg.port_type[port_index] == GR_PORT_ENDPOINT);
+
+  always_comb begin
+    bias = '0;
+    for (int c = 0; c < CFG.classes; c++) begin
+      if (32'(hdr.cls) == c) begin
+        bias = shadow[lookup_bank].ugal_bias[c];
+      end
+    end
+  end
+
   assign lookup_index[GR_TABLE_GROUP] = index_t'(route_group);
   assign lookup_index[GR_TABLE_SWITCH] = index_t'(hdr.dst_switch);
   assign lookup_index[GR_TABLE_ENDPOINT] = index_t'(hdr.dst_endpoint);
+  assign lookup_index[GR_TABLE_UGAL] = draw_index_q[lookup_bank];
 
   logic                       s1_valid_q;
   logic                       s1_bank_q;
@@ -175,6 +304,9 @@ module gr_route #(
   logic                       s1_phase_last_q;
   logic                       s1_nonmin_q;
   logic      [GR_GROUP_W-1:0] s1_inter_group_q;
+  logic                       s1_ugal_q;
+  logic      [ GR_BIAS_W-1:0] s1_bias_q;
+  logic      [GR_GROUP_W-1:0] s1_dst_group_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -196,6 +328,9 @@ module gr_route #(
       s1_phase_last_q  <= (32'(hdr.hop_phase) == LAST_PHASE);
       s1_nonmin_q      <= via_inter;
       s1_inter_group_q <= hdr.inter_group;
+      s1_ugal_q        <= ugal;
+      s1_bias_q        <= bias;
+      s1_dst_group_q   <= hdr.dst_group;
     end
   end
 
@@ -209,6 +344,13 @@ module gr_route #(
   assign s1_alternate_ok = s1_adaptive_q && (32'(s1_entry.alternate) < CFG.ports) &&
       (s1_entry.alternate != s1_entry.primary);
 
+  // The drawn group's entry is read from the bank the packet latched.
+  logic [GR_GROUP_W-1:0] s1_draw_group;
+
+  assign s1_draw_group = ram_rd_data[GR_TABLE_UGAL].primary;
+  assign draw_rd_en    = s1_valid_q && s1_ugal_q;
+  assign draw_rd_addr  = {s1_bank_q, index_t'(s1_draw_group)};
+
   logic                   s2_valid_q;
   logic                   s2_bank_q;
   logic                   s2_hit_q;
@@ -220,6 +362,10 @@ module gr_route #(
   logic                   s2_phase_last_q;
   logic                   s2_nonmin_q;
   logic  [GR_GROUP_W-1:0] s2_inter_group_q;
+  logic                   s2_ugal_q;
+  logic  [ GR_BIAS_W-1:0] s2_bias_q;
+  logic  [GR_GROUP_W-1:0] s2_draw_group_q;
+  logic                   s2_draw_local_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -242,6 +388,10 @@ module gr_route #(
       s2_phase_last_q   <= s1_phase_last_q;
       s2_nonmin_q       <= s1_nonmin_q;
       s2_inter_group_q  <= s1_inter_group_q;
+      s2_ugal_q         <= s1_ugal_q;
+      s2_bias_q         <= s1_bias_q;
+      s2_draw_group_q   <= s1_draw_group;
+      s2_draw_local_q   <= (s1_draw_group == cfg.own_group) || (s1_draw_group == s1_dst_group_q);
     end
   end
 
@@ -254,6 +404,16 @@ module gr_route #(
   assign alternate_depth = depth[s2_alternate_q];
   assign use_alternate   = s2_alternate_ok_q && (alternate_depth < primary_depth);
 
+  // UGAL candidate: the drawn group's primary port and its depth.
+  logic                   draw_ok;
+  port_t                  draw_port;
+  logic  [GR_DEPTH_W-1:0] draw_depth;
+
+  assign draw_ok    = draw_rd_data.valid && (32'(draw_rd_data.primary) < CFG.ports) &&
+      !s2_draw_local_q;
+  assign draw_port = port_t'(draw_rd_data.primary);
+  assign draw_depth = depth[draw_port];
+
   logic                   s3_valid_q;
   logic                   s3_bank_q;
   logic                   s3_hit_q;
@@ -263,6 +423,12 @@ module gr_route #(
   logic                   s3_phase_last_q;
   logic                   s3_nonmin_q;
   logic  [GR_GROUP_W-1:0] s3_inter_group_q;
+  logic  [ GR_BIAS_W-1:0] s3_bias_q;
+  logic  [GR_GROUP_W-1:0] s3_draw_group_q;
+  logic                   s3_draw_ok_q;
+  port_t                  s3_draw_port_q;
+  logic  [GR_DEPTH_W-1:0] s3_min_depth_q;
+  logic  [GR_DEPTH_W-1:0] s3_draw_depth_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -283,18 +449,34 @@ module gr_route #(
       s3_phase_last_q  <= s2_phase_last_q;
       s3_nonmin_q      <= s2_nonmin_q;
       s3_inter_group_q <= s2_inter_group_q;
+      s3_bias_q        <= s2_bias_q;
+      s3_draw_group_q  <= s2_draw_group_q;
+      s3_draw_ok_q     <= s2_ugal_q && draw_ok;
+      s3_draw_port_q   <= draw_port;
+      s3_min_depth_q   <= use_alternate ? alternate_depth : primary_depth;
+      s3_draw_depth_q  <= draw_depth;
     end
   end
 
-  // STAGE 3: PORT CHECKS
+  // STAGE 3: UGAL DECISION AND PORT CHECKS
+  // A miss on the minimal entry leaves no q_min, so such a packet is dropped as a miss.
+  logic                   take_nonmin;
+  logic  [GR_DEPTH_W+1:0] nonmin_limit;
+  port_t                  out_port;
+
+  assign nonmin_limit = {1'b0, s3_draw_depth_q, 1'b0} + (GR_DEPTH_W + 2)'(s3_bias_q);
+  assign take_nonmin  = s3_draw_ok_q && s3_hit_q &&
+      ((GR_DEPTH_W + 2)'(s3_min_depth_q) > nonmin_limit);
+  assign out_port = take_nonmin ? s3_draw_port_q : s3_port_q;
+
   logic     port_global;
   logic     phase_drop;
   logic     port_disabled;
   gr_drop_e cause;
 
-  assign port_global   = (cfg.port_type[s3_port_q] == GR_PORT_GLOBAL);
+  assign port_global   = (cfg.port_type[out_port] == GR_PORT_GLOBAL);
   assign phase_drop    = s3_phase_over_q || (port_global && s3_phase_last_q);
-  assign port_disabled = !cfg.port_en[s3_port_q];
+  assign port_disabled = !cfg.port_en[out_port];
 
   always_comb begin
     if (!s3_hit_q) begin
@@ -314,10 +496,10 @@ module gr_route #(
       if (s3_valid_q) begin
         rsp.drop        <= !s3_hit_q || phase_drop || port_disabled;
         rsp.cause       <= cause;
-        rsp.port        <= s3_hit_q ? s3_port_q : '0;
+        rsp.port        <= s3_hit_q ? out_port : '0;
         rsp.vc          <= s3_vc_q;
-        rsp.nonmin      <= s3_nonmin_q;
-        rsp.inter_group <= s3_inter_group_q;
+        rsp.nonmin      <= s3_nonmin_q || take_nonmin;
+        rsp.inter_group <= take_nonmin ? s3_draw_group_q : s3_inter_group_q;
       end
     end
   end
@@ -480,6 +662,17 @@ module gr_route #(
     end
   end
 
+  // DRAW RAM WRITE PORT
+  // Written with every group table write, including the walk and the copy.
+  always_comb begin
+    draw_wr_en = ram_wr_en[GR_TABLE_GROUP];
+    draw_wr_addr = ram_wr_addr[GR_TABLE_GROUP];
+    draw_wr_data = '{
+        valid: ram_wr_data[GR_TABLE_GROUP].valid,
+        primary: ram_wr_data[GR_TABLE_GROUP].primary
+    };
+  end
+
   // ASSERTIONS
   a_req_spacing :
   assert property (@(posedge clk) disable iff (!rst_n) req.valid |=> !req.valid)
@@ -519,6 +712,16 @@ module gr_route #(
   a_rd_port_single_user :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0({req.valid, csr_rd, copy_rd}))
   else $error("gr_route: two users on the table read port");
+
+  a_draw_read_lookup :
+  assert property (@(posedge clk) disable iff (!rst_n) draw_rd_en |-> s1_valid_q)
+  else $error("gr_route: draw RAM read without a lookup");
+
+  // The list length of the bank a swap activates must have settled a cycle earlier, because
+  // the draw index of each bank is registered.
+  a_count_settled :
+  assert property (@(posedge clk) disable iff (!rst_n) swap |-> $stable(incoming_count))
+  else $error("gr_route: list length changed in the cycle before a swap");
 
   a_copy_after_init :
   assert property (@(posedge clk) disable iff (!rst_n) copy_active_q |-> init_done)

@@ -82,20 +82,28 @@ module tb;
   endfunction
 
   // MODEL STATE
-  gr_route_entry_t   model_table  [2][3] [256];
-  logic              model_written[2][3] [256];
-  gr_class_profile_t model_profile[2][4];
+  localparam int TABLES = 4;  // group, switch, endpoint, intermediate-group list
+  localparam int LIST = 3;
+
+  gr_route_entry_t   model_table  [2] [TABLES] [256];
+  logic              model_written[2] [TABLES] [256];
+  gr_class_profile_t model_profile[2] [     4];
+  int                model_bias   [2] [     4];
+  int                model_count  [2];
   logic              model_active;
 
   function automatic int unsigned entries_of(int table_number);
     case (table_number)
       0: return CFG.group_entries;
       1: return CFG.switch_entries;
-      default: return CFG.endpoint_entries;
+      2: return CFG.endpoint_entries;
+      default: return GR_UGAL_LIST;
     endcase
   endfunction
 
-  // Expected response, from the routing rules alone.
+  // Expected response, from the routing rules alone. A UGAL packet may take the minimal
+  // route when some listed group routes it minimally (allow_min), or the non-minimal route
+  // through any listed group g with allow_nonmin[g], whose outcome is given per group.
   typedef struct {
     logic     drop;
     gr_drop_e cause;
@@ -103,7 +111,16 @@ module tb;
     int       vc;
     logic     nonmin;
     int       inter_group;
+    logic     ugal;
+    logic     allow_min;
+    bit       allow_nonmin[256];
+    int       nonmin_port[256];
+    logic     nonmin_drop[256];
+    gr_drop_e nonmin_cause[256];
   } expect_t;
+
+  // The port whose type decides whether a packet enters from an endpoint.
+  localparam int IN_PORT = 1;
 
   function automatic expect_t model_route(gr_hdr_t hdr, logic bank,
                                           logic [PORTS-1:0][GR_DEPTH_W-1:0] depth_now);
@@ -146,6 +163,12 @@ module tb;
       entry = model_table[bank][2][hdr.dst_endpoint];
     end
 
+    result.ugal = !hdr.nonmin && hdr.dst_group != cfg.own_group && hdr.cls < CFG.classes &&
+        !profile.ordered && profile.mode == GR_ROUTE_UGAL &&
+        cfg.port_type[IN_PORT] == GR_PORT_ENDPOINT;
+    result.allow_min = 1'b1;
+    foreach (result.allow_nonmin[g]) result.allow_nonmin[g] = 1'b0;
+
     port = entry.primary;
     alt  = entry.alternate;
     if (!entry.valid || port >= PORTS) begin
@@ -157,21 +180,56 @@ module tb;
       port = alt;
     end
     result.port = port;
-    if (hdr.cls >= CFG.classes || hdr.hop_phase > LAST_PHASE ||
-        (cfg.port_type[port] == GR_PORT_GLOBAL && hdr.hop_phase == LAST_PHASE)) begin
-      result.drop  = 1'b1;
-      result.cause = GR_DROP_PHASE;
-    end else if (!cfg.port_en[port]) begin
-      result.drop  = 1'b1;
-      result.cause = GR_DROP_DISABLED;
+    result.drop = port_drop(hdr, port, result.cause);
+
+    // UGAL: every listed group either routes the packet minimally or offers its own route.
+    if (result.ugal) begin
+      int count;
+      count = (model_count[bank] == 0) ? 1 : (model_count[bank] > 256) ? 256 : model_count[bank];
+      result.allow_min = 1'b0;
+      for (int i = 0; i < count; i++) begin
+        int              group;
+        gr_route_entry_t via;
+        group = model_table[bank][LIST][i].primary;
+        via   = model_table[bank][0][group];
+        if (group != cfg.own_group && group != hdr.dst_group && via.valid && via.primary < PORTS &&
+            depth_now[port] > 2 * depth_now[via.primary] + model_bias[bank][hdr.cls]) begin
+          result.allow_nonmin[group] = 1'b1;
+          result.nonmin_port[group]  = via.primary;
+          result.nonmin_drop[group]  = port_drop(hdr, via.primary, result.nonmin_cause[group]);
+        end else begin
+          result.allow_min = 1'b1;
+        end
+      end
     end
     return result;
   endfunction
 
+  function automatic logic port_drop(gr_hdr_t hdr, int port, output gr_drop_e cause);
+    cause = GR_DROP_ERR;
+    if (hdr.cls >= CFG.classes || hdr.hop_phase > LAST_PHASE ||
+        (cfg.port_type[port] == GR_PORT_GLOBAL && hdr.hop_phase == LAST_PHASE)) begin
+      cause = GR_DROP_PHASE;
+      return 1'b1;
+    end else if (!cfg.port_en[port]) begin
+      cause = GR_DROP_DISABLED;
+      return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic logic any_nonmin(expect_t want);
+    foreach (want.allow_nonmin[g]) if (want.allow_nonmin[g]) return 1'b1;
+    return 1'b0;
+  endfunction
+
   // RESPONSE SCOREBOARD
-  expect_t         pending_expect   [$];
-  longint unsigned pending_cycle    [$];
-  int              observed_latency;
+  expect_t pending_expect[$];
+  longint unsigned pending_cycle[$];
+  int observed_latency;
+  int drawn[256];  // non-minimal decisions per intermediate group
+  int ugal_minimal;  // UGAL packets routed minimally
+  int ugal_nonmin;
 
   always @(posedge clk) begin
     if (rst_n && rsp.valid) begin
@@ -189,6 +247,22 @@ module tb;
           observed_latency = latency;
         end
         check(latency == observed_latency, $sformatf("latency %0d changed", latency));
+        if (want.ugal && rsp.nonmin) begin
+          int group;
+          group = int'(rsp.inter_group);
+          ugal_nonmin++;
+          drawn[group]++;
+          check(want.allow_nonmin[group], $sformatf(
+                "non-minimal through group %0d, which may not be taken", group));
+          want.drop = want.nonmin_drop[group];
+          want.cause = want.nonmin_cause[group];
+          want.port = want.nonmin_port[group];
+          want.nonmin = 1'b1;
+          want.inter_group = group;
+        end else if (want.ugal) begin
+          ugal_minimal++;
+          check(want.allow_min, "minimal route although every listed group takes the packet");
+        end
         check(rsp.drop == want.drop, $sformatf("drop %0b want %0b", rsp.drop, want.drop));
         if (want.drop) begin
           check(rsp.cause == want.cause, $sformatf(
@@ -248,7 +322,7 @@ module tb;
   // Flip the banks; the new shadow starts as a copy of the new active bank.
   function automatic void model_swap();
     model_active = !model_active;
-    for (int t = 0; t < 3; t++) begin
+    for (int t = 0; t < TABLES; t++) begin
       for (int i = 0; i < 256; i++) begin
         model_table[!model_active][t][i]   = model_table[model_active][t][i];
         model_written[!model_active][t][i] = model_written[model_active][t][i];
@@ -256,14 +330,18 @@ module tb;
     end
     for (int c = 0; c < 4; c++) begin
       model_profile[!model_active][c] = model_profile[model_active][c];
+      model_bias[!model_active][c]    = model_bias[model_active][c];
     end
+    model_count[!model_active] = model_count[model_active];
   endfunction
 
   task automatic drive_profiles();
     for (int b = 0; b < 2; b++) begin
       for (int c = 0; c < CFG.classes; c++) begin
         shadow[b].class_profile[c] = model_profile[b][c];
+        shadow[b].ugal_bias[c]     = GR_BIAS_W'(model_bias[b][c]);
       end
+      shadow[b].ugal_count = GR_UGAL_COUNT_W'(model_count[b]);
     end
   endtask
 
@@ -338,6 +416,11 @@ module tb;
   // RANDOM STIMULUS
   function automatic gr_route_entry_t random_entry(int table_number);
     gr_route_entry_t entry;
+    if (table_number == LIST) begin
+      entry = '0;
+      entry.primary = 8'($urandom_range(0, 15));
+      return entry;
+    end
     entry.valid = ($urandom_range(0, 9) != 0);
     entry.primary = ($urandom_range(0, 19) == 0) ? 8'($urandom_range(PORTS, 255)) :
         8'($urandom_range(0, PORTS - 1));
@@ -382,7 +465,10 @@ module tb;
     for (int c = 0; c < CFG.classes; c++) begin
       model_profile[!model_active][c].ordered = ($urandom_range(0, 3) == 0);
       model_profile[!model_active][c].mode    = gr_route_mode_e'($urandom_range(0, 2));
+      model_bias[!model_active][c]            = $urandom_range(0, 15);
     end
+    model_count[!model_active] = ($urandom_range(0, 3) == 0) ? $urandom_range(0, 300) :
+        $urandom_range(0, 4);
     drive_profiles();
   endtask
 
@@ -593,6 +679,238 @@ module tb;
     end
   endtask
 
+  // UGAL CASES
+  // The input port is an endpoint port, group 20 is the destination with port 5 as its only
+  // minimal port, and groups 30 to 32 lead to port 6, which is global.
+  localparam int DST = 20;
+  localparam int MIN_PORT = 5;
+  localparam int VIA_PORT = 6;
+
+  task automatic commit_shadow();
+    drive_profiles();
+    do_swap();
+    wait_not_busy();
+  endtask
+
+  task automatic set_list(int groups[$], int count);
+    foreach (groups[i]) begin
+      table_write(LIST, i, '{valid: 1'b0, alternate: 8'd0, primary: 8'(groups[i])});
+    end
+    model_count[!model_active] = count;
+  endtask
+
+  task automatic clear_draws();
+    foreach (drawn[g]) drawn[g] = 0;
+    ugal_minimal = 0;
+    ugal_nonmin  = 0;
+  endtask
+
+  // Outcome 0 must be minimal, 1 must be non-minimal, 2 may be either and both must be seen.
+  task automatic ugal_case(gr_hdr_t hdr, int count, int outcome, string name);
+    expect_t predicted;
+    predicted = model_route(hdr, model_active, depth);
+    check(predicted.ugal && (outcome == 0 ? (predicted.allow_min && !any_nonmin(predicted
+          )) : outcome == 1 ? (!predicted.allow_min && any_nonmin(predicted
+          )) : (predicted.allow_min && any_nonmin(predicted))), $sformatf(
+          "UGAL case setup: %s", name));
+    clear_draws();
+    for (int n = 0; n < count; n++) send(hdr);
+    drain();
+    check(
+        outcome == 1 ? ugal_nonmin == count : outcome == 0 ? ugal_minimal == count :
+              ugal_nonmin > 0 && ugal_minimal > 0,
+        $sformatf("%s: %0d minimal, %0d non-minimal", name, ugal_minimal, ugal_nonmin));
+  endtask
+
+  task automatic ugal_cases();
+    gr_hdr_t hdr;
+    expect_t phase_case;
+
+    cfg.own_group  = 8'd5;
+    cfg.own_switch = 6'd3;
+    for (int p = 0; p < PORTS; p++) begin
+      cfg.port_en[p]   = 1'b1;
+      cfg.port_type[p] = GR_PORT_LOCAL;
+    end
+    cfg.port_type[IN_PORT]  = GR_PORT_ENDPOINT;
+    cfg.port_type[VIA_PORT] = GR_PORT_GLOBAL;
+    for (int c = 0; c < 4; c++) begin
+      model_profile[!model_active][c] = '{ordered: 1'b0, mode: GR_ROUTE_UGAL};
+      model_bias[!model_active][c]    = 0;
+    end
+    model_profile[!model_active][0] = '{ordered: 1'b0, mode: GR_ROUTE_DET};
+    model_profile[!model_active][2] = '{ordered: 1'b1, mode: GR_ROUTE_UGAL};
+    table_write(0, DST, '{valid: 1'b1, alternate: 8'(MIN_PORT), primary: 8'(MIN_PORT)});
+    for (int g = 30; g <= 32; g++) begin
+      table_write(0, g, '{valid: 1'b1, alternate: 8'(VIA_PORT), primary: 8'(VIA_PORT)});
+    end
+    table_write(0, 33, '{valid: 1'b0, alternate: 8'd7, primary: 8'd7});
+    table_write(0, 34, '{valid: 1'b1, alternate: 8'd7, primary: 8'(PORTS)});
+    table_write(0, 35, '{valid: 1'b1, alternate: 8'd7, primary: 8'd7});
+    set_list('{30, 31, 32}, 3);
+    commit_shadow();
+
+    foreach (depth[p]) depth[p] = 4'd0;
+    depth[MIN_PORT] = 4'd15;
+    depth[VIA_PORT] = 4'd1;
+    hdr             = '0;
+    hdr.dst_group   = 8'(DST);
+    hdr.cls         = 2'd1;
+
+    // Every listed group is drawn, and nothing else.
+    ugal_case(hdr, 90, 1, "deep minimal port, three listed groups");
+    check(drawn[30] > 0 && drawn[31] > 0 && drawn[32] > 0 && ugal_nonmin == 90, $sformatf(
+          "draws %0d %0d %0d of 90", drawn[30], drawn[31], drawn[32]));
+
+    // Threshold q_min > 2 q_nonmin + bias, on both sides of it
+    for (int c = 0; c < 4; c++) model_bias[!model_active][c] = 0;
+    for (int bias = 0; bias <= 9; bias += 3) begin
+      model_bias[!model_active][1] = bias;
+      commit_shadow();
+      for (int nonmin_depth = 0; nonmin_depth <= 4; nonmin_depth++) begin
+        int limit;
+        limit = 2 * nonmin_depth + bias;
+        if (limit > 15) continue;
+        depth[VIA_PORT] = 4'(nonmin_depth);
+        depth[MIN_PORT] = 4'(limit);
+        ugal_case(hdr, 4, 0, $sformatf("q_min %0d at the limit, bias %0d", limit, bias));
+        if (limit < 15) begin
+          depth[MIN_PORT] = 4'(limit + 1);
+          ugal_case(hdr, 4, 1, $sformatf("q_min %0d above the limit, bias %0d", limit + 1, bias));
+        end
+      end
+    end
+    model_bias[!model_active][1] = 0;
+    depth[MIN_PORT] = 4'd15;
+    depth[VIA_PORT] = 4'd0;
+
+    // Own, destination and unusable groups route minimally.
+    set_list('{5}, 1);
+    commit_shadow();
+    ugal_case(hdr, 8, 0, "drawn group is the own group");
+    set_list('{DST}, 1);
+    commit_shadow();
+    ugal_case(hdr, 8, 0, "drawn group is the destination group");
+    set_list('{33}, 1);
+    commit_shadow();
+    ugal_case(hdr, 8, 0, "drawn group has an invalid entry");
+    set_list('{34}, 1);
+    commit_shadow();
+    ugal_case(hdr, 8, 0, "drawn group names a port outside the build");
+    set_list('{30, 33}, 2);
+    commit_shadow();
+    ugal_case(hdr, 60, 2, "one usable and one invalid group");
+    check(drawn[33] == 0, "an invalid group taken");
+
+    // Short lists: only the first entries are drawn, and a length of 0 acts as 1.
+    set_list('{30, 31, 32, 35}, 0);
+    commit_shadow();
+    ugal_case(hdr, 40, 1, "list length 0");
+    check(drawn[30] == 40, "a length of 0 draws only the first entry");
+    model_count[!model_active] = 2;
+    commit_shadow();
+    ugal_case(hdr, 60, 1, "list length 2");
+    check(drawn[30] > 0 && drawn[31] > 0 && drawn[30] + drawn[31] == 60,
+          "a length of 2 draws only the first two entries");
+    model_count[!model_active] = 4;
+    commit_shadow();
+    ugal_case(hdr, 80, 1, "list length 4");
+    check(drawn[35] > 0 && drawn[35] < 80, "the fourth entry is drawn");
+
+    // Classes and packets that UGAL leaves alone
+    model_count[!model_active] = 1;
+    commit_shadow();
+    hdr.cls = 2'd2;
+    expect_case(hdr, 1'b0, GR_DROP_ERR, MIN_PORT, "ordered UGAL class stays deterministic");
+    hdr.cls = 2'd0;
+    expect_case(hdr, 1'b0, GR_DROP_ERR, MIN_PORT, "deterministic class ignores UGAL");
+    hdr.cls = 2'd1;
+    cfg.port_type[IN_PORT] = GR_PORT_LOCAL;
+    expect_case(hdr, 1'b0, GR_DROP_ERR, MIN_PORT, "packet from a local port routes minimally");
+    cfg.port_type[IN_PORT] = GR_PORT_ENDPOINT;
+    hdr.nonmin             = 1'b1;
+    hdr.inter_group        = 8'd31;
+    expect_case(hdr, 1'b0, GR_DROP_ERR, VIA_PORT, "flagged packet follows its intermediate group");
+    hdr.nonmin       = 1'b0;
+    hdr.dst_group    = 8'd5;
+    hdr.dst_switch   = 6'd3;
+    hdr.dst_endpoint = 6'd6;
+    expect_case(hdr, 1'b0, GR_DROP_ERR, 6, "packet for the own group is not decided");
+
+    // The global hop of a non-minimal packet at the last hop phase is dropped.
+    if (LAST_PHASE > 0) begin
+      hdr           = '0;
+      hdr.dst_group = 8'(DST);
+      hdr.cls       = 2'd1;
+      hdr.hop_phase = 2'(LAST_PHASE);
+      ugal_case(hdr, 6, 1, "non-minimal global hop at the last phase");
+      phase_case = model_route(hdr, model_active, depth);
+      check(!phase_case.allow_min && phase_case.nonmin_cause[30] == GR_DROP_PHASE,
+            "model drops the global hop at the last phase");
+      hdr.hop_phase = 2'(LAST_PHASE - 1);
+      ugal_case(hdr, 6, 1, "non-minimal global hop before the last phase");
+    end
+  endtask
+
+  // UGAL UNDER SWAPS
+  // Variant 0 sends the packet through group 30 and port 6 with bias 1; variant 1 has bias 13,
+  // list {40} and a minimal port 7, so it routes minimally. Mixing a bias, a list or a table
+  // of the other bank changes the port, the flag or the intermediate group.
+  task automatic write_variant(int variant);
+    table_write(0, DST,
+                '{
+                    valid: 1'b1,
+                    alternate: 8'((variant == 0) ? MIN_PORT : 7),
+                    primary: 8'((variant == 0) ? MIN_PORT : 7)
+                });
+    table_write(0, 30, '{valid: 1'b1, alternate: 8'd0, primary: 8'((variant == 0) ? 6 : 2)});
+    table_write(0, 40, '{valid: 1'b1, alternate: 8'd0, primary: 8'((variant == 0) ? 4 : 0)});
+    set_list('{(variant == 0) ? 30 : 40}, 1);
+    model_bias[!model_active][1] = (variant == 0) ? 1 : 13;
+    drive_profiles();
+  endtask
+
+  task automatic ugal_swaps();
+    int swaps;
+    foreach (depth[p]) depth[p] = 4'd0;
+    depth[MIN_PORT] = 4'd15;
+    depth[7]        = 4'd15;
+    depth[6]        = 4'd1;
+    depth[0]        = 4'd1;
+    depth[2]        = 4'd3;
+    depth[4]        = 4'd2;
+    for (int p = 0; p < PORTS; p++) cfg.port_type[p] = GR_PORT_LOCAL;
+    cfg.port_type[IN_PORT] = GR_PORT_ENDPOINT;
+    write_variant(0);
+    commit_shadow();
+    write_variant(1);
+    clear_draws();
+    swaps = 0;
+    for (int round = 0; round < 12; round++) begin
+      for (int k = 0; k < 10; k++) begin
+        gr_hdr_t hdr;
+        hdr           = '0;
+        hdr.dst_group = 8'(DST);
+        hdr.cls       = 2'd1;
+        send(hdr, (k == 4) && (round % 2 == 0));
+        if (k == 4 && round % 2 == 1) begin
+          swap = 1'b1;
+          model_swap();
+          @(negedge clk);
+          swap = 1'b0;
+        end
+      end
+      swaps++;
+      drive_profiles();
+      drain();
+      // As soon as the copy ends the shadow gets the other variant and the next swap follows.
+      wait_not_busy();
+      write_variant(round % 2);
+    end
+    check(ugal_nonmin > 20 && ugal_minimal > 20, $sformatf(
+          "%0d swaps: %0d non-minimal and %0d minimal packets", swaps, ugal_nonmin, ugal_minimal));
+  endtask
+
   // MAIN
   int unsigned init_cycles;
 
@@ -603,13 +921,17 @@ module tb;
     observed_latency = -1;
     model_active     = 1'b0;
     for (int b = 0; b < 2; b++) begin
-      for (int t = 0; t < 3; t++) begin
+      for (int t = 0; t < TABLES; t++) begin
         for (int i = 0; i < 256; i++) begin
           model_table[b][t][i]   = '0;
           model_written[b][t][i] = 1'b0;
         end
       end
-      for (int c = 0; c < 4; c++) model_profile[b][c] = '{ordered: 1'b0, mode: GR_ROUTE_DET};
+      for (int c = 0; c < 4; c++) begin
+        model_profile[b][c] = '{ordered: 1'b0, mode: GR_ROUTE_DET};
+        model_bias[b][c]    = 0;
+      end
+      model_count[b] = 0;
     end
     rst_n  = 1'b1;
     req    = '0;
@@ -635,14 +957,14 @@ module tb;
     check(!swap_busy, "not busy after initialization");
 
     // Every entry reads invalid after the walk.
-    for (int t = 0; t < 3; t++) begin
+    for (int t = 0; t < TABLES; t++) begin
       for (int i = 0; i < entries_of(t); i += 7) table_read_check(t, i);
     end
 
     if (PORTS >= 8) directed_cases();
 
     // Copy after a swap: the shadow holds every written entry of the new active bank.
-    for (int t = 0; t < 3; t++) begin
+    for (int t = 0; t < TABLES; t++) begin
       for (int i = 0; i < entries_of(t); i++) table_read_check(t, i);
     end
 
@@ -656,6 +978,11 @@ module tb;
 
     swap_under_traffic();
 
+    if (PORTS >= 8 && CFG.classes > 2) begin
+      ugal_cases();
+      ugal_swaps();
+    end
+
     // Random mix
     for (int n = 0; n < 3000; n++) begin
       int action;
@@ -668,12 +995,12 @@ module tb;
         if ($urandom_range(0, 2) == 0) idle_cycle();
       end else if (action < 80) begin
         int t;
-        t = $urandom_range(0, 2);
+        t = $urandom_range(0, TABLES - 1);
         table_write(t, $urandom_range(0, entries_of(t) - 1), random_entry(t));
       end else if (action < 88) begin
         int t;
         drain();
-        t = $urandom_range(0, 2);
+        t = $urandom_range(0, TABLES - 1);
         table_read_check(t, $urandom_range(0, entries_of(t) - 1));
       end else if (action < 92) begin
         drain();
@@ -703,7 +1030,7 @@ module tb;
     pending_cycle.delete();
     repeat (3) @(negedge clk);
     for (int b = 0; b < 2; b++) begin
-      for (int t = 0; t < 3; t++) begin
+      for (int t = 0; t < TABLES; t++) begin
         for (int i = 0; i < 256; i++) begin
           model_table[b][t][i]   = '0;
           model_written[b][t][i] = 1'b0;
