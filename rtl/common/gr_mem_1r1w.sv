@@ -32,6 +32,7 @@ module gr_mem_1r1w #(
     logic [       TILE_ADDR_W-1:0] rd_tile_addr;
     logic [COLUMNS*TILE_WIDTH-1:0] tile_wdata;
     logic [COLUMNS*TILE_WIDTH-1:0] tile_rdata   [ROWS];
+    logic [             WIDTH-1:0] read_word;
     logic                          read_q;
     logic [             ROW_W-1:0] rd_row_q;
     logic [             WIDTH-1:0] hold_q;
@@ -105,7 +106,17 @@ module gr_mem_1r1w #(
       hold_q <= rd_data;
     end
 
-    assign rd_data = read_q ? tile_rdata[rd_row_q][WIDTH-1:0] : hold_q;
+    // An AND-OR select, because the row count need not be a power of two.
+    always_comb begin
+      read_word = '0;
+      for (int r = 0; r < ROWS; r++) begin
+        if (rd_row_q == ROW_W'(r)) begin
+          read_word = tile_rdata[r][WIDTH-1:0];
+        end
+      end
+    end
+
+    assign rd_data = read_q ? read_word : hold_q;
   end else begin : g_flops
     logic [WIDTH-1:0] mem[DEPTH];
 

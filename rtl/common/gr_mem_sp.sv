@@ -29,6 +29,7 @@ module gr_mem_sp #(
     logic [       TILE_ADDR_W-1:0] tile_addr;
     logic [COLUMNS*TILE_WIDTH-1:0] tile_wdata;
     logic [COLUMNS*TILE_WIDTH-1:0] tile_rdata [ROWS];
+    logic [             WIDTH-1:0] read_word;
     logic                          read_q;
     logic [             ROW_W-1:0] row_q;
     logic [             WIDTH-1:0] hold_q;
@@ -81,7 +82,17 @@ module gr_mem_sp #(
       hold_q <= rdata;
     end
 
-    assign rdata = read_q ? tile_rdata[row_q][WIDTH-1:0] : hold_q;
+    // An AND-OR select, because the row count need not be a power of two.
+    always_comb begin
+      read_word = '0;
+      for (int r = 0; r < ROWS; r++) begin
+        if (row_q == ROW_W'(r)) begin
+          read_word = tile_rdata[r][WIDTH-1:0];
+        end
+      end
+    end
+
+    assign rdata = read_q ? read_word : hold_q;
   end else begin : g_flops
     logic [WIDTH-1:0] mem[DEPTH];
 

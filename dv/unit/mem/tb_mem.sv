@@ -1,7 +1,7 @@
 // Storage arrays on macro tiles and on flops, each against its reference.
 module tb_mem;
 
-  localparam int unsigned CHECKS = 8;
+  localparam int unsigned CHECKS = 9;
 
   logic clk = 1'b0;
   logic [CHECKS-1:0] done;
@@ -12,7 +12,7 @@ module tb_mem;
 
   // SINGLE PORT
   // Four tile rows and two columns with padding, a shallow array on the
-  // 64-word macro, and a small array on flops.
+  // 64-word macro, a small array on flops, and three tile rows.
   tb_mem_sp_check #(
       .DEPTH(1024),
       .WIDTH(300)
@@ -39,6 +39,15 @@ module tb_mem;
       .done(done[2]),
       .passed(passed[2]),
       .failed(failed[2])
+  );
+  tb_mem_sp_check #(
+      .DEPTH(768),
+      .WIDTH(40)
+  ) u_sp_odd (
+      .clk   (clk),
+      .done  (done[8]),
+      .passed(passed[8]),
+      .failed(failed[8])
   );
 
   // ONE READ ONE WRITE
