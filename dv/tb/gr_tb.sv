@@ -19,6 +19,7 @@ module gr_tb #(
   localparam int CELL_BEATS = CFG.cell_beats;
   localparam int MAX_BYTES = CFG.max_pkt_cells * BEAT_BYTES * CELL_BEATS;
   localparam int ADDR_W = 16;
+  localparam int IBUF_CELLS = (P == 8 && DATA_W == 128) ? 256 : 1024;
 
   localparam int WATCHDOG_CYCLES = 20000;
   localparam int RESET_MIN_CYCLES = 4;
@@ -220,6 +221,7 @@ module gr_tb #(
         tx_crd_count[p] <= 5'(receivers[p].out_crd_count);
 
         link_up[p] <= link_next;
+        check_credit_bound(p);
       end
     end
 
@@ -247,6 +249,28 @@ module gr_tb #(
       finish_run();
     end
   end
+
+  // Every VC may hold its reserve, and the rest of the input buffer is the shared pool, so the credits the core
+  // counts as outstanding can never exceed the buffer.
+  bit credit_bound_failed[P];
+
+  function automatic void check_credit_bound(input int p);
+    int total;
+    int worst;
+    total = 0;
+    worst = 0;
+    for (int v = 0; v < VCS; v++) begin
+      int count;
+      count = partners[p].outstanding[v];
+      total += (count > CREDIT_RESERVE) ? count : CREDIT_RESERVE;
+      if (count > worst) worst = count;
+    end
+    if ((total > IBUF_CELLS || worst > IBUF_CELLS - (VCS - 1) * CREDIT_RESERVE) && !credit_bound_failed[p]) begin
+      credit_bound_failed[p] = 1;
+      gr_tb_log::fail($sformatf("input %0d: %0d credits outstanding counting reserves, one VC at %0d, buffer %0d",
+                                p, total, worst, IBUF_CELLS));
+    end
+  endfunction
 
   // PROTOCOL CHECKS
   for (genvar p = 0; p < P; p++) begin : g_port_check
@@ -557,6 +581,9 @@ module gr_tb #(
     p.source = source;
     p.wire_vc = vc;
     p.fault = "";
+    p.mark = -1;
+    p.minimal_only = 0;
+    p.target = -1;
     p.bytes = new[wire_length];
     head = '0;
     head[8*0+:8] = fields.group;
@@ -670,7 +697,11 @@ module gr_tb #(
       wait_cycles(64);
       if (partners_idle() && sb.pending() == 0) break;
       if (cycle - start > timeout) begin
-        gr_tb_log::fail($sformatf("drain timeout after %0d cycles: %0d packets outstanding", timeout, sb.pending()));
+        int queued;
+        queued = 0;
+        foreach (partners[p]) queued += partners[p].queued();
+        gr_tb_log::fail($sformatf("drain timeout after %0d cycles: %0d packets outstanding, %0d not yet sent", timeout,
+                                  sb.pending(), queued));
         dump_state();
         break;
       end
@@ -1554,7 +1585,6 @@ module gr_tb #(
     drain(200000);
   endtask
 
-  // The specification has no weight register yet, so the 8:4:2:1 target is checked as it stands.
   task automatic fairness_classes(input int window, input int warmup, input int hot, input int inputs);
     int weight[4];
     longint class_bytes[4];
@@ -1565,6 +1595,7 @@ module gr_tb #(
 
     weight = '{8, 4, 2, 1};
     axil_write(REG_CLASS_STRICT, 32'h0);
+    write_quanta(8, 2048, 4, 1024, 2, 512, 1, 256);
     first = cycle + warmup;
     last = first + window;
     while (cycle < last) begin
@@ -1666,6 +1697,609 @@ module gr_tb #(
     check_counters(1);
   endtask
 
+  // CLASS, RATE AND INPUT-SIDE FEATURES
+
+  function automatic void write_pace_field(input int port, input int pace, output logic [31:0] value);
+    value = {26'd0, 2'(pace), 1'b0, 2'(model.port_type[port]), 1'(model.port_enable[port])};
+  endfunction
+
+  task automatic write_pace(input int port, input int pace);
+    logic [31:0] value;
+    write_pace_field(port, pace, value);
+    axil_write(REG_PORT_CTRL + 4 * port, value);
+  endtask
+
+  // Program quanta into the shadow bank and make them active
+  task automatic write_quanta(input int sched0, input int egress0, input int sched1, input int egress1,
+                              input int sched2, input int egress2, input int sched3, input int egress3);
+    axil_write(REG_CLASS_QUANTUM + 0, {16'(egress0), 8'd0, 8'(sched0)});
+    axil_write(REG_CLASS_QUANTUM + 4, {16'(egress1), 8'd0, 8'(sched1)});
+    axil_write(REG_CLASS_QUANTUM + 8, {16'(egress2), 8'd0, 8'(sched2)});
+    axil_write(REG_CLASS_QUANTUM + 12, {16'(egress3), 8'd0, 8'(sched3)});
+    swap_tables();
+  endtask
+
+  // Paced output rate, counting 20 bytes of line overhead per packet, at each PORT_CTRL.pace
+  task automatic test_pacing();
+    int window;
+    int warmup;
+    int hot;
+    real rate_bytes[3];
+    rate_bytes = '{100.0e9 / 8.0 / 480.0e6, 50.0e9 / 8.0 / 480.0e6, 25.0e9 / 8.0 / 480.0e6};
+    if (!$value$plusargs("window=%d", window)) window = 100000;
+    if (!$value$plusargs("warmup=%d", warmup)) warmup = 3000;
+    hot = P - 1;
+    bring_up(0, 0);
+    set_receivers(0, 8, 16, 32, 32);
+    for (int pace = 0; pace < 3; pace++) begin
+      for (int mixed = 0; mixed < 2; mixed++) begin
+        gr_tb_packet sent[$];
+        longint first;
+        longint last;
+        longint line_bytes;
+        int packets;
+        real rate;
+        write_pace(hot, pace);
+        first = cycle + warmup;
+        last = first + window;
+        while (cycle < last) begin
+          @(posedge clk);
+          for (int s = 0; s < 4; s++) begin
+            int vc;
+            vc = (3 * s + 1) % VCS;
+            while (partners[s].queue[vc].size() < 4)
+              sent.push_back(offer(s, vc, hot, mixed ? rng.range(16, MAX_BYTES) : 64));
+          end
+        end
+        line_bytes = 0;
+        packets = 0;
+        foreach (sent[i]) begin
+          if (delivered_in(sent[i], first, last)) begin
+            line_bytes += sent[i].bytes.size() + LINE_OVERHEAD_BYTES;
+            packets++;
+          end
+        end
+        rate = real'(line_bytes) / real'(window);
+        $display("pacing: pace %0d, %s lengths, %0d packets, %s bytes per cycle, target %s", pace,
+                 mixed ? "mixed" : "64-byte", packets, fixed3(rate), fixed3(rate_bytes[pace]));
+        gr_tb_log::check(rate >= 0.995 * rate_bytes[pace] && rate <= 1.005 * rate_bytes[pace],
+                         $sformatf("pace %0d with %s lengths runs at %s bytes per cycle, %s expected within 0.5 %%",
+                                   pace, mixed ? "mixed" : "64-byte", fixed3(rate), fixed3(rate_bytes[pace])));
+        drain(400000);
+      end
+    end
+    check_counters(1);
+  endtask
+
+  // Output VC blocked downstream, so the cells held on it at each last-cell write are known exactly
+  task automatic test_ecn();
+    int out_port;
+    int source;
+    int vc;
+    int threshold;
+    int held;
+    int cls;
+    out_port = 5;
+    source = 2;
+    vc = 4;
+    cls = vc / VCS_PER_CLASS;
+    set_receivers(0, 8, 16, 32, 32);
+    receivers[out_port].initial_grant[vc] = 0;
+    bring_up(0, 0);
+
+    // threshold 0 marks every ECT packet, the reset value marks none
+    for (int part = 0; part < 2; part++) begin
+      axil_write(REG_ECN_THRESHOLD + 4 * cls, part == 0 ? 32'h0 : 32'h3FF);
+      axil_write(REG_ECN_THRESHOLD + 4 * ((cls + 1) % 4), part == 0 ? 32'h0 : 32'h3FF);
+      for (int i = 0; i < 24; i++) begin
+        fields_t f;
+        gr_tb_packet p;
+        int v;
+        int length;
+        v = (i % 2 == 0) ? vc + 1 : 3 * ((cls + 1) % 4);
+        length = rng.range(16, 600);
+        f = to_port(1 + i % 3, v, length);
+        f.ect = (i % 3 != 0);
+        f.ce = (i % 7 == 0);
+        p = make_packet(source + i % 2, v, f, length);
+        p.mark = (part == 0) ? 1 : 0;
+        if (!f.ect) p.mark = 0;
+        send(p);
+      end
+      drain(100000);
+    end
+
+    // cumulative occupancy on the blocked VC against a threshold in the middle
+    threshold = 10;
+    axil_write(REG_ECN_THRESHOLD + 4 * cls, 32'(threshold));
+    held = 0;
+    for (int i = 0; i < 30; i++) begin
+      fields_t f;
+      gr_tb_packet p;
+      int length;
+      length = rng.range(16, 3 * BEAT_BYTES * CELL_BEATS);
+      f = to_port(out_port, vc, length);
+      f.ect = (i % 4 != 1);
+      f.ce = (i % 9 == 4);
+      p = make_packet(source, vc, f, length);
+      held += model.cells_of(length);
+      p.mark = (f.ect && held > threshold) ? 1 : 0;
+      send(p);
+    end
+    wait_cycles(3000);
+    gr_tb_log::check(receivers[out_port].received == 0,
+                     $sformatf("port %0d sent %0d packets on a VC without credits", out_port,
+                               receivers[out_port].received));
+    receivers[out_port].ready_credits[vc] += 64;
+    drain(100000);
+    $display("ecn: %0d deliveries marked by the core", sb.cover_marked);
+    gr_tb_log::check(sb.cover_marked > 0, "no packet was marked");
+    check_counters(1);
+  endtask
+
+  // Two inputs race largest packets into one output VC whose downstream credits are withheld, so the
+  // admission limit is met in the slot that grants a competing first cell.
+  task automatic test_fill_slot();
+    int out_port;
+    int vc;
+    out_port = 6;
+    vc = 7;
+    set_receivers(0, 8, 16, 32, 32);
+    receivers[out_port].initial_grant[vc] = 0;
+    bring_up(0, 0);
+    for (int offset = 0; offset < 16; offset++) begin
+      int sent;
+      sent = 0;
+      if (offset != 0) begin
+        send(make_packet(0, vc, to_port(out_port, vc, offset * BEAT_BYTES * CELL_BEATS),
+                         offset * BEAT_BYTES * CELL_BEATS));
+        sent++;
+      end
+      for (int i = 0; i < 14; i++) begin
+        send(make_packet(1, vc, to_port(out_port, vc, MAX_BYTES), MAX_BYTES));
+        send(make_packet(2, vc, to_port(out_port, vc, MAX_BYTES - BEAT_BYTES), MAX_BYTES - BEAT_BYTES));
+        sent += 2;
+      end
+      wait_cycles(4000);
+      gr_tb_log::check(receivers[out_port].received == 0,
+                       $sformatf("offset %0d: %0d packets sent on a VC without credits", offset,
+                                 receivers[out_port].received));
+      receivers[out_port].ready_credits[vc] += sent * 16;
+      drain(200000);
+      gr_tb_log::check(sb.pending() == 0, $sformatf("offset %0d left packets behind", offset));
+      receivers[out_port].received = 0;
+      // the credits beyond what the packets used stay with the core, so take the link down to clear them
+      link_want[out_port] = 0;
+      wait_cycles(50);
+      link_want[out_port] = 1;
+      wait_cycles(200);
+    end
+    check_counters(1);
+  endtask
+
+  // UGAL: endpoint ports 0 to 3, global ports 4 to P - 1, destination group reached minimally through port 4
+  localparam int UGAL_DEST = 8'h40;
+  localparam int UGAL_INVALID = 8'h60;
+
+  task automatic ugal_setup();
+    bring_up(0, 0);
+    for (int p = 0; p < P; p++) write_port(p, 1'b1, (p < 4) ? PORT_ENDPOINT : PORT_GLOBAL);
+    axil_write(REG_GROUP_TABLE + 4 * UGAL_DEST, 32'h8000_0404);
+    for (int g = 0; g < 4; g++) axil_write(REG_GROUP_TABLE + 4 * (8'h50 + g), {1'b1, 15'd0, 8'(5 + g % 3), 8'(5 + g % 3)});
+    axil_write(REG_GROUP_TABLE + 4 * 8'h54, 32'h8000_0303);
+    axil_write(REG_GROUP_TABLE + 4 * UGAL_INVALID, 32'h0000_0505);
+    ugal_list('{8'h50, OWN_GROUP, 8'h51, UGAL_DEST, UGAL_INVALID, 8'h52, 8'h53, 8'h54}, 6);
+    // class 0 deterministic, 1 adaptive, 2 UGAL, 3 UGAL but ordered
+    axil_write(REG_CLASS_PROFILE + 0, 32'h0);
+    axil_write(REG_CLASS_PROFILE + 4, 32'h1);
+    axil_write(REG_CLASS_PROFILE + 8, 32'h2);
+    axil_write(REG_CLASS_PROFILE + 12, 32'h6);
+    swap_tables();
+  endtask
+
+  task automatic ugal_list(input int groups[8], input int count);
+    foreach (groups[i]) axil_write(REG_UGAL_LIST + 4 * i, 32'(groups[i]));
+    axil_write(REG_UGAL_COUNT, 32'(count));
+  endtask
+
+  function automatic gr_tb_packet ugal_packet(input int source, input int cls, input int length);
+    fields_t f;
+    f = '0;
+    f.group = 8'(UGAL_DEST);
+    f.switch_id = 6'(rng.below(64));
+    f.endpoint = 6'(rng.below(64));
+    f.cls = 2'(cls);
+    f.vc = 4'(cls * VCS_PER_CLASS);
+    f.length = 12'(length);
+    f.ect = rng.chance(30);
+    return make_packet(source, cls * VCS_PER_CLASS, f, length);
+  endfunction
+
+  // Keep every endpoint input and one global input busy towards the destination group
+  task automatic ugal_load(input int cycles, ref gr_tb_packet sent[$]);
+    repeat (cycles) begin
+      @(posedge clk);
+      for (int s = 0; s < 5; s++) begin
+        for (int cls = 0; cls < 4; cls++) begin
+          int vc;
+          vc = cls * VCS_PER_CLASS;
+          if (partners[s].queue[vc].size() < 3) begin
+            gr_tb_packet p;
+            p = ugal_packet(s, cls, rng.chance(50) ? 64 : rng.range(16, 512));
+            send(p);
+            sent.push_back(p);
+          end
+        end
+      end
+    end
+  endtask
+
+  function automatic int count_nonminimal(input gr_tb_packet sent[$], input int cls);
+    int count;
+    count = 0;
+    foreach (sent[i]) if (sent[i].delivered && sent[i].out_nonmin && sent[i].wire_vc / VCS_PER_CLASS == cls) count++;
+    return count;
+  endfunction
+
+  task automatic test_ugal();
+    gr_tb_packet sent[$];
+    int ugal_delivered;
+    int nonminimal;
+    ugal_setup();
+    set_receivers(0, 8, 16, 16, 16);
+
+    // idle switch with depths steady: every packet routes minimally
+    for (int i = 0; i < 12; i++) begin
+      gr_tb_packet p;
+      p = ugal_packet(i % 4, 2, 64 * (1 + i % 3));
+      p.minimal_only = 1;
+      send(p);
+      drain(5000);
+      wait_cycles(100);
+    end
+
+    // hotspot on the minimal global port: slow credits downstream of port 4
+    receivers[4].round_trip_min = 100;
+    receivers[4].round_trip_max = 150;
+    ugal_load(10000, sent);
+    drain(400000);
+    ugal_delivered = 0;
+    foreach (sent[i]) if (sent[i].delivered && sent[i].wire_vc / VCS_PER_CLASS == 2 && sent[i].source < 4) ugal_delivered++;
+    nonminimal = count_nonminimal(sent, 2);
+    $display("ugal: hotspot, %0d class 2 packets from endpoint ports, %0d non-minimal", ugal_delivered, nonminimal);
+    gr_tb_log::check(nonminimal * 10 >= ugal_delivered && ugal_delivered > 0,
+                     $sformatf("only %0d of %0d UGAL packets left the congested minimal port", nonminimal,
+                               ugal_delivered));
+    for (int cls = 0; cls < 4; cls++)
+      if (cls != 2)
+        gr_tb_log::check(count_nonminimal(sent, cls) == 0, $sformatf("class %0d took a non-minimal path", cls));
+
+    // a list of the own group only (count 0 acts as 1), then of an invalid group: everything minimal
+    for (int part = 0; part < 2; part++) begin
+      sent.delete();
+      if (part == 0) ugal_list('{OWN_GROUP, 8'h50, 8'h51, 8'h52, 8'h50, 8'h51, 8'h52, 8'h54}, 0);
+      else ugal_list('{UGAL_INVALID, UGAL_DEST, OWN_GROUP, 8'h52, 8'h50, 8'h51, 8'h52, 8'h54}, 3);
+      swap_tables();
+      wait_cycles(200);
+      ugal_load(6000, sent);
+      drain(400000);
+      gr_tb_log::check(count_nonminimal(sent, 2) == 0,
+                       $sformatf("%0d packets took a non-minimal path with list %0d", count_nonminimal(sent, 2),
+                                 part));
+    end
+    check_counters(1);
+  endtask
+
+  // Back-to-back swaps under UGAL traffic, flipping the list, its length and the group table
+  task automatic test_ugal_swap();
+    gr_tb_packet sent[$];
+    int swaps;
+    if (!$value$plusargs("swaps=%d", swaps)) swaps = 16;
+    ugal_setup();
+    set_receivers(0, 8, 16, 16, 16);
+    receivers[4].round_trip_min = 100;
+    receivers[4].round_trip_max = 150;
+    ugal_load(3000, sent);
+    for (int s = 0; s < swaps; s++) begin
+      int groups[8];
+      foreach (groups[i]) groups[i] = (rng.chance(75)) ? 8'h50 + rng.below(5) : rng.below(256);
+      ugal_list(groups, rng.range(0, 8));
+      axil_write(REG_GROUP_TABLE + 4 * (8'h50 + rng.below(5)),
+                 {!rng.chance(20), 15'd0, 8'(3 + rng.below(P - 3)), 8'(3 + rng.below(P - 3))});
+      axil_write(REG_CLASS_PROFILE + 8, {24'd0, 4'(rng.below(3)), 2'b00, 2'd2});
+      axil_write(REG_SWAP, 32'h1);
+      axil_write(REG_SWAP, 32'h1);
+      ugal_load(rng.range(50, 400), sent);
+    end
+    wait_swap_idle();
+    drain(400000);
+    $display("ugal swap: %0d table versions, %0d deliveries inside a swap window, %0d non-minimal",
+             model.versions.size(), sb.cover_swap_window, sb.cover_nonminimal);
+    check_counters(1);
+  endtask
+
+  // Input credits: every VC holds exactly its reserve once drained and released
+  task automatic check_reserve_held(input string when);
+    int wait_for;
+    wait_for = partners[0].release_idle + partners[0].round_trip + 400;
+    wait_cycles(wait_for);
+    foreach (partners[p]) begin
+      if (link_up[p] !== 1'b1) continue;
+      for (int v = 0; v < VCS; v++) begin
+        int held;
+        held = partners[p].credits[v] + partners[p].in_flight(v);
+        gr_tb_log::check(held == CREDIT_RESERVE && partners[p].outstanding[v] == CREDIT_RESERVE,
+                         $sformatf("%s: input %0d vc %0d partner holds %0d credits, core counts %0d, reserve %0d",
+                                   when, p, v, held, partners[p].outstanding[v], CREDIT_RESERVE));
+      end
+    end
+  endtask
+
+  // One VC of input 0 at 95 % of the line rate in 64-byte packets over a long credit loop
+  task automatic credit_rate(input int vc, input int window, input int warmup, input string label);
+    int offered;
+    int delivered;
+    int peak;
+    gr_tb_packet sent[$];
+    longint first;
+    longint last;
+    first = cycle + warmup;
+    last = first + window;
+    offered = 0;
+    peak = 0;
+    while (cycle < last) begin
+      @(posedge clk);
+      if (offer_now(rng, 95)) begin
+        gr_tb_packet p;
+        p = offer(0, vc, 1 + rng.below(P - 1), 64);
+        if (cycle >= first) begin
+          sent.push_back(p);
+          offered++;
+        end
+      end
+      if (partners[0].outstanding[vc] > peak) peak = partners[0].outstanding[vc];
+    end
+    delivered = 0;
+    foreach (sent[i]) if (delivered_in(sent[i], first, last + 2000)) delivered++;
+    $display("credits: %s, vc %0d, %0d offered, %0d delivered, most credits outstanding %0d", label, vc, offered,
+             delivered, peak);
+    gr_tb_log::check(offered > 0 && delivered * 1000 >= offered * 995,
+                     $sformatf("%s: vc %0d delivered %0d of %0d offered at 95 %% load with a %0d-cycle credit loop",
+                               label, vc, delivered, offered, partners[0].round_trip));
+    drain(200000);
+  endtask
+
+  task automatic test_credits();
+    int window;
+    if (!$value$plusargs("window=%d", window)) window = 50000;
+    set_receivers(0, 8, 16, 32, 32);
+    set_credit_loop(256);
+    bring_up(0, 0);
+    set_pacing(1);
+    check_reserve_held("after link_up rose");
+
+    // one busy VC beside eleven idle ones, then a second VC after the first released
+    credit_rate(4, window, 3000, "first VC");
+    check_reserve_held("after the first VC went idle");
+    credit_rate(7, window, 3000, "second VC");
+    check_reserve_held("after the second VC went idle");
+
+    // link drop while shared credits are held, and a reset
+    for (int part = 0; part < 2; part++) begin
+      longint stop;
+      stop = cycle + 3000;
+      while (cycle < stop) begin
+        @(posedge clk);
+        if (offer_now(rng, 95)) void'(offer(0, 10, 1 + rng.below(P - 1), 64));
+      end
+      gr_tb_log::check(partners[0].outstanding[10] > CREDIT_RESERVE,
+                       $sformatf("%s: vc 10 holds only %0d credits under load", part == 0 ? "link" : "reset",
+                                 partners[0].outstanding[10]));
+      if (part == 0) begin
+        link_want[0] = 0;
+        wait_cycles(100);
+        link_want[0] = 1;
+        wait_cycles(50);
+        drain(200000);
+        check_reserve_held("after link_up fell under shared credits");
+      end else begin
+        bring_up(0, 0);
+        set_pacing(1);
+        check_reserve_held("after reset under shared credits");
+      end
+    end
+    check_counters(1);
+  endtask
+
+  // ERRORS, PORT DISABLE AND STATISTICS
+  function automatic int stats_address(input int port, input int cls, input int index);
+    return REG_STATS + 8 * (16 * (4 * port + cls) + index);
+  endfunction
+
+  task automatic read_stat(input int port, input int cls, input int index, output longint unsigned value);
+    logic [31:0] low;
+    logic [31:0] high;
+    axil_read(stats_address(port, cls, index), low);
+    axil_read(stats_address(port, cls, index) + 4, high);
+    value = {high, low};
+  endtask
+
+  // Counters per port and class as the model counts them
+  task automatic test_stats();
+    longint unsigned expect_count[][4][7];
+    longint unsigned previous;
+    int packets;
+    if (!$value$plusargs("packets=%d", packets)) packets = 60;
+    bring_up(1, 1);
+    set_receivers(15, 4, 40, 16, 32);
+    set_gaps(5);
+    axil_write(REG_ECN_THRESHOLD + 4, 32'h0);
+
+    // traffic with input drops, and reads of a counter while it moves
+    for (int i = 0; i < packets; i++) begin
+      for (int p = 0; p < P; p++) begin
+        int vc;
+        int length;
+        fields_t f;
+        gr_tb_packet packet;
+        vc = rng.below(VCS);
+        length = random_length(40);
+        f = random_fields(vc, length);
+        f.ce = 0;
+        packet = make_packet(p, vc, f, length);
+        if (rng.chance(4)) begin
+          packet.err_last = 1;
+          packet.fault = "err";
+        end else if (rng.chance(4)) begin
+          packet.bytes[14] ^= 8'h21;
+          packet.fault = "crc";
+        end
+        send(packet);
+      end
+    end
+    previous = 0;
+    for (int i = 0; i < 40; i++) begin
+      longint unsigned value;
+      wait_cycles(rng.range(20, 200));
+      read_stat(1, 1, 1, value);
+      gr_tb_log::check(value >= previous, $sformatf("STATS[1][1][1] went from %0d back to %0d", previous, value));
+      previous = value;
+    end
+    drain(400000);
+    wait_cycles(300);
+
+    expect_count = new[P];
+    foreach (expect_count[p, c, k]) expect_count[p][c][k] = 0;
+    foreach (sb.arrived[i]) begin
+      gr_tb_packet packet;
+      hdr_t head;
+      int cls;
+      int length;
+      packet = sb.arrived[i];
+      head = packet.header();
+      cls = int'(head[8*1+6+:2]);
+      length = hdr_length(head);
+      if (packet.delivered) begin
+        expect_count[packet.source][cls][0]++;
+        expect_count[packet.source][cls][1] += length;
+        expect_count[packet.out_port][cls][2]++;
+        expect_count[packet.out_port][cls][3] += length;
+        if (packet.out_marked) expect_count[packet.out_port][cls][6]++;
+      end else if (!packet.lost) begin
+        expect_count[packet.source][cls][4]++;
+      end
+    end
+    gr_tb_log::check(previous <= expect_count[1][1][1],
+                     $sformatf("STATS[1][1][1] read %0d under traffic, above its final %0d", previous,
+                               expect_count[1][1][1]));
+    for (int p = 0; p < P; p++) begin
+      for (int c = 0; c < 4; c++) begin
+        for (int k = 0; k < 7; k++) begin
+          longint unsigned value;
+          read_stat(p, c, k, value);
+          gr_tb_log::check(value == expect_count[p][c][k],
+                           $sformatf("STATS[%0d][%0d][%0d] is %0d, model %0d", p, c, k, value, expect_count[p][c][k]));
+        end
+      end
+    end
+    $display("stats: %0d packets, %0d delivered, %0d marked", sb.arrived.size(), sb.delivered, sb.cover_marked);
+    check_counters(1);
+  endtask
+
+  // Packets to or from a port under disable may be delivered, counted or discarded
+  function automatic void mark_vanishing(input int port);
+    foreach (sb.arrived[i]) begin
+      gr_tb_packet p;
+      p = sb.arrived[i];
+      if (!p.delivered && (p.source == port || p.target == port)) p.may_vanish = 1;
+    end
+    foreach (partners[s]) begin
+      for (int v = 0; v < VCS; v++) begin
+        for (int i = 0; i < partners[s].queue[v].size(); i++)
+          if (partners[s].queue[v][i].target == port) partners[s].queue[v][i].may_vanish = 1;
+      end
+    end
+  endfunction
+
+  task automatic wait_port_status(input int port, input logic [31:0] expect_value, input logic [31:0] mask,
+                                  input string what);
+    logic [31:0] value;
+    longint start;
+    start = cycle;
+    value = ~expect_value;
+    while ((value & mask) !== (expect_value & mask) && cycle - start < 40000) begin
+      axil_read(REG_PORT_STATUS + 4 * port, value);
+      gr_tb_log::progress();
+    end
+    gr_tb_log::check((value & mask) === (expect_value & mask),
+                     $sformatf("port %0d %s: PORT_STATUS %h, expected %h under mask %h", port, what, value,
+                               expect_value, mask));
+  endtask
+
+  function automatic void uniform_load(input int packets_per_port, input int long_from);
+    for (int i = 0; i < packets_per_port; i++) begin
+      for (int p = 0; p < P; p++) begin
+        int vc;
+        int length;
+        int target;
+        gr_tb_packet packet;
+        vc = rng.below(VCS);
+        target = rng.below(P);
+        length = (p == long_from) ? MAX_BYTES - 16 * rng.below(8) : random_length(30);
+        packet = make_packet(p, vc, to_port(target, vc, length), length);
+        packet.target = target;
+        send(packet);
+      end
+    end
+  endfunction
+
+  // A port is disabled under full load with its long packets mid-reassembly at other outputs
+  task automatic test_disable();
+    int port;
+    logic [31:0] status;
+    port = 3;
+    bring_up(0, 0);
+    set_receivers(10, 8, 40, 16, 32);
+    foreach (receivers[p]) receivers[p].err_allowed = 1;
+    axil_write(REG_IRQ_STATUS, IRQ_ALL);
+
+    for (int round = 0; round < 2; round++) begin
+      uniform_load(40, port);
+      wait_cycles(2500 + 500 * round);
+      mark_vanishing(port);
+      write_port(port, 1'b0, PORT_ENDPOINT);
+      if (round == 0) begin
+        wait_port_status(port, 32'h4, 32'h7, "after the disable");
+        axil_read(REG_IRQ_STATUS, status);
+        gr_tb_log::check(status[19] === 1'b1, $sformatf("IRQ_STATUS %h without bit 19 after a disable", status));
+        wait_cycles(500);
+        mark_vanishing(port);
+        write_port(port, 1'b1, PORT_ENDPOINT);
+      end else begin
+        // enabled again while the sequence runs
+        wait_cycles(4);
+        write_port(port, 1'b1, PORT_ENDPOINT);
+      end
+      wait_port_status(port, 32'h1, 32'h0FFF_000F, "after the enable");
+      mark_vanishing(port);
+      drain(400000);
+    end
+
+    // every buffer came back: clean status everywhere, reserves held, and a full burst through the port
+    for (int p = 0; p < P; p++) read_expect(REG_PORT_STATUS + 4 * p, 32'h1, 32'h0FFF_000F);
+    check_reserve_held("after the disable rounds");
+    for (int i = 0; i < 30; i++) begin
+      for (int p = 0; p < P; p++) begin
+        int vc;
+        vc = rng.below(VCS);
+        send(make_packet(p, vc, to_port(port, vc, MAX_BYTES), MAX_BYTES));
+        send(make_packet(port, vc, to_port(p, vc, MAX_BYTES), MAX_BYTES));
+      end
+    end
+    drain(600000);
+    check_counters(1);
+  endtask
+
   // MAIN
   initial begin
     // Start high and fall at once, so the asynchronous reset sees an edge even from a random two-state start.
@@ -1736,6 +2370,14 @@ module gr_tb #(
       "throughput": test_throughput();
       "fairness": test_fairness();
       "isolation": test_isolation();
+      "pacing": test_pacing();
+      "ecn": test_ecn();
+      "fill_slot": test_fill_slot();
+      "ugal": test_ugal();
+      "ugal_swap": test_ugal_swap();
+      "credits": test_credits();
+      "stats": test_stats();
+      "disable": test_disable();
       default: gr_tb_log::fail($sformatf("unknown test %s", test_name));
     endcase
     finish_run();

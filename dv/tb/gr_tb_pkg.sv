@@ -182,6 +182,8 @@ package gr_tb_pkg;
     string fault;
     int mark;                   // CE expected from the output: 1 set, 0 clear, -1 either
     bit minimal_only;           // sent into a steady idle switch, so UGAL must choose the minimal port
+    bit may_vanish;             // a flush, a port reinitialization or a fence may remove it, counted or not
+    int target;                 // output the stimulus aimed at, -1 when routed by the tables
 
     // arrival
     int beats_accepted;
@@ -203,9 +205,11 @@ package gr_tb_pkg;
     // result
     bit delivered;
     bit lost;
+    bit ended_err;              // the core ended it with tuser.err
     int out_port;
     int out_version;
     bit out_nonmin;             // the route took a non-minimal path
+    bit out_marked;             // the core set CE
     int epoch;
     longint t_first_valid;      // first tx_tvalid of the delivery
 
@@ -661,7 +665,10 @@ package gr_tb_pkg;
           p.out_version = o.version;
           p.out_nonmin = o.nonmin;
           if (o.nonmin) cover_nonminimal++;
-          if (seen_head[8*3+6] && !p.header()[8*3+6]) cover_marked++;
+          if (seen_head[8*3+6] && !p.header()[8*3+6]) begin
+            cover_marked++;
+            p.out_marked = 1;
+          end
         end
       end
       if (matched) begin
@@ -686,8 +693,9 @@ package gr_tb_pkg;
           else
             legal = {legal, $sformatf(" drop %s;", cause_name(model.outcomes[i].cause))};
         end
-        gr_tb_log::fail($sformatf("port %0d delivered %s with header %h, legal:%s", d.port, p.describe(),
-                                  head, legal));
+        gr_tb_log::fail($sformatf("port %0d delivered %s with header %h, CE expected %s, legal:%s", d.port,
+                                  p.describe(), head, (p.mark < 0) ? "if ECT" : ((p.mark != 0) ? "set if ECT" : "as sent"),
+                                  legal));
         return;
       end
       gr_tb_log::check(d.tuser_vc == int'(head[8*3+:4]),
@@ -742,6 +750,20 @@ package gr_tb_pkg;
       gr_tb_log::passed++;
     endfunction
 
+    // A packet the core ended with tuser.err, which the MAC discards
+    function void ended_err(int port, int unsigned tag);
+      gr_tb_packet p;
+      if (!by_tag.exists(tag)) begin
+        gr_tb_log::fail($sformatf("port %0d ended a packet with unknown tag %0d", port, tag));
+        return;
+      end
+      p = by_tag[tag];
+      gr_tb_log::check(!p.delivered && (p.may_vanish || p.ended_err == 0),
+                       $sformatf("port %0d ended %s with tuser.err", port, p.describe()));
+      p.ended_err = 1;
+      if (log_deliveries) $display("[%0d] %s ended with tuser.err on port %0d", gr_tb_log::cycle, p.describe(), port);
+    endfunction
+
     // Packets whose only legal outcome is delivery and that have not been delivered yet
     function int pending();
       int count;
@@ -750,7 +772,7 @@ package gr_tb_pkg;
         gr_tb_packet p;
         bit may_drop;
         p = arrived[i];
-        if (p.delivered || p.lost) continue;
+        if (p.delivered || p.lost || p.may_vanish) continue;
         if (!p.complete && !p.link_cut) begin
           count++;
           continue;
@@ -768,6 +790,7 @@ package gr_tb_pkg;
       int minimum[CAUSES];
       int maximum[CAUSES];
       int undelivered;
+      int vanishable;
       int missing;
       int unsigned counted;
       foreach (minimum[c]) begin
@@ -775,6 +798,7 @@ package gr_tb_pkg;
         maximum[c] = 0;
       end
       undelivered = 0;
+      vanishable = 0;
       missing = 0;
       foreach (arrived[i]) begin
         gr_tb_packet p;
@@ -788,6 +812,14 @@ package gr_tb_pkg;
           continue;
         end
         model.evaluate(p);
+        if (p.may_vanish) begin
+          undelivered++;
+          vanishable++;
+          foreach (maximum[c]) if (c >= CAUSE_DISABLED) maximum[c]++;
+          foreach (model.outcomes[k]) if (model.outcomes[k].cause != DELIVER && model.outcomes[k].cause < CAUSE_DISABLED)
+            maximum[model.outcomes[k].cause]++;
+          continue;
+        end
         foreach (causes[c]) causes[c] = 0;
         may_deliver = 0;
         foreach (model.outcomes[k]) begin
@@ -827,8 +859,9 @@ package gr_tb_pkg;
                            $sformatf("IRQ_STATUS[%0d] (%s) is %0d with %0d drops counted", c,
                                      cause_name(c), irq_status[c], drop_delta[c]));
       end
-      gr_tb_log::check(counted == undelivered,
-                       $sformatf("%0d drops counted, %0d packets not delivered", counted, undelivered));
+      gr_tb_log::check(counted <= undelivered && counted + vanishable >= undelivered,
+                       $sformatf("%0d drops counted, %0d packets not delivered, %0d of them may go uncounted", counted,
+                                 undelivered, vanishable));
     endfunction
   endclass
 
@@ -1145,6 +1178,8 @@ package gr_tb_pkg;
     bit discard;
     bit core_reset;             // rst_n was asserted while the link was down
     bit valid_seen;
+    bit err_allowed;            // the core may end a packet with tuser.err (flush, poison)
+    int err_ended;
     longint first_valid;
     gr_tb_delivery delivery;
     int beats;
@@ -1169,6 +1204,8 @@ package gr_tb_pkg;
       foreach (initial_grant[v]) initial_grant[v] = 16;
       release_keep = 16;
       releases = 0;
+      err_allowed = 0;
+      err_ended = 0;
       clear();
     endfunction
 
@@ -1208,7 +1245,12 @@ package gr_tb_pkg;
       expect_beats = (length + beat_bytes - 1) / beat_bytes;
       last_bytes = delivery.bytes.size() - (beats - 1) * beat_bytes;
       if (err !== 1'b0) begin
-        gr_tb_log::fail($sformatf("port %0d packet tag %0d ends with tuser.err", port, hdr_tag(head)));
+        if (err_allowed && delivery.bytes.size() >= 11) begin
+          err_ended++;
+          sb.ended_err(port, hdr_tag(head));
+        end else begin
+          gr_tb_log::fail($sformatf("port %0d packet tag %0d ends with tuser.err", port, hdr_tag(head)));
+        end
         return;
       end
       if (beats != expect_beats || last_bytes != ((length - 1) % beat_bytes) + 1 || length < HDR_BYTES) begin
