@@ -1,0 +1,185 @@
+Memory protection and error collection
+======================================
+
+Every RAM of the core sits behind one of two wrappers, ``gr_ram_sp`` and
+``gr_ram_1r1w``. With ``ECC`` set (the default) a wrapper encodes each word on
+write with an extended Hamming code and decodes and corrects it on read, in
+the same cycle as the read data, so the one-cycle read latency is unchanged.
+The stored word is ``{check bits, data}`` with the data in the low bits, and
+it is held in the array ``mem`` of the storage module ``u_mem``. The storage
+module only sees a wider word.
+
+``gr_ecc`` counts the errors that the ibufs and obufs report and raises the
+interrupt causes.
+
+SECDED code
+-----------
+
+For ``WIDTH`` data bits we use ``r`` Hamming bits, the smallest ``r`` with
+2^r >= ``WIDTH`` + r + 1, and one parity bit over the whole word. Data bit
+``i`` takes the ``i``-th code position (counting from 1) that is not a power
+of two, and Hamming bit ``j`` is the parity of the data bits whose position
+has bit ``j`` set. The stored word is ``{parity, hamming[r-1:0], data}``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Syndrome
+     - Word parity
+     - ``rd_err``
+     - Data returned
+   * - zero
+     - good
+     - ``00``
+     - as stored
+   * - zero or a power of two
+     - bad
+     - ``01`` (corrected)
+     - as stored (a check bit flipped)
+   * - a data position
+     - bad
+     - ``01`` (corrected)
+     - that bit flipped back
+   * - past the last data position
+     - bad
+     - ``10`` (uncorrectable)
+     - as stored
+   * - nonzero
+     - good
+     - ``10`` (uncorrectable)
+     - as stored
+
+``rd_err`` is high for one cycle, the cycle after the read, while ``rdata``
+holds the word until the next read. A cell word of the full build carries 12
+check bits.
+
+Wrapper ports
+-------------
+
+Both wrappers keep their earlier ports and behaviour. The new ones are:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port or parameter
+     - Wrapper
+     - Use
+   * - ``ECC`` (parameter, 1)
+     - both
+     - SECDED on. With 0 the word is stored bare and ``rd_err`` is 0.
+   * - ``SCRUB`` (parameter, 0)
+     - 1r1w
+     - scrubber on
+   * - ``INIT`` (parameter, ``SCRUB``)
+     - 1r1w
+     - initialization walk on
+   * - ``rd_err[1:0]``
+     - both
+     - ``{uncorrectable, corrected}`` of the read, with the read data
+   * - ``scrub_en``, ``scrub_interval``
+     - 1r1w
+     - ``cfg.scrub_enable`` and ``cfg.scrub_interval``
+   * - ``scrub_err[1:0]``
+     - 1r1w
+     - ``{uncorrectable, corrected}`` of a scrub read, one cycle
+   * - ``scrub_hold``
+     - 1r1w
+     - the owner must keep ``rd_en`` low in the next cycle
+   * - ``init_done``
+     - 1r1w
+     - the walk has written every word. High from reset when ``INIT`` is 0.
+
+Tied to zero, ``scrub_en`` turns the scrubber off. A ``scrub_interval``
+below 2 acts as 2.
+
+Initialization walk
+-------------------
+
+With ``INIT`` set, the wrapper owns the write port after reset and writes an
+encoded zero into one word per cycle, so ``init_done`` rises ``DEPTH`` cycles
+after reset. The deepest pointer RAM (the ibuf link RAM, 1,024 words in the
+full build) just fits the 1,024-cycle budget. The owner must not write before
+``init_done``, which an assertion checks. Cell RAMs are not walked, because
+every cell word is written before it is read.
+
+Scrubber
+--------
+
+With ``SCRUB`` set and ``scrub_en`` high, the scrubber walks the addresses in
+order. It reads a word in a cycle where the owner does not read, checks it in
+the next cycle and reports the result on ``scrub_err``. An idle RAM is swept
+once every 2 ``DEPTH`` cycles. A corrected word is re-encoded and written back
+when the write port is free. Two races are handled:
+
+- A scrub read that meets a write to the same address (owner or write-back)
+  is discarded, because the macros leave that read undefined.
+- The write-back is dropped when the owner writes the address between the
+  scrub read and the write-back, so old data never overwrites a new word.
+
+The scrubber does not read while a write-back waits. An uncorrectable word is
+reported and left alone.
+
+When the owner reads in every cycle, the scrubber counts the owner reads that
+took a cycle it wanted. Once the count reaches ``scrub_interval`` it raises
+``scrub_hold`` for one cycle, and the owner must leave the read port free in
+the next cycle. An owner that never reads in two cycles in a row never sees
+``scrub_hold``. A scrubbed wrapper keeps the owner's last read word in flops,
+because a scrub read replaces the array output.
+
+Same-address bypass
+-------------------
+
+A read of the address being written in the same cycle returns the written
+word. The bypass keeps the encoded word of whichever source wrote (owner,
+walk or write-back) and decodes it like an array word, so it reports no error.
+
+Error counters
+--------------
+
+``gr_ecc`` forms eight event bits per port from ``ib_ecc`` and ``ob_ecc`` in
+``ECC_COUNT`` order (input cell corrected and uncorrectable, input pointer,
+output cell, output pointer) and keeps the 32-bit saturating counters in a
+RAM of ``CFG.ports`` words of eight counters (``u_count_ram``).
+
+We chose a RAM over flops because 64 ports of eight 32-bit counters are
+16,384 flops with 512 incrementers, while the RAM needs one row of eight
+saturating adders. Each port keeps a small pending count per kind instead,
+``$clog2(2P + 1)`` bits wide (8 bits in the full build). A walker takes one
+port a cycle. In stage 0 it reads the port's word and takes its pending
+counts, and in stage 1 it adds them and writes the word back. A register
+request takes the walker's slot for its port, so a port is visited at least
+every 2P cycles (register requests are at least three cycles apart), and the
+pending counts never saturate at one event per kind per cycle. An assertion
+checks this.
+
+Register access
+---------------
+
+``reg_req`` for ``0x2000 + 32p + 4k`` is decoded inside ``gr_ecc``. A read
+returns the RAM word plus the pending count, so it sees every event before
+the cycle its port entered stage 0. A write clears the counter. Events of
+that same cycle stay pending, so a clear that meets an event leaves 1.
+Addresses outside the window or past the last port answer ``err`` with data
+0. The answer comes three cycles after the request once the counter RAM is
+initialized (``P`` cycles after reset), and requests are held until then.
+
+``irq_corr`` and ``irq_uncorr`` are registered ORs of the corrected and
+uncorrectable events of all ports, one cycle after the events.
+
+Verification
+------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - What it checks
+   * - ``ecc_ram``, ``ecc_ram_vl``
+     - single and double flips in ``u_mem.mem`` of both wrappers, the stored
+       layout against a textbook encoder, the bypass, the walk, scrub
+       correction and write-back, the write-back races, ``scrub_hold``
+       under a read every cycle, random traffic with flips
+   * - ``ecc_count_r8``, ``ecc_count_full``, ``ecc_count_formal_vl``
+     - counts against a model at low rates and at every event every cycle,
+       reads and clears back to back, a clear meeting an event, saturation,
+       unmapped addresses, interrupt pulses
