@@ -22,9 +22,9 @@ module gr_sched #(
     input  ob_free_t    [P-1:0]                          ob_free,
     /* verilator lint_off UNUSEDSIGNAL */
     input  csr_shadow_t                                  profile,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  logic        [P-1:0][gr_pkg::gr_vcs(CFG)-1:0] ob_fence,
     input  fl_cmd_t                                      fl_cmd,
-    /* verilator lint_on UNUSEDSIGNAL */
     output logic                                         fl_busy
 );
 
@@ -40,6 +40,8 @@ module gr_sched #(
   localparam int unsigned CW = gr_pkg::gr_cells_w(CFG);
   localparam int unsigned LEFT_W = $clog2(NE + 1);
   localparam int unsigned VCW = gr_pkg::GR_VC_W;
+  localparam int unsigned COUNT_W = gr_pkg::gr_obuf_count_w(CFG);
+  localparam int unsigned VCS = V;
 
   // SLOT PHASE
   // Phase 0 grants, phase 1 accepts. Matches issue at phase 0.
@@ -182,6 +184,32 @@ module gr_sched #(
     end
   end
 
+  // FLUSH
+  // fl_cmd is registered and applied in the next cycle, in parallel over the row and the
+  // column of the port. The port has been masked for the drain time, so no accept of it is
+  // in flight.
+  logic          flush_valid_q;
+  logic [PW-1:0] flush_port_q;
+  logic [ P-1:0] flush_port;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      flush_valid_q <= 1'b0;
+      flush_port_q  <= '0;
+    end else begin
+      flush_valid_q <= fl_cmd.valid;
+      flush_port_q  <= fl_cmd.port;
+    end
+  end
+
+  always_comb begin
+    for (int p = 0; p < P; p++) begin
+      flush_port[p] = flush_valid_q && (flush_port_q == PW'(p));
+    end
+  end
+
+  assign fl_busy = flush_valid_q;
+
   // REQUEST MATRIX
   // Row signals are indexed [input][output], column signals [output][input].
   logic [ P-1:0][ P-1:0][  C-1:0]          row_req_next;
@@ -203,6 +231,8 @@ module gr_sched #(
   logic [ P-1:0][NE-1:0][  V-1:0]          grant_room;  // [output][engine]
   logic [ P-1:0][NE-1:0][  P-1:0]          row_accept;  // [input][engine][output]
   logic [ P-1:0][NE-1:0][  P-1:0]          col_accept;  // [output][engine][input]
+  logic [ P-1:0][NE-1:0][  P-1:0]          row_accept_start;  // [input][engine][output]
+  logic [ P-1:0][NE-1:0][  P-1:0]          col_accept_start;  // [output][engine][input]
   logic [ P-1:0][NE-1:0]                   row_in_matched;  // [input][engine]
   logic [NE-1:0][ P-1:0]                   in_matched;  // [engine][input]
 
@@ -227,8 +257,9 @@ module gr_sched #(
       assign col_fold_cells[out][in] = row_fold_cells[in][out];
       assign col_fold_vc[out][in]    = row_fold_vc[in][out];
       for (genvar e = 0; e < NE; e++) begin : g_engine
-        assign row_grant[in][e][out]  = col_grant[out][e][in];
+        assign row_grant[in][e][out] = col_grant[out][e][in];
         assign col_accept[out][e][in] = row_accept[in][e][out];
+        assign col_accept_start[out][e][in] = row_accept_start[in][e][out];
       end
     end
     for (genvar e = 0; e < NE; e++) begin : g_matched
@@ -251,6 +282,8 @@ module gr_sched #(
         .in_enable    (cfg.port_en[in]),
         .out_enable   (cfg.port_en),
         .class_strict (cfg.class_strict),
+        .flush_in     (flush_port[in]),
+        .flush_out    (flush_port),
         .ann_valid    (ann[in].valid),
         .ann_port     (ann[in].port),
         .ann_vc       (VIW'(ann[in].vc)),
@@ -271,6 +304,7 @@ module gr_sched #(
         .grant_class  (grant_class),
         .grant_room   (grant_room),
         .accept       (row_accept[in]),
+        .accept_start (row_accept_start[in]),
         .fold_valid   (row_fold_valid[in]),
         .fold_first   (row_fold_first[in]),
         .fold_cells   (row_fold_cells[in]),
@@ -284,9 +318,15 @@ module gr_sched #(
   end
 
   // OUTPUT COLUMNS
-  logic    [P-1:0]         sel_valid;
-  logic    [P-1:0][PW-1:0] sel_src;
-  xb_sel_t [P-1:0]         sel_now;
+  // adm_count[p][v] is the admission count of output p, VC v: cells reserved for packets
+  // admitted to it, less the cells returned on ob_free. It is read hierarchically from the
+  // top-level check against the obufs.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic    [P-1:0][VCS-1:0][COUNT_W-1:0] adm_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic    [P-1:0]                       sel_valid;
+  logic    [P-1:0][ PW-1:0]              sel_src;
+  xb_sel_t [P-1:0]                       sel_now;
 
   for (genvar out = 0; out < P; out++) begin : g_col
     gr_sched_out #(
@@ -295,8 +335,13 @@ module gr_sched #(
         .clk          (clk),
         .rst_n        (rst_n),
         .accept_phase (accept_phase),
+        .in_enable    (cfg.port_en),
+        .out_enable   (cfg.port_en[out]),
         .class_strict (cfg.class_strict),
         .alpha        (cfg.obuf_alpha),
+        .quantum      (profile.sched_quantum),
+        .fence        (ob_fence[out]),
+        .flush        (flush_port[out]),
         .req_next     (col_req_next[out]),
         .req          (col_req[out]),
         .req_first    (col_req_first[out]),
@@ -313,6 +358,7 @@ module gr_sched #(
         .grant_class  (grant_class[out]),
         .grant_room   (grant_room[out]),
         .accept       (col_accept[out]),
+        .accept_start (col_accept_start[out]),
         .fold_valid   (col_fold_valid[out]),
         .fold_first   (col_fold_first[out]),
         .fold_cells   (col_fold_cells[out]),
@@ -320,6 +366,7 @@ module gr_sched #(
         .free_valid   (ob_free[out].valid),
         .free_vc      (VIW'(ob_free[out].vc)),
         .free_cells   (ob_free[out].count),
+        .count        (adm_count[out]),
         .sel_valid    (sel_valid[out]),
         .sel_src      (sel_src[out])
     );
@@ -345,10 +392,6 @@ module gr_sched #(
   csr_cfg_t unused_cfg;
   assign unused_cfg = cfg;
   /* verilator lint_on UNUSEDSIGNAL */
-
-  // FENCES AND FLUSH
-  // Tied off until these features land.
-  assign fl_busy = 1'b0;
 
   // ASSERTIONS
   // One issue per slot and distinct issue slots for the engines in flight

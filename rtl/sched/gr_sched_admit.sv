@@ -15,6 +15,8 @@ module gr_sched_admit #(
     input logic                                 rst_n,
     /* verilator lint_on SYNCASYNCNET */
     input logic [C-1:0][gr_pkg::GR_ALPHA_W-1:0] alpha,
+    input logic [V-1:0]                         fence,
+    input logic                                 clear,
 
     // RESERVE AND FREE
     input logic [ NE-1:0]          reserve_valid,
@@ -24,8 +26,9 @@ module gr_sched_admit #(
     input logic [VIW-1:0]          free_vc,
     input logic [ CW-1:0]          free_cells,
 
-    // ROOM
-    output logic [V-1:0][RANKS-1:0] room  // [v][r-1]: room for r largest packets
+    // COUNT AND ROOM
+    output logic [V-1:0][  OCW-1:0] count,
+    output logic [V-1:0][RANKS-1:0] room    // [v][r-1]: room for r largest packets
 );
 
   localparam int unsigned CAPACITY = CFG.obuf_cells;
@@ -36,25 +39,36 @@ module gr_sched_admit #(
   localparam int unsigned VPC = CFG.vcs_per_class;
 
   // COUNTERS
-  // Occupied in the obuf plus reserved for admitted packets not yet arrived
+  // Occupied in the obuf plus reserved for admitted packets not yet arrived. A fenced VC
+  // reserves nothing, and the obuf may still return cells it reserved before the fence, so
+  // its count stops at zero. A flush clears every count and wins over a same-cycle change.
   logic [V-1:0][OCW-1:0] count_q;
   logic [V-1:0][OCW-1:0] count_d;
 
   always_comb begin
     for (int v = 0; v < V; v++) begin
       logic [OCW+1:0] next;
-      next = (OCW + 2)'(count_q[v]);
+      logic [OCW+1:0] freed;
+      next  = (OCW + 2)'(count_q[v]);
+      freed = '0;
       for (int e = 0; e < NE; e++) begin
-        if (reserve_valid[e] && (reserve_vc[e] == VIW'(v))) begin
+        if (reserve_valid[e] && (reserve_vc[e] == VIW'(v)) && !fence[v]) begin
           next = next + (OCW + 2)'(reserve_cells[e]);
         end
       end
       if (free_valid && (free_vc == VIW'(v))) begin
-        next = next - (OCW + 2)'(free_cells);
+        freed = (OCW + 2)'(free_cells);
       end
-      count_d[v] = OCW'(next);
+      if (fence[v] && (freed > next)) begin
+        next = '0;
+      end else begin
+        next = next - freed;
+      end
+      count_d[v] = clear ? '0 : OCW'(next);
     end
   end
+
+  assign count = count_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -111,7 +125,7 @@ module gr_sched_admit #(
         logic [WIDE-1:0] need;
         want = WIDE'(r * MAX_PKT);
         need = (want > reserve_free[v]) ? want - reserve_free[v] : '0;
-        room_d[v][r-1] = (need <= shared_free) && ((need == '0) || under_threshold[v]);
+        room_d[v][r-1] = fence[v] || ((need <= shared_free) && ((need == '0) || under_threshold[v]));
       end
     end
   end
@@ -142,7 +156,8 @@ module gr_sched_admit #(
 
   for (genvar v = 0; v < V; v++) begin : g_assert_free
     assert property (@(posedge clk) disable iff (!rst_n)
-        (free_valid && (free_vc == VIW'(v))) |-> (WIDE'(free_cells) <= WIDE'(count_q[v])))
+        (free_valid && (free_vc == VIW'(v)) && !fence[v] && !clear) |->
+        (WIDE'(free_cells) <= WIDE'(count_q[v])))
     else $error("obuf freed more cells than were admitted");
   end
 

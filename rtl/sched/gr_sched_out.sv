@@ -10,16 +10,22 @@ module gr_sched_out #(
     localparam int unsigned VIW = gr_pkg::gr_clog2(V),
     localparam int unsigned CLW = gr_pkg::gr_clog2(C),
     localparam int unsigned RKW = gr_pkg::gr_clog2(RANKS),
-    localparam int unsigned CW = gr_pkg::gr_cells_w(CFG)
+    localparam int unsigned CW = gr_pkg::gr_cells_w(CFG),
+    localparam int unsigned OCW = gr_pkg::gr_obuf_count_w(CFG)
 ) (
-    input logic                                 clk,
+    input logic                                         clk,
     // rst_n also disables the assertions, which lint counts as a synchronous use
     /* verilator lint_off SYNCASYNCNET */
-    input logic                                 rst_n,
+    input logic                                         rst_n,
     /* verilator lint_on SYNCASYNCNET */
-    input logic                                 accept_phase,
-    input logic [C-1:0]                         class_strict,
-    input logic [C-1:0][gr_pkg::GR_ALPHA_W-1:0] alpha,
+    input logic                                         accept_phase,
+    input logic [P-1:0]                                 in_enable,
+    input logic                                         out_enable,
+    input logic [C-1:0]                                 class_strict,
+    input logic [C-1:0][        gr_pkg::GR_ALPHA_W-1:0] alpha,
+    input logic [C-1:0][gr_pkg::GR_SCHED_QUANTUM_W-1:0] quantum,
+    input logic [V-1:0]                                 fence,
+    input logic                                         flush,         // zero the admission counts
 
     // REQUEST COLUMN
     input  logic [P-1:0][C-1:0]          req_next,
@@ -42,15 +48,17 @@ module gr_sched_out #(
     output logic [NE-1:0][CLW-1:0] grant_class,
     output logic [NE-1:0][  V-1:0] grant_room,
     input  logic [NE-1:0][  P-1:0] accept,
+    input  logic [NE-1:0][  P-1:0] accept_start, // accepts that may start a packet
 
     // FOLD AND FREE
-    input logic [  P-1:0][NE-1:0]          fold_valid,
-    input logic [  P-1:0][NE-1:0]          fold_first,
-    input logic [  P-1:0][NE-1:0][ CW-1:0] fold_cells,
-    input logic [  P-1:0][NE-1:0][VIW-1:0] fold_vc,
-    input logic                            free_valid,
-    input logic [VIW-1:0]                  free_vc,
-    input logic [ CW-1:0]                  free_cells,
+    input  logic [  P-1:0][ NE-1:0]          fold_valid,
+    input  logic [  P-1:0][ NE-1:0]          fold_first,
+    input  logic [  P-1:0][ NE-1:0][ CW-1:0] fold_cells,
+    input  logic [  P-1:0][ NE-1:0][VIW-1:0] fold_vc,
+    input  logic                             free_valid,
+    input  logic [VIW-1:0]                   free_vc,
+    input  logic [ CW-1:0]                   free_cells,
+    output logic [  V-1:0][OCW-1:0]          count,
 
     // ISSUE
     output logic          sel_valid,
@@ -91,12 +99,15 @@ module gr_sched_out #(
       .clk          (clk),
       .rst_n        (rst_n),
       .alpha        (alpha),
+      .fence        (fence),
+      .clear        (flush),
       .reserve_valid(reserve_valid),
       .reserve_vc   (reserve_vc),
       .reserve_cells(reserve_cells),
       .free_valid   (free_valid),
       .free_vc      (free_vc),
       .free_cells   (free_cells),
+      .count        (count),
       .room         (room)
   );
 
@@ -140,24 +151,35 @@ module gr_sched_out #(
   assign out_single = out_single_q;
 
   // CLASS PICK
-  logic [CLW-1:0] class_pointer_q;
-  logic           pick_valid;
-  logic [CLW-1:0] pick_class;
+  // The pick reads only registered summaries and deficits, and runs beside the grant
+  // arbiters. Its result selects among their outputs.
+  logic             pick_valid;
+  logic [  CLW-1:0] pick_class;
+  logic [  CLW-1:0] picked_q;
+  logic [UNF_W-1:0] accept_count;
+  logic             first_iteration_accept;
 
   gr_sched_class_pick #(
-      .C(C)
+      .C (C),
+      .NE(NE)
   ) u_class_pick (
-      .summary(summary_q),
-      .strict (class_strict),
-      .pointer(class_pointer_q),
-      .valid  (pick_valid),
-      .pick   (pick_class)
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .summary     (summary_q),
+      .strict      (class_strict),
+      .quantum     (quantum),
+      .valid       (pick_valid),
+      .pick        (pick_class),
+      .accept_class(picked_q),
+      .accept_count(accept_count),
+      .accept_first(first_iteration_accept)
   );
 
   // RANKED ROOM PER ENGINE
-  // Accepts of the last accept cycle are not yet in the counters. Each one, on any VC of
-  // this output, moves every engine down one rank, because a packet on another VC can still
-  // take up to one largest packet of the shared pool.
+  // Accepts of the last accept cycle are not yet in the counters. Each one that may start a
+  // packet, on any VC of this output, moves every engine down one rank, because a packet on
+  // another VC can still take up to one largest packet of the shared pool. Continuations
+  // reserve nothing and are not counted, so they do not hide first cells.
   logic [UNF_W-1:0]        unfolded_q;
   logic [   NE-1:0][V-1:0] room_engine;
 
@@ -204,7 +226,7 @@ module gr_sched_out #(
     always_comb begin
       for (int c = 0; c < C; c++) begin
         for (int in = 0; in < P; in++) begin
-          eligible[c][in] = req[in][c] && !in_matched[e][in] &&
+          eligible[c][in] = req[in][c] && in_enable[in] && !in_matched[e][in] &&
               (!req_first[in][c] || room_engine[e][req_vc[in][c]]);
         end
       end
@@ -227,8 +249,8 @@ module gr_sched_out #(
       );
     end
 
-    assign grant_valid = !accept_phase && engine_active[e] && !out_matched[e] && pick_valid &&
-        arb_valid[pick_class];
+    assign grant_valid = !accept_phase && out_enable && engine_active[e] && !out_matched[e] &&
+        pick_valid && arb_valid[pick_class];
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
@@ -260,33 +282,34 @@ module gr_sched_out #(
 
   always_comb begin
     unfolded_d = '0;
+    accept_count = '0;
+    first_iteration_accept = 1'b0;
     for (int e = 0; e < NE; e++) begin
-      accepted[e]   = |(grant_q[e] & accept[e]);
+      accepted[e] = |(grant_q[e] & accept[e]);
+      if (|(grant_q[e] & accept_start[e])) begin
+        unfolded_d = unfolded_d + 1'b1;
+      end
       match_next[e] = match_q[e];
       if (accepted[e]) begin
-        match_next[e].valid = 1'b1;
-        match_next[e].src   = grant_index_q[e];
-        unfolded_d          = unfolded_d + 1'b1;
+        match_next[e].valid    = 1'b1;
+        match_next[e].src      = grant_index_q[e];
+        accept_count           = accept_count + 1'b1;
+        first_iteration_accept = first_iteration_accept || engine_first[e];
       end
     end
   end
 
   // POINTERS AND MATCH STATE
-  logic   [  C-1:0][PW-1:0] grant_pointer_d;
-  logic   [CLW-1:0]         class_pointer_d;
-  match_t                   issue_d;
-  match_t                   sel_q;
+  logic   [C-1:0][PW-1:0] grant_pointer_d;
+  match_t                 issue_d;
+  match_t                 sel_q;
 
   always_comb begin
     grant_pointer_d = grant_pointer_q;
-    class_pointer_d = class_pointer_q;
     issue_d         = '0;
     for (int e = 0; e < NE; e++) begin
       if (engine_first[e] && accepted[e]) begin
         grant_pointer_d[grant_class_q[e]] = grant_next_q[e];
-        if (!class_strict[grant_class_q[e]]) begin
-          class_pointer_d = (grant_class_q[e] == CLW'(C - 1)) ? '0 : grant_class_q[e] + 1'b1;
-        end
       end
       if (engine_issue[e]) begin
         issue_d = match_next[e];
@@ -297,13 +320,13 @@ module gr_sched_out #(
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       grant_pointer_q <= '0;
-      class_pointer_q <= '0;
+      picked_q        <= '0;
       match_q         <= '0;
       unfolded_q      <= '0;
       sel_q           <= '0;
     end else begin
       grant_pointer_q <= grant_pointer_d;
-      class_pointer_q <= class_pointer_d;
+      picked_q        <= pick_class;
       unfolded_q      <= accept_phase ? unfolded_d : '0;
       if (accept_phase) begin
         sel_q <= issue_d;

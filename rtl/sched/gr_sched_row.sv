@@ -20,6 +20,8 @@ module gr_sched_row #(
     input logic         in_enable,
     input logic [P-1:0] out_enable,
     input logic [C-1:0] class_strict,
+    input logic         flush_in,      // clear the request state of this input
+    input logic [P-1:0] flush_out,     // clear the request state for these outputs
 
     // ANNOUNCE
     input logic           ann_valid,
@@ -48,6 +50,7 @@ module gr_sched_row #(
     input  logic [ P-1:0][NE-1:0][CLW-1:0] grant_class,
     input  logic [ P-1:0][NE-1:0][  V-1:0] grant_room,
     output logic [NE-1:0][ P-1:0]          accept,
+    output logic [NE-1:0][ P-1:0]          accept_start, // accepts that may start a packet
 
     // FOLD
     output logic [P-1:0][NE-1:0]          fold_valid,
@@ -71,15 +74,17 @@ module gr_sched_row #(
   logic [NE-1:0][ P-1:0]          claim_ok;
   logic [ P-1:0][NE-1:0][VIW-1:0] claim_vc;
   logic [ P-1:0][NE-1:0]          claim_ok_xp;
+  logic [ P-1:0][NE-1:0]          claim_first_xp;
   logic [ P-1:0][NE-1:0]          grant_xp;
   logic [ P-1:0][NE-1:0]          accept_xp;
   logic                           in_single_q;
 
   for (genvar out = 0; out < P; out++) begin : g_xpoint
     for (genvar e = 0; e < NE; e++) begin : g_engine
-      assign grant_xp[out][e]  = grant[e][out];
+      assign grant_xp[out][e] = grant[e][out];
       assign accept_xp[out][e] = accept[e][out];
-      assign claim_ok[e][out]  = claim_ok_xp[out][e];
+      assign claim_ok[e][out] = claim_ok_xp[out][e];
+      assign accept_start[e][out] = accept[e][out] && claim_first_xp[out][e];
     end
 
     gr_sched_xpoint #(
@@ -89,6 +94,7 @@ module gr_sched_row #(
         .rst_n       (rst_n),
         .accept_phase(accept_phase),
         .port_ok     (in_enable && out_enable[out]),
+        .clear       (flush_in || flush_out[out]),
         .room_first  (room_first[out]),
         .ann_valid   (ann_valid && (ann_port == PW'(out))),
         .ann_vc      (ann_vc),
@@ -104,6 +110,7 @@ module gr_sched_row #(
         .order_old   (order_old),
         .lone        (in_single_q && out_single[out]),
         .claim_ok    (claim_ok_xp[out]),
+        .claim_first (claim_first_xp[out]),
         .claim_vc    (claim_vc[out]),
         .accept      (accept_xp[out]),
         .fold_valid  (fold_valid[out]),

@@ -19,6 +19,7 @@ module gr_sched_xpoint #(
     /* verilator lint_on SYNCASYNCNET */
     input logic         accept_phase,
     input logic         port_ok,
+    input logic         clear,         // flush of the input or the output
     input logic [V-1:0] room_first,    // rank-1 room per output VC
 
     // ANNOUNCE
@@ -40,6 +41,7 @@ module gr_sched_xpoint #(
     input  logic [NE-1:0][ EW-1:0] order_old,
     input  logic                   lone,
     output logic [NE-1:0]          claim_ok,
+    output logic [NE-1:0]          claim_first,  // the claim may start a packet
     output logic [NE-1:0][VIW-1:0] claim_vc,
     input  logic [NE-1:0]          accept,
 
@@ -174,12 +176,13 @@ module gr_sched_xpoint #(
     end
   end
 
+  // A flush drops an announcement of the same cycle with the rest of the state.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       voq_q        <= '0;
       vc_pointer_q <= '0;
     end else begin
-      voq_q        <= voq_d;
+      voq_q        <= clear ? '0 : voq_d;
       vc_pointer_q <= vc_pointer_d;
     end
   end
@@ -282,7 +285,8 @@ module gr_sched_xpoint #(
     for (int c = 0; c < C; c++) begin
       next_position[c] = 0;
     end
-    claim_ok = '0;
+    claim_ok    = '0;
+    claim_first = '0;
     for (int e = 0; e < NE; e++) begin
       claim_vc[e] = req_vc_q[grant_class[e]];
     end
@@ -295,7 +299,8 @@ module gr_sched_xpoint #(
       slot   = next_position[cls];
       if (grant[engine] && (slot < NE)) begin
         if (exists[cls][slot] && (!any_first[cls][slot] || grant_room[engine][req_vc_q[cls]])) begin
-          claim_ok[engine]   = 1'b1;
+          claim_ok[engine]    = 1'b1;
+          claim_first[engine] = any_first[cls][slot];
           next_position[cls] = slot + 1;
         end
       end

@@ -24,10 +24,6 @@ module tb;
   localparam int SHARED = CAPACITY - V * R;
   localparam int LATENCY_LIMIT = 5;  // announce to dequeue in an idle switch, cycles
 
-  // Longest wait of a VOQ holding an announced cell, in slots, while its output frees cells:
-  // every other VOQ of the same output sends at most one largest packet first, plus the
-  // model obuf's free delay.
-  localparam int WAIT_BOUND = P * V * M + 64;
 
   // CLOCK AND RESET
   logic clk;
@@ -39,27 +35,37 @@ module tb;
   end
 
   // DUT
-  csr_cfg_t         cfg;
-  ann_t     [P-1:0] ann;
-  deq_t     [P-1:0] deq;
-  xb_sel_t  [P-1:0] xb_sel;
-  ob_free_t [P-1:0] ob_free;
+  csr_cfg_t                   cfg;
+  csr_shadow_t                profile;
+  ann_t        [P-1:0]        ann;
+  deq_t        [P-1:0]        deq;
+  xb_sel_t     [P-1:0]        xb_sel;
+  ob_free_t    [P-1:0]        ob_free;
+  logic        [P-1:0][V-1:0] ob_fence;
+  fl_cmd_t                    fl_cmd;
+  logic                       fl_busy;
 
   gr_sched #(
-      .CFG      (CFG),
-      .ann_t    (ann_t),
-      .deq_t    (deq_t),
-      .xb_sel_t (xb_sel_t),
-      .ob_free_t(ob_free_t),
-      .csr_cfg_t(csr_cfg_t)
+      .CFG         (CFG),
+      .ann_t       (ann_t),
+      .deq_t       (deq_t),
+      .xb_sel_t    (xb_sel_t),
+      .ob_free_t   (ob_free_t),
+      .csr_cfg_t   (csr_cfg_t),
+      .csr_shadow_t(csr_shadow_t),
+      .fl_cmd_t    (fl_cmd_t)
   ) u_dut (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .cfg    (cfg),
-      .ann    (ann),
-      .deq    (deq),
-      .xb_sel (xb_sel),
-      .ob_free(ob_free)
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .cfg     (cfg),
+      .ann     (ann),
+      .deq     (deq),
+      .xb_sel  (xb_sel),
+      .ob_free (ob_free),
+      .profile (profile),
+      .ob_fence(ob_fence),
+      .fl_cmd  (fl_cmd),
+      .fl_busy (fl_busy)
   );
 
   // RESULTS
@@ -136,11 +142,16 @@ module tb;
 
   // EXPECTED CROSSBAR SELECTS
   localparam int SEL_RING = 16;
-  int     expected_src[SEL_RING][P];  // -1 when no select is due
+  int expected_src[SEL_RING][P];  // -1 when no select is due
 
   // STIMULUS CONTROL
+  localparam int IN_FLIGHT_CYCLES = 2 * NE + 2;
+
   longint cycle;
-  bit     phase;
+  bit phase;
+  longint disabled_at[P];
+  bit quiet_port[P];  // no new packets from or to the port
+  bit unreserved[P][P][V][$];  // per announced packet: admitted to a fenced VC
 
   function automatic int vc_class(int vc);
     return vc / VPC;
@@ -154,6 +165,7 @@ module tb;
           backlog[i][o][v].delete();
           announced[i][o][v].delete();
           announce_time[i][o][v].delete();
+          unreserved[i][o][v].delete();
           head_done[i][o][v]     = 0;
           waiting_since[i][o][v] = -1;
           late[i][o][v]          = 1'b0;
@@ -182,6 +194,10 @@ module tb;
       for (int v = 0; v < V; v++) begin
         pair_cells_vc[i][v] = 0;
       end
+    end
+    for (int p = 0; p < P; p++) begin
+      disabled_at[p] = 0;
+      quiet_port[p]  = 1'b0;
     end
     strict_last     = 0;
     max_wait        = 0;
@@ -212,6 +228,94 @@ module tb;
       end
     end
     return total;
+  endfunction
+
+  // SCHEDULING BOUND
+  // A VOQ of class c whose output VC has room for I + 1 largest packets, while no cell of a
+  // strict class ahead of c waits anywhere, sends a cell within
+  //   VPC * P * (1 + sum of the quanta of the other non-strict classes) * 2P + I + 2
+  // slots. A strict class counts no other quanta.
+  bit strict_waiting[C];
+
+  function automatic int iterations_now();
+    int n;
+    n = int'(cfg.iterations);
+    if (n == 0) begin
+      n = 1;
+    end
+    return (n > NE) ? NE : n;
+  endfunction
+
+  function automatic longint wait_bound(int c);
+    longint others;
+    others = 0;
+    if (!cfg.class_strict[c]) begin
+      for (int k = 0; k < C; k++) begin
+        if ((k != c) && !cfg.class_strict[k]) begin
+          others += quantum[k];
+        end
+      end
+    end
+    return longint'(VPC) * P * (1 + others) * 2 * P + iterations_now() + 2;
+  endfunction
+
+  function automatic void mark_strict_waiting();
+    for (int c = 0; c < C; c++) begin
+      strict_waiting[c] = 1'b0;
+    end
+    for (int i = 0; i < P; i++) begin
+      for (int o = 0; o < P; o++) begin
+        for (int v = 0; v < V; v++) begin
+          if (cfg.class_strict[vc_class(v)] && (announced[i][o][v].size() != 0)) begin
+            strict_waiting[vc_class(v)] = 1'b1;
+          end
+        end
+      end
+    end
+  endfunction
+
+  // Room for r largest packets by the admission rule of the specification
+  function automatic bit model_room(int o, int v, int ranks);
+    int reserve_free;
+    int shared_used;
+    int shared_free;
+    int shared_part;
+    int need;
+    shared_used = 0;
+    for (int w = 0; w < V; w++) begin
+      if (occupancy[o][w] > R) begin
+        shared_used += occupancy[o][w] - R;
+      end
+    end
+    shared_free  = (shared_used >= SHARED) ? 0 : SHARED - shared_used;
+    reserve_free = (occupancy[o][v] >= R) ? 0 : R - occupancy[o][v];
+    shared_part  = (occupancy[o][v] > R) ? occupancy[o][v] - R : 0;
+    need         = ranks * M - reserve_free;
+    if (need <= 0) begin
+      return 1'b1;
+    end
+    return (need <= shared_free) && (8 * shared_part < (shared_free << int'(cfg.obuf_alpha[vc_class(
+        v
+    )])));
+  endfunction
+
+  function automatic bit bound_applies(int i, int o, int v);
+    int c;
+    c = vc_class(v);
+    if (!cfg.port_en[i] || !cfg.port_en[o] || free_hold[o][v]) begin
+      return 1'b0;
+    end
+    for (int k = 0; k < C; k++) begin
+      if (strict_waiting[k] && (!cfg.class_strict[c] || (k < c))) begin
+        return 1'b0;
+      end
+    end
+    if ((head_done[i][o][v] == 0) && !ob_fence[o][v] && !model_room(
+            o, v, iterations_now() + 1
+        )) begin
+      return 1'b0;
+    end
+    return 1'b1;
   endfunction
 
   // ADMISSION RULE
@@ -290,7 +394,9 @@ module tb;
         if (taken[o] > 1) begin
           error(CHK_MATCH, $sformatf("output %0d matched to two inputs", o));
         end
-        if (!cfg.port_en[i] || !cfg.port_en[o]) begin
+        // Matches accepted before a port was masked still issue, within the iterations
+        if ((!cfg.port_en[i] && (cycle - disabled_at[i] > IN_FLIGHT_CYCLES)) ||
+            (!cfg.port_en[o] && (cycle - disabled_at[o] > IN_FLIGHT_CYCLES))) begin
           error(CHK_MATCH, $sformatf("disabled port in match %0d -> %0d", i, o));
         end
         expected_src[(slot+GR_DEQ_LAT)%SEL_RING][o]   = i;
@@ -311,8 +417,11 @@ module tb;
       if (latency_seen < 0) begin
         latency_seen = cycle - announce_time[i][o][v][0];
       end
-      occupancy[o][v] += size;
-      check_admission(o);
+      unreserved[i][o][v][0] = ob_fence[o][v];
+      if (!ob_fence[o][v]) begin
+        occupancy[o][v] += size;
+        check_admission(o);
+      end
     end
     cells_dequeued++;
     pair_cells[i][o]++;
@@ -327,13 +436,18 @@ module tb;
     late[i][o][v]          = 1'b0;
     if (head_done[i][o][v] == size) begin
       free_t record;
+      bit    dropped;
       void'(announced[i][o][v].pop_front());
       void'(announce_time[i][o][v].pop_front());
+      dropped            = unreserved[i][o][v].pop_front();
       head_done[i][o][v] = 0;
       record.vc          = v;
       record.cells       = size;
       record.ready       = cycle + GR_DEQ_LAT + GR_XBAR_LAT + 2 + $urandom_range(free_delay_max);
-      free_queue[o].push_back(record);
+      // The obuf drops a packet of a fenced VC and returns nothing it did not reserve
+      if (!dropped) begin
+        free_queue[o].push_back(record);
+      end
       if (announced[i][o][v].size() == 0) begin
         waiting_since[i][o][v] = -1;
       end
@@ -355,11 +469,13 @@ module tb;
         index = (ann_pointer[i] + step) % (P * V);
         o     = index / V;
         v     = index % V;
-        if ((backlog[i][o][v].size() != 0) && (announced[i][o][v].size() < D)) begin
+        if ((backlog[i][o][v].size() != 0) && (announced[i][o][v].size() < D) &&
+            !quiet_port[i] && !quiet_port[o]) begin
           int size;
           size = backlog[i][o][v].pop_front();
           announced[i][o][v].push_back(size);
           announce_time[i][o][v].push_back(cycle + 1);
+          unreserved[i][o][v].push_back(1'b0);
           if (waiting_since[i][o][v] < 0) begin
             waiting_since[i][o][v] = cycle + 1;
           end
@@ -394,11 +510,13 @@ module tb;
     end
 
     // Progress
+    // A wait runs only while the scheduling bound applies to the VOQ, and starts again
+    // whenever it does not.
+    mark_strict_waiting();
     for (int i = 0; i < P; i++) begin
       for (int o = 0; o < P; o++) begin
         for (int v = 0; v < V; v++) begin
-          // A VOQ behind a held output VC starts its wait when the hold ends
-          if ((waiting_since[i][o][v] >= 0) && free_hold[o][v]) begin
+          if ((waiting_since[i][o][v] >= 0) && !bound_applies(i, o, v)) begin
             waiting_since[i][o][v] = cycle;
           end
           if (waiting_since[i][o][v] >= 0) begin
@@ -407,10 +525,18 @@ module tb;
             if (wait_slots > max_wait) begin
               max_wait = wait_slots;
             end
-            if ((wait_slots > WAIT_BOUND) && !late[i][o][v]) begin
+            if ((wait_slots > wait_bound(vc_class(v))) && !late[i][o][v]) begin
               late[i][o][v] = 1'b1;
               error(CHK_PROGRESS, $sformatf(
-                    "VOQ %0d -> %0d VC %0d waited %0d slots", i, o, v, wait_slots));
+                    "VOQ %0d -> %0d VC %0d waited %0d slots, bound %0d",
+                    i,
+                    o,
+                    v,
+                    wait_slots,
+                    wait_bound(
+                        vc_class(v)
+                    )
+                    ));
             end
           end
         end
@@ -422,6 +548,16 @@ module tb;
   endfunction
 
   // TEST HELPERS
+  int quantum[C];
+
+  // Quantum 0 acts as 1
+  function automatic void set_quanta(int values[C]);
+    for (int c = 0; c < C; c++) begin
+      profile.sched_quantum[c] = GR_SCHED_QUANTUM_W'(values[c]);
+      quantum[c]               = (values[c] == 0) ? 1 : values[c];
+    end
+  endfunction
+
   task automatic start_test(string name, int iterations);
     test_name        = name;
     rst_n            = 1'b0;
@@ -435,6 +571,10 @@ module tb;
       cfg.obuf_alpha[c] = GR_ALPHA_ONE;
       cfg.ibuf_alpha[c] = GR_ALPHA_ONE;
     end
+    profile  = '0;
+    ob_fence = '0;
+    fl_cmd   = '0;
+    set_quanta('{default: 1});
     reset_model();
     cycle = 0;
     phase = 1'b0;
@@ -491,9 +631,13 @@ module tb;
         credit[i] += load;
         if (credit[i] > int'($urandom_range(99))) begin
           int size;
+          int o;
           size = one_cell ? 1 : random_size();
           credit[i] -= 100 * size;
-          link_packet(i, $urandom_range(P - 1), $urandom_range(V - 1), size);
+          o = $urandom_range(P - 1);
+          if (!quiet_port[i] && !quiet_port[o]) begin
+            link_packet(i, o, $urandom_range(V - 1), size);
+          end
         end
       end
       repeat (2) @(posedge clk);
@@ -673,12 +817,19 @@ module tb;
     longint strict_start;
     longint strict_done;
     int     strict_vc;
-    start_test($sformatf("strict class ahead of a busy class I=%0d", iterations), iterations);
+    int     weights      [C];
+    start_test($sformatf("strict class ahead of busy classes I=%0d", iterations), iterations);
+    for (int c = 0; c < C; c++) begin
+      weights[c] = 1 << (C - 1 - c);
+    end
+    set_quanta(weights);
     cfg.class_strict = C'(1);
     strict_vc        = 0;
     for (int s = 0; s < 300; s++) begin
       for (int i = 0; i < P; i++) begin
-        keep_backlogged(i, 0, V - 1);
+        for (int c = 1; c < C; c++) begin
+          keep_backlogged(i, 0, c * VPC + (i % VPC));
+        end
       end
       if (s == 200) begin
         for (int i = 0; i < P; i++) begin
@@ -709,6 +860,219 @@ module tb;
     end_test();
   endtask
 
+  // Saturated classes at one output share it in cells by their quanta. Every input keeps one
+  // VOQ of every class backlogged, and the shares in a window after warm-up are compared
+  // with quantum / sum of quanta.
+  task automatic test_class_shares(int iterations);
+    int     weights    [C];
+    longint window     [C];
+    longint total;
+    int     weight_sum;
+    bit     ok;
+    start_test($sformatf("class shares by quanta I=%0d", iterations), iterations);
+    weight_sum = 0;
+    for (int c = 0; c < C; c++) begin
+      weights[c] = 1 << (C - 1 - c);
+      weight_sum += weights[c];
+    end
+    set_quanta(weights);
+    for (int s = 0; s < 300 + 400 * weight_sum; s++) begin
+      if (s == 300) begin
+        for (int i = 0; i < P; i++) begin
+          for (int v = 0; v < V; v++) begin
+            pair_cells_vc[i][v] = 0;
+          end
+        end
+      end
+      for (int i = 0; i < P; i++) begin
+        for (int c = 0; c < C; c++) begin
+          keep_backlogged(i, 0, c * VPC + (i % VPC));
+        end
+      end
+      repeat (2) @(posedge clk);
+    end
+    total = 0;
+    for (int c = 0; c < C; c++) begin
+      window[c] = 0;
+      for (int i = 0; i < P; i++) begin
+        for (int j = 0; j < VPC; j++) begin
+          window[c] += pair_cells_vc[i][c*VPC+j];
+        end
+      end
+      total += window[c];
+    end
+    ok = (total > 0);
+    for (int c = 0; c < C; c++) begin
+      real share;
+      real weight;
+      share  = real'(window[c]) / real'(total);
+      weight = real'(weights[c]) / real'(weight_sum);
+      $display("test %s: class %0d share %.4f, weight %.4f", test_name, c, share, weight);
+      if ((share > weight * 1.03) || (share < weight * 0.97)) begin
+        ok = 1'b0;
+      end
+    end
+    verdict("class shares within 3 % of the quanta", ok);
+    drain(4000);
+    end_test();
+  endtask
+
+  // Packets wait for a full output VC. Once the VC is fenced they leave without room, and
+  // nothing more is reserved for it.
+  task automatic test_fence(int iterations);
+    longint served_before_fence;
+    int     expected;
+    start_test($sformatf("fenced output VC I=%0d", iterations), iterations);
+    free_hold[0][0] = 1'b1;
+    for (int i = 0; i < P; i++) begin
+      for (int k = 0; k < CAPACITY / (M * P) + 2; k++) begin
+        link_packet(i, 0, 0, M);
+      end
+      link_packet(i, 0, 1 % V, 3);
+    end
+    repeat (CAPACITY * 4) @(posedge clk);
+    served_before_fence = cells_dequeued;
+    verdict("packets wait for the full VC", pending_cells() != 0);
+    ob_fence[0][0] = 1'b1;
+    repeat (P * (CAPACITY / (M * P) + 2) * M * 4 + 400) @(posedge clk);
+    verdict("fenced VC drains without room", pending_cells() == 0);
+    expected = occupancy[0][0];
+    verdict("no reservation for the fenced VC", int'(u_dut.adm_count[0][0]) == expected);
+    $display("test %s: %0d cells left after the fence, held count %0d, admission count %0d",
+             test_name, cells_dequeued - served_before_fence, expected, u_dut.adm_count[0][0]);
+    free_hold[0][0] = 1'b0;
+    drain(CAPACITY * 40);
+    check_counts_idle();
+    end_test();
+  endtask
+
+  // Port disable: the port is masked, the pipeline drains, then the flush clears its row
+  // and column of request state and the admission counts of its output.
+  task automatic test_flush(int iterations);
+    int     port;
+    int     busy_seen;
+    int     busy_cycles;
+    bit     count_zero;
+    longint masked;
+    start_test($sformatf("port disable and flush I=%0d", iterations), iterations);
+    port = P / 2 - 1;
+    fork
+      random_traffic(2400, 60);
+      begin
+        repeat (1200) @(posedge clk);
+        quiet_port[port] = 1'b1;
+        repeat (20) @(posedge clk);
+        cfg.port_en[port] = 1'b0;
+        disabled_at[port] = cycle;
+        masked            = cells_dequeued;
+        repeat (GR_DRAIN_CYCLES) @(posedge clk);
+        @(negedge clk);
+        fl_cmd.valid = 1'b1;
+        fl_cmd.port  = port_t'(port);
+        @(negedge clk);
+        fl_cmd    = '0;
+        busy_seen = -1;
+        busy_cycles = 0;
+        for (int k = 0; k < 40; k++) begin
+          if (fl_busy) begin
+            if (busy_seen < 0) begin
+              busy_seen = k + 1;
+            end
+            busy_cycles++;
+          end
+          if ((busy_seen >= 0) && !fl_busy) begin
+            break;
+          end
+          @(negedge clk);
+        end
+        verdict("busy within two cycles of the command", (busy_seen >= 1) && (busy_seen <= 2));
+        verdict("busy falls", !fl_busy);
+        flush_model(port);
+        count_zero = 1'b1;
+        for (int v = 0; v < V; v++) begin
+          count_zero &= (u_dut.adm_count[port][v] == '0);
+        end
+        verdict("admission counts of the flushed output cleared", count_zero);
+        $display("test %s: busy after %0d cycles for %0d cycles", test_name, busy_seen,
+                 busy_cycles);
+        repeat (40) @(posedge clk);
+        cfg.port_en[port] = 1'b1;
+        quiet_port[port]  = 1'b0;
+      end
+    join
+    drain(40000);
+    check_counts_idle();
+    end_test();
+  endtask
+
+  // The ibufs and obufs do their part of the flush: VOQs of the port and for the port are
+  // emptied, the obuf of the port starts over, and every other obuf returns the whole
+  // packets it was receiving from the port.
+  function automatic void flush_model(int port);
+    for (int i = 0; i < P; i++) begin
+      for (int o = 0; o < P; o++) begin
+        if ((i != port) && (o != port)) begin
+          continue;
+        end
+        for (int v = 0; v < V; v++) begin
+          if ((head_done[i][o][v] != 0) && (o != port) && !unreserved[i][o][v][0]) begin
+            free_t record;
+            record.vc    = v;
+            record.cells = announced[i][o][v][0];
+            record.ready = cycle + 4;
+            free_queue[o].push_back(record);
+          end
+          for (int k = 0; k < announced[i][o][v].size(); k++) begin
+            cells_announced -= announced[i][o][v][k];
+          end
+          cells_announced += head_done[i][o][v];
+          backlog[i][o][v].delete();
+          announced[i][o][v].delete();
+          announce_time[i][o][v].delete();
+          unreserved[i][o][v].delete();
+          head_done[i][o][v]     = 0;
+          waiting_since[i][o][v] = -1;
+        end
+      end
+    end
+    free_queue[port].delete();
+    for (int v = 0; v < V; v++) begin
+      occupancy[port][v] = 0;
+    end
+  endfunction
+
+  // With nothing in flight and everything returned, the admission counts agree with the
+  // model obuf.
+  task automatic check_counts_idle();
+    bit ok;
+    int spent;
+    spent = 0;
+    while (spent < 4000) begin
+      int queued;
+      queued = 0;
+      for (int o = 0; o < P; o++) begin
+        queued += free_queue[o].size();
+      end
+      if (queued == 0) begin
+        break;
+      end
+      @(posedge clk);
+      spent++;
+    end
+    repeat (4) @(posedge clk);
+    ok = 1'b1;
+    for (int o = 0; o < P; o++) begin
+      for (int v = 0; v < V; v++) begin
+        if (int'(u_dut.adm_count[o][v]) != occupancy[o][v]) begin
+          ok = 1'b0;
+          $display("%s: output %0d VC %0d admission count %0d, model %0d", test_name, o, v,
+                   u_dut.adm_count[o][v], occupancy[o][v]);
+        end
+      end
+    end
+    verdict("admission counts agree with the model obuf", ok);
+  endtask
+
   // A strict class may starve the others when the load exceeds what the iterations can
   // carry, so runs near saturation use round robin among all classes.
   task automatic test_random(int iterations, int load, int slots, bit one_cell = 1'b0,
@@ -725,6 +1089,25 @@ module tb;
     $display("test %s: %0d of %0d linked cells dequeued while traffic ran", test_name,
              cells_dequeued, cells_dequeued + pending_cells());
     drain(slots * 20 + 4000);
+    repeat (200) @(posedge clk);
+    check_counts_idle();
+    end_test();
+  endtask
+
+  // Mixed four-class load near saturation, checked against the scheduling bound, with
+  // equal quanta and with unequal ones.
+  task automatic test_progress(int iterations);
+    int weights[C];
+    for (int c = 0; c < C; c++) begin
+      weights[c] = C - c;
+    end
+    test_random(iterations, 95, 3000, 1'b0, 1'b0);
+    start_test($sformatf("random mixed load 95%% I=%0d, unequal quanta", iterations), iterations);
+    set_quanta(weights);
+    random_traffic(3000, 95, 1'b0);
+    drain(3000 * 20 + 4000);
+    repeat (200) @(posedge clk);
+    check_counts_idle();
     end_test();
   endtask
 
@@ -763,6 +1146,8 @@ module tb;
     test_lone_latency(1);
     test_lone_latency(3);
     test_random(3, 50, 100);
+`elsif TB_HEAVY
+    test_progress(`TB_HEAVY);
 `else
     for (int iterations = 1; iterations <= NE; iterations++) begin
       test_lone_latency(iterations);
@@ -777,15 +1162,17 @@ module tb;
     test_fairness(3);
     test_strict_class(1);
     test_strict_class(3);
+    test_class_shares(1);
+    test_class_shares(3);
+    test_fence(1);
+    test_fence(3);
+    test_flush(1);
+    test_flush(3);
     for (int iterations = 1; iterations <= NE; iterations++) begin
       test_random(iterations, 60, 3000);
     end
     test_random(1, 95, 3000, 1'b1, 1'b0);
     test_random(3, 95, 3000, 1'b1, 1'b0);
-`ifdef TB_HEAVY_ONE_ITERATION
-    // Listed known issue: one iteration with several classes misses the progress bound.
-    test_random(1, 95, 3000, 1'b0, 1'b0);
-`endif
     test_random(3, 95, 3000, 1'b0, 1'b0);
     test_iteration_change();
 `endif

@@ -32,27 +32,37 @@ module tb_sched_claim;
   end
 
   // DUT
-  csr_cfg_t         cfg;
-  ann_t     [P-1:0] ann;
-  deq_t     [P-1:0] deq;
-  xb_sel_t  [P-1:0] xb_sel;
-  ob_free_t [P-1:0] ob_free;
+  csr_cfg_t                             cfg;
+  csr_shadow_t                          profile;
+  logic        [P-1:0][gr_vcs(CFG)-1:0] ob_fence;
+  fl_cmd_t                              fl_cmd;
+  logic                                 fl_busy;
+  ann_t        [P-1:0]                  ann;
+  deq_t        [P-1:0]                  deq;
+  xb_sel_t     [P-1:0]                  xb_sel;
+  ob_free_t    [P-1:0]                  ob_free;
 
   gr_sched #(
-      .CFG      (CFG),
-      .ann_t    (ann_t),
-      .deq_t    (deq_t),
-      .xb_sel_t (xb_sel_t),
-      .ob_free_t(ob_free_t),
-      .csr_cfg_t(csr_cfg_t)
+      .CFG         (CFG),
+      .ann_t       (ann_t),
+      .deq_t       (deq_t),
+      .xb_sel_t    (xb_sel_t),
+      .ob_free_t   (ob_free_t),
+      .csr_cfg_t   (csr_cfg_t),
+      .csr_shadow_t(csr_shadow_t),
+      .fl_cmd_t    (fl_cmd_t)
   ) u_dut (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .cfg    (cfg),
-      .ann    (ann),
-      .deq    (deq),
-      .xb_sel (xb_sel),
-      .ob_free(ob_free)
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .cfg     (cfg),
+      .ann     (ann),
+      .deq     (deq),
+      .xb_sel  (xb_sel),
+      .ob_free (ob_free),
+      .profile (profile),
+      .ob_fence(ob_fence),
+      .fl_cmd  (fl_cmd),
+      .fl_busy (fl_busy)
   );
 
   // DEQUEUE LOG
@@ -107,6 +117,9 @@ module tb_sched_claim;
     rst_n            = 1'b0;
     ann              = '0;
     cfg              = '0;
+    profile          = '0;
+    ob_fence         = '0;
+    fl_cmd           = '0;
     cfg.port_en      = '1;
     cfg.iterations   = 2'(iterations);
     cfg.class_strict = '0;
