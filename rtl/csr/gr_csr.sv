@@ -31,7 +31,6 @@ module gr_csr #(
     input  logic                                         init_done,
     output logic                                         irq,
     output csr_shadow_t                                  profile,
-    /* verilator lint_off UNUSEDSIGNAL */
     input  drop_t       [P-1:0]                          ib_drop,
     input  drop_t       [P-1:0]                          ob_drop,
     input  drop_t       [P-1:0]                          eg_drop,
@@ -44,7 +43,6 @@ module gr_csr #(
     input  logic                                         ecc_uncorr,
     input  reg_rsp_t                                     stats_rsp,
     input  reg_rsp_t                                     ecc_rsp,
-    /* verilator lint_on UNUSEDSIGNAL */
     output reg_req_t                                     stats_req,
     output reg_req_t                                     ecc_req
 );
@@ -53,12 +51,25 @@ module gr_csr #(
 
   // SIZES
   localparam int unsigned CLASSES = CFG.classes;
+  localparam int unsigned CLASS_W = gr_clog2(CLASSES);
+  localparam int unsigned PORT_W = gr_port_w(CFG);
+  localparam int unsigned VCS = gr_vcs(CFG);
   localparam int unsigned CAUSES = GR_DROP_CAUSES;
+  localparam int unsigned DROP_SOURCES = 4;  // ingress, ibuf, obuf, egress
   localparam int unsigned INDEX_W = GR_TABLE_INDEX_W;
+  localparam int unsigned WORD_W = GR_AXIL_ADDR_W - 2;
   localparam int unsigned SWAP_GUARD = 2;  // cycles after rt_swap before rt_swap_busy is trusted
   localparam int unsigned GUARD_W = $clog2(SWAP_GUARD + 1);
   localparam logic [1:0] RESP_OKAY = 2'b00;
   localparam logic [1:0] RESP_SLVERR = 2'b10;
+
+  // INTERRUPT BITS
+  localparam int unsigned IRQ_W = 20;
+  localparam int unsigned IRQ_ECC_CORR = 16;
+  localparam int unsigned IRQ_ECC_UNCORR = 17;
+  localparam int unsigned IRQ_FENCE = 18;
+  localparam int unsigned IRQ_DISABLE = 19;
+  localparam logic [IRQ_W-1:0] IRQ_MASK = IRQ_W'((1 << CAUSES) - 1) | IRQ_W'(32'hF_0000);
 
   // REGISTER MAP
   localparam logic [15:0] ADDR_ID = 16'h0000;
@@ -68,16 +79,33 @@ module gr_csr #(
   localparam logic [15:0] ADDR_IDENTITY = 16'h0010;
   localparam logic [15:0] ADDR_SWAP = 16'h0014;
   localparam logic [15:0] ADDR_CLASS_STRICT = 16'h0018;
+  localparam logic [15:0] ADDR_RELEASE = 16'h001C;
   localparam logic [15:0] ADDR_IRQ_STATUS = 16'h0020;
   localparam logic [15:0] ADDR_IRQ_ENABLE = 16'h0024;
+  localparam logic [15:0] ADDR_ECC_CTRL = 16'h0028;
   localparam logic [15:0] ADDR_DROP_COUNT = 16'h0040;
   localparam logic [15:0] ADDR_CLASS_PROFILE = 16'h0080;
+  localparam logic [15:0] ADDR_CLASS_QUANTUM = 16'h0090;
   localparam logic [15:0] ADDR_THRESHOLD = 16'h00A0;
+  localparam logic [15:0] ADDR_ECN_THRESHOLD = 16'h00B0;
+  localparam logic [15:0] ADDR_UGAL_COUNT = 16'h00C0;
   localparam logic [15:0] ADDR_PORT_CTRL = 16'h0100;
+  localparam logic [15:0] ADDR_PORT_STATUS = 16'h0200;
   localparam logic [15:0] ADDR_GROUP_TABLE = 16'h1000;
   localparam logic [15:0] ADDR_SWITCH_TABLE = 16'h1400;
   localparam logic [15:0] ADDR_ENDPOINT_TABLE = 16'h1500;
+  localparam logic [15:0] ADDR_UGAL_LIST = 16'h1600;
+  localparam logic [15:0] ADDR_ECC_COUNT = 16'h2000;
+  localparam logic [15:0] ADDR_STATS = 16'h8000;
   localparam logic [31:0] ID_VALUE = 32'h4752_5452;
+
+  // RESET VALUES
+  localparam logic [GR_IDLE_W-1:0] RELEASE_IDLE_RESET = 16'h1000;
+  localparam logic [GR_CRD_COUNT_W-1:0] RELEASE_KEEP_RESET = 5'd16;
+  localparam logic [GR_SCRUB_W-1:0] SCRUB_INTERVAL_RESET = 16'h0100;
+  localparam logic [GR_SCHED_QUANTUM_W-1:0] SCHED_QUANTUM_RESET = 8'h10;
+  localparam logic [GR_EGRESS_QUANTUM_W-1:0] EGRESS_QUANTUM_RESET = 16'h0800;
+  localparam logic [GR_UGAL_COUNT_W-1:0] UGAL_COUNT_RESET = 9'd1;
 
   typedef enum logic [4:0] {
     SEL_NONE,
@@ -88,21 +116,36 @@ module gr_csr #(
     SEL_IDENTITY,
     SEL_SWAP,
     SEL_CLASS_STRICT,
+    SEL_RELEASE,
     SEL_IRQ_STATUS,
     SEL_IRQ_ENABLE,
+    SEL_ECC_CTRL,
     SEL_DROP_COUNT,
     SEL_CLASS_PROFILE,
+    SEL_CLASS_QUANTUM,
     SEL_THRESHOLD,
+    SEL_ECN_THRESHOLD,
+    SEL_UGAL_COUNT,
     SEL_PORT_CTRL,
+    SEL_PORT_STATUS,
     SEL_GROUP_TABLE,
     SEL_SWITCH_TABLE,
-    SEL_ENDPOINT_TABLE
+    SEL_ENDPOINT_TABLE,
+    SEL_UGAL_LIST,
+    SEL_ECC_COUNT,
+    SEL_STATS
   } reg_sel_e;
 
   typedef struct packed {
     reg_sel_e           sel;
     logic [INDEX_W-1:0] index;
+    logic [WORD_W-1:0]  word;   // forwarded to the unit windows
   } reg_addr_t;
+
+  function automatic logic in_window(logic [GR_AXIL_ADDR_W-1:0] word, logic [15:0] base,
+                                     int unsigned entries);
+    return (word >= base) && (32'(word) < 32'(base) + 4 * entries);
+  endfunction
 
   // Byte addresses are decoded by word, so the low two address bits are ignored.
   function automatic reg_addr_t decode(logic [GR_AXIL_ADDR_W-1:2] word_addr);
@@ -111,6 +154,7 @@ module gr_csr #(
     word         = {word_addr, 2'b00};
     result.sel   = SEL_NONE;
     result.index = '0;
+    result.word  = word_addr;
     unique case (word)
       ADDR_ID:           result.sel = SEL_ID;
       ADDR_BUILD:        result.sel = SEL_BUILD;
@@ -119,33 +163,51 @@ module gr_csr #(
       ADDR_IDENTITY:     result.sel = SEL_IDENTITY;
       ADDR_SWAP:         result.sel = SEL_SWAP;
       ADDR_CLASS_STRICT: result.sel = SEL_CLASS_STRICT;
+      ADDR_RELEASE:      result.sel = SEL_RELEASE;
       ADDR_IRQ_STATUS:   result.sel = SEL_IRQ_STATUS;
       ADDR_IRQ_ENABLE:   result.sel = SEL_IRQ_ENABLE;
+      ADDR_ECC_CTRL:     result.sel = SEL_ECC_CTRL;
+      ADDR_UGAL_COUNT:   result.sel = SEL_UGAL_COUNT;
       default: begin
-        if (word >= ADDR_DROP_COUNT && word < ADDR_DROP_COUNT + 16'(4 * CAUSES)) begin
+        if (in_window(word, ADDR_DROP_COUNT, CAUSES)) begin
           result.sel   = SEL_DROP_COUNT;
           result.index = INDEX_W'((word - ADDR_DROP_COUNT) >> 2);
-        end else if (word >= ADDR_CLASS_PROFILE && word < ADDR_CLASS_PROFILE + 16'(4 * CLASSES)) begin
+        end else if (in_window(word, ADDR_CLASS_PROFILE, CLASSES)) begin
           result.sel   = SEL_CLASS_PROFILE;
           result.index = INDEX_W'((word - ADDR_CLASS_PROFILE) >> 2);
-        end else if (word >= ADDR_THRESHOLD && word < ADDR_THRESHOLD + 16'(4 * CLASSES)) begin
+        end else if (in_window(word, ADDR_CLASS_QUANTUM, CLASSES)) begin
+          result.sel   = SEL_CLASS_QUANTUM;
+          result.index = INDEX_W'((word - ADDR_CLASS_QUANTUM) >> 2);
+        end else if (in_window(word, ADDR_THRESHOLD, CLASSES)) begin
           result.sel   = SEL_THRESHOLD;
           result.index = INDEX_W'((word - ADDR_THRESHOLD) >> 2);
-        end else if (word >= ADDR_PORT_CTRL && word < ADDR_PORT_CTRL + 16'(4 * P)) begin
+        end else if (in_window(word, ADDR_ECN_THRESHOLD, CLASSES)) begin
+          result.sel   = SEL_ECN_THRESHOLD;
+          result.index = INDEX_W'((word - ADDR_ECN_THRESHOLD) >> 2);
+        end else if (in_window(word, ADDR_PORT_CTRL, P)) begin
           result.sel   = SEL_PORT_CTRL;
           result.index = INDEX_W'((word - ADDR_PORT_CTRL) >> 2);
-        end else if (word >= ADDR_GROUP_TABLE &&
-                     word < ADDR_GROUP_TABLE + 16'(4 * CFG.group_entries)) begin
+        end else if (in_window(word, ADDR_PORT_STATUS, P)) begin
+          result.sel   = SEL_PORT_STATUS;
+          result.index = INDEX_W'((word - ADDR_PORT_STATUS) >> 2);
+        end else if (in_window(word, ADDR_GROUP_TABLE, CFG.group_entries)) begin
           result.sel   = SEL_GROUP_TABLE;
           result.index = INDEX_W'((word - ADDR_GROUP_TABLE) >> 2);
-        end else if (word >= ADDR_SWITCH_TABLE &&
-                     word < ADDR_SWITCH_TABLE + 16'(4 * CFG.switch_entries)) begin
+        end else if (in_window(word, ADDR_SWITCH_TABLE, CFG.switch_entries)) begin
           result.sel   = SEL_SWITCH_TABLE;
           result.index = INDEX_W'((word - ADDR_SWITCH_TABLE) >> 2);
-        end else if (word >= ADDR_ENDPOINT_TABLE &&
-                     word < ADDR_ENDPOINT_TABLE + 16'(4 * CFG.endpoint_entries)) begin
+        end else if (in_window(word, ADDR_ENDPOINT_TABLE, CFG.endpoint_entries)) begin
           result.sel   = SEL_ENDPOINT_TABLE;
           result.index = INDEX_W'((word - ADDR_ENDPOINT_TABLE) >> 2);
+        end else if (in_window(word, ADDR_UGAL_LIST, GR_UGAL_LIST)) begin
+          result.sel   = SEL_UGAL_LIST;
+          result.index = INDEX_W'((word - ADDR_UGAL_LIST) >> 2);
+        end else if (in_window(word, ADDR_ECC_COUNT, 8 * P)) begin
+          result.sel = SEL_ECC_COUNT;
+        end else if (word >= ADDR_STATS && (32'(word[14:9]) < P) && (32'(word[8:7]) < CLASSES) &&
+                     !word[6]) begin
+          // STATS[p][c][k] sits at 8 (16 (4p + c) + k), and k of 8 to 15 is unmapped.
+          result.sel = SEL_STATS;
         end
       end
     endcase
@@ -153,13 +215,23 @@ module gr_csr #(
   endfunction
 
   function automatic logic is_table(reg_sel_e sel);
-    return (sel == SEL_GROUP_TABLE) || (sel == SEL_SWITCH_TABLE) || (sel == SEL_ENDPOINT_TABLE);
+    return (sel == SEL_GROUP_TABLE) || (sel == SEL_SWITCH_TABLE) ||
+        (sel == SEL_ENDPOINT_TABLE) || (sel == SEL_UGAL_LIST);
+  endfunction
+
+  function automatic logic is_shadowed(reg_sel_e sel);
+    return (sel == SEL_CLASS_PROFILE) || (sel == SEL_CLASS_QUANTUM) || (sel == SEL_UGAL_COUNT);
+  endfunction
+
+  function automatic logic is_unit(reg_sel_e sel);
+    return (sel == SEL_ECC_COUNT) || (sel == SEL_STATS);
   endfunction
 
   function automatic gr_table_e table_of(reg_sel_e sel);
     unique case (sel)
       SEL_SWITCH_TABLE:   return GR_TABLE_SWITCH;
       SEL_ENDPOINT_TABLE: return GR_TABLE_ENDPOINT;
+      SEL_UGAL_LIST:      return GR_TABLE_UGAL;
       default:            return GR_TABLE_GROUP;
     endcase
   endfunction
@@ -192,6 +264,7 @@ module gr_csr #(
   logic      [ 3:0] w_strb_q;
   logic             b_valid_q;
   logic      [ 1:0] b_resp_q;
+  logic             write_unit_q;  // forwarded write waiting for its unit
   logic             aw_take;
   logic             w_take;
   logic             write_ready;
@@ -199,15 +272,14 @@ module gr_csr #(
   logic             write_go;
   logic             write_error;
   logic             write_any_byte;
-  // Writable fields sit in the low 14 bits of every merged register.
-  /* verilator lint_off UNUSEDSIGNAL */
+  logic             write_forward;
   logic      [31:0] write_data;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   // READ CHANNEL
   typedef enum logic [1:0] {
     READ_IDLE,
     READ_TABLE,
+    READ_UNIT,
     READ_RESP
   } read_state_e;
 
@@ -219,10 +291,12 @@ module gr_csr #(
   logic                      ar_take;
   logic                      read_hold;
   logic                      read_go;
+  reg_rsp_t                  read_rsp;
 
   // SWAP STATE
   logic                      swap_pending_q;
   logic                      rt_swap_q;
+  logic                      swap_next;
   logic        [GUARD_W-1:0] swap_guard_q;
   logic                      active_bank_q;
   logic                      swap_busy;
@@ -230,13 +304,23 @@ module gr_csr #(
   assign swap_busy = swap_pending_q || rt_swap_q || (swap_guard_q != '0) || rt_swap_busy;
 
   // REGISTERS
-  csr_cfg_t                                    cfg_q;
-  logic              [       1:0]              iterations_q;  // as written, 0 kept
-  logic              [CAUSES-1:0]              irq_status_q;
-  logic              [CAUSES-1:0]              irq_enable_q;
-  gr_class_profile_t [       1:0][CLASSES-1:0] profile_q;
-  logic              [CAUSES-1:0]              cause_seen;
-  logic              [CAUSES-1:0][       31:0] drop_count;
+  csr_cfg_t                          cfg_q;
+  csr_shadow_t [       1:0]          shadow_q;
+  csr_shadow_t                       profile_q;
+  logic        [       1:0]          iterations_q;  // as written, 0 kept
+  logic        [     P-1:0][    1:0] pace_q;  // as written, 3 kept
+  logic        [ IRQ_W-1:0]          irq_status_q;
+  logic        [ IRQ_W-1:0]          irq_enable_q;
+  logic        [ IRQ_W-1:0]          irq_event;
+  logic        [CAUSES-1:0]          cause_seen;
+  logic        [CAUSES-1:0][   31:0] drop_count;
+
+  // PORT STATUS
+  logic        [     P-1:0]          port_ready_q;
+  logic        [     P-1:0]          port_busy_q;
+  logic        [     P-1:0]          port_flushed_q;
+  logic        [     P-1:0]          ib_fenced_q;
+  logic        [     P-1:0][VCS-1:0] ob_fence_q;
 
   // HANDSHAKES
   // Nothing is accepted while in reset; every channel is ready in the first cycle after.
@@ -257,17 +341,20 @@ module gr_csr #(
   end
 
   // WRITE PERFORM
-  // Shadowed state (tables and class profiles) and the swap command wait while a swap is
-  // in progress. Tables also wait for the route units' initialization.
-  assign write_ready    = aw_held_q && w_held_q && !b_valid_q;
+  // Shadowed state (tables, shadowed registers) and the swap command wait while a swap is in
+  // progress. Tables also wait for the route units' initialization. The unit windows take one
+  // access at a time, so a forwarded write waits for a forwarded read to be answered.
+  assign write_ready    = aw_held_q && w_held_q && !b_valid_q && !write_unit_q;
   assign write_any_byte = (w_strb_q != '0);
 
   always_comb begin
     write_hold = 1'b0;
     if (is_table(aw_addr_q.sel)) begin
       write_hold = swap_busy || !init_done;
-    end else if (aw_addr_q.sel == SEL_CLASS_PROFILE || aw_addr_q.sel == SEL_SWAP) begin
+    end else if (is_shadowed(aw_addr_q.sel) || aw_addr_q.sel == SEL_SWAP) begin
       write_hold = swap_busy || (read_state_q == READ_TABLE);
+    end else if (is_unit(aw_addr_q.sel)) begin
+      write_hold = (read_state_q == READ_UNIT);
     end
   end
 
@@ -275,20 +362,24 @@ module gr_csr #(
 
   always_comb begin
     unique case (aw_addr_q.sel)
-      SEL_NONE, SEL_ID, SEL_BUILD, SEL_STATUS, SEL_DROP_COUNT: write_error = 1'b1;
-      default:                                                 write_error = 1'b0;
+      SEL_NONE, SEL_ID, SEL_BUILD, SEL_STATUS, SEL_DROP_COUNT, SEL_PORT_STATUS, SEL_STATS:
+      write_error = 1'b1;
+      default: write_error = 1'b0;
     endcase
   end
 
+  assign write_forward = is_unit(aw_addr_q.sel) && !write_error && write_any_byte;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      aw_held_q <= 1'b0;
-      aw_addr_q <= '{sel: SEL_NONE, index: '0};
-      w_held_q  <= 1'b0;
-      w_data_q  <= '0;
-      w_strb_q  <= '0;
-      b_valid_q <= 1'b0;
-      b_resp_q  <= RESP_OKAY;
+      aw_held_q    <= 1'b0;
+      aw_addr_q    <= '{sel: SEL_NONE, index: '0, word: '0};
+      w_held_q     <= 1'b0;
+      w_data_q     <= '0;
+      w_strb_q     <= '0;
+      b_valid_q    <= 1'b0;
+      b_resp_q     <= RESP_OKAY;
+      write_unit_q <= 1'b0;
     end else begin
       if (aw_take) begin
         aw_held_q <= 1'b1;
@@ -299,9 +390,15 @@ module gr_csr #(
         w_data_q <= axil_req.w_data;
         w_strb_q <= axil_req.w_strb;
       end
-      if (write_go) begin
+      if (write_go && write_forward) begin
+        write_unit_q <= 1'b1;
+      end else if (write_go) begin
         b_valid_q <= 1'b1;
         b_resp_q  <= write_error ? RESP_SLVERR : RESP_OKAY;
+      end else if (write_unit_q && ecc_rsp.valid) begin
+        write_unit_q <= 1'b0;
+        b_valid_q    <= 1'b1;
+        b_resp_q     <= ecc_rsp.err ? RESP_SLVERR : RESP_OKAY;
       end else if (b_valid_q && axil_req.b_ready) begin
         b_valid_q <= 1'b0;
         aw_held_q <= 1'b0;
@@ -316,10 +413,13 @@ module gr_csr #(
     read_hold = write_go;
     if (is_table(ar_addr_q.sel)) begin
       read_hold = write_go || swap_busy || !init_done;
+    end else if (is_unit(ar_addr_q.sel)) begin
+      read_hold = write_go || write_unit_q;
     end
   end
 
-  assign read_go = ar_held_q && (read_state_q == READ_IDLE) && !read_hold;
+  assign read_go  = ar_held_q && (read_state_q == READ_IDLE) && !read_hold;
+  assign read_rsp = (ar_addr_q.sel == SEL_STATS) ? stats_rsp : ecc_rsp;
 
   logic [31:0] read_value;
   logic        read_error;
@@ -343,8 +443,16 @@ module gr_csr #(
       end
       SEL_SWAP: read_value = '0;
       SEL_CLASS_STRICT: read_value[CLASSES-1:0] = cfg_q.class_strict;
-      SEL_IRQ_STATUS: read_value[CAUSES-1:0] = irq_status_q;
-      SEL_IRQ_ENABLE: read_value[CAUSES-1:0] = irq_enable_q;
+      SEL_RELEASE: begin
+        read_value[15:0]  = cfg_q.release_idle;
+        read_value[20:16] = cfg_q.release_keep;
+      end
+      SEL_IRQ_STATUS: read_value[IRQ_W-1:0] = irq_status_q;
+      SEL_IRQ_ENABLE: read_value[IRQ_W-1:0] = irq_enable_q;
+      SEL_ECC_CTRL: begin
+        read_value[0]     = cfg_q.scrub_enable;
+        read_value[31:16] = cfg_q.scrub_interval;
+      end
       SEL_DROP_COUNT: begin
         for (int cause = 0; cause < CAUSES; cause++) begin
           if (ar_addr_q.index == INDEX_W'(cause)) begin
@@ -352,15 +460,32 @@ module gr_csr #(
           end
         end
       end
-      SEL_CLASS_PROFILE:
-      read_value[2:0] = profile_q[!active_bank_q][ar_addr_q.index[gr_clog2(CLASSES)-1:0]];
-      SEL_THRESHOLD: begin
-        read_value[2:0]  = cfg_q.ibuf_alpha[ar_addr_q.index[gr_clog2(CLASSES)-1:0]];
-        read_value[10:8] = cfg_q.obuf_alpha[ar_addr_q.index[gr_clog2(CLASSES)-1:0]];
+      SEL_CLASS_PROFILE: begin
+        read_value[2:0] = shadow_q[!active_bank_q].class_profile[ar_addr_q.index[CLASS_W-1:0]];
+        read_value[7:4] = shadow_q[!active_bank_q].ugal_bias[ar_addr_q.index[CLASS_W-1:0]];
       end
+      SEL_CLASS_QUANTUM: begin
+        read_value[7:0]   = shadow_q[!active_bank_q].sched_quantum[ar_addr_q.index[CLASS_W-1:0]];
+        read_value[31:16] = shadow_q[!active_bank_q].egress_quantum[ar_addr_q.index[CLASS_W-1:0]];
+      end
+      SEL_THRESHOLD: begin
+        read_value[2:0]  = cfg_q.ibuf_alpha[ar_addr_q.index[CLASS_W-1:0]];
+        read_value[10:8] = cfg_q.obuf_alpha[ar_addr_q.index[CLASS_W-1:0]];
+      end
+      SEL_ECN_THRESHOLD:
+      read_value[GR_ECN_W-1:0] = cfg_q.ecn_threshold[ar_addr_q.index[CLASS_W-1:0]];
+      SEL_UGAL_COUNT: read_value[GR_UGAL_COUNT_W-1:0] = shadow_q[!active_bank_q].ugal_count;
       SEL_PORT_CTRL: begin
-        read_value[0]   = cfg_q.port_en[ar_addr_q.index[gr_port_w(CFG)-1:0]];
-        read_value[2:1] = cfg_q.port_type[ar_addr_q.index[gr_port_w(CFG)-1:0]];
+        read_value[0]   = cfg_q.port_en[ar_addr_q.index[PORT_W-1:0]];
+        read_value[2:1] = cfg_q.port_type[ar_addr_q.index[PORT_W-1:0]];
+        read_value[5:4] = pace_q[ar_addr_q.index[PORT_W-1:0]];
+      end
+      SEL_PORT_STATUS: begin
+        read_value[0]       = port_ready_q[ar_addr_q.index[PORT_W-1:0]];
+        read_value[1]       = port_busy_q[ar_addr_q.index[PORT_W-1:0]];
+        read_value[2]       = port_flushed_q[ar_addr_q.index[PORT_W-1:0]];
+        read_value[3]       = ib_fenced_q[ar_addr_q.index[PORT_W-1:0]];
+        read_value[16+:VCS] = ob_fence_q[ar_addr_q.index[PORT_W-1:0]];
       end
       default: read_error = 1'b1;
     endcase
@@ -370,8 +495,10 @@ module gr_csr #(
 
   always_comb begin
     table_value      = '0;
-    table_value[31]  = rt_rd_rsp.entry.valid;
     table_value[7:0] = rt_rd_rsp.entry.primary;
+    if (ar_addr_q.sel != SEL_UGAL_LIST) begin
+      table_value[31] = rt_rd_rsp.entry.valid;
+    end
     if (ar_addr_q.sel == SEL_GROUP_TABLE) begin
       table_value[15:8] = rt_rd_rsp.entry.alternate;
     end
@@ -383,7 +510,7 @@ module gr_csr #(
     if (!rst_n) begin
       read_state_q <= READ_IDLE;
       ar_held_q    <= 1'b0;
-      ar_addr_q    <= '{sel: SEL_NONE, index: '0};
+      ar_addr_q    <= '{sel: SEL_NONE, index: '0, word: '0};
       r_data_q     <= '0;
       r_resp_q     <= RESP_OKAY;
       rt_rd_q      <= '0;
@@ -400,6 +527,8 @@ module gr_csr #(
             rt_rd_q.table_sel <= table_of(ar_addr_q.sel);
             rt_rd_q.index     <= ar_addr_q.index;
             read_state_q      <= READ_TABLE;
+          end else if (read_go && is_unit(ar_addr_q.sel)) begin
+            read_state_q <= READ_UNIT;
           end else if (read_go) begin
             r_data_q     <= read_error ? '0 : read_value;
             r_resp_q     <= read_error ? RESP_SLVERR : RESP_OKAY;
@@ -410,6 +539,13 @@ module gr_csr #(
           if (rt_rd_rsp.valid) begin
             r_data_q     <= table_value;
             r_resp_q     <= RESP_OKAY;
+            read_state_q <= READ_RESP;
+          end
+        end
+        READ_UNIT: begin
+          if (read_rsp.valid) begin
+            r_data_q     <= read_rsp.err ? '0 : read_rsp.rdata;
+            r_resp_q     <= read_rsp.err ? RESP_SLVERR : RESP_OKAY;
             read_state_q <= READ_RESP;
           end
         end
@@ -426,6 +562,34 @@ module gr_csr #(
 
   assign rt_rd = rt_rd_q;
 
+  // UNIT WINDOWS
+  reg_req_t ecc_req_q;
+  reg_req_t stats_req_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ecc_req_q   <= '0;
+      stats_req_q <= '0;
+    end else begin
+      ecc_req_q   <= '0;
+      stats_req_q <= '0;
+      if (write_go && write_forward) begin
+        ecc_req_q.valid <= (aw_addr_q.sel == SEL_ECC_COUNT);
+        ecc_req_q.write <= 1'b1;
+        ecc_req_q.addr  <= {aw_addr_q.word, 2'b00};
+        ecc_req_q.wdata <= w_data_q;
+      end else if (read_go && is_unit(ar_addr_q.sel)) begin
+        ecc_req_q.valid   <= (ar_addr_q.sel == SEL_ECC_COUNT);
+        ecc_req_q.addr    <= {ar_addr_q.word, 2'b00};
+        stats_req_q.valid <= (ar_addr_q.sel == SEL_STATS);
+        stats_req_q.addr  <= {ar_addr_q.word, 2'b00};
+      end
+    end
+  end
+
+  assign ecc_req   = ecc_req_q;
+  assign stats_req = stats_req_q;
+
   // TABLE WRITES
   rt_wr_t rt_wr_q;
 
@@ -438,7 +602,7 @@ module gr_csr #(
         rt_wr_q.valid           <= 1'b1;
         rt_wr_q.table_sel       <= table_of(aw_addr_q.sel);
         rt_wr_q.index           <= aw_addr_q.index;
-        rt_wr_q.entry.valid     <= w_data_q[31];
+        rt_wr_q.entry.valid     <= w_data_q[31] && (aw_addr_q.sel != SEL_UGAL_LIST);
         rt_wr_q.entry.primary   <= w_data_q[7:0];
         rt_wr_q.entry.alternate <= (aw_addr_q.sel == SEL_GROUP_TABLE) ? w_data_q[15:8] : '0;
       end
@@ -453,6 +617,7 @@ module gr_csr #(
   logic swap_request;
 
   assign swap_request = write_go && (aw_addr_q.sel == SEL_SWAP) && write_any_byte && w_data_q[0];
+  assign swap_next    = (swap_pending_q || swap_request) && slot_phase_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -478,61 +643,130 @@ module gr_csr #(
 
   assign rt_swap = rt_swap_q;
 
-  // CLASS PROFILES
+  // SHADOWED REGISTERS
+  // Writes reach the shadow bank. At the end of the pulse cycle the old active bank takes a
+  // copy of the new one, so software edits a copy of the profiles in force.
+  logic        [CLASS_W-1:0] write_class;
+  csr_shadow_t               shadow_incoming;  // the bank the next swap makes active
+
+  assign write_class = aw_addr_q.index[CLASS_W-1:0];
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      profile_q <= '0;
+      for (int bank = 0; bank < 2; bank++) begin
+        shadow_q[bank]            <= '0;
+        shadow_q[bank].ugal_count <= UGAL_COUNT_RESET;
+        for (int cls = 0; cls < CLASSES; cls++) begin
+          shadow_q[bank].sched_quantum[cls]  <= SCHED_QUANTUM_RESET;
+          shadow_q[bank].egress_quantum[cls] <= EGRESS_QUANTUM_RESET;
+        end
+      end
     end else if (rt_swap_q) begin
-      profile_q[active_bank_q] <= profile_q[!active_bank_q];
-    end else if (write_go && (aw_addr_q.sel == SEL_CLASS_PROFILE) && w_strb_q[0]) begin
-      profile_q[!active_bank_q][aw_addr_q.index[gr_clog2(CLASSES)-1:0]] <=
-          gr_class_profile_t'(w_data_q[2:0]);
+      shadow_q[active_bank_q] <= shadow_q[!active_bank_q];
+    end else if (write_go) begin
+      unique case (aw_addr_q.sel)
+        SEL_CLASS_PROFILE: begin
+          shadow_q[!active_bank_q].class_profile[write_class] <=
+              gr_class_profile_t'(write_data[2:0]);
+          shadow_q[!active_bank_q].ugal_bias[write_class] <= write_data[7:4];
+        end
+        SEL_CLASS_QUANTUM: begin
+          shadow_q[!active_bank_q].sched_quantum[write_class]  <= write_data[7:0];
+          shadow_q[!active_bank_q].egress_quantum[write_class] <= write_data[31:16];
+        end
+        SEL_UGAL_COUNT: shadow_q[!active_bank_q].ugal_count <= write_data[GR_UGAL_COUNT_W-1:0];
+        default: ;
+      endcase
     end
   end
 
-  for (genvar bank = 0; bank < 2; bank++) begin : g_shadow
-    assign shadow[bank].class_profile = profile_q[bank];
+  assign shadow = shadow_q;
+  assign shadow_incoming = shadow_q[!active_bank_q];
+
+  // ACTIVE PROFILE
+  // Loaded at the edge that starts the pulse cycle, so the scheduler and the egresses see the
+  // new bank in the same cycle as a route request that latches it.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      profile_q            <= '0;
+      profile_q.ugal_count <= UGAL_COUNT_RESET;
+      for (int cls = 0; cls < CLASSES; cls++) begin
+        profile_q.sched_quantum[cls]  <= SCHED_QUANTUM_RESET;
+        profile_q.egress_quantum[cls] <= EGRESS_QUANTUM_RESET;
+      end
+    end else if (swap_next) begin
+      profile_q <= shadow_incoming;
+    end
   end
+
+  assign profile = profile_q;
 
   // CONFIGURATION REGISTERS
-  logic [31:0] write_merged;
+  logic [31:0] write_current;
 
   always_comb begin
-    logic [31:0] current;
-    current = '0;
+    write_current = '0;
     unique case (aw_addr_q.sel)
-      SEL_CTRL: current[1:0] = iterations_q;
+      SEL_CTRL:          write_current[1:0] = iterations_q;
       SEL_IDENTITY: begin
-        current[7:0]  = cfg_q.own_group;
-        current[13:8] = cfg_q.own_switch;
+        write_current[7:0]  = cfg_q.own_group;
+        write_current[13:8] = cfg_q.own_switch;
       end
-      SEL_CLASS_STRICT: current[CLASSES-1:0] = cfg_q.class_strict;
-      SEL_IRQ_ENABLE: current[CAUSES-1:0] = irq_enable_q;
+      SEL_CLASS_STRICT:  write_current[CLASSES-1:0] = cfg_q.class_strict;
+      SEL_RELEASE: begin
+        write_current[15:0]  = cfg_q.release_idle;
+        write_current[20:16] = cfg_q.release_keep;
+      end
+      SEL_IRQ_ENABLE:    write_current[IRQ_W-1:0] = irq_enable_q;
+      SEL_ECC_CTRL: begin
+        write_current[0]     = cfg_q.scrub_enable;
+        write_current[31:16] = cfg_q.scrub_interval;
+      end
+      SEL_CLASS_PROFILE: begin
+        write_current[2:0] = shadow_q[!active_bank_q].class_profile[write_class];
+        write_current[7:4] = shadow_q[!active_bank_q].ugal_bias[write_class];
+      end
+      SEL_CLASS_QUANTUM: begin
+        write_current[7:0]   = shadow_q[!active_bank_q].sched_quantum[write_class];
+        write_current[31:16] = shadow_q[!active_bank_q].egress_quantum[write_class];
+      end
       SEL_THRESHOLD: begin
-        current[2:0]  = cfg_q.ibuf_alpha[aw_addr_q.index[gr_clog2(CLASSES)-1:0]];
-        current[10:8] = cfg_q.obuf_alpha[aw_addr_q.index[gr_clog2(CLASSES)-1:0]];
+        write_current[2:0]  = cfg_q.ibuf_alpha[write_class];
+        write_current[10:8] = cfg_q.obuf_alpha[write_class];
       end
+      SEL_ECN_THRESHOLD: write_current[GR_ECN_W-1:0] = cfg_q.ecn_threshold[write_class];
+      SEL_UGAL_COUNT:    write_current[GR_UGAL_COUNT_W-1:0] = shadow_q[!active_bank_q].ugal_count;
       SEL_PORT_CTRL: begin
-        current[0]   = cfg_q.port_en[aw_addr_q.index[gr_port_w(CFG)-1:0]];
-        current[2:1] = cfg_q.port_type[aw_addr_q.index[gr_port_w(CFG)-1:0]];
+        write_current[0]   = cfg_q.port_en[aw_addr_q.index[PORT_W-1:0]];
+        write_current[2:1] = cfg_q.port_type[aw_addr_q.index[PORT_W-1:0]];
+        write_current[5:4] = pace_q[aw_addr_q.index[PORT_W-1:0]];
       end
-      default: current = '0;
+      default:           write_current = '0;
     endcase
-    write_merged = merge_bytes(current, w_data_q, w_strb_q);
+    write_data = merge_bytes(write_current, w_data_q, w_strb_q);
   end
 
-  assign write_data = write_merged;
+  // Pacing codes 2 and 3 both select 25 Gb/s; the register keeps the code as written.
+  function automatic gr_pace_e pace_of(logic [1:0] code);
+    return (code == 2'd3) ? GR_PACE_25G : gr_pace_e'(code);
+  endfunction
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      cfg_q              <= '0;
-      cfg_q.iterations   <= 2'd1;
-      cfg_q.class_strict <= CLASSES'(1);
+      cfg_q                <= '0;
+      cfg_q.iterations     <= 2'd1;
+      cfg_q.class_strict   <= CLASSES'(1);
+      cfg_q.release_idle   <= RELEASE_IDLE_RESET;
+      cfg_q.release_keep   <= RELEASE_KEEP_RESET;
+      cfg_q.scrub_enable   <= 1'b1;
+      cfg_q.scrub_interval <= SCRUB_INTERVAL_RESET;
       for (int cls = 0; cls < CLASSES; cls++) begin
-        cfg_q.ibuf_alpha[cls] <= GR_ALPHA_ONE;
-        cfg_q.obuf_alpha[cls] <= GR_ALPHA_ONE;
+        cfg_q.ibuf_alpha[cls]    <= GR_ALPHA_ONE;
+        cfg_q.obuf_alpha[cls]    <= GR_ALPHA_ONE;
+        cfg_q.ecn_threshold[cls] <= '1;
       end
       iterations_q <= 2'd1;
+      pace_q       <= '0;
       irq_enable_q <= '0;
     end else if (write_go) begin
       unique case (aw_addr_q.sel)
@@ -544,58 +778,121 @@ module gr_csr #(
           cfg_q.own_group  <= write_data[7:0];
           cfg_q.own_switch <= write_data[13:8];
         end
-        SEL_CLASS_STRICT: cfg_q.class_strict <= write_data[CLASSES-1:0];
-        SEL_IRQ_ENABLE: irq_enable_q <= write_data[CAUSES-1:0];
+        SEL_CLASS_STRICT:  cfg_q.class_strict <= write_data[CLASSES-1:0];
+        SEL_RELEASE: begin
+          cfg_q.release_idle <= write_data[15:0];
+          cfg_q.release_keep <= write_data[20:16];
+        end
+        SEL_IRQ_ENABLE:    irq_enable_q <= write_data[IRQ_W-1:0] & IRQ_MASK;
+        SEL_ECC_CTRL: begin
+          cfg_q.scrub_enable   <= write_data[0];
+          cfg_q.scrub_interval <= write_data[31:16];
+        end
         SEL_THRESHOLD: begin
-          cfg_q.ibuf_alpha[aw_addr_q.index[gr_clog2(CLASSES)-1:0]] <= write_data[2:0];
-          cfg_q.obuf_alpha[aw_addr_q.index[gr_clog2(CLASSES)-1:0]] <= write_data[10:8];
+          cfg_q.ibuf_alpha[write_class] <= write_data[2:0];
+          cfg_q.obuf_alpha[write_class] <= write_data[10:8];
         end
+        SEL_ECN_THRESHOLD: cfg_q.ecn_threshold[write_class] <= write_data[GR_ECN_W-1:0];
         SEL_PORT_CTRL: begin
-          cfg_q.port_en[aw_addr_q.index[gr_port_w(CFG)-1:0]]   <= write_data[0];
-          cfg_q.port_type[aw_addr_q.index[gr_port_w(CFG)-1:0]] <= write_data[2:1];
+          cfg_q.port_en[aw_addr_q.index[PORT_W-1:0]]   <= write_data[0];
+          cfg_q.port_type[aw_addr_q.index[PORT_W-1:0]] <= write_data[2:1];
+          cfg_q.port_pace[aw_addr_q.index[PORT_W-1:0]] <= pace_of(write_data[5:4]);
+          pace_q[aw_addr_q.index[PORT_W-1:0]]          <= write_data[5:4];
         end
-        default: ;
+        default:           ;
       endcase
     end
   end
 
   assign cfg = cfg_q;
 
+  // PORT STATUS
+  // The ready bit is rebuilt from the enable, the disable sequence and initialization, as
+  // the ingress forms port_ready from the gated enable.
+  logic [P-1:0] fence_rise_q;
+  logic         fence_event;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      port_ready_q   <= '0;
+      port_busy_q    <= '0;
+      port_flushed_q <= '0;
+      ib_fenced_q    <= '0;
+      ob_fence_q     <= '0;
+      fence_rise_q   <= '0;
+    end else begin
+      port_ready_q   <= cfg_q.port_en & ~disable_busy & {P{init_done}};
+      port_busy_q    <= disable_busy;
+      port_flushed_q <= disable_flushed;
+      ib_fenced_q    <= ib_fenced;
+      ob_fence_q     <= ob_fence;
+      for (int port = 0; port < P; port++) begin
+        fence_rise_q[port] <= (ib_fenced[port] && !ib_fenced_q[port]) ||
+            ((ob_fence[port] & ~ob_fence_q[port]) != '0);
+      end
+    end
+  end
+
+  assign fence_event = (fence_rise_q != '0);
+
   // DROP COUNTERS
+  drop_t [DROP_SOURCES*P-1:0] drop_records;
+
+  assign drop_records = {eg_drop, ob_drop, ib_drop, drop};
+
   gr_csr_drop #(
-      .CFG   (CFG),
-      .drop_t(drop_t)
+      .CFG    (CFG),
+      .drop_t (drop_t),
+      .RECORDS(DROP_SOURCES * P)
   ) u_drop (
       .clk       (clk),
       .rst_n     (rst_n),
-      .drop      (drop),
+      .drop      (drop_records),
       .cause_seen(cause_seen),
       .count     (drop_count)
   );
 
   // INTERRUPT
-  // A new drop wins over a clear of the same bit in the same cycle.
-  logic [CAUSES-1:0] irq_clear;
+  // A new event wins over a clear of the same bit in the same cycle.
+  logic             ecc_corr_q;
+  logic             ecc_uncorr_q;
+  logic             disable_done_q;
+  logic [IRQ_W-1:0] irq_clear;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ecc_corr_q     <= 1'b0;
+      ecc_uncorr_q   <= 1'b0;
+      disable_done_q <= 1'b0;
+    end else begin
+      ecc_corr_q     <= ecc_corr;
+      ecc_uncorr_q   <= ecc_uncorr;
+      disable_done_q <= disable_done;
+    end
+  end
+
+  always_comb begin
+    irq_event                 = '0;
+    irq_event[CAUSES-1:0]     = cause_seen;
+    irq_event[IRQ_ECC_CORR]   = ecc_corr_q;
+    irq_event[IRQ_ECC_UNCORR] = ecc_uncorr_q;
+    irq_event[IRQ_FENCE]      = fence_event;
+    irq_event[IRQ_DISABLE]    = disable_done_q;
+  end
 
   assign irq_clear = (write_go && (aw_addr_q.sel == SEL_IRQ_STATUS)) ?
-      CAUSES'(w_data_q & {{8{w_strb_q[3]}}, {8{w_strb_q[2]}}, {8{w_strb_q[1]}}, {8{w_strb_q[0]}}}) :
+      IRQ_W'(w_data_q & {{8{w_strb_q[3]}}, {8{w_strb_q[2]}}, {8{w_strb_q[1]}}, {8{w_strb_q[0]}}}) :
       '0;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       irq_status_q <= '0;
     end else begin
-      irq_status_q <= (irq_status_q & ~irq_clear) | cause_seen;
+      irq_status_q <= (irq_status_q & ~irq_clear) | irq_event;
     end
   end
 
   assign irq = |(irq_status_q & irq_enable_q);
-
-  // ACTIVE PROFILE AND UNIT REGISTERS
-  // Tied off until the full register file lands.
-  assign profile = shadow[0];
-  assign stats_req = '0;
-  assign ecc_req = '0;
 
   // ASSERTIONS
   a_b_hold :
@@ -644,6 +941,30 @@ module gr_csr #(
     rt_rd_rsp.valid |-> (read_state_q == READ_TABLE))
   else $error("gr_csr: table read response with no read outstanding");
 
+  a_shadow_quiet_at_swap :
+  assert property (@(posedge clk) disable iff (!rst_n) rt_swap |-> $stable(shadow_incoming))
+  else $error("gr_csr: shadow bank written in the cycle before a swap");
+
+  a_unit_single :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !(write_unit_q && (read_state_q == READ_UNIT)))
+  else $error("gr_csr: two unit window accesses outstanding");
+
+  a_unit_req_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) !(ecc_req.valid && stats_req.valid))
+  else $error("gr_csr: requests to both units in one cycle");
+
+  a_ecc_rsp_expected :
+  assert property (@(posedge clk) disable iff (!rst_n) ecc_rsp.valid |->
+      (write_unit_q && (aw_addr_q.sel == SEL_ECC_COUNT)) ||
+      ((read_state_q == READ_UNIT) && (ar_addr_q.sel == SEL_ECC_COUNT)))
+  else $error("gr_csr: ECC_COUNT response with no access outstanding");
+
+  a_stats_rsp_expected :
+  assert property (@(posedge clk) disable iff (!rst_n) stats_rsp.valid |->
+      (read_state_q == READ_UNIT) && (ar_addr_q.sel == SEL_STATS))
+  else $error("gr_csr: STATS response with no read outstanding");
+
   a_ctrl_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
       {
@@ -654,7 +975,12 @@ module gr_csr #(
         axil_req.r_ready,
         rt_swap_busy,
         init_done,
-        rt_rd_rsp.valid
+        rt_rd_rsp.valid,
+        ecc_rsp.valid,
+        stats_rsp.valid,
+        ecc_corr,
+        ecc_uncorr,
+        disable_done
       }
   ))
   else $error("gr_csr: unknown control input");

@@ -1,30 +1,37 @@
-// Per-cause drop counters summed over every port's drop records.
+// Per-cause drop counters summed over the drop records of every port and source.
 module gr_csr_drop #(
     parameter gr_pkg::gr_cfg_t CFG = gr_pkg::GR_CFG_FULL,
     parameter type drop_t = logic,
-    localparam int unsigned P = CFG.ports,
+    parameter int unsigned RECORDS = CFG.ports,
     localparam int unsigned CAUSES = gr_pkg::GR_DROP_CAUSES
 ) (
-    input  logic                     clk,
+    input  logic                      clk,
     // The assertions' disable iff reads rst_n, which lint counts as a synchronous use
     /* verilator lint_off SYNCASYNCNET */
-    input  logic                     rst_n,
+    input  logic                      rst_n,
     /* verilator lint_on SYNCASYNCNET */
-    input  drop_t [     P-1:0]       drop,
-    output logic  [CAUSES-1:0]       cause_seen,  // causes counted this cycle
-    output logic  [CAUSES-1:0][31:0] count
+    input  drop_t [RECORDS-1:0]       drop,
+    output logic  [ CAUSES-1:0]       cause_seen,  // causes counted this cycle
+    output logic  [ CAUSES-1:0][31:0] count
 );
 
   // SIZES
-  // Records are summed in groups of eight ports, then the group sums are added, so no
-  // stage has more than a small adder tree ahead of the 32-bit accumulate.
-  localparam int unsigned GROUP_PORTS = 8;
-  localparam int unsigned GROUPS = (P + GROUP_PORTS - 1) / GROUP_PORTS;
-  localparam int unsigned PART_W = $clog2(GROUP_PORTS + 1);
-  localparam int unsigned TOTAL_W = $clog2(P + 1);
+  // Records are counted in groups of eight, the group counts are summed eight at a time, and
+  // those sums are added last, so no stage holds more than an eight-input adder tree ahead of
+  // the 32-bit accumulate.
+  localparam int unsigned FAN = 8;
+  localparam int unsigned GROUPS = (RECORDS + FAN - 1) / FAN;
+  localparam int unsigned BLOCKS = (GROUPS + FAN - 1) / FAN;
+  localparam int unsigned GROUP_W = $clog2(FAN + 1);
+  localparam int unsigned BLOCK_W = $clog2(FAN * FAN + 1);
+  localparam int unsigned TOTAL_W = $clog2(RECORDS + 1);
+
+  if (BLOCKS > FAN) begin : g_bad_records
+    $error("gr_csr_drop: more drop records than three adder stages can sum");
+  end
 
   // INPUT REGISTER
-  drop_t [P-1:0] drop_q;
+  drop_t [RECORDS-1:0] drop_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -34,24 +41,46 @@ module gr_csr_drop #(
     end
   end
 
-  // GROUP SUMS
-  logic [CAUSES-1:0][GROUPS-1:0][PART_W-1:0] part_q;
+  // GROUP COUNTS
+  logic [CAUSES-1:0][GROUPS-1:0][GROUP_W-1:0] group_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      part_q <= '0;
+      group_q <= '0;
     end else begin
       for (int cause = 0; cause < CAUSES; cause++) begin
         for (int group = 0; group < GROUPS; group++) begin
-          logic [PART_W-1:0] sum;
+          logic [GROUP_W-1:0] sum;
           sum = '0;
-          for (int member = 0; member < GROUP_PORTS; member++) begin
-            if (group * GROUP_PORTS + member < P) begin
-              sum += PART_W'(drop_q[group*GROUP_PORTS+member].valid &&
-                             (drop_q[group*GROUP_PORTS+member].cause == gr_pkg::gr_drop_e'(cause)));
+          for (int member = 0; member < FAN; member++) begin
+            if (group * FAN + member < RECORDS) begin
+              sum += GROUP_W'(drop_q[group*FAN+member].valid &&
+                              (drop_q[group*FAN+member].cause == gr_pkg::gr_drop_e'(cause)));
             end
           end
-          part_q[cause][group] <= sum;
+          group_q[cause][group] <= sum;
+        end
+      end
+    end
+  end
+
+  // BLOCK SUMS
+  logic [CAUSES-1:0][BLOCKS-1:0][BLOCK_W-1:0] block_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      block_q <= '0;
+    end else begin
+      for (int cause = 0; cause < CAUSES; cause++) begin
+        for (int block = 0; block < BLOCKS; block++) begin
+          logic [BLOCK_W-1:0] sum;
+          sum = '0;
+          for (int member = 0; member < FAN; member++) begin
+            if (block * FAN + member < GROUPS) begin
+              sum += BLOCK_W'(group_q[cause][block*FAN+member]);
+            end
+          end
+          block_q[cause][block] <= sum;
         end
       end
     end
@@ -67,8 +96,8 @@ module gr_csr_drop #(
       for (int cause = 0; cause < CAUSES; cause++) begin
         logic [TOTAL_W-1:0] sum;
         sum = '0;
-        for (int group = 0; group < GROUPS; group++) begin
-          sum += TOTAL_W'(part_q[cause][group]);
+        for (int block = 0; block < BLOCKS; block++) begin
+          sum += TOTAL_W'(block_q[cause][block]);
         end
         total_q[cause] <= sum;
       end
@@ -91,15 +120,15 @@ module gr_csr_drop #(
   end
 
   // ASSERTIONS
-  for (genvar port = 0; port < P; port++) begin : g_check
+  for (genvar record = 0; record < RECORDS; record++) begin : g_check
     a_cause_range :
     assert property (@(posedge clk) disable iff (!rst_n)
-      drop[port].valid |-> (drop[port].cause < 4'(CAUSES)))
-    else $error("gr_csr_drop: drop record from port %0d with an unknown cause", port);
+      drop[record].valid |-> (drop[record].cause < 4'(CAUSES)))
+    else $error("gr_csr_drop: drop record %0d with an unknown cause", record);
 
     a_valid_known :
-    assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(drop[port].valid))
-    else $error("gr_csr_drop: unknown drop valid from port %0d", port);
+    assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(drop[record].valid))
+    else $error("gr_csr_drop: unknown valid on drop record %0d", record);
   end
 
 endmodule
