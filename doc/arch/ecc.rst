@@ -150,7 +150,8 @@ counts, and in stage 1 it adds them and writes the word back. A register
 request takes the walker's slot for its port, so a port is visited at least
 every 2P cycles (register requests are at least three cycles apart), and the
 pending counts never saturate at one event per kind per cycle. An assertion
-checks this.
+checks this. The counter words carry no check bits (``ECC`` = 0), because the
+adders sit in the loop from the RAM output back to its input.
 
 Register access
 ---------------

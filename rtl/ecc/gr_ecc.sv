@@ -208,9 +208,12 @@ module gr_ecc #(
   logic       ram_scrub_hold;
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // The adders sit in the loop from the RAM output back to its input, so the
+  // counters are stored without check bits to keep the decoder off that path.
   gr_ram_1r1w #(
       .DEPTH(P),
       .WIDTH($bits(count_word_t)),
+      .ECC  (1'b0),
       .INIT (1'b1)
   ) u_count_ram (
       .clk           (clk),

@@ -17,37 +17,6 @@ module tb_gr_ecc;
 
   `GR_TYPEDEF_ALL(CFG)
 
-  // REFERENCE CODE
-  // Extended Hamming code built position by position, for words the testbench
-  // writes straight into the counter RAM.
-  function automatic int unsigned check_bits(int unsigned width);
-    int unsigned bits = 1;
-    while ((1 << bits) < width + bits + 1) bits++;
-    return bits + 1;
-  endfunction
-
-  localparam int unsigned CODE_W = WORD_W + check_bits(WORD_W);
-
-  function automatic logic [CODE_W-1:0] ref_encode(logic [WORD_W-1:0] data);
-    int unsigned hamming = check_bits(WORD_W) - 1;
-    logic code[int unsigned];
-    int unsigned position = 1;
-    logic [CODE_W-1:0] word = '0;
-    for (int unsigned i = 0; i < WORD_W; i++) begin
-      while ((position & (position - 1)) == 0) position++;
-      code[position] = data[i];
-      position++;
-    end
-    for (int unsigned j = 0; j < hamming; j++) begin
-      logic parity = 1'b0;
-      foreach (code[k]) if (((k >> j) & 1) == 1) parity ^= code[k];
-      word[WORD_W+j] = parity;
-    end
-    word[WORD_W-1:0] = data;
-    word[CODE_W-1]   = ^word[CODE_W-2:0];
-    return word;
-  endfunction
-
   // CHECKS
   int unsigned passed;
   int unsigned failed;
@@ -218,9 +187,9 @@ module tb_gr_ecc;
       @(negedge clk);
     end
     // Pending counts of the port land on top of the preloaded value
-    data = u_dut.u_count_ram.u_mem.mem[p][WORD_W-1:0];
+    data = u_dut.u_count_ram.u_mem.mem[p];
     data[32*k+:32] = value;
-    u_dut.u_count_ram.u_mem.mem[p] = ref_encode(data);
+    u_dut.u_count_ram.u_mem.mem[p] = data;
     model[p][k] = value + u_dut.pend_q[p][k];
   endtask
 
