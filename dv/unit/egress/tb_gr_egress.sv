@@ -19,6 +19,8 @@ module tb_gr_egress;
   localparam int MAX_BYTES = gr_max_pkt_bytes(CFG);
   localparam int PORT = CFG.ports - 1;
   localparam int CREDIT_CAP = 48;  // cells the partner may have granted and not seen used
+  localparam longint BUCKET_CAP = 4096 * 256;  // pacing bucket in 1/256 byte
+  localparam real CYCLE_NS = 1.0 / 0.48;
   localparam int LATENCY_LIMIT = 6;  // eligible to first tx beat, from the architecture budget
 
   // PACKET
@@ -46,24 +48,35 @@ module tb_gr_egress;
   always #5 clk = ~clk;
 
   // DUT
-  csr_cfg_t             cfg;
-  logic                 link_up;
-  logic                 tx_valid;
-  logic                 tx_ready;
-  beat_t                tx_beat;
-  crd_t                 tx_crd;
-  ob_head_t   [VCS-1:0] head;
-  ob_rd_t               rd;
-  cell_beat_t           rd_beat;
+  csr_cfg_t                      cfg;
+  logic                          link_up;
+  logic                          tx_valid;
+  logic                          tx_ready;
+  beat_t                         tx_beat;
+  crd_t                          tx_crd;
+  ob_head_t    [        VCS-1:0] head;
+  ob_rd_t                        rd;
+  cell_beat_t                    rd_beat;
+  csr_shadow_t                   profile;
+  fl_cmd_t                       fl_cmd;
+  logic                          fl_busy;
+  crd_t                          tx_rls;
+  st_pkt_t                       tx_pkt;
+  logic        [CFG.classes-1:0] stall;
+  drop_t                         drop;
 
   gr_egress #(
-      .CFG        (CFG),
-      .beat_t     (beat_t),
-      .crd_t      (crd_t),
-      .ob_head_t  (ob_head_t),
-      .ob_rd_t    (ob_rd_t),
-      .cell_beat_t(cell_beat_t),
-      .csr_cfg_t  (csr_cfg_t)
+      .CFG         (CFG),
+      .beat_t      (beat_t),
+      .crd_t       (crd_t),
+      .ob_head_t   (ob_head_t),
+      .ob_rd_t     (ob_rd_t),
+      .cell_beat_t (cell_beat_t),
+      .csr_cfg_t   (csr_cfg_t),
+      .csr_shadow_t(csr_shadow_t),
+      .drop_t      (drop_t),
+      .st_pkt_t    (st_pkt_t),
+      .fl_cmd_t    (fl_cmd_t)
   ) u_dut (
       .clk       (clk),
       .rst_n     (rst_n),
@@ -76,7 +89,14 @@ module tb_gr_egress;
       .tx_crd    (tx_crd),
       .head      (head),
       .rd        (rd),
-      .rd_beat   (rd_beat)
+      .rd_beat   (rd_beat),
+      .profile   (profile),
+      .fl_cmd    (fl_cmd),
+      .fl_busy   (fl_busy),
+      .tx_rls    (tx_rls),
+      .tx_pkt    (tx_pkt),
+      .stall     (stall),
+      .drop      (drop)
   );
 
   // CHECKS
@@ -133,40 +153,76 @@ module tb_gr_egress;
   endfunction
 
   // MODEL STATE
-  tb_pkt                vc_queue           [VCS] [$];
-  tb_pkt                reading            [VCS];
-  int                   read_cell          [VCS];
-  tb_pkt                expect_queue       [  $];
-  int                   model_credit       [VCS];
-  int                   strict_pointer;
-  int                   shared_pointer;
-  bit         [VCS-1:0] eligible_prev;
-  bit                   link_prev;
-  longint               cycle;
-  longint               last_rd_cycle_seen;
-  int                   low_prefix         [  $];
-  cell_beat_t           return_slot        [  8];
-  beat_t                rx_beats           [  $];
-  bit                   rx_last_seen;
-  longint               rx_last_seen_cycle;
-  bit                   prev_stall;
-  beat_t                prev_beat;
-  int                   next_id;
-  int                   delivered;
-  longint               last_progress;
+  tb_pkt                        vc_queue            [        VCS] [$];
+  tb_pkt                        reading             [        VCS];
+  int                           read_cell           [        VCS];
+  tb_pkt                        expect_queue        [          $];
+  int                           model_credit        [        VCS];
+  bit         [        VCS-1:0] eligible_prev;
+  longint                       cycle;
+  longint                       last_rd_cycle_seen;
+  int                           low_prefix          [          $];
+  cell_beat_t                   return_slot         [          8];
+  beat_t                        rx_beats            [          $];
+  bit                           rx_last_seen;
+  longint                       rx_last_seen_cycle;
+  bit                           prev_stall;
+  beat_t                        prev_beat;
+  int                           next_id;
+  int                           delivered;
+  longint                       last_progress;
+  bit                           link_prev;
+  bit                           enabled_prev;
+  bit                           enabled_reg;
+  bit                           model_phase;
+  int                           deficit             [CFG.classes];
+  int                           class_pointer;
+  int                           vc_pointer          [CFG.classes];
+  longint                       bucket;
+  longint                       bucket_last;
+  int                           pace_prev;
+  int                           idle_count          [        VCS];
+  bit                           expect_rls_valid;
+  int                           expect_rls_vc;
+  int                           expect_rls_count;
+  bit         [CFG.classes-1:0] stall_expect;
+  bit                           expect_pkt_valid;
+  int                           expect_pkt_cls;
+  int                           expect_pkt_bytes;
+  bit                           expect_drop_valid;
+  gr_drop_e                     expect_drop_cause;
+  int                           expect_drop_cls;
+  int                           rd_run;
+  int                           rd_run_max;
+  longint                       class_bytes         [CFG.classes];
+  longint                       paced_bytes;
+  longint                       starts;
+  longint                       sent_records;
+  longint                       drop_records;
+  longint                       link_err_only;
+  longint                       drained_drops;
+  longint                       stall_cycles        [CFG.classes];
+  longint                       released_total;
+  longint                       released_while_down;
+  bit                           disable_window;
+  bit                           cut_armed;
+  bit                           cut_done;
+  int                           cut_packets;
+  bit         [        VCS-1:0] saturate;
 
   // SCENARIO KNOBS
-  int                   ready_percent;
-  int                   credit_percent;
-  int                   poison_percent;
-  int                   packet_percent;
-  int                   vc_limit;
-  int                   min_bytes;
-  int                   max_bytes;
-  bit                   even_beats_only;
-  int                   queue_limit;
-  int                   to_generate;
-  bit                   generating;
+  int                           ready_percent;
+  int                           credit_percent;
+  int                           poison_percent;
+  int                           packet_percent;
+  int                           vc_limit;
+  int                           min_bytes;
+  int                           max_bytes;
+  bit                           even_beats_only;
+  int                           queue_limit;
+  int                           to_generate;
+  bit                           generating;
+  int                           credit_cap;
 
   function automatic bit link_low_between(longint first, longint last);
     int prior;
@@ -253,6 +309,106 @@ module tb_gr_egress;
     return -1;
   endfunction
 
+  function automatic int quantum(int cls);
+    return (profile.egress_quantum[cls] == '0) ? 1 : int'(profile.egress_quantum[cls]);
+  endfunction
+
+  // Deficit round robin as specified: a class is served while its deficit is not
+  // negative, and when no eligible class has one every class gets a quantum (at most one
+  // quantum banked). Quanta in these tests cover the largest packet, so one refill is
+  // always enough.
+  function automatic int drr_pick();
+    bit [CFG.classes-1:0] candidates;
+    bit [CFG.classes-1:0] ready;
+    for (int cls = 0; cls < CFG.classes; cls++) begin
+      candidates[cls] = !cfg.class_strict[cls] &&
+          (|eligible_prev[cls*CFG.vcs_per_class+:CFG.vcs_per_class]);
+      ready[cls] = candidates[cls] && (deficit[cls] >= 0);
+    end
+    if (candidates == '0) begin
+      return -1;
+    end
+    if (ready == '0) begin
+      for (int cls = 0; cls < CFG.classes; cls++) begin
+        if (!cfg.class_strict[cls]) begin
+          deficit[cls] += quantum(cls);
+          if (deficit[cls] > quantum(cls)) begin
+            deficit[cls] = quantum(cls);
+          end
+        end
+        ready[cls] = candidates[cls] && (deficit[cls] >= 0);
+      end
+    end
+    for (int step = 0; step < CFG.classes; step++) begin
+      int cls;
+      cls = (class_pointer + step) % CFG.classes;
+      if (ready[cls]) begin
+        class_pointer = cls;
+        return cls;
+      end
+    end
+    return -1;
+  endfunction
+
+  function automatic int saturate_bytes();
+    return random_bytes();
+  endfunction
+
+  // Statistics records the DUT must issue for a packet whose last beat was just taken.
+  function automatic void expect_records(tb_pkt pkt, bit err);
+    if (!err) begin
+      expect_pkt_valid = 1'b1;
+      expect_pkt_cls   = pkt.vc / CFG.vcs_per_class;
+      expect_pkt_bytes = pkt.bytes;
+    end else if (pkt.poison_cell >= 0) begin
+      expect_drop_valid = 1'b1;
+      expect_drop_cause = GR_DROP_POISON;
+      expect_drop_cls   = pkt.vc / CFG.vcs_per_class;
+    end else begin
+      link_err_only++;
+    end
+  endfunction
+
+  // A packet that ends while its port is being disabled is either whole or a prefix of
+  // its beats closed by one beat with tlast and err.
+  function automatic void check_cut_packet(tb_pkt pkt);
+    int beats;
+    beats = (pkt.bytes + BEAT_BYTES - 1) / BEAT_BYTES;
+    if (rx_beats.size() == beats && !(rx_beats[beats-1].err && pkt.poison_cell < 0 &&
+                                      !link_low_between(
+            pkt.start_cycle, cycle
+        ))) begin
+      check_packet(pkt);
+      expect_records(pkt, rx_beats[beats-1].err);
+    end else begin
+      bit prefix_ok;
+      byte unsigned header[16];
+      expected_header(pkt, header);
+      prefix_ok = (rx_beats.size() >= 1) && (rx_beats.size() <= beats);
+      for (int beat = 0; beat + 1 < rx_beats.size() && beat < beats; beat++) begin
+        for (int lane = 0; lane < BEAT_BYTES; lane++) begin
+          int offset;
+          byte unsigned want;
+          offset = beat * BEAT_BYTES + lane;
+          want   = (offset < 16) ? header[offset] : pkt.data[offset];
+          if (rx_beats[beat].keep[lane] !== 1'b1 || rx_beats[beat].data[8*lane+:8] !== want ||
+              rx_beats[beat].last !== 1'b0) begin
+            prefix_ok = 1'b0;
+          end
+        end
+      end
+      check(prefix_ok, $sformatf("cut packet %0d: beats before the end beat wrong", pkt.id));
+      check(
+          rx_beats[rx_beats.size()-1].last === 1'b1 && rx_beats[rx_beats.size()-1].err === 1'b1
+            && rx_beats[rx_beats.size()-1].vc === vc_t'(pkt.vc),
+          $sformatf("cut packet %0d: end beat without tlast, err or its VC", pkt.id));
+      cut_packets++;
+    end
+    if (cut_armed) begin
+      cut_done = 1'b1;
+    end
+  endfunction
+
   function automatic void check_packet(tb_pkt pkt);
     byte unsigned header      [16];
     int           beats;
@@ -329,8 +485,26 @@ module tb_gr_egress;
     for (int slot = 0; slot < 8; slot++) begin
       return_slot[slot] = '0;
     end
-    strict_pointer     = 0;
-    shared_pointer     = 0;
+    for (int cls = 0; cls < CFG.classes; cls++) begin
+      deficit[cls]    = 0;
+      vc_pointer[cls] = 0;
+    end
+    for (int vc = 0; vc < VCS; vc++) begin
+      idle_count[vc] = 0;
+    end
+    class_pointer      = 0;
+    bucket             = BUCKET_CAP;
+    bucket_last        = BUCKET_CAP;
+    pace_prev          = 0;
+    model_phase        = 1'b0;
+    enabled_prev       = 1'b0;
+    enabled_reg        = 1'b0;
+    expect_rls_valid   = 1'b0;
+    stall_expect       = '0;
+    expect_pkt_valid   = 1'b0;
+    expect_drop_valid  = 1'b0;
+    rd_run             = 0;
+    saturate           = '0;
     eligible_prev      = '0;
     link_prev          = 1'b0;
     rx_last_seen       = 1'b0;
@@ -348,22 +522,138 @@ module tb_gr_egress;
       cycle++;
     end else begin
       int picked;
+      bit started;
+      int started_bytes;
+
+      // Credit releases the DUT registered in the previous cycle
+      if (expect_rls_valid && link_up) begin
+        check(
+            tx_rls.valid && (int'(tx_rls.vc) == expect_rls_vc) &&
+                  (int'(tx_rls.count) == expect_rls_count),
+            $sformatf(
+            "release: got valid %0b VC %0d count %0d, expected VC %0d count %0d",
+            tx_rls.valid,
+            tx_rls.vc,
+            tx_rls.count,
+            expect_rls_vc,
+            expect_rls_count
+            ));
+      end else begin
+        check(!tx_rls.valid, $sformatf(
+              "unexpected release of %0d on VC %0d", tx_rls.count, tx_rls.vc));
+      end
+      if (tx_rls.valid && tx_rls.vc < VCS) begin
+        model_credit[tx_rls.vc] -= int'(tx_rls.count);
+        released_total += int'(tx_rls.count);
+        if (!link_up) begin
+          released_while_down++;
+        end
+      end
+
+      // Next release, from this cycle's state
+      expect_rls_valid = 1'b0;
+      if (model_phase == 1 && link_up && cfg.release_idle != 0) begin
+        for (int vc = VCS - 1; vc >= 0; vc--) begin
+          if (idle_count[vc] >= int'(cfg.release_idle) &&
+              model_credit[vc] > int'(cfg.release_keep)) begin
+            expect_rls_valid = 1'b1;
+            expect_rls_vc    = vc;
+            expect_rls_count = model_credit[vc] - int'(cfg.release_keep);
+            if (expect_rls_count > 16) begin
+              expect_rls_count = 16;
+            end
+          end
+        end
+      end
+      for (int vc = 0; vc < VCS; vc++) begin
+        idle_count[vc] = head[vc].valid ? 0 : ((idle_count[vc] < 65535) ? idle_count[vc] + 1 : 65535);
+      end
+
+      // Credit stalls, registered by the DUT
+      for (int cls = 0; cls < CFG.classes; cls++) begin
+        check(stall[cls] === stall_expect[cls], $sformatf(
+              "stall of class %0d is %b, expected %b", cls, stall[cls], stall_expect[cls]));
+        if (stall[cls] === 1'b1) begin
+          stall_cycles[cls]++;
+        end
+      end
+      for (int cls = 0; cls < CFG.classes; cls++) begin
+        stall_expect[cls] = 1'b0;
+        for (int vc = cls * CFG.vcs_per_class; vc < (cls + 1) * CFG.vcs_per_class; vc++) begin
+          if (head[vc].valid && model_credit[vc] < int'(head[vc].cells)) begin
+            stall_expect[cls] = 1'b1;
+          end
+        end
+      end
+
+      // Packet records, registered by the DUT
+      if (expect_pkt_valid) begin
+        check(
+            tx_pkt.valid && (int'(tx_pkt.cls) == expect_pkt_cls) &&
+                  (int'(tx_pkt.bytes) == expect_pkt_bytes),
+            $sformatf(
+            "tx_pkt: got valid %0b class %0d bytes %0d, expected class %0d bytes %0d",
+            tx_pkt.valid,
+            tx_pkt.cls,
+            tx_pkt.bytes,
+            expect_pkt_cls,
+            expect_pkt_bytes
+            ));
+      end else begin
+        check(!tx_pkt.valid, "unexpected tx_pkt record");
+      end
+      if (tx_pkt.valid) begin
+        sent_records++;
+      end
+      if (expect_drop_valid) begin
+        check(
+            drop.valid && (drop.cause == expect_drop_cause) && (int'(drop.cls) == expect_drop_cls),
+            $sformatf(
+            "drop: got valid %0b cause %0d class %0d, expected cause %0d class %0d",
+            drop.valid,
+            drop.cause,
+            drop.cls,
+            expect_drop_cause,
+            expect_drop_cls
+            ));
+      end else if (drop.valid) begin
+        // Packets drained by a disable are reported as they leave the FIFO.
+        check(disable_window && (drop.cause inside {GR_DROP_FLUSH, GR_DROP_POISON}), $sformatf(
+              "unexpected drop record, cause %0d", drop.cause));
+        drained_drops++;
+      end
+      if (drop.valid) begin
+        drop_records++;
+      end
+      expect_pkt_valid = 1'b0;
+      expect_drop_valid = 1'b0;
 
       // Reads issued this cycle
+      started = 1'b0;
+      started_bytes = 0;
       if (rd.valid) begin
         int    vc;
         tb_pkt pkt;
         vc = int'(rd.vc);
         check(cycle - last_rd_cycle_seen >= 2, "two rd in one slot");
+        if (cycle - last_rd_cycle_seen == 2) begin
+          rd_run++;
+        end else begin
+          rd_run = 1;
+        end
         last_rd_cycle_seen = cycle;
         if (vc >= VCS) begin
           check(1'b0, $sformatf("rd for VC %0d out of range", vc));
         end else begin
           if (reading[vc] == null) begin
-            bit [VCS-1:0] candidates;
-            int           strict_class;
+            int pick_class;
+            int strict_class;
+            bit drr;
             check(vc_queue[vc].size() > 0, $sformatf("rd starts VC %0d with nothing queued", vc));
             check(link_prev, "packet started while the link was down");
+            check(enabled_prev, "packet started while the port was disabled");
+            check(bucket_last >= 0, $sformatf(
+                  "packet started with the pacing bucket at %0d", bucket_last));
             strict_class = -1;
             for (int cls = CFG.classes - 1; cls >= 0; cls--) begin
               if (cfg.class_strict[cls] &&
@@ -371,34 +661,40 @@ module tb_gr_egress;
                 strict_class = cls;
               end
             end
-            candidates = '0;
-            for (int other = 0; other < VCS; other++) begin
-              if (strict_class >= 0) begin
-                candidates[other] = eligible_prev[other] &&
-                    (other / CFG.vcs_per_class == strict_class);
-              end else begin
-                candidates[other] = eligible_prev[other] &&
-                    !cfg.class_strict[other/CFG.vcs_per_class];
+            drr = (strict_class < 0);
+            pick_class = strict_class;
+            if (drr) begin
+              pick_class = drr_pick();
+            end
+            picked = -1;
+            if (pick_class >= 0) begin
+              for (int step = 0; step < CFG.vcs_per_class; step++) begin
+                int index;
+                index = (vc_pointer[pick_class] + step) % CFG.vcs_per_class;
+                if (picked < 0 && eligible_prev[pick_class*CFG.vcs_per_class+index]) begin
+                  picked = pick_class * CFG.vcs_per_class + index;
+                  vc_pointer[pick_class] = (index + 1) % CFG.vcs_per_class;
+                end
               end
             end
-            picked = rr_pick(candidates, (strict_class >= 0) ? strict_pointer : shared_pointer);
             check(
                 picked == vc, $sformatf(
                 "arbitration: started VC %0d, expected %0d (eligible %b)", vc, picked, eligible_prev
                 ));
-            if (picked >= 0) begin
-              if (strict_class >= 0) begin
-                strict_pointer = (picked + 1) % VCS;
-              end else begin
-                shared_pointer = (picked + 1) % VCS;
-              end
-            end
             if (vc_queue[vc].size() > 0) begin
               pkt = vc_queue[vc].pop_front();
               check(model_credit[vc] >= pkt.cells, $sformatf(
                     "VC %0d started with %0d credits for %0d cells", vc, model_credit[vc], pkt.cells
                     ));
               model_credit[vc] -= pkt.cells;
+              if (drr && pick_class >= 0) begin
+                deficit[pick_class] -= pkt.bytes;
+              end
+              started       = 1'b1;
+              started_bytes = pkt.bytes;
+              class_bytes[vc/CFG.vcs_per_class] += pkt.bytes;
+              paced_bytes += pkt.bytes + 20;
+              starts++;
               pkt.start_cycle = cycle - 1;
               reading[vc]     = pkt;
               read_cell[vc]   = 0;
@@ -418,11 +714,35 @@ module tb_gr_egress;
         end
       end
 
+      // Pacing bucket
+      begin
+        longint fill;
+        longint next;
+        case (pace_prev)
+          0: fill = 6667;
+          1: fill = 3333;
+          default: fill = 1667;
+        endcase
+        next = bucket + fill;
+        if (next > BUCKET_CAP) begin
+          next = BUCKET_CAP;
+        end
+        if (started) begin
+          next -= 256 * (started_bytes + 20);
+        end
+        bucket_last = bucket;
+        bucket      = next;
+        pace_prev   = int'(cfg.port_pace[PORT]);
+      end
+
       // Eligibility as the DUT sees it in this cycle
       for (int vc = 0; vc < VCS; vc++) begin
         eligible_prev[vc] = head[vc].valid && (model_credit[vc] >= int'(head[vc].cells));
       end
-      link_prev = link_up;
+      link_prev    = link_up;
+      enabled_prev = enabled_reg;
+      enabled_reg  = cfg.port_en[PORT];
+      model_phase  = !model_phase;
 
       // Credits
       if (!link_up) begin
@@ -445,6 +765,7 @@ module tb_gr_egress;
         rx_last_seen_cycle = cycle;
       end
       if (tx_valid && tx_ready) begin
+        check(!cut_done, "beat sent after a disabled port ended its packet");
         rx_beats.push_back(tx_beat);
         last_progress = cycle;
         if (tx_beat.last) begin
@@ -454,7 +775,12 @@ module tb_gr_egress;
             tb_pkt pkt;
             pkt = expect_queue.pop_front();
             pkt.last_seen_cycle = rx_last_seen_cycle;
-            check_packet(pkt);
+            if (disable_window) begin
+              check_cut_packet(pkt);
+            end else begin
+              check_packet(pkt);
+              expect_records(pkt, tx_beat.err);
+            end
             delivered++;
           end
           rx_beats.delete();
@@ -476,6 +802,13 @@ module tb_gr_egress;
           end
           vc_queue[vc].push_back(make_packet(vc, bytes, poison_cell));
           to_generate--;
+        end
+      end
+
+      // Saturated sources keep every listed VC non-empty
+      for (int vc = 0; vc < VCS; vc++) begin
+        if (saturate[vc] && vc_queue[vc].size() < 2) begin
+          vc_queue[vc].push_back(make_packet(vc, saturate_bytes(), -1));
         end
       end
 
@@ -502,7 +835,7 @@ module tb_gr_egress;
         count    = $urandom_range(16, 1);
         if (link_up && $urandom_range(
                 99
-            ) < credit_percent && model_credit[vc] + count <= CREDIT_CAP) begin
+            ) < credit_percent && model_credit[vc] + count <= credit_cap) begin
           next_crd.valid = 1'b1;
           next_crd.vc    = vc_t'(vc);
           next_crd.count = 5'(count);
@@ -555,11 +888,40 @@ module tb_gr_egress;
     max_bytes       = MAX_BYTES;
     even_beats_only = 1'b0;
     queue_limit     = 3;
+    credit_cap      = CREDIT_CAP;
   endtask
+
+  // Every started packet ends in exactly one record, or in an err caused by the link.
+  task automatic check_accounting(string phase);
+    check(starts == sent_records + drop_records + link_err_only, $sformatf(
+          "%s: %0d started, %0d sent, %0d dropped, %0d lost to the link",
+          phase,
+          starts,
+          sent_records,
+          drop_records,
+          link_err_only
+          ));
+  endtask
+
+  task automatic drain_saturation();
+    saturate = '0;
+    while (queued_packets() > 0 || expect_queue.size() > 0) @(posedge clk);
+    wait_cycles(20);
+  endtask
+
+  function automatic real line_bytes_per_cycle(int low, int high);
+    real bytes = 0.0;
+    real cycles = 0.0;
+    for (int length = low; length <= high; length++) begin
+      bytes += length + 20;
+      cycles += 2.0 * ((length + CELL_BYTES - 1) / CELL_BYTES);
+    end
+    return bytes / cycles;
+  endfunction
 
   // WATCHDOG
   initial begin
-    #5_000_000;
+    #50_000_000;
     $display("%0d passed, %0d failed", pass_count, fail_count + 1);
     $fatal(1, "watchdog: the test did not finish");
   end
@@ -577,6 +939,8 @@ module tb_gr_egress;
     check(ref_crc(check_string, 9) == 16'h29B1, "reference CRC check value");
 
     cfg        = '0;
+    profile    = '0;
+    fl_cmd     = '0;
     link_up    = 1'b0;
     tx_ready   = 1'b0;
     next_id    = 0;
@@ -585,10 +949,15 @@ module tb_gr_egress;
     generating = 1'b0;
     set_defaults();
     reset_models();
-    cfg.class_strict = CFG.classes'(1);
+    cfg.class_strict  = CFG.classes'(1);
+    cfg.port_en[PORT] = 1'b1;
+    for (int cls = 0; cls < CFG.classes; cls++) begin
+      profile.egress_quantum[cls] = 16'h0800;
+    end
     wait_cycles(5);
     rst_n = 1'b1;
     wait_cycles(5);
+    @(negedge clk);
     link_up = 1'b1;
 
     // Random traffic, endpoint port, class 0 strict
@@ -625,14 +994,18 @@ module tb_gr_egress;
       begin
         repeat (12) begin
           wait_cycles($urandom_range(200, 40));
+          @(negedge clk);
           link_up = 1'b0;
           wait_cycles($urandom_range(30, 1));
+          @(negedge clk);
           link_up = 1'b1;
         end
       end
     join
+    check_accounting("link down");
 
-    // Throughput: back-to-back even-beat packets with plentiful credits
+    // Throughput: back-to-back even-beat packets with plentiful credits, as many as the
+    // full pacing bucket allows
     $display("phase: throughput");
     cfg.class_strict = '0;
     ready_percent    = 100;
@@ -641,12 +1014,24 @@ module tb_gr_egress;
     even_beats_only  = 1'b1;
     min_bytes        = GR_HDR_BYTES;
     max_bytes        = 4 * CELL_BYTES;
-    wait_cycles(60);
+    wait_cycles(300);
     begin
       int bubbles;
       int beats;
-      for (int index = 0; index < 40; index++) begin
-        vc_queue[index%VCS].push_back(make_packet(index % VCS, random_bytes(), -1));
+      int budget;
+      int count;
+      // The bucket starts full and refills by 26 bytes per beat sent before each start.
+      budget = 4096 - 4 * 26;
+      count  = 0;
+      while (count < 40) begin
+        int bytes;
+        bytes = random_bytes();
+        if (budget < 0) begin
+          break;
+        end
+        budget += 26 * ((bytes + BEAT_BYTES - 1) / BEAT_BYTES) - (bytes + 20);
+        vc_queue[count%VCS].push_back(make_packet(count % VCS, bytes, -1));
+        count++;
       end
       while (!tx_valid) @(posedge clk);
       bubbles = 0;
@@ -660,14 +1045,41 @@ module tb_gr_egress;
         end
         @(negedge clk);
       end
-      $display("throughput: %0d beats, %0d idle cycles", beats, bubbles);
+      $display("throughput: %0d packets, %0d beats, %0d idle cycles", count, beats, bubbles);
+      check(count >= 10, "throughput: too few packets fit the bucket");
       check(bubbles == 0, $sformatf(
             "throughput: %0d idle cycles between back-to-back packets", bubbles));
     end
     wait_cycles(20);
 
+    // One-cell packets back to back, one start per slot
+    $display("phase: one-cell packets");
+    wait_cycles(300);
+    begin
+      int count;
+      int bytes;
+      count = 60;
+      bytes = (CELL_BYTES < 64) ? CELL_BYTES : 64;
+      @(negedge clk);
+      for (int index = 0; index < count; index++) begin
+        vc_queue[index%VCS].push_back(make_packet(index % VCS, bytes, -1));
+      end
+      rd_run_max = 0;
+      while (queued_packets() > 0 || expect_queue.size() > 0) begin
+        @(posedge clk);
+        if (rd_run > rd_run_max) begin
+          rd_run_max = rd_run;
+        end
+      end
+      $display("one-cell packets: %0d reads in consecutive slots", rd_run_max);
+      check(rd_run_max >= count, $sformatf(
+            "one-cell packets: only %0d of %0d started in consecutive slots", rd_run_max, count));
+    end
+    wait_cycles(20);
+
     // Latency on an idle port
     $display("phase: latency");
+    wait_cycles(300);
     begin
       longint enqueue_cycle;
       @(negedge clk);
@@ -681,6 +1093,203 @@ module tb_gr_egress;
     end
     wait_cycles(40);
     set_defaults();
+
+    // Deficit round robin: four saturated classes with quanta 8:4:2:1
+    $display("phase: class shares");
+    begin
+      longint total;
+      real    share;
+      int     weight[4];
+      weight = '{8, 4, 2, 1};
+      cfg.class_strict = '0;
+      ready_percent    = 100;
+      credit_percent   = 100;
+      for (int cls = 0; cls < CFG.classes; cls++) begin
+        profile.egress_quantum[cls] = 16'(weight[cls%4] * MAX_BYTES);
+        saturate[cls*CFG.vcs_per_class] = 1'b1;
+      end
+      wait_cycles(4000);
+      for (int cls = 0; cls < CFG.classes; cls++) begin
+        class_bytes[cls] = 0;
+      end
+      total = 0;
+      while (total < 100 * 15 * MAX_BYTES) begin
+        wait_cycles(100);
+        total = 0;
+        for (int cls = 0; cls < CFG.classes; cls++) begin
+          total += class_bytes[cls];
+        end
+      end
+      for (int cls = 0; cls < CFG.classes; cls++) begin
+        share = real'(class_bytes[cls]) / real'(total);
+        $display("class %0d: share %0.4f, expected %0.4f", cls, share, weight[cls] / 15.0);
+        check(share > 0.97 * weight[cls] / 15.0 && share < 1.03 * weight[cls] / 15.0, $sformatf(
+              "class %0d share %0.4f outside 3 %% of %0d/15", cls, share, weight[cls]));
+      end
+      drain_saturation();
+    end
+
+    // A strict class preempts saturated deficit round robin classes
+    $display("phase: strict preemption");
+    begin
+      int strict_class;
+      int sent_before;
+      strict_class = CFG.classes - 2;
+      cfg.class_strict = '0;
+      cfg.class_strict[strict_class] = 1'b1;
+      for (int cls = 0; cls < CFG.classes; cls++) begin
+        if (cls != strict_class) begin
+          saturate[cls*CFG.vcs_per_class+1] = 1'b1;
+        end
+      end
+      wait_cycles(500);
+      sent_before = int'(class_bytes[strict_class]);
+      repeat (40) begin
+        int vc;
+        @(negedge clk);
+        vc = strict_class * CFG.vcs_per_class + $urandom_range(CFG.vcs_per_class - 1);
+        vc_queue[vc].push_back(make_packet(vc, random_bytes(), -1));
+        wait_cycles($urandom_range(80, 20));
+      end
+      drain_saturation();
+      check(class_bytes[strict_class] > sent_before, "strict class never served");
+      cfg.class_strict = '0;
+    end
+    for (int cls = 0; cls < CFG.classes; cls++) begin
+      profile.egress_quantum[cls] = 16'h0800;
+    end
+    set_defaults();
+
+    // Pacing at each rate, 64-byte and mixed lengths, on a saturated VC
+    $display("phase: pacing");
+    ready_percent  = 100;
+    credit_percent = 100;
+    for (int pace = 0; pace < 3; pace++) begin
+      for (int mix = 0; mix < 2; mix++) begin
+        real rate;
+        real measured;
+        real line;
+        rate = ((pace == 0) ? 100.0 : (pace == 1) ? 50.0 : 25.0) / 8.0 * CYCLE_NS;
+        if (mix == 0) begin
+          min_bytes = 64;
+          max_bytes = 64;
+        end else begin
+          min_bytes = GR_HDR_BYTES;
+          max_bytes = MAX_BYTES;
+        end
+        line = line_bytes_per_cycle(min_bytes, max_bytes);
+        if (line < 1.05 * rate) begin
+          $display("pacing %0d Gb/s, lengths %0d to %0d: above the line rate of this build",
+                   (pace == 0) ? 100 : (pace == 1) ? 50 : 25, min_bytes, max_bytes);
+          continue;
+        end
+        @(negedge clk);
+        cfg.port_pace[PORT] = gr_pace_e'(pace);
+        saturate[0] = 1'b1;
+        wait_cycles(3000);
+        paced_bytes = 0;
+        wait_cycles(100_000);
+        measured = real'(paced_bytes) / 100_000.0;
+        $display("pacing %0d Gb/s, lengths %0d to %0d: %0.4f bytes per cycle, expected %0.4f",
+                 (pace == 0) ? 100 : (pace == 1) ? 50 : 25, min_bytes, max_bytes, measured, rate);
+        check(measured > 0.995 * rate && measured < 1.005 * rate, $sformatf(
+              "pacing: %0.4f bytes per cycle, not within 0.5 %% of %0.4f", measured, rate));
+        drain_saturation();
+      end
+    end
+    @(negedge clk);
+    cfg.port_pace[PORT] = GR_PACE_100G;
+    set_defaults();
+
+    // Credit release after idle, and none while the link is down
+    $display("phase: credit release");
+    begin
+      longint count_before;
+      @(negedge clk);
+      cfg.release_idle = 16'd64;
+      cfg.release_keep = 5'd4;
+      vc_limit         = VCS / 2;
+      count_before     = released_total;
+      run_traffic(200, 3000);
+      credit_percent = 0;
+      wait_cycles(400);
+      check(released_total > count_before, "no credits released by idle VCs");
+      for (int vc = 0; vc < VCS; vc++) begin
+        check(model_credit[vc] <= 4, $sformatf(
+              "VC %0d holds %0d credits after idling", vc, model_credit[vc]));
+      end
+      credit_percent = 100;
+      wait_cycles(50);
+      @(negedge clk);
+      link_up = 1'b0;
+      count_before = released_total;
+      wait_cycles(300);
+      check(released_while_down == 0, "credits released while the link was down");
+      @(negedge clk);
+      link_up = 1'b1;
+      wait_cycles(300);
+      check(released_total > count_before, "no release after the link came back");
+      @(negedge clk);
+      cfg.release_idle = '0;
+    end
+    set_defaults();
+
+    // Credit stalls: a head that its VC's credits do not cover
+    $display("phase: stall counting");
+    begin
+      longint count_before;
+      int     vc;
+      credit_percent = 0;
+      vc             = CFG.vcs_per_class + 1;
+      wait_cycles(20);
+      @(negedge clk);
+      link_up = 1'b0;
+      @(negedge clk);
+      link_up = 1'b1;
+      @(negedge clk);
+      vc_queue[vc].push_back(make_packet(vc, 3 * CELL_BYTES, -1));
+      repeat (4) @(negedge clk);
+      count_before = stall_cycles[1];
+      repeat (100) @(negedge clk);
+      check(stall_cycles[1] - count_before == 100, $sformatf(
+            "stall: %0d cycles counted over 100 stalled cycles", stall_cycles[1] - count_before));
+      credit_percent = 40;
+      run_traffic(0, 2000);
+    end
+    set_defaults();
+
+    // Port disable ends the packet on tx at once
+    $display("phase: port disable");
+    repeat (6) begin
+      longint disable_cycle;
+      min_bytes   = 8 * BEAT_BYTES;
+      to_generate = 1000;
+      generating  = 1'b1;
+      wait_cycles($urandom_range(300, 100));
+      while (!(tx_valid && rx_beats.size() > 0)) @(posedge clk);
+      @(negedge clk);
+      cfg.port_en[PORT] = 1'b0;
+      disable_window    = 1'b1;
+      disable_cycle     = cycle;
+      generating        = 1'b0;
+      wait_cycles(2);
+      cut_armed = 1'b1;
+      wait_cycles(200);
+      check(cut_done || rx_beats.size() == 0, "disabled port did not end its packet");
+      // Packets started but never shown on tx were drained inside the egress.
+      expect_queue.delete();
+      @(negedge clk);
+      cfg.port_en[PORT] = 1'b1;
+      disable_window    = 1'b0;
+      cut_armed         = 1'b0;
+      cut_done          = 1'b0;
+      wait_cycles(4);
+      run_traffic(30, 3000);
+      check_accounting("port disable");
+    end
+    set_defaults();
+    check(cut_packets > 0, "no packet was cut by a disable");
+    $display("%0d packets cut by a disable, %0d drained", cut_packets, drained_drops);
 
     // Reset in mid-traffic, then traffic again
     $display("phase: reset under traffic");
