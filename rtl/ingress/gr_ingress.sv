@@ -76,12 +76,13 @@ module gr_ingress #(
   } pkt_state_e;
 
   typedef struct packed {
-    logic     presented;
-    logic     dropped;
-    gr_drop_e cause;
-    vc_t      in_vc;
-    cells_t   cells;
-    len_t     bytes;
+    logic                  presented;
+    logic                  dropped;
+    gr_drop_e              cause;
+    logic [GR_CLASS_W-1:0] cls;        // header class
+    vc_t                   in_vc;
+    cells_t                cells;
+    len_t                  bytes;
   } end_rec_t;
 
   function automatic gr_drop_e first_cause(gr_drop_e a, gr_drop_e b);
@@ -422,6 +423,28 @@ module gr_ingress #(
   assign grant_fwd = enable_q && crd_grant.valid;
   assign consume   = cell_live && has_credit;
 
+  // RELEASE FROM UPSTREAM
+  // A release is applied to what is outstanding after this cycle's arrival, and anything
+  // above that is dropped here, so the input buffer never sees more than it granted.
+  logic                         release_ok;
+  credit_t                      release_room;
+  logic    [GR_CRD_COUNT_W-1:0] release_count;
+
+  assign release_ok = enable_q && link_up && rx_rls.valid && (32'(rx_rls.vc) < VCS);
+  assign release_room = outstanding_q[rx_rls.vc] - CRD_W'(consume && (in_vc_q == rx_rls.vc));
+  assign release_count = (CRD_W'(rx_rls.count) > release_room) ? GR_CRD_COUNT_W'(release_room) :
+      rx_rls.count;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      crd_release <= '0;
+    end else begin
+      crd_release.valid <= release_ok && (release_count != '0);
+      crd_release.vc    <= rx_rls.vc;
+      crd_release.count <= release_count;
+    end
+  end
+
   always_comb begin
     return_any   = 1'b0;
     return_vc    = '0;
@@ -463,7 +486,8 @@ module gr_ingress #(
       for (int v = 0; v < VCS; v++) begin
         outstanding_q[v] <= outstanding_q[v] +
             ((emit && (32'(emit_vc) == v)) ? CRD_W'(emit_count) : '0) -
-            CRD_W'(consume && (32'(in_vc_q) == v));
+            CRD_W'(consume && (32'(in_vc_q) == v)) -
+            ((release_ok && (32'(rx_rls.vc) == v)) ? CRD_W'(release_count) : '0);
         returns_q[v] <= returns_q[v] +
             CRD_W'(consume && !present && (32'(in_vc_q) == v)) -
             ((!grant_fwd && return_any && (32'(return_vc) == v)) ? CRD_W'(return_count) : '0);
@@ -486,6 +510,7 @@ module gr_ingress #(
     end_push_data.presented = (cells_d != '0);
     end_push_data.dropped   = cause_valid_d;
     end_push_data.cause     = cause_d;
+    end_push_data.cls       = hdr.cls;
     end_push_data.in_vc     = in_vc_q;
     end_push_data.cells     = cells_d;
     end_push_data.bytes     = hdr.length;
@@ -566,15 +591,10 @@ module gr_ingress #(
         ib_pkt.nonmin      <= rsp_current.nonmin;
         ib_pkt.inter_group <= rsp_current.inter_group;
         drop.cause         <= final_cause;
+        drop.cls           <= end_head.cls;
       end
     end
   end
-
-  // CREDIT RELEASE
-  // Tied off until shared credits land.
-  assign crd_release = '0;
-  logic unused_rls;
-  assign unused_rls = ^rx_rls;
 
   // ASSERTIONS
   logic [REQ_COUNT_W-1:0] req_outstanding_q;
@@ -644,6 +664,21 @@ module gr_ingress #(
   a_rsp_room :
   assert property (@(posedge clk) disable iff (!rst_n) rt_rsp.valid |-> !rsp_full)
   else $error("gr_ingress: route response queue overflow");
+
+  a_release_fields :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    rx_rls.valid && link_up |-> (32'(rx_rls.vc) < VCS) && (rx_rls.count != '0) &&
+        (32'(rx_rls.count) <= GR_CRD_MAX))
+  else $error("gr_ingress: credit release with a bad VC or count");
+
+  a_release_clipped :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    crd_release.valid |-> (crd_release.count != '0) && $past(
+      release_ok
+  ) && (crd_release.count <= $past(
+      rx_rls.count
+  )))
+  else $error("gr_ingress: forwarded release larger than the one received");
 
   for (genvar v = 0; v < VCS; v++) begin : g_credit_checks
     a_outstanding_no_wrap :

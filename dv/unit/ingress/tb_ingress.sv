@@ -43,6 +43,8 @@ module tb;
   ib_cell_t ib_cell;
   ib_pkt_t  ib_pkt;
   drop_t    drop;
+  crd_t     rx_rls;
+  crd_t     crd_release;
 
   gr_ingress #(
       .CFG      (CFG),
@@ -55,24 +57,26 @@ module tb;
       .drop_t   (drop_t),
       .csr_cfg_t(csr_cfg_t)
   ) u_dut (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .port_index(PORT_W'(MY_PORT)),
-      .cfg       (cfg),
-      .init_done (init_done),
-      .link_up   (link_up),
-      .port_ready(port_ready),
-      .rx_valid  (rx_valid),
-      .rx_ready  (rx_ready),
-      .rx_beat   (rx_beat),
-      .rx_crd    (rx_crd),
-      .crd_grant (crd_grant),
-      .crd_enable(crd_enable),
-      .rt_req    (rt_req),
-      .rt_rsp    (rt_rsp),
-      .ib_cell   (ib_cell),
-      .ib_pkt    (ib_pkt),
-      .drop      (drop)
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .port_index (PORT_W'(MY_PORT)),
+      .cfg        (cfg),
+      .init_done  (init_done),
+      .link_up    (link_up),
+      .port_ready (port_ready),
+      .rx_valid   (rx_valid),
+      .rx_ready   (rx_ready),
+      .rx_beat    (rx_beat),
+      .rx_crd     (rx_crd),
+      .crd_grant  (crd_grant),
+      .crd_enable (crd_enable),
+      .rt_req     (rt_req),
+      .rt_rsp     (rt_rsp),
+      .ib_cell    (ib_cell),
+      .ib_pkt     (ib_pkt),
+      .drop       (drop),
+      .rx_rls     (rx_rls),
+      .crd_release(crd_release)
   );
 
   initial clk = 1'b0;
@@ -286,6 +290,7 @@ module tb;
     end else begin
       if (crd_grant.valid) ibuf_outstanding[crd_grant.vc] += crd_grant.count;
       if (ib_cell.valid) ibuf_outstanding[ib_cell.in_vc] -= 1;
+      if (crd_release.valid) ibuf_outstanding[crd_release.vc] -= crd_release.count;
     end
   end
 
@@ -329,6 +334,36 @@ module tb;
     end
     grant_q <= crd_grant;
   end
+
+  // CREDIT RELEASE FROM THE PARTNER
+  // The partner gives back up to what it holds, or asks for more to check the clipping.
+  crd_t releases_seen[$];
+  longint releases_asked;
+  longint releases_forwarded;
+
+  always @(posedge clk) begin
+    if (rst_n && crd_release.valid) begin
+      releases_seen.push_back(crd_release);
+      releases_forwarded += crd_release.count;
+    end
+  end
+
+  // Drives one release record for a cycle and returns the count the buffer should see.
+  task automatic send_release(int unsigned v, int unsigned count, output int unsigned expect_count);
+    int unsigned held;
+    @(negedge clk);
+    held         = (partner_credits[v] > 0) ? partner_credits[v] : 0;
+    expect_count = (link_up && crd_enable) ? ((count < held) ? count : held) : 0;
+    rx_rls.valid = 1'b1;
+    rx_rls.vc    = 4'(v);
+    rx_rls.count = 5'(count);
+    releases_asked += count;
+    if (link_up) begin
+      partner_credits[v] -= expect_count;
+    end
+    @(negedge clk);
+    rx_rls = '0;
+  endtask
 
   // OUTPUT MONITORS
   typedef struct {
@@ -654,6 +689,12 @@ module tb;
           seen = drops_seen.pop_front();
           check(seen.cause == cause, $sformatf(
                 "packet %0d cause %s want %s", checked_packets, seen.cause.name(), cause.name()));
+          check(seen.cls == pkt.hdr.cls, $sformatf(
+                "packet %0d drop class %0d want header class %0d",
+                checked_packets,
+                seen.cls,
+                pkt.hdr.cls
+                ));
         end
       end
       checked_packets++;
@@ -711,6 +752,9 @@ module tb;
     link_up              = 1'b0;
     rx_valid             = 1'b1;
     rx_beat              = '0;
+    rx_rls               = '0;
+    releases_asked       = 0;
+    releases_forwarded   = 0;
     cfg                  = '0;
     cfg.port_en[MY_PORT] = 1'b1;
     // Reset is asserted with an edge, so a random start state is cleared at once.
@@ -863,6 +907,89 @@ module tb;
                   kind_e'($urandom_range(0, 2) == 0 ? $urandom_range(1, K_KINDS - 1) : K_GOOD)));
       quiesce_and_check();
     end
+
+    // Credit release: records within what the partner holds pass through, larger ones are
+    // clipped to it, and none pass while the link is down.
+    grant_rate = 0;
+    repeat (40) @(negedge clk);
+    releases_seen.delete();
+    for (int n = 0; n < 60; n++) begin
+      int unsigned v;
+      int unsigned count;
+      int unsigned expect_count;
+      v     = $urandom_range(0, VCS - 1);
+      count = (n % 3 == 0) ? $urandom_range(1, 16) : $urandom_range(1, 4);
+      if (n % 10 == 9) begin
+        for (int k = 0; k < 3 && partner_credits[v] > 0; k++) begin
+          send_packet(make_packet(CELL_BYTES, v / VPC, v % VPC));
+        end
+      end
+      send_release(v, count, expect_count);
+      repeat (3) @(negedge clk);
+      if (expect_count == 0) begin
+        check(releases_seen.size() == 0, $sformatf(
+              "release of %0d on VC %0d with nothing outstanding was forwarded", count, v));
+      end else begin
+        check(
+            releases_seen.size() == 1 && releases_seen[0].vc == 4'(v) &&
+                  releases_seen[0].count == 5'(expect_count),
+            $sformatf(
+            "release of %0d on VC %0d: %0d records, want one of %0d",
+            count,
+            v,
+            releases_seen.size(),
+            expect_count
+            ));
+      end
+      releases_seen.delete();
+      if (n % 20 == 19) begin
+        grant_rate = 30;
+        repeat (200) @(negedge clk);
+        grant_rate = 0;
+        repeat (20) @(negedge clk);
+      end
+    end
+    quiesce_and_check();
+
+    // Releases during traffic, never more than the partner holds
+    grant_rate = 30;
+    fork
+      begin : release_traffic
+        for (int k = 0; k < 150; k++) send_packet(random_packet(K_GOOD));
+      end
+      begin : release_driver
+        repeat (300) begin
+          int unsigned v;
+          int unsigned expect_count;
+          repeat ($urandom_range(2, 12)) @(negedge clk);
+          v = $urandom_range(0, VCS - 1);
+          if (partner_credits[v] > 8) begin
+            send_release(v, $urandom_range(
+                         1, (partner_credits[v] > 24) ? 16 : partner_credits[v] - 8), expect_count);
+          end
+        end
+      end
+    join
+    quiesce_and_check();
+    releases_seen.delete();
+
+    // Releases while the link is down are ignored.
+    @(negedge clk);
+    link_up = 1'b0;
+    repeat (3) @(negedge clk);
+    for (int n = 0; n < 10; n++) begin
+      int unsigned expect_count;
+      send_release($urandom_range(0, VCS - 1), $urandom_range(1, 16), expect_count);
+    end
+    repeat (3) @(negedge clk);
+    check(releases_seen.size() == 0, "release forwarded while the link was down");
+    link_up = 1'b1;
+    repeat (4) @(negedge clk);
+    for (int k = 0; k < 20; k++) send_packet(random_packet(K_GOOD));
+    quiesce_and_check();
+    releases_seen.delete();
+    check(releases_forwarded > 0 && releases_forwarded < releases_asked, $sformatf(
+          "%0d credits asked back, %0d forwarded", releases_asked, releases_forwarded));
 
     // Port disable: port_ready falls, so the MAC takes the link down, and both ends start
     // again from zero credits when the port is enabled.
