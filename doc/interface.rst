@@ -661,7 +661,8 @@ whole word when any strobe is set.
    * - 0x00C0
      - UGAL_COUNT
      - RW, shadowed
-     - [8:0] entries in ``UGAL_LIST`` (0 acts as 1)
+     - [8:0] entries in ``UGAL_LIST`` (0 acts as 1, values above 256 act as
+       256)
      - 1
    * - 0x0100 + 4p
      - PORT_CTRL[p]
@@ -711,7 +712,10 @@ whole word when any strobe is set.
      - 0
 
 ``PORT_CTRL``, ``PORT_STATUS``, ``ECC_COUNT`` and ``STATS`` entries above the
-last port are unmapped, as are ``STATS`` indexes 8 to 15.
+last port are unmapped, as are ``STATS`` indexes 8 to 15. Per-class entries
+above the last class of the build are unmapped. ``UGAL_LIST`` entries read back
+the group in [7:0] and 0 above it. A write to ``ECC_COUNT`` clears the counter
+when any strobe is set, and a write with no strobe set has no effect.
 
 Shadowed tables and the swap
 ----------------------------

@@ -2,128 +2,55 @@ Register file
 =============
 
 The register file (``gr_csr``) is the AXI4-Lite slave of the core. It holds
-the configuration registers that drive ``cfg``, the two banks of class
-profiles, the drop counters and the interrupt, and it forwards route table
-accesses to the route units. Table writes go to the shadow bank of every
-route unit, and table reads come from port 0's shadow bank. A swap command
-flips the route tables and the class profiles together at one slot boundary.
+the configuration registers that drive ``cfg``, the two banks of shadowed
+registers, the drop counters, the port status and the interrupt. It forwards
+route table and list accesses to the route units, and accesses of the
+``ECC_COUNT`` and ``STATS`` windows to the error and statistics units. A swap
+command flips the route tables and the shadowed registers together at one slot
+boundary.
 
 The drop counters sit in their own module (``gr_csr_drop``). No RAM is used.
-Every register is a flop, and ``cfg`` is driven straight from the register
-flops.
+Every register is a flop, and ``cfg``, ``shadow`` and ``profile`` are driven
+straight from register flops.
 
 Register map
 ------------
 
-Addresses are byte offsets. The low two address bits are ignored. Unused bits
-read as 0 and ignore writes. ``sw/gr_regs.h`` carries the same map.
+The map, with fields and reset values, is the one in the interface
+specification (section Registers), and ``sw/gr_regs.h`` gives it in C. We hold
+it as follows:
 
-.. list-table::
-   :header-rows: 1
-
-   * - Offset
-     - Name
-     - Access
-     - Fields
-     - Reset
-   * - 0x0000
-     - ID
-     - RO
-     - 0x47525452
-     - 0x47525452
-   * - 0x0004
-     - BUILD
-     - RO
-     - [7:0] ports, [11:8] classes, [15:12] VCs per class, [31:16] beat bits
-     - from the build
-   * - 0x0008
-     - STATUS
-     - RO
-     - [0] init_done, [1] active bank, [2] swap busy
-     - 0, with bit 0 following ``init_done``
-   * - 0x000C
-     - CTRL
-     - RW
-     - [1:0] iterations (0 acts as 1)
-     - 1
-   * - 0x0010
-     - IDENTITY
-     - RW
-     - [7:0] own group, [13:8] own switch
-     - 0
-   * - 0x0014
-     - SWAP
-     - WO
-     - [0] write 1 to swap banks at the next slot boundary, reads 0
-     - 0
-   * - 0x0018
-     - CLASS_STRICT
-     - RW
-     - [classes-1:0] strict-priority classes
-     - 0x1
-   * - 0x0020
-     - IRQ_STATUS
-     - RW1C
-     - [10:0] a packet was dropped for cause c (``gr_drop_e``)
-     - 0
-   * - 0x0024
-     - IRQ_ENABLE
-     - RW
-     - [10:0] ``irq = |(IRQ_STATUS & IRQ_ENABLE)``, a level
-     - 0
-   * - 0x0040 + 4c
-     - DROP_COUNT[c], c = 0 to 10
-     - RO
-     - packets dropped for cause c, all ports, 32-bit wrapping
-     - 0
-   * - 0x0080 + 4c
-     - CLASS_PROFILE[c]
-     - RW, shadowed
-     - [1:0] route mode (``gr_route_mode_e``), [2] ordered; reads return the
-       shadow bank
-     - 0
-   * - 0x00A0 + 4c
-     - THRESHOLD[c]
-     - RW
-     - [2:0] ibuf alpha code, [10:8] obuf alpha code, alpha = 2^(code - 3)
-     - 0x0303
-   * - 0x0100 + 4p
-     - PORT_CTRL[p]
-     - RW
-     - [0] enable, [2:1] port type (``gr_port_type_e``)
-     - 0
-   * - 0x1000 + 4i
-     - GROUP_TABLE[i], i = 0 to 255
-     - RW, shadowed
-     - [31] valid, [15:8] alternate port, [7:0] primary port
-     - 0 after the route units' initialization
-   * - 0x1400 + 4i
-     - SWITCH_TABLE[i], i = 0 to 63
-     - RW, shadowed
-     - [31] valid, [7:0] port
-     - as above
-   * - 0x1500 + 4i
-     - ENDPOINT_TABLE[i], i = 0 to 63
-     - RW, shadowed
-     - [31] valid, [7:0] port
-     - as above
-
-CLASS_PROFILE, THRESHOLD and PORT_CTRL exist only for classes and ports of the
-build. Entries beyond them, and every offset not listed, are unmapped. CTRL
-reads back the value written, so a written 0 reads as 0 while ``cfg`` carries
-one iteration.
+- The low two address bits are ignored. Unused bits read as 0 and ignore
+  writes.
+- Per-class registers and ``STATS`` exist only for classes of the build, and
+  per-port registers and windows only for its ports. Everything else is
+  unmapped.
+- ``CTRL`` keeps the value written, so a written 0 reads as 0 while ``cfg``
+  carries one iteration. ``PORT_CTRL.pace`` keeps a written 3, and ``cfg``
+  carries it as 25 Gb/s (``GR_PACE_25G``).
+- ``shadow`` and ``profile`` carry the shadowed fields as written. A quantum or
+  list length of 0, which acts as 1, is turned into 1 by the unit that uses
+  it.
+- ``PORT_STATUS.ready`` is rebuilt here from the software enable,
+  ``disable_busy`` and ``init_done``, as the ingress forms ``port_ready`` from
+  the gated enable. The other bits are ``disable_busy``, ``disable_flushed``,
+  ``ib_fenced`` and ``ob_fence`` of the port, each registered once.
 
 Responses
 ---------
 
-* Unmapped offsets answer SLVERR (2'b10). Reads return 0 and writes have no
+* Unmapped addresses answer SLVERR (2'b10). Reads return 0 and writes have no
   effect.
-* Writes to ID, BUILD, STATUS and DROP_COUNT answer SLVERR with no effect.
+* Writes to ID, BUILD, STATUS, DROP_COUNT, PORT_STATUS and STATS answer SLVERR
+  with no effect and are not forwarded.
 * Reads of SWAP return 0 with OKAY.
 * RW registers are written byte by byte under ``wstrb``. IRQ_STATUS clears
   the bits that are 1 in the strobed bytes.
-* Table windows and SWAP take the whole word when any strobe bit is set. A
-  write with no strobe bit set has no effect and answers OKAY.
+* Table windows, the list and SWAP take the whole word when any strobe bit is
+  set. A write with no strobe bit set has no effect and answers OKAY. The same
+  holds for ``ECC_COUNT``, which is forwarded only when a strobe is set.
+* A forwarded access answers what the unit answered: its data, and SLVERR when
+  it set ``err`` (a read then returns 0).
 
 Transactions
 ------------
@@ -139,24 +66,38 @@ A read waits one cycle behind a write performed in the same cycle. When AW,
 W and AR arrive together for one register, the write is performed first and
 the read returns the written value.
 
+Unit windows
+------------
+
+An access of ``ECC_COUNT`` goes out on ``ecc_req`` and one of ``STATS`` on
+``stats_req``, in the cycle after it is performed, for one cycle, with the byte
+address of the word. The response channel of the access is then held until the
+unit answers on ``ecc_rsp`` or ``stats_rsp``, which may be in any later cycle.
+Only one forwarded access is outstanding at a time over both units, because the
+responses carry no tag: a forwarded read waits while a forwarded write is
+outstanding, and the other way round. Register accesses of the other channel
+go ahead meanwhile.
+
 Table accesses
 --------------
 
-A table write goes out as a one-cycle ``rt_wr`` pulse in the cycle in which
-``bvalid`` rises. A table read sends ``rt_rd`` and waits for
-``rt_rd_rsp`` (at most 8 cycles) before ``rvalid``. Both wait, with the AXI
-response held, while initialization is running (``init_done`` low) or while a
-swap is busy. The swap is busy from the SWAP write until the later of these:
+A table or list write goes out as a one-cycle ``rt_wr`` pulse in the cycle in
+which ``bvalid`` rises. A list write carries the group in ``entry.primary``
+with ``valid`` and ``alternate`` clear. A table read sends ``rt_rd`` and waits
+for ``rt_rd_rsp`` (at most 8 cycles) before ``rvalid``. Both wait, with the
+AXI response held, while initialization is running (``init_done`` low) or
+while a swap is busy. The swap is busy from the SWAP write until the later of
+these:
 
 * two cycles after the ``rt_swap`` pulse, because a route unit may raise
   ``rt_swap_busy`` one registered stage after the pulse;
 * ``rt_swap_busy`` falling.
 
 STATUS bit 2 shows the same busy condition. Register reads and writes outside
-the tables are never held by it.
+the tables, the list and the shadowed registers are never held by it.
 
-Swap
-----
+Swap and shadowed registers
+---------------------------
 
 A SWAP write of 1 is held while a swap is busy, so each write gives exactly
 one swap, and while a table read is outstanding, so the read sees one bank.
@@ -164,18 +105,46 @@ Once performed, ``rt_swap`` pulses for one cycle at the first cycle of the
 next slot. If the write is performed in the second cycle of a slot, the pulse
 is in the very next cycle. The slot phase flop resets to 0, as in every unit.
 
-The class profiles are held in two banks (``shadow[1:0]``) with the active
-bank index. Both flip at the end of the pulse cycle, when the route units
-flip theirs. At the same edge, the new shadow bank is loaded with a copy of
-the new active bank, so software starts its next update from the current
-profiles. CLASS_PROFILE writes go to the shadow bank and are held while a
-swap is busy, for the same reason as table writes.
+The shadowed registers (``CLASS_PROFILE`` with its bias, ``CLASS_QUANTUM`` and
+``UGAL_COUNT``) are held in two banks of ``csr_shadow_t`` (``shadow[1:0]``)
+with the active bank index. Writes reach the shadow bank and are held while a
+swap is busy, for the same reason as table writes. Both banks flip at the end
+of the pulse cycle, when the route units flip theirs. At the same edge the new
+shadow bank is loaded with a copy of the new active bank, so software starts
+its next update from the values in force.
 
-Drop counters and interrupt
----------------------------
+``profile`` is a register loaded from the incoming bank at the edge that
+starts the pulse cycle. The scheduler and the egresses therefore see the new
+bank in the pulse cycle, the same cycle in which a route request latches the
+new bank, and it holds the active bank at every other time.
 
-Each port sends at most one drop record per slot. The counters add up to
-``CFG.ports`` records per cycle in a pipeline:
+.. list-table::
+   :header-rows: 1
+
+   * - Cycle
+     - ``rt_swap``
+     - ``profile``
+     - ``shadow[active]``
+   * - s - 1
+     - 0
+     - old bank
+     - old bank
+   * - s
+     - 1
+     - new bank
+     - old bank
+   * - s + 1
+     - 0
+     - new bank
+     - new bank
+
+Drop counters
+-------------
+
+Each port has four drop sources (``drop``, ``ib_drop``, ``ob_drop``,
+``eg_drop``), each sending at most one record per slot, so up to four records
+of one port can arrive in the same cycle. The counters add up to
+``4 * CFG.ports`` records per cycle in a pipeline:
 
 .. list-table::
    :header-rows: 1
@@ -185,17 +154,45 @@ Each port sends at most one drop record per slot. The counters add up to
    * - e
      - drop records at the input
    * - e + 1
-     - records registered
+     - per cause, count of each group of eight records registered
    * - e + 2
-     - per cause, counts of each group of eight ports registered
+     - per cause, sum of each block of eight group counts registered
    * - e + 3
-     - per cause, sum of the group counts registered; DROP_COUNT and
-       IRQ_STATUS updated at the end of this cycle
+     - per cause, sum of the block sums registered
+   * - e + 4
+     - DROP_COUNT and IRQ_STATUS updated at the end of this cycle
 
 No stage holds more than an eight-input popcount, an eight-input adder tree
-of 4-bit values or one 32-bit add. A record that sets an IRQ_STATUS bit in
-the same cycle as a write that clears it leaves the bit set, so no event is
-lost.
+or one 32-bit add.
+
+Interrupt
+---------
+
+``irq`` is high while any bit of ``IRQ_STATUS & IRQ_ENABLE`` is set. The bits
+are set by these events:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Event
+     - Set at the end of
+   * - 0 to 13
+     - a drop record of that cause
+     - e + 4, as above
+   * - 16, 17
+     - ``ecc_corr``, ``ecc_uncorr`` high in cycle e
+     - e + 1
+   * - 18
+     - a bit of ``ib_fenced`` or ``ob_fence`` rising in cycle e
+     - e + 1
+   * - 19
+     - ``disable_done`` high in cycle e
+     - e + 1
+
+An event that sets a bit in the same cycle as a write that clears it leaves
+the bit set, so no event is lost. A fence that stays up, or falls, sets
+nothing.
 
 Invariants and assertions
 -------------------------
@@ -214,8 +211,14 @@ Invariants and assertions
        ``init_done`` high and ``rt_swap_busy`` low, and never with ``rt_swap``
    * - ``a_table_read_answered``, ``a_table_read_expected``
      - every ``rt_rd`` is answered within 8 cycles, and only then
+   * - ``a_shadow_quiet_at_swap``
+     - the incoming shadow bank is not written in the cycle before the pulse
+   * - ``a_unit_single``, ``a_unit_req_pulse``
+     - at most one forwarded access outstanding, and one request at a time
+   * - ``a_ecc_rsp_expected``, ``a_stats_rsp_expected``
+     - a unit answers only while an access of its window is outstanding
    * - ``a_cause_range``, ``a_valid_known``
-     - drop records carry a known valid and a cause below 11
+     - drop records carry a known valid and a cause below 14
    * - ``a_ctrl_known``
      - control inputs are never unknown after reset
 
@@ -224,55 +227,70 @@ Verification
 
 The unit testbench (``dv/unit/csr``) has an AXI4-Lite host with random gaps
 between AW and W and random ``bready`` and ``rready``, a model route unit that
-keeps both banks of the three tables, answers reads after 1 to 7 cycles and
-stays busy for 0 to 12 cycles after each swap (or as long as the test holds
-it), and drop sources on every port. Expected values come from a register
-model written from the map above. It checks:
+keeps both banks of the three tables and the list, answers reads after 1 to 7
+cycles and stays busy for 0 to 12 cycles after each swap (or as long as the
+test holds it), four drop sources on every port, the status and event inputs,
+and a responder for the two unit windows. The responder keeps one word per
+address, clears it on a write, answers some addresses with an error and
+answers each request once after 1 to 24 cycles. Expected values come from a
+register model written from the specification's map. It checks:
 
 * an ID read requested in the first cycle after reset, twice (at start and
   after a reset in mid-traffic);
-* the reset value of every mapped register and the SLVERR of unmapped ones;
+* the reset value of every mapped register, including every PORT_STATUS, and
+  the SLVERR of unmapped words, among them the first entry above the last port
+  of PORT_CTRL, PORT_STATUS, ECC_COUNT and STATS, the first DROP_COUNT above
+  cause 13 and STATS index 8;
 * six rounds of random writes (full and random strobes) to every register and
-  readback, with ``cfg`` compared after each round;
+  readback, with ``cfg``, both shadow banks and ``profile`` compared after each
+  round;
 * AW, W and AR in the same cycle returning the written value;
 * a table write held until ``init_done`` rises;
-* 60 random table writes and readbacks through the model route unit;
-* ten swaps with the pulse cycle, STATUS, the profile banks and the tables
-  checked after each;
-* table writes, table reads and profile writes held while ``rt_swap_busy`` is
-  high, and STATUS bit 2;
-* drop counts against the model under light and full load, IRQ_STATUS,
-  IRQ_ENABLE and ``irq``, and 24 clears timed so that new drops meet them.
+* 60 random table and list writes and readbacks through the model route unit;
+* ten swaps with the pulse cycle, STATUS, the shadowed registers and the tables
+  checked after each, and ``profile`` compared with the model's active bank in
+  every cycle, where the pulse cycle must already show the new bank;
+* table writes, table reads, profile writes and list length writes held while
+  ``rt_swap_busy`` is high, and STATUS bit 2;
+* drop counts against the model under light and full load with all four
+  sources of a port sending in one cycle, IRQ_STATUS, IRQ_ENABLE and ``irq``,
+  and 24 clears timed so that new drops meet them;
+* IRQ bits 16 to 19 from their sources, a fence that stays up or falls, and 16
+  clears timed so that new events meet them;
+* PORT_STATUS against random status inputs, and an enable written during a
+  disable sequence, which completes at once while ``ready`` waits for the
+  sequence to end;
+* reads and writes of the unit windows with random and quick answers, each
+  forwarded exactly once with its address and data to the right unit, no AXI
+  response before the unit answered, and a write and a read of the two units
+  requested in the same cycle.
 
 .. list-table::
    :header-rows: 1
 
-   * - Config
+   * - Test
+     - Config
      - Simulator
+     - Checks passed
+     - Failed
+   * - ``csr_r8``
+     - R8
+     - simulator
+     - 19,936
+     - 0
+   * - ``csr_full``
+     - FULL
+     - simulator
+     - 34,652
+     - 0
+   * - ``csr_r8_vl``
+     - R8
      - Verilator
-   * - R8 (default)
-     - 1,325 passed, 0 failed
-     - 1,325 passed, 0 failed
-   * - FULL
-     - 2,109 passed, 0 failed
-     - 2,110 passed, 0 failed
-   * - LAYOUT
-     - 1,325 passed, 0 failed
-     - 1,325 passed, 0 failed
-   * - R16
-     - 1,435 passed, 0 failed
-     - 1,439 passed, 0 failed
-   * - FORMAL
-     - 1,176 passed, 0 failed
-     - 1,170 passed, 0 failed
+     - 20,407
+     - 0
 
 The FULL run matters for the drop counters, because only there do records
-from more than one group of eight ports get added. A synthesis estimate of
-the FULL build at the slow corner met the 2,083 ps clock (about 7,000 cells,
-1,500 of them flops). The longest path is the 32-bit counter add.
-
-Not built yet
--------------
-
-* Pacing, DRR weights, ECN thresholds and the registers of the ECC and
-  statistics units. The map above is complete for what is built today.
+from more than one block of 64 get added. Eight single-line faults in the new
+logic (profile bank, fence event, a drop source, the strobe rule of the
+forwarded write, the hold of a forwarded read, the STATS index decode, the
+ready bit and a reset value) were each caught by ``csr_r8``.

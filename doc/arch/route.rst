@@ -2,17 +2,21 @@ Route unit (gr_route)
 =====================
 
 Each input port has its own ``gr_route``. It looks up the output port and output
-VC of every packet header that the ingress sends, from three tables held in two
-banks (active and shadow). Software writes the shadow bank, and a swap makes it
-active at a slot boundary. The unit answers one request per slot at a fixed
-latency of four cycles and never stalls.
+VC of every packet header that the ingress sends, from three route tables and
+the intermediate-group list, all held in two banks (active and shadow). Software
+writes the shadow bank, and a swap makes it active at a slot boundary. The unit
+answers one request per slot at a fixed latency of four cycles and never stalls.
 
 Tables and RAMs
 ---------------
 
 Each table lives in one ``gr_ram_1r1w`` whose address is ``{bank, index}``, so
 both banks share one read port and one write port per table. Every word is a
-``gr_route_entry_t`` (valid, alternate, primary), 17 bits.
+``gr_route_entry_t`` (valid, alternate, primary), 17 bits. The list keeps its
+group in the primary field. A fifth RAM, the draw RAM, holds a second copy of
+the group table's valid bit and primary port (9 bits), so the drawn group can be
+looked up one cycle after the destination without taking the group table's read
+port.
 
 .. list-table::
    :header-rows: 1
@@ -33,12 +37,20 @@ both banks share one read port and one write port per table. Every word is a
      - 64
      - 128
      - ``dst_endpoint``
+   * - intermediate-group list
+     - 256
+     - 512
+     - draw index
+   * - draw RAM (group table copy)
+     - 256
+     - 512
+     - drawn group
 
 The alternate field is only used in the group table. An index at or above the
 table size is a miss on lookup, is ignored on write and reads back as zero.
 
 After reset an initialization walk writes an all-zero word to every address of
-both banks, one address per cycle in all three RAMs at once. It takes 512 cycles,
+both banks, one address per cycle in all five RAMs at once. It takes 512 cycles,
 after which ``init_done`` rises. No lookup, write or swap is accepted before that.
 
 Lookup rule
@@ -57,9 +69,38 @@ For the group table, a class whose profile mode is adaptive minimal and that is
 not ordered takes the alternate port when the alternate is usable and its
 quantized depth is strictly lower than the primary's. Ties go to the primary.
 The alternate is unusable when it equals the primary or is not a port of this
-build. UGAL is not built yet and routes as adaptive minimal. Ordered classes are
-always deterministic. The profile is read from ``shadow[bank].class_profile``
-of the bank the packet latched.
+build. Ordered classes are always deterministic. The profile, the UGAL bias and
+the list length are read from ``shadow[bank]`` of the bank the packet latched.
+
+UGAL
+----
+
+A UGAL class decides between the minimal and a non-minimal route only for a
+packet that enters on an endpoint port (``cfg.port_type[port_index]``), does not
+carry ``nonmin`` and whose destination group is not our own. Every other packet
+of the class routes as adaptive minimal.
+
+- The draw. A 16-bit LFSR (taps 16, 14, 13, 11, seed 0xACE1) advances eight
+  steps per cycle, and its low byte ``r`` is XORed with the port number so that
+  ports draw differently. For each bank the index ``(r * n) >> 8`` is registered
+  every cycle, where ``n`` is the bank's list length with 0 taken as 1 and
+  values above 256 taken as 256. The index is below ``n`` and every entry up to
+  ``n - 1`` can be drawn. A request only selects its bank's registered index, so
+  the 8 x 9 multiply is off the request path.
+- The check. The list entry gives the group ``g``, and the draw RAM gives its
+  valid bit and primary port. The draw is usable when ``g`` is neither our group
+  nor the destination group, the entry is valid and the port exists.
+- The choice. ``q_min`` is the depth of the port adaptive minimal mode chose and
+  ``q_nonmin`` the depth of ``g``'s primary port. The packet goes non-minimal
+  when the draw is usable, the minimal entry hit, and
+  ``q_min > 2 * q_nonmin + bias``. It then leaves with ``rsp.nonmin`` set,
+  ``rsp.inter_group = g`` and ``g``'s primary port, and the phase and disable
+  checks below apply to that port.
+
+A packet whose minimal entry misses is dropped as a miss even when the draw is
+usable, because there is no ``q_min`` to compare. The destination-group test can
+never change a choice, since ``q_min`` is never above the depth of the
+destination's primary port, but it is kept as the specification states it.
 
 The output VC is ``cls * vcs_per_class + hop_phase``. The response reports a
 drop with the first cause that applies, in this order:
@@ -93,21 +134,26 @@ Pipeline
      - Work
    * - 0
      - ``req`` valid. Latch the bank (the new one if ``swap`` is high in the same
-       cycle), pick the target group and the table, select the class profile,
-       compute the output VC, and issue the read on all three table RAMs.
+       cycle), pick the target group and the table, select the class profile and
+       bias, decide whether UGAL applies, compute the output VC, and issue the
+       read on the four table RAMs, the list at the bank's draw index.
    * - 1
      - RAM data. Select the chosen table's entry, check the primary and
-       alternate against the port count.
+       alternate against the port count, and read the draw RAM at
+       ``{latched bank, g}``.
    * - 2
-     - Read ``depth`` of the primary and the alternate and make the adaptive
-       choice.
+     - Read ``depth`` of the primary, the alternate and ``g``'s port, make the
+       adaptive choice and register ``q_min`` and ``q_nonmin``.
    * - 3
-     - Read the port type and enable of the chosen port and form the cause.
+     - Compare for UGAL, pick the output port, read its type and enable and
+       form the cause.
    * - 4
      - ``rsp`` valid from its register.
 
-``depth`` is sampled in cycle 2. Reading all three RAMs in cycle 0 keeps the
-table choice off the address path, at the cost of two spare reads per lookup.
+``depth`` is sampled in cycle 2. Reading all four RAMs in cycle 0 keeps the
+table choice off the address path, at the cost of spare reads per lookup. The
+latency is unchanged from the deterministic and adaptive unit, so the idle
+latency of the core is not affected.
 
 RAM port use
 ------------
@@ -125,7 +171,7 @@ most one of any two cycles. The other users fit in the cycles left over.
    * - read
      - 1
      - lookup
-     - cycle 0 of a request, ``{latched bank, index}`` in all three RAMs
+     - cycle 0 of a request, ``{latched bank, index}`` in all four RAMs
    * - read
      - 2
      - CSR read
@@ -134,7 +180,7 @@ most one of any two cycles. The other users fit in the cycles left over.
      - 3
      - post-swap copy
      - any cycle without a lookup or CSR read, ``{active, copy index}`` in all
-       three RAMs
+       four RAMs
    * - write
      - 1
      - initialization walk
@@ -153,6 +199,10 @@ The copy and ``rt_wr`` never meet, because the CSR writes only while
 ``rt_swap_busy`` is low. A lookup and a copy write touch different banks, so the
 RAM bypass is never needed between them.
 
+The draw RAM is read only in cycle 1 of a UGAL request. Its write port follows
+the group table's write port exactly (walk, copy with the group RAM's read data,
+``rt_wr`` of the group table), so it never needs a copy read of its own.
+
 Swap and copy
 -------------
 
@@ -162,8 +212,15 @@ new shadow bank, so the shadow again starts as a copy of the active tables.
 ``swap_busy`` is high from the cycle after ``swap`` until the copy has written
 its last entry and no packet that latched the old bank is left in cycles 1 to 4.
 The copy needs 256 read cycles, so under a request every slot it ends about 512
-cycles after the swap. A packet latches its bank in cycle 0 and reads the RAM in
-that cycle, so copy writes into the old active bank cannot reach it.
+cycles after the swap. A packet latches its bank in cycle 0 and reads the tables
+in that cycle. Its draw RAM read in cycle 1 is at the latest in the swap cycle,
+and the first copy write comes two cycles after the swap, so copy writes into
+the old active bank cannot reach it either.
+
+The draw index of each bank is registered from that bank's list length, so the
+length of the incoming bank must not change in the cycle before the swap. The
+CSR guarantees this, because a shadow register write and a ``SWAP`` write are
+separate AXI4-Lite transactions.
 
 ``swap_busy`` is registered, so the CSR must not issue ``rt_wr`` in the same
 cycle as ``swap``. An assertion checks this, and that no swap arrives while busy.
@@ -188,69 +245,81 @@ Assertions
   only while initialized and not busy.
 - One CSR read outstanding, answered within 8 cycles.
 - At most one user of the read port per cycle. No copy before ``init_done``.
-
-Not built yet
--------------
-
-- UGAL: the draw of an intermediate group from the software list by a per-port
-  LFSR, the comparison of ``q_min`` with ``2 q_nonmin + bias(class)``, and the
-  rule that only packets entering on an endpoint port and leaving the group are
-  decided. UGAL classes route as adaptive minimal meanwhile.
+- The draw RAM is read only by a lookup in cycle 1.
+- The incoming bank's list length is stable in the cycle before a swap.
 
 Verification
 ------------
 
 The testbench in ``dv/unit/route`` drives the unit alone and checks it against a
-model of the lookup rule above, with its own copy of both banks and of the
-class profiles. It covers the initialization walk (time and invalid entries),
-table writes and reads of every table, a swap with reads during the copy and a
-full read-back after it, swaps in the cycle of a request and between requests
+model of the lookup rule above, with its own copy of both banks, the class
+profiles, biases and list lengths. For a UGAL packet the model does not predict
+the draw. It lists, for every entry up to the list length, whether that entry
+sends the packet minimally or through its group, with the port and drop the
+packet would then get. A response is accepted only if it matches one of those
+outcomes, so a non-minimal packet must name a listed group that qualifies.
+
+It covers the initialization walk (time and invalid entries), table writes and
+reads of every table including the list, a swap with reads during the copy and
+a full read-back after it, swaps in the cycle of a request and between requests
 while older requests are still in the pipeline (with every group entry different
 between the banks), every route outcome and cause, the clearing of ``nonmin`` at
-the intermediate group, the adaptive choice with its tie rule, ordered and UGAL
-classes, and a random mix of requests, writes, reads, profile and configuration
-changes and swaps, and a reset with requests in flight followed by a table read
-in the first cycle after it. Each response is also checked for a constant
-latency of at most four cycles.
+the intermediate group, the adaptive choice with its tie rule, ordered classes,
+a random mix of requests, writes, reads, profile, bias, list length and
+configuration changes and swaps, and a reset with requests in flight followed by
+a table read in the first cycle after it. Each response is also checked for a
+constant latency of at most four cycles.
+
+The UGAL cases use steady depths, so each case has one allowed outcome:
+
+- a deep minimal port with three listed groups, where every listed group must
+  be drawn in 90 packets and no other;
+- ``q_min`` equal to ``2 q_nonmin + bias`` (minimal) and one above it
+  (non-minimal) for biases 0, 3, 6 and 9;
+- a list holding only our group, only the destination group, a group with an
+  invalid entry or one whose port is outside the build (minimal), and one usable
+  with one invalid group (both outcomes seen, the invalid one never taken);
+- list lengths 0, 2 and 4 over a longer list (only the first entries drawn);
+- an ordered UGAL class, a deterministic class, a packet from a local port, a
+  flagged packet and a packet for our own group (none decided);
+- a non-minimal global hop at the last hop phase (PHASE) and one phase earlier;
+- twelve swaps back to back during UGAL traffic, the banks alternating between
+  a variant that goes non-minimal through one group with bias 1 and one that
+  stays minimal with bias 13 and a different list and table, so a packet that
+  mixed a bias, list or table of the two banks would get another port, flag or
+  intermediate group.
 
 .. list-table::
    :header-rows: 1
 
-   * - Configuration
-     - Seeds
-     - Tool
+   * - Test
+     - Configuration
+     - Seed
+     - Simulator
      - Checks passed
      - Failed
-   * - FULL
-     - 1, 2, 3
+   * - ``route_full``
+     - FULL
+     - 1
      - simulator
-     - 17,904 to 17,976
+     - 24,037
      - 0
-   * - LAYOUT
-     - 1, 2, 3
+   * - ``route_layout``
+     - LAYOUT
+     - 1
      - simulator
-     - 17,867 to 18,062
+     - 24,076
      - 0
-   * - FORMAL
-     - 1, 2, 3
-     - simulator
-     - 16,736 to 17,139
-     - 0
-   * - FULL, random start state
-     - 5, 6
-     - simulator
-     - 17,793 to 18,010
-     - 0
-   * - FULL, random start state
-     - 1, 2
+   * - ``route_full_vl``
+     - FULL
+     - 1
      - Verilator
-     - 17,780 to 17,783
+     - 24,062
      - 0
 
-These runs used the RAM wrapper with its address range assertions compared at
-32 bits. As committed, those assertions compare against ``DEPTH`` truncated to
-the address width, which is zero for the power-of-two depths used here, so every
-table access trips them and the run exits with an error although no check
-fails. Eight single-line faults (tie rule, ``nonmin`` clearing, bank latch at
-swap, copy target bank, global-only phase drop, read bank during the copy,
-ordered classes, busy during the copy) were each caught by seed 1.
+Six single-line faults in the UGAL logic were run against ``route_full``. The
+comparison at the limit, the length of 0, the bias of the latched bank and the
+endpoint-port condition were caught. Reading the draw RAM in the active bank
+instead of the latched one, and dropping the destination-group test, are
+equivalent: the active bank equals the latched bank in cycle 1, and the
+destination group never qualifies, as noted above.
