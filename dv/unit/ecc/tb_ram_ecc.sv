@@ -241,6 +241,41 @@ module tb_ram_ecc;
     end
   endtask
 
+  // Every single flip and every pair of flips of one stored word
+  task automatic test_sp_every_flip();
+    logic [SP_WIDTH-1:0] data;
+    logic [SP_WORD_W-1:0] clean;
+    int unsigned bad_single = 0;
+    int unsigned bad_double = 0;
+    data = {$urandom, $urandom};
+    @(negedge clk);
+    sp_enable = 1'b1;
+    sp_write  = 1'b1;
+    sp_addr   = 5;
+    sp_wdata  = data;
+    @(negedge clk);
+    sp_write = 1'b0;
+    clean = u_sp.u_mem.mem[5];
+    for (int unsigned first = 0; first < SP_WORD_W; first++) begin
+      for (int unsigned second = first; second < SP_WORD_W; second++) begin
+        logic [SP_WORD_W-1:0] flipped = clean;
+        flipped[first] = ~flipped[first];
+        if (second != first) flipped[second] = ~flipped[second];
+        u_sp.u_mem.mem[5] = flipped;
+        @(negedge clk);
+        if (second == first) begin
+          if (sp_rdata !== data || sp_err !== 2'b01) bad_single++;
+        end else if (sp_err !== 2'b10) begin
+          bad_double++;
+        end
+      end
+    end
+    sp_enable = 1'b0;
+    u_sp.u_mem.mem[5] = clean;
+    check(bad_single == 0, $sformatf("sp: %0d single flips not corrected", bad_single));
+    check(bad_double == 0, $sformatf("sp: %0d double flips not detected", bad_double));
+  endtask
+
   // TWO-PORT TEST
   task automatic test_tp();
     logic [TP_WIDTH-1:0] model[TP_DEPTH];
@@ -502,6 +537,7 @@ module tb_ram_ecc;
 
     test_init();
     test_sp();
+    test_sp_every_flip();
     test_tp();
     test_scrub_fix();
     test_race(1'b1);
