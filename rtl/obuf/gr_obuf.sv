@@ -15,10 +15,7 @@ module gr_obuf #(
 ) (
     input  logic                                clk,
     input  logic                                rst_n,
-    // Unused, because cells carry no destination port.
-    /* verilator lint_off UNUSEDSIGNAL */
     input  logic       [            PORT_W-1:0] port_index,
-    /* verilator lint_on UNUSEDSIGNAL */
     input  cell_beat_t                          xb_in,
     output ob_free_t                            ob_free,
     output logic       [gr_pkg::GR_DEPTH_W-1:0] depth,
@@ -26,10 +23,11 @@ module gr_obuf #(
     input  ob_rd_t                              rd,
     output cell_beat_t                          rd_beat,
     output logic                                init_done,
+    // Only the ECN thresholds and the scrub settings are read here.
     /* verilator lint_off UNUSEDSIGNAL */
     input  csr_cfg_t                            cfg,
-    input  fl_cmd_t                             fl_cmd,
     /* verilator lint_on UNUSEDSIGNAL */
+    input  fl_cmd_t                             fl_cmd,
     output logic                                fl_busy,
     output logic       [               VCS-1:0] fence,
     output drop_t                               drop,
@@ -40,23 +38,32 @@ module gr_obuf #(
   localparam int unsigned P = CFG.ports;
   localparam int unsigned CELLS = CFG.obuf_cells;
   localparam int unsigned BEAT_W = CFG.beat_bits;
+  localparam int unsigned MAX_CELLS = CFG.max_pkt_cells;
+  localparam int unsigned VPC = CFG.vcs_per_class;
   localparam int unsigned ADDR_W = gr_pkg::gr_obuf_addr_w(CFG);
   localparam int unsigned COUNT_W = gr_pkg::gr_obuf_count_w(CFG);
   localparam int unsigned CELLS_W = gr_pkg::gr_cells_w(CFG);
   localparam int unsigned VC_W = gr_pkg::GR_VC_W;
+  localparam int unsigned CLASS_W = gr_pkg::GR_CLASS_W;
   localparam int unsigned CONTEXTS = P * VCS;
   localparam int unsigned CONTEXT_W = gr_pkg::gr_clog2(CONTEXTS);
   localparam int unsigned QUEUES = VCS + 1;
-  localparam int unsigned DROP_QUEUE = VCS;  // poisoned packets wait here to be freed
+  localparam int unsigned DROP_QUEUE = VCS;  // poisoned and flushed packets wait here to be freed
   localparam int unsigned QUEUE_W = gr_pkg::gr_clog2(QUEUES);
+  localparam int unsigned FRONT = 2;
   localparam int unsigned SB_W = $bits(cell_beat_t) - BEAT_W - 2;  // less valid, beat and data
   localparam int unsigned CELL_W = 2 * BEAT_W + SB_W;
-  localparam int unsigned SUM_W = COUNT_W + 3;
+  localparam int unsigned SUM_W = COUNT_W + 5;
+  localparam int unsigned WIDE_W = COUNT_W + 1;
+  localparam int unsigned ECT_BIT = 8 * gr_pkg::GR_HB_FLAGS + 5;
 
   typedef logic [ADDR_W-1:0] addr_t;
   typedef logic [COUNT_W-1:0] count_t;
+  typedef logic [WIDE_W-1:0] wide_t;
   typedef logic [CELLS_W-1:0] cells_t;
   typedef logic [VC_W-1:0] vc_t;
+  typedef logic [CLASS_W-1:0] cls_t;
+  typedef logic [PORT_W-1:0] port_t;
   typedef logic [CONTEXT_W-1:0] context_t;
   typedef logic [QUEUE_W-1:0] queue_t;
   typedef logic [BEAT_W-1:0] data_t;
@@ -67,6 +74,7 @@ module gr_obuf #(
     cells_t                      cells;
     logic [gr_pkg::GR_LEN_W-1:0] bytes;
     vc_t                         vc;
+    logic                        mark;   // ECN decision, carried to the first cell's beats
   } info_t;
 
   typedef struct packed {
@@ -76,6 +84,8 @@ module gr_obuf #(
 
   typedef struct packed {
     logic   poison;
+    logic   ect;
+    cells_t pkt_cells;
     cells_t count;
     addr_t  head;
     addr_t  tail;
@@ -95,24 +105,69 @@ module gr_obuf #(
     $fatal(1, "gr_obuf: obuf_cells must be a power of two for the depth shift");
   end
 
-  // INITIALIZATION WALK
-  // Clears every reassembly context, one per cycle, before cells may arrive.
-  context_t init_index_q;
+  function automatic cls_t class_of(vc_t vc);
+    cls_t cls;
+    cls = '0;
+    for (int v = 0; v < VCS; v++) begin
+      if (vc == vc_t'(v)) begin
+        cls = cls_t'(v / VPC);
+      end
+    end
+    return cls;
+  endfunction
+
+  // INITIALIZATION AND REINITIALIZATION
+  // The RAM wrappers clear their words after reset. A flush of the own port
+  // restarts every structure and walks the contexts back to zero, one a cycle.
+  logic     reinit;
+  logic     rams_ready;
   logic     init_done_q;
+  logic     clear_walk_q;
+  context_t clear_index_q;
+
+  assign reinit = fl_cmd.valid && (fl_cmd.port == port_index);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      init_index_q <= '0;
-      init_done_q  <= 1'b0;
-    end else if (!init_done_q) begin
-      init_index_q <= init_index_q + 1'b1;
-      if (init_index_q == context_t'(CONTEXTS - 1)) begin
-        init_done_q <= 1'b1;
+      init_done_q   <= 1'b0;
+      clear_walk_q  <= 1'b0;
+      clear_index_q <= '0;
+    end else begin
+      init_done_q <= init_done_q || rams_ready;
+      if (reinit) begin
+        clear_walk_q  <= 1'b1;
+        clear_index_q <= '0;
+      end else if (clear_walk_q) begin
+        clear_index_q <= clear_index_q + 1'b1;
+        if (clear_index_q == context_t'(CONTEXTS - 1)) begin
+          clear_walk_q <= 1'b0;
+        end
       end
     end
   end
 
   assign init_done = init_done_q;
+
+  // FENCES
+  // Set by an uncorrectable pointer word of a VC queue and held until the port
+  // is reinitialized. Sources are gathered further down.
+  logic [VCS-1:0] fence_q;
+  logic [VCS-1:0] fence_hit;
+  logic [VCS-1:0] fence_new;
+
+  assign fence_new = fence_hit & ~fence_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fence_q <= '0;
+    end else if (reinit) begin
+      fence_q <= '0;
+    end else begin
+      fence_q <= fence_q | fence_new;
+    end
+  end
+
+  assign fence = fence_q;
 
   // CELL ARRIVAL
   // Beat 0 reads the context, beat 1 allocates a cell, updates the context and
@@ -155,25 +210,52 @@ module gr_obuf #(
     arrival_sb.poison = arrival_sb.poison | xb_in.sb.poison;
   end
 
+  // Cells of a fenced VC, or whose context word is lost, are not stored.
+  logic [VCS-1:0] arrival_select;
+  logic           arrival_fenced;
+  logic           arrival_context_error;
+  logic           store;
+  logic [    1:0] context_err;
+
+  always_comb begin
+    for (int v = 0; v < VCS; v++) begin
+      arrival_select[v] = arrive1 && (arrival_sb.vc == vc_t'(v));
+    end
+  end
+
+  assign arrival_fenced        = |(arrival_select & fence_q);
+  assign arrival_context_error = arrive1 && context_err[1];
+  assign store                 = arrive1 && !arrival_fenced && !arrival_context_error;
+
   // FREE LIST
-  logic   alloc_valid;
-  addr_t  alloc_addr;
-  count_t free_count;
-  logic   release_valid_q;
-  addr_t  release_addr_q;
-  vc_t    release_vc_q;
+  logic         alloc_valid;
+  addr_t        alloc_addr;
+  count_t       free_count;
+  logic         free_lost;
+  logic         release_valid_q;
+  addr_t        release_addr_q;
+  logic   [1:0] free_err;
+  logic   [1:0] free_scrub_err;
+  logic         free_init_done;
 
   gr_obuf_free #(
       .CFG(CFG)
   ) u_free (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .alloc_valid  (alloc_valid),
-      .alloc_addr   (alloc_addr),
-      .take         (arrive1),
-      .release_valid(release_valid_q),
-      .release_addr (release_addr_q),
-      .free_count   (free_count)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .alloc_valid   (alloc_valid),
+      .alloc_addr    (alloc_addr),
+      .take          (store),
+      .release_valid (release_valid_q),
+      .release_addr  (release_addr_q),
+      .clear         (reinit),
+      .free_count    (free_count),
+      .lost          (free_lost),
+      .scrub_en      (cfg.scrub_enable),
+      .scrub_interval(cfg.scrub_interval),
+      .rd_err        (free_err),
+      .scrub_err     (free_scrub_err),
+      .init_done     (free_init_done)
   );
 
   // REASSEMBLY CONTEXTS
@@ -182,103 +264,266 @@ module gr_obuf #(
   context_entry_t context_wdata;
   logic           context_wr;
   context_t       context_waddr;
+  logic           context_rd;
+  context_t       context_raddr;
+  logic           context_init_done;
+  logic           flush_read;
+  logic           flush_check_q;
+  context_t       flush_index;
 
   always_comb begin
-    context_new.poison = arrival_sb.poison;
-    context_new.count  = cells_t'(1);
-    context_new.head   = alloc_addr;
-    context_new.tail   = alloc_addr;
+    context_new.poison    = arrival_sb.poison;
+    context_new.ect       = beat0_data_q[ECT_BIT];
+    context_new.pkt_cells = arrival_sb.pkt_cells;
+    context_new.count     = cells_t'(1);
+    context_new.head      = alloc_addr;
+    context_new.tail      = alloc_addr;
     if (!arrival_sb.first) begin
-      context_new.poison = arrival_sb.poison | context_old.poison;
-      context_new.count  = context_old.count + 1'b1;
-      context_new.head   = context_old.head;
+      context_new.poison    = arrival_sb.poison | context_old.poison;
+      context_new.ect       = context_old.ect;
+      context_new.pkt_cells = context_old.pkt_cells;
+      context_new.count     = context_old.count + 1'b1;
+      context_new.head      = context_old.head;
     end
   end
 
   always_comb begin
-    context_wr    = !init_done_q || arrive1;
-    context_waddr = init_done_q ? context_index_q : init_index_q;
+    context_wr    = clear_walk_q || arrive1 || flush_check_q;
+    context_waddr = context_index_q;
     context_wdata = context_new;
-    if (!init_done_q || arrival_sb.last) begin
+    if (clear_walk_q) begin
+      context_waddr = clear_index_q;
+    end else if (flush_check_q) begin
+      context_waddr = flush_index;
+    end
+    if (clear_walk_q || flush_check_q || arrival_sb.last) begin
       context_wdata = '0;
     end
   end
 
+  assign context_rd    = arrive0 || flush_read;
+  assign context_raddr = arrive0 ? context_index : flush_index;
+
+  // The flush walk reads between arrival reads, which cannot wait, so this
+  // RAM is not scrubbed. Every context in use is rewritten on each cell.
+  logic [1:0] context_scrub_err;
+  logic       context_hold;
+
   gr_ram_1r1w #(
       .DEPTH(CONTEXTS),
-      .WIDTH($bits(context_entry_t))
+      .WIDTH($bits(context_entry_t)),
+      .SCRUB(1'b0),
+      .INIT (1'b1)
   ) u_context_ram (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .wr_en  (context_wr),
-      .wr_addr(context_waddr),
-      .wr_data(context_wdata),
-      .rd_en  (arrive0),
-      .rd_addr(context_index),
-      .rd_data(context_old)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .wr_en         (context_wr),
+      .wr_addr       (context_waddr),
+      .wr_data       (context_wdata),
+      .rd_en         (context_rd),
+      .rd_addr       (context_raddr),
+      .rd_data       (context_old),
+      .rd_err        (context_err),
+      .scrub_en      (1'b0),
+      .scrub_interval('0),
+      .scrub_err     (context_scrub_err),
+      .scrub_hold    (context_hold),
+      .init_done     (context_init_done)
   );
 
   // LINK RAM
-  // Written once per arriving cell that has a predecessor. Read by the egress
-  // path, and by the drop walker in cycles without a rd.
-  logic  link_wr;
-  logic  link_rd;
-  addr_t link_raddr;
-  addr_t link_rdata;
+  // Written once per stored cell that has a predecessor. A rd reads the link
+  // of its cell in the following cycle, and the drop walker reads only where
+  // that leaves a gap on both sides, so the RAM is never read on two cycles in
+  // a row and its scrubber always finds a free cycle.
+  logic        link_wr;
+  logic        link_rd;
+  addr_t       link_raddr;
+  addr_t       link_rdata;
+  logic  [1:0] link_err;
+  logic  [1:0] link_scrub_err;
+  logic        link_hold;
+  logic        link_init_done;
+  logic        link_rd_q;
+  logic        read_link_q;  // a rd's link is read this cycle
+  addr_t       read_link_addr_q;
+  logic        read_link_done_q;  // that link is on link_rdata this cycle
+  logic        walk_read;
+  addr_t       walk_ptr_q;
 
-  assign link_wr = arrive1 && !arrival_sb.first;
+  assign link_wr    = store && !arrival_sb.first;
+  assign link_rd    = read_link_q || walk_read;
+  assign link_raddr = read_link_q ? read_link_addr_q : walk_ptr_q;
 
   gr_ram_1r1w #(
       .DEPTH(CELLS),
-      .WIDTH(ADDR_W)
+      .WIDTH(ADDR_W),
+      .SCRUB(1'b1)
   ) u_link_ram (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .wr_en  (link_wr),
-      .wr_addr(context_old.tail),
-      .wr_data(alloc_addr),
-      .rd_en  (link_rd),
-      .rd_addr(link_raddr),
-      .rd_data(link_rdata)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .wr_en         (link_wr),
+      .wr_addr       (context_old.tail),
+      .wr_data       (alloc_addr),
+      .rd_en         (link_rd),
+      .rd_addr       (link_raddr),
+      .rd_data       (link_rdata),
+      .rd_err        (link_err),
+      .scrub_en      (cfg.scrub_enable),
+      .scrub_interval(cfg.scrub_interval),
+      .scrub_err     (link_scrub_err),
+      .scrub_hold    (link_hold),
+      .init_done     (link_init_done)
   );
 
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      link_rd_q <= 1'b0;
+    end else begin
+      link_rd_q <= link_rd;
+    end
+  end
+
+  // CONTEXT FLUSH
+  // A flush of another port reads that input's contexts one by one, in cycles
+  // without an arrival read, and sends each open packet to the drop queue.
+  logic  flush_active_q;
+  logic  flush_start;
+  port_t flush_port_q;
+  vc_t   flush_vc_q;
+  logic  flush_context_error;
+  logic  flush_take;
+
+  assign flush_start = fl_cmd.valid && !reinit;
+  assign flush_read = flush_active_q && !flush_check_q && !arrive0;
+  assign flush_index = context_t'(flush_port_q) * context_t'(VCS) + context_t'(flush_vc_q);
+  assign flush_context_error = flush_check_q && context_err[1];
+  assign flush_take = flush_check_q && !context_err[1] && (context_old.count != '0);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      flush_active_q <= 1'b0;
+      flush_check_q  <= 1'b0;
+      flush_port_q   <= '0;
+      flush_vc_q     <= '0;
+    end else if (reinit) begin
+      flush_active_q <= 1'b0;
+      flush_check_q  <= 1'b0;
+    end else begin
+      flush_check_q <= flush_read;
+      if (flush_start) begin
+        flush_active_q <= 1'b1;
+        flush_port_q   <= fl_cmd.port;
+        flush_vc_q     <= '0;
+      end else if (flush_check_q) begin
+        if (flush_vc_q == vc_t'(VCS - 1)) begin
+          flush_active_q <= 1'b0;
+        end else begin
+          flush_vc_q <= flush_vc_q + 1'b1;
+        end
+      end
+    end
+  end
+
+  // ECN
+  // A packet is marked when its last cell arrives, from the cells of its VC
+  // held here (this cell included) against the threshold of its class.
+  count_t [VCS-1:0] reassembly_vc_q;
+  count_t [VCS-1:0] queued_vc_q;
+  wide_t            vc_cells;
+  logic             ecn_mark;
+
+  always_comb begin
+    vc_cells = wide_t'(1);
+    for (int v = 0; v < VCS; v++) begin
+      if (arrival_select[v]) begin
+        vc_cells = vc_cells + wide_t'(reassembly_vc_q[v]) + wide_t'(queued_vc_q[v]);
+      end
+    end
+    ecn_mark = context_new.ect && (vc_cells > wide_t'(cfg.ecn_threshold[class_of(arrival_sb.vc)]));
+  end
+
   // SPLICE STAGE
-  // A whole packet joins its VC queue, or the drop queue if any cell was poisoned.
+  // A whole packet joins its VC queue, or the drop queue if any cell was
+  // poisoned or it was flushed. A packet whose VC is fenced by now is only
+  // counted, because its cells were taken out of use with the fence.
   logic   splice_valid_q;
   queue_t splice_queue_q;
   desc_t  splice_desc_q;
-  logic   drop_pulse;  // one per poisoned packet, for the statistics counters
+  logic   splice_poison_q;
+  logic   splice_flush_q;
+  cells_t splice_total_q;  // cells the scheduler reserved for the packet
+  logic   splice_fenced;
+  logic   splice_enqueue;
+  logic   to_drop_queue;
+  vc_t    splice_vc;
+  logic   drop_pulse;  // one per packet spliced onto the drop queue
+  logic   splice_arrival;
+
+  assign splice_arrival = arrive1 && arrival_sb.last;
+  assign splice_vc      = splice_desc_q.info.vc;
+  assign splice_fenced  = splice_valid_q && (|(fence_q & (VCS'(1) << splice_vc)));
+  assign splice_enqueue = splice_valid_q && !splice_fenced;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       splice_valid_q <= 1'b0;
     end else begin
-      splice_valid_q <= arrive1 && arrival_sb.last;
+      splice_valid_q <= (splice_arrival || flush_take) && !reinit;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (arrive1 && arrival_sb.last) begin
+    if (splice_arrival) begin
       splice_queue_q <= context_new.poison ? queue_t'(DROP_QUEUE) : queue_t'(arrival_sb.vc);
       splice_desc_q.pid <= context_new.head;
       splice_desc_q.info.cells <= context_new.count;
       splice_desc_q.info.bytes <= arrival_sb.pkt_bytes;
       splice_desc_q.info.vc <= arrival_sb.vc;
+      splice_desc_q.info.mark <= ecn_mark;
+      splice_poison_q <= context_new.poison;
+      splice_flush_q <= 1'b0;
+      splice_total_q <= arrival_sb.pkt_cells;
+    end else if (flush_take) begin
+      splice_queue_q <= queue_t'(DROP_QUEUE);
+      splice_desc_q.pid <= context_old.head;
+      splice_desc_q.info.cells <= context_old.count;
+      splice_desc_q.info.bytes <= '0;
+      splice_desc_q.info.vc <= flush_vc_q;
+      splice_desc_q.info.mark <= 1'b0;
+      splice_poison_q <= context_old.poison;
+      splice_flush_q <= 1'b1;
+      splice_total_q <= context_old.pkt_cells;
     end
   end
 
   assign drop_pulse = splice_valid_q && (splice_queue_q == queue_t'(DROP_QUEUE));
+  assign to_drop_queue = drop_pulse && !splice_fenced;
 
   // PACKET QUEUES
-  logic  [QUEUES-1:0] pop;
-  logic  [QUEUES-1:0] head_valid;
-  desc_t [QUEUES-1:0] head_desc;
+  logic   [QUEUES-1:0]            pop;
+  logic   [QUEUES-1:0]            queue_clear;
+  logic   [QUEUES-1:0]            head_valid;
+  desc_t  [QUEUES-1:0]            head_desc;
   /* verilator lint_off UNUSEDSIGNAL */
+  // Only the drop queue's front is read, to count what an error there loses.
+  desc_t  [QUEUES-1:0][FRONT-1:0] front_desc;
+  logic   [QUEUES-1:0][FRONT-1:0] front_valid;
   // The drop queue is never shown on head, so its landing bit is not read.
-  logic  [QUEUES-1:0] landing;
+  logic   [QUEUES-1:0]            landing;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic  [   VCS-1:0] shown_valid;
-  desc_t [   VCS-1:0] shown_desc;
+  count_t [QUEUES-1:0]            packets;
+  logic   [QUEUES-1:0]            refill_error;
+  logic   [       1:0]            queue_err;
+  logic   [       1:0]            queue_scrub_err;
+  logic                           queue_init_done;
+  logic   [   VCS-1:0]            shown_valid;
+  desc_t  [   VCS-1:0]            shown_desc;
+
+  always_comb begin
+    queue_clear = {QUEUES{reinit}};
+    queue_clear[VCS-1:0] |= fence_new;
+  end
 
   gr_obuf_queues #(
       .CFG   (CFG),
@@ -286,16 +531,28 @@ module gr_obuf #(
       .desc_t(desc_t),
       .QUEUES(QUEUES)
   ) u_queues (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .splice_valid(splice_valid_q),
-      .splice_queue(splice_queue_q),
-      .splice_desc (splice_desc_q),
-      .pop         (pop),
-      .head_valid  (head_valid),
-      .head_desc   (head_desc),
-      .landing     (landing)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .splice_valid  (splice_enqueue),
+      .splice_queue  (splice_queue_q),
+      .splice_desc   (splice_desc_q),
+      .pop           (pop),
+      .clear         (queue_clear),
+      .head_valid    (head_valid),
+      .head_desc     (head_desc),
+      .front_desc    (front_desc),
+      .front_valid   (front_valid),
+      .landing       (landing),
+      .packets       (packets),
+      .refill_error  (refill_error),
+      .scrub_en      (cfg.scrub_enable),
+      .scrub_interval(cfg.scrub_interval),
+      .rd_err        (queue_err),
+      .scrub_err     (queue_scrub_err),
+      .init_done     (queue_init_done)
   );
+
+  assign rams_ready = context_init_done && link_init_done && free_init_done && queue_init_done;
 
   // HEAD
   // A packet spliced onto an empty queue is shown from the splice register, a
@@ -313,57 +570,80 @@ module gr_obuf #(
   end
 
   // EGRESS READ
-  // A rd with nothing started on its VC starts the head packet. The cell's
-  // address comes from flops, so its link is read in the rd cycle and the
-  // cell itself one cycle later.
+  // A rd with nothing started on its VC starts the head packet. The next cell
+  // of a started packet comes from read_ptr_q, or straight from the link RAM
+  // when its link was read in the previous cycle. A rd on a fenced VC, or on
+  // one whose link has just come back uncorrectable, returns poisoned filler.
   cells_t [VCS-1:0] read_left_q;  // cells of the started packet not yet read
   addr_t  [VCS-1:0] read_ptr_q;
+  logic   [VCS-1:0] read_link_select_q;
   logic   [VCS-1:0] rd_select;
+  logic   [VCS-1:0] read_link_error;
   logic             read_started;
+  logic             read_fill;
+  logic             read_cell;
   addr_t            read_addr;
   cells_t           read_left_next;
-  logic             link_for_read_q;
-  logic   [VCS-1:0] link_select_q;
+  logic             read_mark;
+
+  assign read_link_error = (read_link_done_q && link_err[1]) ? read_link_select_q : '0;
 
   // The VC's state is picked by one-hot AND-OR so no index reads past the last VC.
   always_comb begin
     cells_t left;
     addr_t  pointer;
     desc_t  first;
+    logic   bypass;
     left    = '0;
     pointer = '0;
     first   = '0;
+    bypass  = 1'b0;
     for (int vc = 0; vc < VCS; vc++) begin
       rd_select[vc] = rd.valid && (rd.vc == vc_t'(vc));
       if (rd_select[vc]) begin
         left |= read_left_q[vc];
         pointer |= read_ptr_q[vc];
         first |= shown_desc[vc];
+        bypass |= read_link_done_q && read_link_select_q[vc];
       end
     end
     read_started   = (left != '0);
-    read_addr      = pointer;
+    read_fill      = |(rd_select & (fence_q | read_link_error));
+    read_cell      = rd.valid && !read_fill;
+    read_addr      = bypass ? link_rdata : pointer;
     read_left_next = left - 1'b1;
+    read_mark      = 1'b0;
     if (!read_started) begin
       read_addr      = first.pid;
       read_left_next = first.info.cells - 1'b1;
+      read_mark      = first.info.mark;
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      read_left_q     <= '0;
-      read_ptr_q      <= '0;
-      link_for_read_q <= 1'b0;
-      link_select_q   <= '0;
+      read_left_q        <= '0;
+      read_ptr_q         <= '0;
+      read_link_q        <= 1'b0;
+      read_link_addr_q   <= '0;
+      read_link_done_q   <= 1'b0;
+      read_link_select_q <= '0;
+    end else if (reinit) begin
+      read_left_q      <= '0;
+      read_link_q      <= 1'b0;
+      read_link_done_q <= 1'b0;
     end else begin
-      link_for_read_q <= rd.valid && (read_left_next != '0);
-      link_select_q   <= rd_select;
+      read_link_q      <= read_cell && (read_left_next != '0);
+      read_link_done_q <= read_link_q;
+      if (rd.valid) begin
+        read_link_addr_q   <= read_addr;
+        read_link_select_q <= rd_select;
+      end
       for (int vc = 0; vc < VCS; vc++) begin
         if (rd_select[vc]) begin
           read_left_q[vc] <= read_left_next;
         end
-        if (link_for_read_q && link_select_q[vc]) begin
+        if (read_link_done_q && read_link_select_q[vc]) begin
           read_ptr_q[vc] <= link_rdata;
         end
       end
@@ -371,45 +651,49 @@ module gr_obuf #(
   end
 
   // DROP WALKER
-  // Frees the cells of poisoned packets one per cycle, following their links.
+  // Frees the cells of dropped packets, following their links. It steps only
+  // where neither the previous cycle read the link RAM nor this cycle's rd
+  // will read it next cycle, so it frees at most one cell every two cycles.
   logic   walk_active_q;
-  logic   walk_from_link_q;   // walk pointer is on the link RAM output this cycle
-  addr_t  walk_ptr_q;
+  logic   walk_fetch_q;  // the walker's link read is on link_rdata
   cells_t walk_left_q;
   vc_t    walk_vc_q;
-  addr_t  walk_ptr;
   logic   walk_step;
   logic   walk_last;
   logic   walk_start;
+  logic   walk_error;
 
-  assign walk_ptr   = walk_from_link_q ? link_rdata : walk_ptr_q;
-  assign walk_step  = walk_active_q && !rd.valid;
+  assign walk_step  = walk_active_q && !walk_fetch_q && !rd.valid && !read_link_q && !link_rd_q;
   assign walk_last  = walk_step && (walk_left_q == cells_t'(1));
-  assign walk_start = head_valid[DROP_QUEUE] && (!walk_active_q || walk_last);
+  assign walk_read  = walk_step && !walk_last;
+  assign walk_error = walk_fetch_q && link_err[1];
+  assign walk_start = head_valid[DROP_QUEUE] && (!walk_active_q || walk_last) && !reinit;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      walk_active_q    <= 1'b0;
-      walk_from_link_q <= 1'b0;
-      walk_ptr_q       <= '0;
-      walk_left_q      <= '0;
-      walk_vc_q        <= '0;
+      walk_active_q <= 1'b0;
+      walk_fetch_q  <= 1'b0;
+      walk_ptr_q    <= '0;
+      walk_left_q   <= '0;
+      walk_vc_q     <= '0;
+    end else if (reinit) begin
+      walk_active_q <= 1'b0;
+      walk_fetch_q  <= 1'b0;
     end else begin
-      walk_from_link_q <= walk_step && !walk_last;
+      walk_fetch_q <= walk_read;
       if (walk_start) begin
         walk_active_q <= 1'b1;
         walk_ptr_q    <= head_desc[DROP_QUEUE].pid;
         walk_left_q   <= head_desc[DROP_QUEUE].info.cells;
         walk_vc_q     <= head_desc[DROP_QUEUE].info.vc;
       end else begin
-        if (walk_last) begin
+        if (walk_last || walk_error) begin
           walk_active_q <= 1'b0;
         end
         if (walk_step) begin
           walk_left_q <= walk_left_q - 1'b1;
         end
-        // A rd took the link port, so hold the pointer the walker just fetched.
-        if (walk_from_link_q && !walk_step) begin
+        if (walk_fetch_q) begin
           walk_ptr_q <= link_rdata;
         end
       end
@@ -422,51 +706,46 @@ module gr_obuf #(
     pop[DROP_QUEUE] = walk_start;
   end
 
-  assign link_rd    = rd.valid ? (read_left_next != '0) : (walk_step && !walk_last);
-  assign link_raddr = rd.valid ? read_addr : walk_ptr;
-
   // CELL RELEASE
-  // At most one cell a cycle goes back to the free list and to the scheduler.
+  // At most one cell a cycle goes back to the free list. Filler reads free
+  // nothing, because their cells left use with the fence.
+  vc_t  release_vc;
+  logic release_report;
+
+  assign release_report = rd.valid || walk_step;
+  assign release_vc     = rd.valid ? rd.vc : walk_vc_q;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       release_valid_q <= 1'b0;
       release_addr_q  <= '0;
-      release_vc_q    <= '0;
     end else begin
-      release_valid_q <= rd.valid || walk_step;
+      release_valid_q <= (read_cell || walk_step) && !reinit;
       if (rd.valid) begin
         release_addr_q <= read_addr;
-        release_vc_q   <= rd.vc;
       end else if (walk_step) begin
-        release_addr_q <= walk_ptr;
-        release_vc_q   <= walk_vc_q;
+        release_addr_q <= walk_ptr_q;
       end
     end
-  end
-
-  always_comb begin
-    ob_free       = '0;
-    ob_free.valid = release_valid_q;
-    ob_free.vc    = release_vc_q;
-    ob_free.count = release_valid_q ? cells_t'(1) : '0;
   end
 
   // CELL RAM
   // One write and one read per slot. Reads have a fixed slot one cycle after
   // rd, the assembled cell waits in pend_q for the next cycle without a read.
   // rd is never on two consecutive cycles, so a cell waits at most one cycle.
-  logic       pend_valid_q;
-  addr_t      pend_addr_q;
-  cell_word_t pend_q;
-  logic       cell_read_q;
-  addr_t      cell_read_addr_q;
-  logic       cell_write;
-  cell_word_t cell_rdata;
+  logic             pend_valid_q;
+  addr_t            pend_addr_q;
+  cell_word_t       pend_q;
+  logic             cell_read_q;
+  addr_t            cell_read_addr_q;
+  logic             cell_write;
+  cell_word_t       cell_rdata;
+  logic       [1:0] cell_err;
 
   assign cell_write = pend_valid_q && !cell_read_q;
 
   always_ff @(posedge clk) begin
-    if (arrive1) begin
+    if (store) begin
       pend_q.sb    <= arrival_sb;
       pend_q.beat1 <= xb_in.data;
       pend_q.beat0 <= beat0_data_q;
@@ -482,8 +761,8 @@ module gr_obuf #(
       pend_valid_q <= 1'b0;
       cell_read_q  <= 1'b0;
     end else begin
-      cell_read_q <= rd.valid;
-      if (arrive1) begin
+      cell_read_q <= read_cell;
+      if (store) begin
         pend_valid_q <= 1'b1;
       end else if (cell_write) begin
         pend_valid_q <= 1'b0;
@@ -501,27 +780,55 @@ module gr_obuf #(
       .write (!cell_read_q),
       .addr  (cell_read_q ? cell_read_addr_q : pend_addr_q),
       .wdata (pend_q),
-      .rdata (cell_rdata)
+      .rdata (cell_rdata),
+      .rd_err(cell_err)
   );
 
   // READ DATA
   // Beat 0 leaves from the RAM output two cycles after the read, beat 1 the
   // cycle after. The RAM output holds because the next read is two cycles on.
-  logic     beat0_due_q;
-  logic     beat1_due_q;
-  logic     out_valid_q;
-  logic     out_beat_q;
-  data_t    out_data_q;
-  sb_bits_t out_sb_q;
+  // An uncorrectable cell word poisons both beats, and the ECN mark of a
+  // packet rides on its first cell.
+  var type (xb_in.sb) fill_sb;
+  var type (xb_in.sb) cell_sb;
+  logic               fill_q;
+  logic               fill_due_q;
+  logic               fill_last_q;
+  vc_t                fill_vc_q;
+  logic               mark_q;
+  logic               mark_due_q;
+  logic               beat0_due_q;
+  logic               beat1_due_q;
+  logic               out_valid_q;
+  logic               out_beat_q;
+  data_t              out_data_q;
+  sb_bits_t           out_sb_q;
+  logic               out_mark_q;
+
+  always_comb begin
+    cell_sb        = cell_rdata.sb;
+    cell_sb.poison = cell_sb.poison | cell_err[1];
+  end
+
+  always_comb begin
+    fill_sb        = '0;
+    fill_sb.last   = fill_last_q;
+    fill_sb.vc     = fill_vc_q;
+    fill_sb.poison = 1'b1;
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      fill_q      <= 1'b0;
+      fill_due_q  <= 1'b0;
       beat0_due_q <= 1'b0;
       beat1_due_q <= 1'b0;
       out_valid_q <= 1'b0;
       out_beat_q  <= 1'b0;
     end else begin
-      beat0_due_q <= cell_read_q;
+      fill_q      <= rd.valid && read_fill;
+      fill_due_q  <= fill_q;
+      beat0_due_q <= cell_read_q || fill_q;
       beat1_due_q <= beat0_due_q;
       out_valid_q <= beat0_due_q || beat1_due_q;
       out_beat_q  <= beat1_due_q;
@@ -529,22 +836,33 @@ module gr_obuf #(
   end
 
   always_ff @(posedge clk) begin
+    if (rd.valid) begin
+      mark_q      <= read_mark;
+      fill_last_q <= (read_left_next == '0);
+      fill_vc_q   <= rd.vc;
+    end
+    mark_due_q <= mark_q;
     if (beat0_due_q) begin
-      out_data_q <= cell_rdata.beat0;
-      out_sb_q   <= cell_rdata.sb;
+      out_mark_q <= mark_due_q;
+      if (fill_due_q) begin
+        out_data_q <= '0;
+        out_sb_q   <= fill_sb;
+      end else begin
+        out_data_q <= cell_rdata.beat0;
+        out_sb_q   <= cell_sb;
+      end
     end else if (beat1_due_q) begin
-      out_data_q <= cell_rdata.beat1;
+      out_data_q <= fill_due_q ? '0 : cell_rdata.beat1;
     end
   end
 
-  // ECN marking is not built yet, so every cell leaves unmarked.
   always_comb begin
     rd_beat         = '0;
     rd_beat.valid   = out_valid_q;
     rd_beat.beat    = out_beat_q;
     rd_beat.data    = out_data_q;
     rd_beat.sb      = out_sb_q;
-    rd_beat.sb.mark = 1'b0;
+    rd_beat.sb.mark = out_mark_q;
   end
 
   // DEPTH
@@ -570,45 +888,351 @@ module gr_obuf #(
 
   assign depth = depth_q;
 
-  // OCCUPANCY COUNTERS
-  // Kept for the invariant only. Every cell is in exactly one of them.
-  count_t reassembly_count_q;
-  count_t queued_count_q;
-  count_t dropping_count_q;
-  count_t splice_cells;
+  // CELL COUNTERS
+  // Every cell is in exactly one place: free, in reassembly or queued on its
+  // VC, on the drop queue, on its way back to the free list, or out of use
+  // (fenced). A fence moves the VC's stored cells out of use at once.
+  count_t [VCS-1:0] dropping_vc_q;
+  count_t           fenced_q;
+  count_t [VCS-1:0] reassembly_vc_next;
+  count_t [VCS-1:0] queued_vc_next;
+  count_t [VCS-1:0] dropping_vc_next;
+  cells_t [VCS-1:0] read_left_after;  // cells of the started packet still counted as queued
+  count_t [VCS-1:0] drop_lost;  // linked drop-queue cells lost to a packet RAM error
+  count_t           fence_moved;
+  count_t           lost_total;
+  count_t           withhold_add;  // cells leaving use this cycle
 
-  assign splice_cells = splice_valid_q ? count_t'(splice_desc_q.info.cells) : '0;
+  always_comb begin
+    for (int v = 0; v < VCS; v++) begin
+      logic   splice_here;
+      count_t kept;
+      splice_here = splice_valid_q && (splice_vc == vc_t'(v)) && !splice_fenced;
+      reassembly_vc_next[v] = reassembly_vc_q[v] + count_t'(store && arrival_select[v])
+          - ((splice_here) ? count_t'(splice_desc_q.info.cells) : '0);
+      queued_vc_next[v] = queued_vc_q[v]
+          + ((splice_here && !to_drop_queue) ? count_t'(splice_desc_q.info.cells) : '0)
+          - count_t'(read_cell && rd_select[v]);
+      dropping_vc_next[v] = dropping_vc_q[v]
+          + ((splice_here && to_drop_queue) ? count_t'(splice_desc_q.info.cells) : '0)
+          - count_t'(walk_step && (walk_vc_q == vc_t'(v)))
+          - ((walk_error && (walk_vc_q == vc_t'(v))) ? count_t'(walk_left_q) : '0);
+      read_left_after[v] = (read_cell && rd_select[v]) ? read_left_next : read_left_q[v];
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      reassembly_count_q <= '0;
-      queued_count_q     <= '0;
-      dropping_count_q   <= '0;
-    end else begin
-      reassembly_count_q <= reassembly_count_q + count_t'(arrive1) - splice_cells;
-      queued_count_q <= queued_count_q + (drop_pulse ? '0 : splice_cells) - count_t'(rd.valid);
-      dropping_count_q <= dropping_count_q + (drop_pulse ? splice_cells : '0) - count_t'(walk_step);
+      // What survives an error in the drop queue's packet RAMs: the front,
+      // the packet being walked and a splice in this cycle.
+      kept = (splice_here && to_drop_queue) ? count_t'(splice_desc_q.info.cells) : '0;
+      for (int k = 0; k < FRONT; k++) begin
+        if (front_valid[DROP_QUEUE][k] && (front_desc[DROP_QUEUE][k].info.vc == vc_t'(v))) begin
+          kept = kept + count_t'(front_desc[DROP_QUEUE][k].info.cells);
+        end
+      end
+      if (walk_active_q && !walk_error && (walk_vc_q == vc_t'(v))) begin
+        kept = kept + count_t'(walk_left_q) - count_t'(walk_step);
+      end
+      drop_lost[v] = refill_error[DROP_QUEUE] ? dropping_vc_next[v] - kept : '0;
     end
   end
 
-  // ECN, FENCES, FLUSH AND STATISTICS
-  // Tied off until these features land.
-  assign fl_busy = 1'b0;
-  assign fence   = '0;
-  assign drop    = '0;
-  assign mark    = '0;
-  assign ecc     = '0;
+  always_comb begin
+    fence_moved = '0;
+    lost_total  = '0;
+    for (int v = 0; v < VCS; v++) begin
+      if (fence_new[v]) begin
+        fence_moved = fence_moved + reassembly_vc_next[v] + queued_vc_next[v];
+      end
+      lost_total = lost_total + drop_lost[v];
+    end
+  end
+
+  assign withhold_add = fence_moved + lost_total + count_t'(free_lost)
+      + (walk_error ? count_t'(walk_left_q) : '0);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reassembly_vc_q <= '0;
+      queued_vc_q     <= '0;
+      dropping_vc_q   <= '0;
+      fenced_q        <= '0;
+    end else if (reinit) begin
+      reassembly_vc_q <= '0;
+      queued_vc_q     <= '0;
+      dropping_vc_q   <= '0;
+      fenced_q        <= '0;
+    end else begin
+      for (int v = 0; v < VCS; v++) begin
+        reassembly_vc_q[v] <= fence_new[v] ? '0 : reassembly_vc_next[v];
+        queued_vc_q[v]     <= fence_new[v] ? '0 : queued_vc_next[v];
+        dropping_vc_q[v]   <= dropping_vc_next[v] - drop_lost[v];
+      end
+      fenced_q <= fenced_q + withhold_add;
+    end
+  end
+
+  // RESERVATION ACCOUNTING
+  // held_count[v] is the whole cell count of every packet of VC v whose first
+  // cell has arrived, less every cell reported on ob_free. It equals the
+  // scheduler's admission count less the packets admitted and not yet arrived.
+  // A cell taken out of use is charged to admission by withholding one later
+  // return of an unfenced VC, so the scheduler never admits into a cell that is
+  // gone. Fenced VCs are skipped because the scheduler stops counting them. The
+  // charge stays until the port is reinitialized.
+  count_t   [VCS-1:0] held_count;
+  count_t             withhold_q;
+  cells_t             report_count;
+  cells_t             withheld;
+  wide_t    [VCS-1:0] pending_q;  // cells to report on ob_free outside the release path
+  logic     [VCS-1:0] pending_pick;
+  wide_t    [VCS-1:0] pending_add;
+  ob_free_t           ob_free_q;
+  logic               pending_send;
+  vc_t                pending_vc;
+  cells_t             pending_count;
+
+  always_comb begin
+    for (int v = 0; v < VCS; v++) begin
+      logic splice_here;
+      splice_here = splice_valid_q && (splice_vc == vc_t'(v));
+      pending_add[v] = wide_t'(drop_lost[v]);
+      if (splice_here && splice_fenced) begin
+        pending_add[v] = pending_add[v] + wide_t'(splice_total_q);
+      end else if (splice_here && splice_flush_q) begin
+        pending_add[v] = pending_add[v] + wide_t'(splice_total_q) - wide_t'(splice_desc_q.info.cells);
+      end
+      if (fence_new[v]) begin
+        pending_add[v] = pending_add[v] + wide_t'(queued_vc_next[v]) - wide_t'(read_left_after[v]);
+      end
+      if (walk_error && (walk_vc_q == vc_t'(v))) begin
+        pending_add[v] = pending_add[v] + wide_t'(walk_left_q);
+      end
+    end
+  end
+
+  // Lowest VC first, at most a largest packet per record.
+  always_comb begin
+    logic found;
+    found         = 1'b0;
+    pending_pick  = '0;
+    pending_vc    = '0;
+    pending_count = '0;
+    for (int v = 0; v < VCS; v++) begin
+      if (!found && (pending_q[v] != '0)) begin
+        found = 1'b1;
+        pending_pick[v] = 1'b1;
+        pending_vc = vc_t'(v);
+        pending_count   = (pending_q[v] > wide_t'(MAX_CELLS)) ? cells_t'(MAX_CELLS)
+            : cells_t'(pending_q[v]);
+      end
+    end
+    pending_send = found && !release_report;
+  end
+
+  always_comb begin
+    vc_t report_vc;
+    report_count = '0;
+    report_vc    = release_report ? release_vc : pending_vc;
+    if (release_report) begin
+      report_count = cells_t'(1);
+    end else if (pending_send) begin
+      report_count = pending_count;
+    end
+    withheld = (withhold_q < count_t'(report_count)) ? cells_t'(withhold_q) : report_count;
+    if (|(fence_q & (VCS'(1) << report_vc))) begin
+      withheld = '0;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pending_q  <= '0;
+      ob_free_q  <= '0;
+      held_count <= '0;
+      withhold_q <= '0;
+    end else if (reinit) begin
+      pending_q  <= '0;
+      ob_free_q  <= '0;
+      held_count <= '0;
+      withhold_q <= '0;
+    end else begin
+      withhold_q <= withhold_q + withhold_add - count_t'(withheld);
+      for (int v = 0; v < VCS; v++) begin
+        pending_q[v] <= pending_q[v] + pending_add[v]
+            - ((pending_send && pending_pick[v]) ? wide_t'(pending_count) : '0);
+        held_count[v] <= held_count[v]
+            + ((arrive1 && arrival_sb.first && arrival_select[v])
+               ? count_t'(arrival_sb.pkt_cells) : '0)
+            - ((ob_free_q.valid && (ob_free_q.vc == vc_t'(v))) ? count_t'(ob_free_q.count) : '0);
+      end
+      ob_free_q.valid <= (report_count != withheld);
+      ob_free_q.vc    <= release_report ? release_vc : pending_vc;
+      ob_free_q.count <= report_count - withheld;
+    end
+  end
+
+  assign ob_free = ob_free_q;
+
+  // FENCE SOURCES
+  // Uncorrectable words in a context, a rd's link or a VC queue's packet RAMs.
+  // An error found by the flush walk fences the context's VC as well, and its
+  // unknown cell count is not reported.
+  always_comb begin
+    fence_hit = read_link_error | refill_error[VCS-1:0];
+    for (int v = 0; v < VCS; v++) begin
+      if ((arrival_context_error && arrival_select[v])
+          || (flush_context_error && (flush_vc_q == vc_t'(v)))) begin
+        fence_hit[v] = 1'b1;
+      end
+    end
+    if (reinit) begin
+      fence_hit = '0;
+    end
+  end
+
+  // DROPS, MARKS AND MEMORY ERRORS
+  // A splice reports its own drop. Packets emptied from a fenced queue are
+  // reported one per cycle in the cycles between.
+  count_t   [VCS-1:0] fence_drops_q;
+  logic     [VCS-1:0] fence_drop_pick;
+  logic               splice_drop;
+  drop_t              drop_q;
+  st_pkt_t            mark_out_q;
+  ecc_evt_t           ecc_q;
+
+  assign splice_drop = splice_fenced || to_drop_queue;
+
+  always_comb begin
+    logic found;
+    found           = 1'b0;
+    fence_drop_pick = '0;
+    for (int v = 0; v < VCS; v++) begin
+      if (!found && !splice_drop && (fence_drops_q[v] != '0)) begin
+        found              = 1'b1;
+        fence_drop_pick[v] = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fence_drops_q <= '0;
+      drop_q        <= '0;
+      mark_out_q    <= '0;
+    end else if (reinit) begin
+      fence_drops_q <= '0;
+      drop_q        <= '0;
+      mark_out_q    <= '0;
+    end else begin
+      for (int v = 0; v < VCS; v++) begin
+        fence_drops_q[v] <= fence_drops_q[v] - count_t'(fence_drop_pick[v])
+            + (fence_new[v] ? packets[v] + count_t'(splice_enqueue && !to_drop_queue
+                                                    && (splice_vc == vc_t'(v)))
+                              - count_t'(pop[v]) : '0);
+      end
+
+      drop_q.valid <= splice_drop || (fence_drop_pick != '0);
+      drop_q.cls   <= class_of(splice_vc);
+      if (!splice_drop || splice_fenced) begin
+        drop_q.cause <= gr_pkg::GR_DROP_FENCED;
+      end else if (splice_poison_q) begin
+        drop_q.cause <= gr_pkg::GR_DROP_POISON;
+      end else begin
+        drop_q.cause <= gr_pkg::GR_DROP_FLUSH;
+      end
+      if (!splice_drop) begin
+        for (int v = 0; v < VCS; v++) begin
+          if (fence_drop_pick[v]) begin
+            drop_q.cls <= cls_t'(v / VPC);
+          end
+        end
+      end
+
+      mark_out_q       <= '0;
+      mark_out_q.valid <= splice_enqueue && !to_drop_queue && splice_desc_q.info.mark;
+      mark_out_q.cls   <= class_of(splice_vc);
+      mark_out_q.bytes <= splice_desc_q.info.bytes;
+    end
+  end
+
+  // Each wrapper reports an error once, in the cycle after the read.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ecc_q <= '0;
+    end else begin
+      ecc_q.corr[gr_pkg::GR_MEM_CELL] <= cell_err[0];
+      ecc_q.uncorr[gr_pkg::GR_MEM_CELL] <= cell_err[1];
+      ecc_q.corr[gr_pkg::GR_MEM_PTR] <= context_err[0] || context_scrub_err[0] || link_err[0]
+          || link_scrub_err[0] || free_err[0] || free_scrub_err[0] || queue_err[0]
+          || queue_scrub_err[0];
+      ecc_q.uncorr[gr_pkg::GR_MEM_PTR] <= context_err[1] || context_scrub_err[1] || link_err[1]
+          || link_scrub_err[1] || free_err[1] || free_scrub_err[1] || queue_err[1]
+          || queue_scrub_err[1];
+    end
+  end
+
+  assign drop = drop_q;
+  assign mark = mark_out_q;
+  assign ecc  = ecc_q;
+
+  // FLUSH BUSY
+  // Held from the command until the contexts are walked and every cell and
+  // report that the flush produced has gone out.
+  logic fl_busy_q;
+  logic flush_settled;
+
+  assign flush_settled = !clear_walk_q && !flush_active_q && !flush_check_q && !splice_valid_q
+      && (packets[DROP_QUEUE] == '0) && !walk_active_q && !release_valid_q && (pending_q == '0);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fl_busy_q <= 1'b0;
+    end else if (fl_cmd.valid) begin
+      fl_busy_q <= 1'b1;
+    end else if (flush_settled) begin
+      fl_busy_q <= 1'b0;
+    end
+  end
+
+  assign fl_busy = fl_busy_q;
 
   // ASSERTIONS
+  sum_t reassembly_total;
+  sum_t queued_total;
+  sum_t dropping_total;
+
+  always_comb begin
+    reassembly_total = '0;
+    queued_total     = '0;
+    dropping_total   = '0;
+    for (int v = 0; v < VCS; v++) begin
+      reassembly_total = reassembly_total + sum_t'(reassembly_vc_q[v]);
+      queued_total     = queued_total + sum_t'(queued_vc_q[v]);
+      dropping_total   = dropping_total + sum_t'(dropping_vc_q[v]);
+    end
+  end
+
   a_invariant :
   assert property (@(posedge clk) disable iff (!rst_n)
-    sum_t'(free_count) + sum_t'(reassembly_count_q) + sum_t'(queued_count_q)
-      + sum_t'(dropping_count_q) + sum_t'(release_valid_q) == sum_t'(CELLS))
-  else $error("gr_obuf: free + queued + reassembly + releasing != capacity");
+    sum_t'(free_count) + reassembly_total + queued_total + dropping_total
+      + sum_t'(release_valid_q) + sum_t'(fenced_q) == sum_t'(CELLS))
+  else $error("gr_obuf: free + reassembly + queued + dropping + releasing + fenced != capacity");
 
   a_init_first :
   assert property (@(posedge clk) disable iff (!rst_n) xb_in.valid |-> init_done_q)
   else $error("gr_obuf: cell before initialization ended");
+
+  a_quiet_in_reinit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (reinit || clear_walk_q) |-> !xb_in.valid && !rd.valid)
+  else $error("gr_obuf: traffic while the port is reinitialized");
+
+  a_flush_after_init :
+  assert property (@(posedge clk) disable iff (!rst_n) fl_cmd.valid |-> init_done_q && !fl_busy_q)
+  else $error("gr_obuf: flush before initialization or during another flush");
+
+  a_flush_input_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (flush_active_q && xb_in.valid) |-> (xb_in.sb.src != flush_port_q))
+  else $error("gr_obuf: cell from an input whose contexts are being flushed");
 
   a_xb_valid_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(xb_in.valid))
@@ -639,26 +1263,26 @@ module gr_obuf #(
   else $error("gr_obuf: beats of one cell from different contexts");
 
   a_alloc_ready :
-  assert property (@(posedge clk) disable iff (!rst_n) arrive1 |-> alloc_valid)
+  assert property (@(posedge clk) disable iff (!rst_n) store |-> alloc_valid)
   else $error("gr_obuf: no free cell for an admitted arrival");
 
   a_first_matches_context :
   assert property (@(posedge clk) disable iff (!rst_n)
-    arrive1 |-> (arrival_sb.first == (context_old.count == '0)))
+    store |-> (arrival_sb.first == (context_old.count == '0)))
   else $error("gr_obuf: first flag disagrees with the reassembly context");
 
   a_last_count :
   assert property (@(posedge clk) disable iff (!rst_n)
-    (arrive1 && arrival_sb.last) |-> (context_new.count == arrival_sb.pkt_cells))
+    (store && arrival_sb.last) |-> (context_new.count == arrival_sb.pkt_cells))
   else $error("gr_obuf: packet cell count disagrees with its sideband");
 
   a_context_bound :
   assert property (@(posedge clk) disable iff (!rst_n)
-    (arrive1 && !arrival_sb.first) |-> (context_old.count < cells_t'(CFG.max_pkt_cells)))
+    (store && !arrival_sb.first) |-> (context_old.count < cells_t'(CFG.max_pkt_cells)))
   else $error("gr_obuf: reassembly longer than the largest packet");
 
   a_pend_written :
-  assert property (@(posedge clk) disable iff (!rst_n) (arrive1 && pend_valid_q) |-> cell_write)
+  assert property (@(posedge clk) disable iff (!rst_n) (store && pend_valid_q) |-> cell_write)
   else $error("gr_obuf: assembled cell overwritten before its write");
 
   a_rd_known :
@@ -680,21 +1304,38 @@ module gr_obuf #(
     (rd.valid && !read_started) |-> |(rd_select & shown_valid))
   else $error("gr_obuf: rd with no packet to start");
 
+  a_fill_started :
+  assert property (@(posedge clk) disable iff (!rst_n) (rd.valid && read_fill) |-> read_started)
+  else $error("gr_obuf: rd starts a packet on a fenced VC");
+
   a_read_link_known :
-  assert property (@(posedge clk) disable iff (!rst_n) link_for_read_q |-> !$isunknown(link_rdata))
+  assert property (@(posedge clk) disable iff (!rst_n) read_link_done_q |-> !$isunknown(link_rdata))
   else $error("gr_obuf: unwritten link followed by a read");
 
   a_walk_link_known :
-  assert property (@(posedge clk) disable iff (!rst_n) walk_from_link_q |-> !$isunknown(link_rdata))
+  assert property (@(posedge clk) disable iff (!rst_n) walk_fetch_q |-> !$isunknown(link_rdata))
   else $error("gr_obuf: unwritten link followed by the drop walker");
 
   a_free_once :
   assert property (@(posedge clk) disable iff (!rst_n) !(rd.valid && walk_step))
   else $error("gr_obuf: two cells released in one cycle");
 
+  a_link_spacing :
+  assert property (@(posedge clk) disable iff (!rst_n) link_rd |=> !link_rd)
+  else $error("gr_obuf: link RAM read on consecutive cycles");
+
+  a_never_held :
+  assert property (@(posedge clk) disable iff (!rst_n) !link_hold && !context_hold)
+  else $error("gr_obuf: scrub hold raised although reads are never back to back");
+
+  a_held_covers_free :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ob_free_q.valid |-> (held_count[ob_free_q.vc] >= count_t'(ob_free_q.count)))
+  else $error("gr_obuf: ob_free reports more cells than are held for the VC");
+
   a_outputs_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
-      {ob_free.valid, rd_beat.valid, depth, head_valid}
+      {ob_free.valid, rd_beat.valid, depth, head_valid, fl_busy, fence, drop.valid, mark.valid}
   ))
   else $error("gr_obuf: unknown control output");
 

@@ -5,14 +5,21 @@ module gr_obuf_free #(
     localparam int unsigned ADDR_W = gr_pkg::gr_obuf_addr_w(CFG),
     localparam int unsigned COUNT_W = gr_pkg::gr_obuf_count_w(CFG)
 ) (
-    input  logic               clk,
-    input  logic               rst_n,
-    output logic               alloc_valid,
-    output logic [ ADDR_W-1:0] alloc_addr,
-    input  logic               take,
-    input  logic               release_valid,
-    input  logic [ ADDR_W-1:0] release_addr,
-    output logic [COUNT_W-1:0] free_count
+    input  logic                          clk,
+    input  logic                          rst_n,
+    output logic                          alloc_valid,
+    output logic [            ADDR_W-1:0] alloc_addr,
+    input  logic                          take,
+    input  logic                          release_valid,
+    input  logic [            ADDR_W-1:0] release_addr,
+    input  logic                          clear,
+    output logic [           COUNT_W-1:0] free_count,
+    output logic                          lost,            // a FIFO entry was uncorrectable
+    input  logic                          scrub_en,
+    input  logic [gr_pkg::GR_SCRUB_W-1:0] scrub_interval,
+    output logic [                   1:0] rd_err,
+    output logic [                   1:0] scrub_err,
+    output logic                          init_done
 );
 
   typedef logic [ADDR_W-1:0] addr_t;
@@ -27,42 +34,81 @@ module gr_obuf_free #(
   addr_t  fifo_head_q;
   addr_t  fifo_tail_q;
   count_t fifo_count_q;
-  logic   fetch_q;  // FIFO read in flight into the allocation register
+  logic   fetch_q;  // FIFO read in flight into the allocation registers
   logic   alloc_valid_q;
   addr_t  alloc_addr_q;
+  logic   spare_valid_q;  // next address behind the allocation register
+  addr_t  spare_addr_q;
   count_t free_count_q;
 
   // REFILL DECISION
-  // The allocation register is refilled in the cycle it is taken, so a cell
-  // arriving every slot always finds an address. With the list empty, a
-  // returned cell goes straight to the register, because the scheduler may
-  // admit a cell as soon as it sees the return.
+  // Two addresses are kept ready and refilled as they are taken, so a cell
+  // arriving every slot always finds one, even when a FIFO entry turns out
+  // uncorrectable and is dropped. With the list empty, a returned cell goes
+  // straight to the registers, because the scheduler may admit a cell as soon
+  // as it sees the return.
+  logic   kept_valid;
+  addr_t  kept_addr;
+  logic   kept_spare;
+  logic   incoming;
+  addr_t  incoming_addr;
   logic   need;
   logic   from_bump;
   logic   from_fifo;
   logic   from_release;
   logic   fifo_push;
   addr_t  fifo_rdata;
+  logic   fetched;
 
-  assign need         = (!alloc_valid_q || take) && !fetch_q;
+  assign kept_valid   = take ? spare_valid_q : alloc_valid_q;
+  assign kept_addr    = take ? spare_addr_q : alloc_addr_q;
+  assign kept_spare   = spare_valid_q && !take;
+  assign need         = !(kept_valid && kept_spare) && !fetch_q;
   assign from_bump    = need && (bump_q != count_t'(CELLS));
   assign from_fifo    = need && !from_bump && (fifo_count_q != '0);
   assign from_release = need && !from_bump && !from_fifo && release_valid;
   assign fifo_push    = release_valid && !from_release;
 
+  // FIFO RAM
+  // The FIFO is never read on two cycles in a row (fetch_q blocks the next
+  // read), so the scrubber always finds a free cycle and scrub_hold stays low.
+  logic scrub_hold;
+
   gr_ram_1r1w #(
       .DEPTH(CELLS),
-      .WIDTH(ADDR_W)
+      .WIDTH(ADDR_W),
+      .SCRUB(1'b1)
   ) u_fifo_ram (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .wr_en  (fifo_push),
-      .wr_addr(fifo_tail_q),
-      .wr_data(release_addr),
-      .rd_en  (from_fifo),
-      .rd_addr(fifo_head_q),
-      .rd_data(fifo_rdata)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .wr_en         (fifo_push),
+      .wr_addr       (fifo_tail_q),
+      .wr_data       (release_addr),
+      .rd_en         (from_fifo),
+      .rd_addr       (fifo_head_q),
+      .rd_data       (fifo_rdata),
+      .rd_err        (rd_err),
+      .scrub_en      (scrub_en),
+      .scrub_interval(scrub_interval),
+      .scrub_err     (scrub_err),
+      .scrub_hold    (scrub_hold),
+      .init_done     (init_done)
   );
+
+  // An uncorrectable entry is not handed out, so its cell leaves use.
+  assign fetched = fetch_q && !rd_err[1];
+  assign lost    = fetch_q && rd_err[1];
+
+  assign incoming = fetched || from_bump || from_release;
+
+  always_comb begin
+    incoming_addr = release_addr;
+    if (fetched) begin
+      incoming_addr = fifo_rdata;
+    end else if (from_bump) begin
+      incoming_addr = addr_t'(bump_q);
+    end
+  end
 
   // POINTERS AND COUNTS
   always_ff @(posedge clk or negedge rst_n) begin
@@ -74,6 +120,19 @@ module gr_obuf_free #(
       fetch_q       <= 1'b0;
       alloc_valid_q <= 1'b0;
       alloc_addr_q  <= '0;
+      spare_valid_q <= 1'b0;
+      spare_addr_q  <= '0;
+      free_count_q  <= count_t'(CELLS);
+    end else if (clear) begin
+      bump_q        <= '0;
+      fifo_head_q   <= '0;
+      fifo_tail_q   <= '0;
+      fifo_count_q  <= '0;
+      fetch_q       <= 1'b0;
+      alloc_valid_q <= 1'b0;
+      alloc_addr_q  <= '0;
+      spare_valid_q <= 1'b0;
+      spare_addr_q  <= '0;
       free_count_q  <= count_t'(CELLS);
     end else begin
       fetch_q <= from_fifo;
@@ -90,20 +149,14 @@ module gr_obuf_free #(
         fifo_tail_q <= next_addr(fifo_tail_q);
       end
 
-      fifo_count_q <= fifo_count_q + count_t'(fifo_push) - count_t'(from_fifo);
-      free_count_q <= free_count_q + count_t'(release_valid) - count_t'(take);
+      fifo_count_q  <= fifo_count_q + count_t'(fifo_push) - count_t'(from_fifo);
+      free_count_q  <= free_count_q + count_t'(release_valid) - count_t'(take) - count_t'(lost);
 
-      if (fetch_q) begin
-        alloc_valid_q <= 1'b1;
-        alloc_addr_q  <= fifo_rdata;
-      end else if (from_bump) begin
-        alloc_valid_q <= 1'b1;
-        alloc_addr_q  <= addr_t'(bump_q);
-      end else if (from_release) begin
-        alloc_valid_q <= 1'b1;
-        alloc_addr_q  <= release_addr;
-      end else if (take) begin
-        alloc_valid_q <= 1'b0;
+      alloc_valid_q <= kept_valid || incoming;
+      alloc_addr_q  <= kept_valid ? kept_addr : incoming_addr;
+      spare_valid_q <= kept_spare || (kept_valid && incoming);
+      if (!kept_spare) begin
+        spare_addr_q <= incoming_addr;
       end
     end
   end
@@ -125,16 +178,33 @@ module gr_obuf_free #(
   a_count_matches :
   assert property (@(posedge clk) disable iff (!rst_n)
     (COUNT_W + 1)'(free_count_q) == (COUNT_W + 1)'(CELLS) - (COUNT_W + 1)'(bump_q)
-      + (COUNT_W + 1)'(fifo_count_q) + (COUNT_W + 1)'(alloc_valid_q) + (COUNT_W + 1)'(fetch_q))
+      + (COUNT_W + 1)'(fifo_count_q) + (COUNT_W + 1)'(alloc_valid_q)
+      + (COUNT_W + 1)'(spare_valid_q) + (COUNT_W + 1)'(fetch_q))
   else $error("gr_obuf_free: free count disagrees with the list");
 
+  a_never_held :
+  assert property (@(posedge clk) disable iff (!rst_n) !scrub_hold)
+  else $error("gr_obuf_free: scrub hold raised although reads are never back to back");
+
+  a_release_after_init :
+  assert property (@(posedge clk) disable iff (!rst_n) release_valid |-> init_done)
+  else $error("gr_obuf_free: cell returned before the FIFO was initialized");
+
   a_ctrl_known :
-  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown({take, release_valid}))
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown({take, release_valid, clear}))
   else $error("gr_obuf_free: unknown control");
 
   a_release_known :
   assert property (@(posedge clk) disable iff (!rst_n) release_valid |-> !$isunknown(release_addr))
   else $error("gr_obuf_free: unknown returned address");
+
+  a_spare_behind :
+  assert property (@(posedge clk) disable iff (!rst_n) spare_valid_q |-> alloc_valid_q)
+  else $error("gr_obuf_free: spare address without an allocation address");
+
+  a_incoming_room :
+  assert property (@(posedge clk) disable iff (!rst_n) incoming |-> !(kept_valid && kept_spare))
+  else $error("gr_obuf_free: address arrived with both registers full");
 
   a_alloc_known :
   assert property (@(posedge clk) disable iff (!rst_n) alloc_valid_q |-> !$isunknown(alloc_addr_q))

@@ -7,20 +7,29 @@ module gr_obuf_queues #(
     localparam int unsigned CELLS = CFG.obuf_cells,
     localparam int unsigned ADDR_W = gr_pkg::gr_obuf_addr_w(CFG),
     localparam int unsigned COUNT_W = gr_pkg::gr_obuf_count_w(CFG),
-    localparam int unsigned QUEUE_W = gr_pkg::gr_clog2(QUEUES)
+    localparam int unsigned QUEUE_W = gr_pkg::gr_clog2(QUEUES),
+    localparam int unsigned FRONT = 2
 ) (
-    input  logic                clk,
-    input  logic                rst_n,
-    input  logic                splice_valid,
-    input  logic  [QUEUE_W-1:0] splice_queue,
-    input  desc_t               splice_desc,
-    input  logic  [ QUEUES-1:0] pop,
-    output logic  [ QUEUES-1:0] head_valid,
-    output desc_t [ QUEUES-1:0] head_desc,
-    output logic  [ QUEUES-1:0] landing
+    input logic clk,
+    input logic rst_n,
+    input logic splice_valid,
+    input logic [QUEUE_W-1:0] splice_queue,
+    input desc_t splice_desc,
+    input logic [QUEUES-1:0] pop,
+    input logic [QUEUES-1:0] clear,
+    output logic [QUEUES-1:0] head_valid,
+    output desc_t [QUEUES-1:0] head_desc,
+    output desc_t [QUEUES-1:0][FRONT-1:0] front_desc,
+    output logic [QUEUES-1:0][FRONT-1:0] front_valid,
+    output logic [QUEUES-1:0] landing,
+    output logic [QUEUES-1:0][COUNT_W-1:0] packets,
+    output logic [QUEUES-1:0] refill_error,  // fetched packet was uncorrectable
+    input logic scrub_en,
+    input logic [gr_pkg::GR_SCRUB_W-1:0] scrub_interval,
+    output logic [1:0] rd_err,
+    output logic [1:0] scrub_err,
+    output logic init_done
 );
-
-  localparam int unsigned FRONT = 2;
 
   typedef logic [ADDR_W-1:0] addr_t;
   typedef logic [COUNT_W-1:0] count_t;
@@ -39,6 +48,8 @@ module gr_obuf_queues #(
   logic         [QUEUES-1:0]            busy_q;
 
   // REFILL ARBITER
+  // A scrub hold in one cycle keeps the packet RAMs unread in the next.
+  logic                                 hold_q;
   logic         [QUEUES-1:0]            demand;
   logic                                 grant_valid;
   logic         [QUEUES-1:0]            grant;
@@ -48,7 +59,8 @@ module gr_obuf_queues #(
 
   always_comb begin
     for (int q = 0; q < QUEUES; q++) begin
-      demand[q] = (front_count_q[q] < front_count_t'(FRONT)) && (rest_q[q] != '0) && !busy_q[q];
+      demand[q] = (front_count_q[q] < front_count_t'(FRONT)) && (rest_q[q] != '0) && !busy_q[q]
+          && !clear[q] && !hold_q;
     end
   end
 
@@ -100,36 +112,62 @@ module gr_obuf_queues #(
   // PACKET RAMS
   // Both are indexed by the packet's first cell. Info is written when a packet
   // joins the linked part of a queue, the link when another joins behind it.
-  info_t info_rdata;
-  addr_t next_rdata;
+  info_t       info_rdata;
+  addr_t       next_rdata;
+  logic  [1:0] info_err;
+  logic  [1:0] next_err;
+  logic  [1:0] info_scrub_err;
+  logic  [1:0] next_scrub_err;
+  logic        info_hold;
+  logic        next_hold;
+  logic        info_init_done;
+  logic        next_init_done;
 
   gr_ram_1r1w #(
       .DEPTH(CELLS),
-      .WIDTH($bits(info_t))
+      .WIDTH($bits(info_t)),
+      .SCRUB(1'b1)
   ) u_info_ram (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .wr_en  (|to_rest),
-      .wr_addr(splice_desc.pid),
-      .wr_data(splice_desc.info),
-      .rd_en  (grant_valid),
-      .rd_addr(fetch_addr),
-      .rd_data(info_rdata)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .wr_en         (|to_rest),
+      .wr_addr       (splice_desc.pid),
+      .wr_data       (splice_desc.info),
+      .rd_en         (grant_valid),
+      .rd_addr       (fetch_addr),
+      .rd_data       (info_rdata),
+      .rd_err        (info_err),
+      .scrub_en      (scrub_en),
+      .scrub_interval(scrub_interval),
+      .scrub_err     (info_scrub_err),
+      .scrub_hold    (info_hold),
+      .init_done     (info_init_done)
   );
 
   gr_ram_1r1w #(
       .DEPTH(CELLS),
-      .WIDTH(ADDR_W)
+      .WIDTH(ADDR_W),
+      .SCRUB(1'b1)
   ) u_next_ram (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .wr_en  (|link_behind),
-      .wr_addr(link_addr),
-      .wr_data(splice_desc.pid),
-      .rd_en  (grant_valid),
-      .rd_addr(fetch_addr),
-      .rd_data(next_rdata)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .wr_en         (|link_behind),
+      .wr_addr       (link_addr),
+      .wr_data       (splice_desc.pid),
+      .rd_en         (grant_valid),
+      .rd_addr       (fetch_addr),
+      .rd_data       (next_rdata),
+      .rd_err        (next_err),
+      .scrub_en      (scrub_en),
+      .scrub_interval(scrub_interval),
+      .scrub_err     (next_scrub_err),
+      .scrub_hold    (next_hold),
+      .init_done     (next_init_done)
   );
+
+  assign rd_err    = info_err | next_err;
+  assign scrub_err = info_scrub_err | next_scrub_err;
+  assign init_done = info_init_done && next_init_done;
 
   // REFILL RESULT
   // The fetched packet's first cell is the fetch pointer of its queue, which
@@ -151,8 +189,10 @@ module gr_obuf_queues #(
     if (!rst_n) begin
       pointer_q     <= '0;
       refill_done_q <= '0;
+      hold_q        <= 1'b0;
     end else begin
       refill_done_q <= grant;
+      hold_q        <= info_hold || next_hold;
       if (grant_valid) begin
         pointer_q <= grant_next;
       end
@@ -167,9 +207,10 @@ module gr_obuf_queues #(
     front_count_t kept;
 
     assign refill_done = refill_done_q[q];
-    assign append      = refill_done || (to_front[q] && !(landing[q] && pop[q]));
+    assign refill_error[q] = refill_done && rd_err[1];
+    assign append = !clear[q] && ((refill_done && !rd_err[1]) || (to_front[q] && !(landing[q] && pop[q])));
     assign append_desc = refill_done ? fetched : splice_desc;
-    assign kept        = front_count_q[q] - front_count_t'(pop_front[q]);
+    assign kept = front_count_q[q] - front_count_t'(pop_front[q]);
 
     // Front payload needs no reset, front_count_q qualifies it.
     always_ff @(posedge clk) begin
@@ -188,9 +229,19 @@ module gr_obuf_queues #(
         fetch_pid_q[q]   <= '0;
         rest_tail_q[q]   <= '0;
         busy_q[q]        <= 1'b0;
+      end else if (clear[q]) begin
+        front_count_q[q] <= '0;
+        rest_q[q]        <= '0;
+        busy_q[q]        <= 1'b0;
       end else begin
         front_count_q[q] <= kept + front_count_t'(append);
         rest_q[q]        <= rest_q[q] + count_t'(to_rest[q]) - count_t'(refill_done);
+
+        // An uncorrectable packet RAM word loses the linked part of the queue
+        // behind the front, because its next pointer cannot be trusted.
+        if (refill_error[q]) begin
+          rest_q[q] <= count_t'(to_rest[q]);
+        end
 
         if (grant[q]) begin
           busy_q[q] <= 1'b1;
@@ -200,7 +251,7 @@ module gr_obuf_queues #(
 
         // The next-packet word is only meaningful while another packet was
         // already queued behind the one just fetched.
-        if (refill_done && (rest_q[q] > count_t'(1))) begin
+        if (refill_done && !refill_error[q] && (rest_q[q] > count_t'(1))) begin
           fetch_pid_q[q] <= next_rdata;
         end else if (to_rest[q] && ((rest_q[q] == '0) || refill_done)) begin
           fetch_pid_q[q] <= splice_desc.pid;
@@ -214,6 +265,11 @@ module gr_obuf_queues #(
 
     assign head_valid[q] = (front_count_q[q] != '0);
     assign head_desc[q]  = front_q[q][0];
+    assign packets[q]    = count_t'(front_count_q[q]) + rest_q[q];
+    assign front_desc[q] = front_q[q];
+    for (genvar k = 0; k < FRONT; k++) begin : g_front_valid
+      assign front_valid[q][k] = (front_count_q[q] > front_count_t'(k));
+    end
 
     // ASSERTIONS
     a_pop_nonempty :
@@ -233,19 +289,22 @@ module gr_obuf_queues #(
     else $error("gr_obuf_queues: linked part of queue %0d overflows", q);
 
     a_fetched_known :
-    assert property (@(posedge clk) disable iff (!rst_n) refill_done |-> !$isunknown(info_rdata))
+    assert property (@(posedge clk) disable iff (!rst_n)
+      (refill_done && !rd_err[1]) |-> !$isunknown(
+        info_rdata
+    ))
     else $error("gr_obuf_queues: fetched an unwritten packet in queue %0d", q);
 
     a_next_known :
     assert property (@(posedge clk) disable iff (!rst_n)
-      (refill_done && (rest_q[q] > count_t'(1))) |-> !$isunknown(
+      (refill_done && !rd_err[1] && (rest_q[q] > count_t'(1))) |-> !$isunknown(
         next_rdata
     ))
     else $error("gr_obuf_queues: unwritten packet link in queue %0d", q);
   end
 
   a_splice_known :
-  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown({splice_valid, pop}))
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown({splice_valid, pop, clear}))
   else $error("gr_obuf_queues: unknown control");
 
   a_splice_fields_known :
@@ -264,5 +323,9 @@ module gr_obuf_queues #(
       grant
   ) && grant[grant_index]))
   else $error("gr_obuf_queues: refill grant not one-hot");
+
+  a_splice_init :
+  assert property (@(posedge clk) disable iff (!rst_n) splice_valid |-> init_done)
+  else $error("gr_obuf_queues: splice before the packet RAMs were initialized");
 
 endmodule

@@ -21,6 +21,11 @@ module tb;
   localparam int unsigned HEAD_LIMIT = 8;  // cycles a complete packet may wait to show on head
   localparam int unsigned DRAIN_LIMIT = 20000;
   localparam int unsigned WATCHDOG = 20000;  // cycles with pending work and no cell moving
+  localparam int unsigned OWN_PORT = 1;
+  localparam int unsigned RESERVE = CFG.vc_reserve;
+  localparam int unsigned SHARED = CELLS - VCS * RESERVE;
+  localparam int unsigned ECT_BIT = 8 * gr_pkg::GR_HB_FLAGS + 5;
+  localparam int unsigned CAUSES = gr_pkg::GR_DROP_CAUSES;
 
   // DUT
   logic                                clk;
@@ -32,24 +37,43 @@ module tb;
   ob_rd_t                              rd;
   cell_beat_t                          rd_beat;
   logic                                init_done;
+  csr_cfg_t                            cfg;
+  fl_cmd_t                             fl_cmd;
+  logic                                fl_busy;
+  logic       [               VCS-1:0] fence;
+  drop_t                               drop;
+  st_pkt_t                             mark;
+  ecc_evt_t                            ecc;
 
   gr_obuf #(
       .CFG        (CFG),
       .cell_beat_t(cell_beat_t),
       .ob_free_t  (ob_free_t),
       .ob_head_t  (ob_head_t),
-      .ob_rd_t    (ob_rd_t)
+      .ob_rd_t    (ob_rd_t),
+      .csr_cfg_t  (csr_cfg_t),
+      .drop_t     (drop_t),
+      .st_pkt_t   (st_pkt_t),
+      .ecc_evt_t  (ecc_evt_t),
+      .fl_cmd_t   (fl_cmd_t)
   ) dut (
       .clk       (clk),
       .rst_n     (rst_n),
-      .port_index(port_t'(1)),
+      .port_index(port_t'(OWN_PORT)),
       .xb_in     (xb_in),
       .ob_free   (ob_free),
       .depth     (depth),
       .head      (head),
       .rd        (rd),
       .rd_beat   (rd_beat),
-      .init_done (init_done)
+      .init_done (init_done),
+      .cfg       (cfg),
+      .fl_cmd    (fl_cmd),
+      .fl_busy   (fl_busy),
+      .fence     (fence),
+      .drop      (drop),
+      .mark      (mark),
+      .ecc       (ecc)
   );
 
   initial begin
@@ -68,6 +92,8 @@ module tb;
     bit poison_beat;
     bit nonmin;
     int inter_group;
+    bit ect;
+    int expect_mark;  // 1 or 0 where the occupancy makes it certain, -1 otherwise
   } packet_t;
 
   typedef struct {
@@ -76,6 +102,8 @@ module tb;
     logic [BEAT_W-1:0] data;
     packet_t           pkt;
     int                cell_index;
+    bit                fill;        // poisoned filler after a fence, data not checked
+    bit                bad;         // cell with an uncorrectable word, data not checked
   } expect_t;
 
   // TEST KNOBS
@@ -85,7 +113,13 @@ module tb;
   int unsigned send_gap_max;
   int unsigned read_percent;
   int unsigned open_limit;
+  int unsigned ect_percent;
   bit sending;
+  bit sched_rule;  // admit by VC reserve and dynamic threshold instead of total room
+  bit only_vcs;  // new packets only on the VCs in vc_enable
+  bit [VCS-1:0] vc_enable;
+  bit [VCS-1:0] read_enable;
+  bit [P-1:0] input_stopped;
 
   // MODEL STATE
   packet_t pending[FLOWS][$];  // not yet started, per (input, VC)
@@ -110,6 +144,27 @@ module tb;
   int drops_expected;
   int drops_seen;
   int landing_starts;  // rd that starts a packet in the cycle it is spliced
+  int reserved_vc[VCS];  // cells admitted per VC, whole packets
+  int sched_count[VCS];  // the scheduler's admission count: reserved less returned
+  int held_model[VCS];  // whole packets whose first cell arrived, less returned
+  int stored_vc[VCS];  // cells of the VC held in the buffer, as the ECN rule counts them
+  int poison_vc[VCS];  // cells of finished poisoned packets, which may or may not be held
+  int drop_seen[CAUSES];
+  int drop_expect[CAUSES];
+  int marks_seen[CFG.classes];
+  int marks_read[CFG.classes];
+  int marks_certain;
+  int unmarks_certain;
+  int ecc_corr_seen[2];
+  int ecc_uncorr_seen[2];
+  int peak_vc_count;
+  int fill_vc;  // VC whose started packet turns into filler, -1 for none
+  int fill_uid;  // packet on that VC whose cells after the first are filler
+  bit model_checks;  // ECN and accounting checks, off while a fence changes the counts
+  bit depth_checks;
+  bit [VCS-1:0] fenced_model;
+  int out_of_use;  // cells lost to errors, whose returns are withheld until a reinitialization
+  int bad_uid;  // packet whose first cell holds an uncorrectable word
   int occupancy;
   int peak_occupancy;
   int occupancy_hist[$];
@@ -137,6 +192,15 @@ module tb;
     logic [BEAT_W-1:0] data;
     for (int word = 0; word < BEAT_W / 32; word++) begin
       data[word*32+:32] = (uid * 32'h9E3779B1) ^ (cell_index << 20) ^ (beat << 19) ^ (word * 32'h01000193);
+    end
+    return data;
+  endfunction
+
+  function automatic logic [BEAT_W-1:0] beat_data(packet_t pkt, int cell_index, bit beat);
+    logic [BEAT_W-1:0] data;
+    data = payload(pkt.uid, cell_index, beat);
+    if ((cell_index == 0) && (beat == 1'b0)) begin
+      data[ECT_BIT] = pkt.ect;
     end
     return data;
   endfunction
@@ -170,6 +234,8 @@ module tb;
     pkt.poison_beat = $urandom_range(1);
     pkt.nonmin = $urandom_range(1);
     pkt.inter_group = $urandom_range(255);
+    pkt.ect = ($urandom_range(99) < ect_percent);
+    pkt.expect_mark = 0;
     return pkt;
   endfunction
 
@@ -179,6 +245,11 @@ module tb;
       int vc;
       src = $urandom_range(P - 1);
       vc  = $urandom_range(VCS - 1);
+      if (only_vcs) begin
+        while (!vc_enable[vc]) begin
+          vc = $urandom_range(VCS - 1);
+        end
+      end
       pending[src*VCS+vc].push_back(new_packet(src, vc));
     end
   endtask
@@ -199,6 +270,35 @@ module tb;
   endfunction
 
   // MODEL RESET
+  function automatic void clear_phase_counts();
+    arrived_cells = 0;
+    freed_cells = 0;
+    drops_expected = 0;
+    drops_seen = 0;
+    peak_occupancy = 0;
+    peak_vc_count = 0;
+    marks_certain = 0;
+    unmarks_certain = 0;
+    for (int v = 0; v < VCS; v++) begin
+      arrived_vc[v]  = 0;
+      freed_vc[v]    = 0;
+      reserved_vc[v] = 0;
+      poison_vc[v]   = 0;
+    end
+    for (int c = 0; c < CAUSES; c++) begin
+      drop_seen[c]   = 0;
+      drop_expect[c] = 0;
+    end
+    for (int c = 0; c < CFG.classes; c++) begin
+      marks_seen[c] = 0;
+      marks_read[c] = 0;
+    end
+    for (int k = 0; k < 2; k++) begin
+      ecc_corr_seen[k]   = 0;
+      ecc_uncorr_seen[k] = 0;
+    end
+  endfunction
+
   task automatic clear_model();
     for (int f = 0; f < FLOWS; f++) begin
       pending[f].delete();
@@ -210,7 +310,20 @@ module tb;
       read_left[v] = 0;
       arrived_vc[v] = 0;
       freed_vc[v] = 0;
+      sched_count[v] = 0;
+      held_model[v] = 0;
+      stored_vc[v] = 0;
+      poison_vc[v] = 0;
     end
+    clear_phase_counts();
+    fill_vc = -1;
+    bad_uid = -1;
+    model_checks = 1'b1;
+    depth_checks = 1'b1;
+    fenced_model = '0;
+    out_of_use = 0;
+    input_stopped = '0;
+    read_enable = '1;
     expected.delete();
     occupancy_hist.delete();
     open_count = 0;
@@ -232,6 +345,15 @@ module tb;
   // Everything runs at the falling edge: outputs are stable and inputs are
   // driven for the next rising edge.
   task automatic check_outputs();
+    // reservation accounting, before this cycle's returns are applied
+    for (int v = 0; v < VCS; v++) begin
+      check(dut.held_count[v] == held_model[v], $sformatf(
+            "held_count[%0d] %0d, model %0d", v, dut.held_count[v], held_model[v]));
+      check(held_model[v] <= sched_count[v], $sformatf(
+            "VC %0d holds %0d cells, more than the %0d admitted", v, held_model[v], sched_count[v]
+            ));
+    end
+
     // read data
     if ((expected.size() != 0) && (expected[0].due == cycle)) begin
       expect_t  exp_beat;
@@ -241,14 +363,36 @@ module tb;
       exp_sb.poison = 1'b0;
       check(rd_beat.valid === 1'b1, "rd_beat missing");
       check(rd_beat.beat === exp_beat.beat, "rd_beat beat index");
-      check(rd_beat.data === exp_beat.data, $sformatf(
-            "rd_beat data uid %0d cell_index %0d beat %0d",
-            exp_beat.pkt.uid,
-            exp_beat.cell_index,
-            exp_beat.beat
-            ));
-      check(rd_beat.sb === exp_sb, $sformatf(
-            "rd_beat sideband uid %0d cell_index %0d", exp_beat.pkt.uid, exp_beat.cell_index));
+      if (exp_beat.fill || exp_beat.bad) begin
+        check(
+            rd_beat.sb.poison === 1'b1 && rd_beat.sb.last === exp_sb.last
+              && rd_beat.sb.vc === exp_sb.vc && rd_beat.sb.first === exp_sb.first,
+            $sformatf(
+            "poisoned sideband uid %0d cell_index %0d", exp_beat.pkt.uid, exp_beat.cell_index));
+      end else begin
+        check(rd_beat.data === exp_beat.data, $sformatf(
+              "rd_beat data uid %0d cell_index %0d beat %0d",
+              exp_beat.pkt.uid,
+              exp_beat.cell_index,
+              exp_beat.beat
+              ));
+        exp_sb.mark = rd_beat.sb.mark;
+        check(rd_beat.sb === exp_sb, $sformatf(
+              "rd_beat sideband uid %0d cell_index %0d", exp_beat.pkt.uid, exp_beat.cell_index));
+        if (exp_beat.cell_index != 0) begin
+          check(rd_beat.sb.mark === 1'b0, "mark on a cell other than the first");
+        end else if (exp_beat.pkt.expect_mark >= 0) begin
+          check(rd_beat.sb.mark === 1'(exp_beat.pkt.expect_mark), $sformatf(
+                "uid %0d mark %0b, model %0d",
+                exp_beat.pkt.uid,
+                rd_beat.sb.mark,
+                exp_beat.pkt.expect_mark
+                ));
+        end
+        if ((exp_beat.cell_index == 0) && !exp_beat.beat && (rd_beat.sb.mark === 1'b1)) begin
+          marks_read[exp_beat.pkt.vc/CFG.vcs_per_class]++;
+        end
+      end
     end else begin
       check(rd_beat.valid === 1'b0, "unexpected rd_beat");
     end
@@ -257,18 +401,36 @@ module tb;
     check(!$isunknown(ob_free.valid), "ob_free valid known");
     if (ob_free.valid === 1'b1) begin
       check(ob_free.count != 0, "ob_free count nonzero");
+      check(ob_free.vc < VCS, "ob_free VC in range");
       freed_cells += ob_free.count;
       last_progress = cycle;
       freed_vc[ob_free.vc] += ob_free.count;
       admitted -= ob_free.count;
       occupancy -= ob_free.count;
-      check(freed_vc[ob_free.vc] <= arrived_vc[ob_free.vc], $sformatf(
-            "VC %0d returned more cells than arrived", ob_free.vc));
+      sched_count[ob_free.vc] -= ob_free.count;
+      held_model[ob_free.vc] -= ob_free.count;
+      stored_vc[ob_free.vc] -= ob_free.count;
+      check(freed_vc[ob_free.vc] <= reserved_vc[ob_free.vc], $sformatf(
+            "VC %0d returned more cells than were admitted", ob_free.vc));
     end
 
-    // drops
-    if (dut.drop_pulse === 1'b1) begin
-      drops_seen++;
+    // drops, marks and memory errors
+    check(!$isunknown({drop.valid, mark.valid, ecc, fl_busy, fence}), "status outputs known");
+    if (drop.valid === 1'b1) begin
+      check(
+          drop.cause inside {gr_pkg::GR_DROP_POISON, gr_pkg::GR_DROP_FENCED, gr_pkg::GR_DROP_FLUSH},
+          $sformatf("drop cause %0d", drop.cause));
+      drop_seen[drop.cause]++;
+      if (drop.cause == gr_pkg::GR_DROP_POISON) begin
+        drops_seen++;
+      end
+    end
+    if (mark.valid === 1'b1) begin
+      marks_seen[mark.cls]++;
+    end
+    for (int k = 0; k < 2; k++) begin
+      ecc_corr_seen[k] += ecc.corr[k];
+      ecc_uncorr_seen[k] += ecc.uncorr[k];
     end
 
     if (rd.valid === 1'b1 && rd.vc < VCS && dut.landing[rd.vc] === 1'b1
@@ -277,7 +439,7 @@ module tb;
     end
 
     // depth lags the cell_index events by two cycles
-    if (occupancy_hist.size() >= 2) begin
+    if (depth_checks && (occupancy_hist.size() >= 2)) begin
       check(depth === 4'(quantize(occupancy_hist[occupancy_hist.size()-2])), $sformatf(
             "depth %0d, model occupancy %0d", depth, occupancy_hist[occupancy_hist.size()-2]));
     end
@@ -311,6 +473,34 @@ module tb;
     end
   endtask
 
+  // The scheduler's admission rule, written from the specification: room for a
+  // largest packet within the VC's reserve, or within alpha times the free
+  // shared cells for the part beyond the reserve.
+  function automatic bit admit_room(int vc);
+    int shared_used;
+    int shared_free;
+    int reserve_free;
+    int part;
+    int need;
+    int code;
+    shared_used = 0;
+    for (int v = 0; v < VCS; v++) begin
+      if (sched_count[v] > RESERVE) begin
+        shared_used += sched_count[v] - RESERVE;
+      end
+    end
+    shared_free  = (shared_used >= SHARED) ? 0 : SHARED - shared_used;
+    reserve_free = (sched_count[vc] >= RESERVE) ? 0 : RESERVE - sched_count[vc];
+    part         = (sched_count[vc] > RESERVE) ? sched_count[vc] - RESERVE : 0;
+    need         = (MAX_CELLS > reserve_free) ? MAX_CELLS - reserve_free : 0;
+    code         = cfg.obuf_alpha[vc/CFG.vcs_per_class];
+    if (need == 0) begin
+      return 1'b1;
+    end
+    // alpha = 2 ** (code - 3), compared in eighths
+    return (need <= shared_free) && (part * 8 < (shared_free << code));
+  endfunction
+
   task automatic drive_sender();
     cell_beat_t beat;
     beat = '0;
@@ -321,7 +511,7 @@ module tb;
       cell_index = open_next[beat1_flow];
       beat.valid = 1'b1;
       beat.beat = 1'b1;
-      beat.data = payload(pkt.uid, cell_index, 1'b1);
+      beat.data = beat_data(pkt, cell_index, 1'b1);
       beat.sb = sideband(pkt, cell_index, 1'b1);
       beat.sb.mark = $urandom_range(1);
       beat1_due = 1'b0;
@@ -329,16 +519,46 @@ module tb;
       last_progress = cycle;
       arrived_vc[pkt.vc]++;
       occupancy++;
+      stored_vc[pkt.vc]++;
+      if (cell_index == 0) begin
+        held_model[pkt.vc] += pkt.cells;
+      end
       if (occupancy > peak_occupancy) begin
         peak_occupancy = occupancy;
+      end
+      if (sched_count[pkt.vc] > peak_vc_count) begin
+        peak_vc_count = sched_count[pkt.vc];
       end
       open_next[beat1_flow]++;
       if (cell_index == pkt.cells - 1) begin
         open[beat1_flow] = 1'b0;
         open_count--;
-        if (pkt.poison_cell >= 0) begin
+        if (fenced_model[pkt.vc]) begin
+          drop_expect[gr_pkg::GR_DROP_FENCED]++;
+        end else if (pkt.poison_cell >= 0) begin
           drops_expected++;
+          drop_expect[gr_pkg::GR_DROP_POISON]++;
+          poison_vc[pkt.vc] += pkt.cells;
         end else begin
+          int high;
+          int low;
+          int threshold;
+          // The buffer counts this VC's cells at the last cell. Poisoned
+          // packets may already have left its count, so they widen the window.
+          high = stored_vc[pkt.vc];
+          low = high - poison_vc[pkt.vc] - out_of_use;
+          threshold = cfg.ecn_threshold[pkt.vc/CFG.vcs_per_class];
+          pkt.expect_mark = -1;
+          if (!pkt.ect || (high <= threshold)) begin
+            pkt.expect_mark = 0;
+            unmarks_certain += pkt.ect;
+          end else if (low > threshold) begin
+            pkt.expect_mark = 1;
+            marks_certain++;
+          end
+          if (!model_checks) begin
+            pkt.expect_mark = -1;
+          end
           if (complete[pkt.vc].size() == 0) begin
             complete_since[pkt.vc] = cycle;
           end
@@ -357,14 +577,20 @@ module tb;
           break;
         end
       end
-      go = open[flow];
-      if (!go && (pending[flow].size() != 0) && (open_count < open_limit)
-          && (admitted + pending[flow][0].cells <= CELLS)) begin
+      go = open[flow] && !input_stopped[flow/VCS];
+      if (!go && !input_stopped[flow/VCS] && (pending[flow].size() != 0)
+          && (open_count < open_limit) && (admitted + pending[flow][0].cells <= CELLS)
+          && (!sched_rule || admit_room(
+              pending[flow][0].vc
+          ))) begin
         open_pkt[flow] = pending[flow].pop_front();
         open_next[flow] = 0;
         open[flow] = 1'b1;
         open_count++;
         admitted += open_pkt[flow].cells;
+        sched_count[open_pkt[flow].vc] += open_pkt[flow].cells;
+        reserved_vc[open_pkt[flow].vc] += open_pkt[flow].cells;
+        check(admitted <= CELLS, "model admitted more than the buffer");
         go = 1'b1;
       end
       if (go) begin
@@ -374,7 +600,7 @@ module tb;
         cell_index = open_next[flow];
         beat.valid = 1'b1;
         beat.beat = 1'b0;
-        beat.data = payload(pkt.uid, cell_index, 1'b0);
+        beat.data = beat_data(pkt, cell_index, 1'b0);
         beat.sb = sideband(pkt, cell_index, 1'b0);
         beat.sb.mark = $urandom_range(1);
         beat1_due = 1'b1;
@@ -394,6 +620,9 @@ module tb;
       for (int k = 0; k < VCS; k++) begin
         int v;
         v = (first + k) % VCS;
+        if (!read_enable[v]) begin
+          continue;
+        end
         if (read_left[v] != 0) begin
           request.valid = 1'b1;
           request.vc = vc_t'(v);
@@ -416,11 +645,13 @@ module tb;
         exp_beat.cell_index = read_next[v];
         exp_beat.due = cycle + gr_pkg::GR_OBUF_RD_LAT;
         exp_beat.beat = 1'b0;
-        exp_beat.data = payload(reading[v].uid, read_next[v], 1'b0);
+        exp_beat.fill = (v == fill_vc) && (reading[v].uid == fill_uid) && (read_next[v] >= 1);
+        exp_beat.bad = (reading[v].uid == bad_uid) && (read_next[v] == 0);
+        exp_beat.data = beat_data(reading[v], read_next[v], 1'b0);
         expected.push_back(exp_beat);
         exp_beat.due++;
         exp_beat.beat = 1'b1;
-        exp_beat.data = payload(reading[v].uid, read_next[v], 1'b1);
+        exp_beat.data = beat_data(reading[v], read_next[v], 1'b1);
         expected.push_back(exp_beat);
         read_next[v]++;
         read_left[v]--;
@@ -435,6 +666,8 @@ module tb;
     cycle++;
     if (cycle - last_progress > WATCHDOG) begin
       check(1'b0, "watchdog: no cell arrived or returned");
+      $display("unreturned %0d, out of use %0d, expected beats %0d, open %0d", unreturned(),
+               out_of_use, expected.size(), open_count);
       $display("%0d passed, %0d failed", passed, failed);
       $fatal(1, "obuf testbench stalled");
     end
@@ -469,16 +702,26 @@ module tb;
     check(waited <= gr_pkg::GR_INIT_CYCLES, $sformatf("init took %0d cycles", waited));
   endtask
 
+  function automatic int unreturned();
+    int total;
+    total = 0;
+    for (int v = 0; v < VCS; v++) begin
+      total += sched_count[v];
+    end
+    return total;
+  endfunction
+
   task automatic drain(string name);
     int waited;
     sending = 1'b0;
     waited  = 0;
     while (waited < DRAIN_LIMIT) begin
       bit busy;
-      busy = beat1_due || (open_count != 0) || (expected.size() != 0) || (freed_cells != arrived_cells);
+      busy = beat1_due || (open_count != 0) || (expected.size() != 0) || (fl_busy === 1'b1);
       for (int v = 0; v < VCS; v++) begin
         busy |= (complete[v].size() != 0) || (read_left[v] != 0);
       end
+      busy |= (unreturned() != out_of_use);
       if (!busy) begin
         break;
       end
@@ -487,17 +730,39 @@ module tb;
     end
     repeat (4) step();
     check(waited < DRAIN_LIMIT, $sformatf("%s: drain timed out", name));
-    check(freed_cells == arrived_cells, $sformatf(
-          "%s: %0d cells arrived, %0d returned", name, arrived_cells, freed_cells));
     for (int v = 0; v < VCS; v++) begin
-      check(freed_vc[v] == arrived_vc[v], $sformatf(
-            "%s: VC %0d returned %0d of %0d cells", name, v, freed_vc[v], arrived_vc[v]));
+      if (out_of_use == 0) begin
+        check(freed_vc[v] == reserved_vc[v], $sformatf(
+              "%s: VC %0d returned %0d of %0d admitted cells", name, v, freed_vc[v], reserved_vc[v]
+              ));
+      end
+      check(held_model[v] == sched_count[v], $sformatf(
+            "%s: VC %0d counts cells not arrived", name, v));
     end
+    check(unreturned() == out_of_use, $sformatf(
+          "%s: %0d admitted cells not returned, %0d out of use", name, unreturned(), out_of_use));
     check(drops_seen == drops_expected, $sformatf(
           "%s: %0d drops, model %0d", name, drops_seen, drops_expected));
-    check(depth === '0, $sformatf("%s: depth not zero when empty", name));
-    $display("%s: %0d cells, %0d drops, peak occupancy %0d, cycle %0d, %0d passed, %0d failed",
-             name, arrived_cells, drops_expected, peak_occupancy, cycle, passed, failed);
+    for (int c = 0; c < CAUSES; c++) begin
+      check(drop_seen[c] == drop_expect[c], $sformatf(
+            "%s: %0d drops of cause %0d, model %0d", name, drop_seen[c], c, drop_expect[c]));
+    end
+    for (int c = 0; c < CFG.classes; c++) begin
+      check(marks_seen[c] == marks_read[c], $sformatf(
+            "%s: class %0d has %0d mark reports and %0d marked packets read",
+            name,
+            c,
+            marks_seen[c],
+            marks_read[c]
+            ));
+    end
+    if (!dut.fence_q) begin
+      check(depth === '0, $sformatf("%s: depth not zero when empty", name));
+    end
+    $display(
+        "%s: %0d cells, %0d drops, peak occupancy %0d, peak VC count %0d, marks %0d certain, %0d certain unmarked, cycle %0d, %0d passed, %0d failed",
+        name, arrived_cells, drops_expected, peak_occupancy, peak_vc_count, marks_certain,
+        unmarks_certain, cycle, passed, failed);
   endtask
 
   task automatic run_phase(string name, int packets, int unsigned poison, int unsigned single,
@@ -509,15 +774,7 @@ module tb;
     send_gap_max = gap_max;
     read_percent = read;
     open_limit = opens;
-    arrived_cells = 0;
-    freed_cells = 0;
-    drops_expected = 0;
-    drops_seen = 0;
-    peak_occupancy = 0;
-    for (int v = 0; v < VCS; v++) begin
-      arrived_vc[v] = 0;
-      freed_vc[v]   = 0;
-    end
+    clear_phase_counts();
     fill_flows(packets);
     sending = 1'b1;
     while (1) begin
@@ -534,6 +791,342 @@ module tb;
     drain(name);
   endtask
 
+  // DIRECTED CASES
+  function automatic packet_t make_packet(int src, int vc, int cells, bit ect);
+    packet_t pkt;
+    pkt = new_packet(src, vc);
+    pkt.cells = cells;
+    pkt.bytes = cells * CELL_BYTES;
+    pkt.poison_cell = -1;
+    pkt.ect = ect;
+    return pkt;
+  endfunction
+
+  // Runs until every pending packet of a running input has been sent.
+  task automatic send_pending();
+    sending = 1'b1;
+    while (1) begin
+      bit left;
+      left = beat1_due;
+      for (int f = 0; f < FLOWS && !left; f++) begin
+        left = !input_stopped[f/VCS] && (open[f] || (pending[f].size() != 0));
+      end
+      if (!left) begin
+        break;
+      end
+      step();
+    end
+  endtask
+
+  task automatic set_knobs(int unsigned poison, int unsigned single, int unsigned largest,
+                           int unsigned gap_max, int unsigned read);
+    poison_percent = poison;
+    single_percent = single;
+    largest_percent = largest;
+    send_gap_max = gap_max;
+    read_percent = read;
+    open_limit = FLOWS;
+  endtask
+
+  // Issues one flush command and waits for fl_busy to fall.
+  task automatic flush_port(int port, bit quiet);
+    int waited;
+    step();
+    fl_cmd.valid = 1'b1;
+    fl_cmd.port  = port_t'(port);
+    if (port == OWN_PORT) begin
+      clear_model();
+    end
+    step();
+    fl_cmd = '0;
+    check(fl_busy === 1'b1, "fl_busy not raised in the cycle after the command");
+    waited = 0;
+    while ((fl_busy === 1'b1) && (waited < 4000)) begin
+      if (quiet) begin
+        check(ob_free.valid === 1'b0 && drop.valid === 1'b0 && mark.valid === 1'b0,
+              "report during a reinitialization");
+      end
+      step();
+      waited++;
+    end
+    check(waited < 4000, "fl_busy held");
+  endtask
+
+  task automatic ecn_directed();
+    clear_phase_counts();
+    set_knobs(0, 0, 0, 0, 0);
+    cfg.ecn_threshold[0] = 10'd6;
+    for (int n = 0; n < 12; n++) begin
+      pending[0].push_back(make_packet(0, 0, 1, 1'b1));
+    end
+    for (int n = 0; n < 3; n++) begin
+      pending[2*VCS+1].push_back(make_packet(2, 1, 2, 1'b0));
+    end
+    send_pending();
+    repeat (10) step();
+    // Single cells with the egress stopped: the count at each last cell is exact.
+    check(marks_certain == 6 && unmarks_certain == 6, $sformatf(
+          "ECN threshold: %0d certain marks and %0d certain unmarked, expected 6 and 6",
+          marks_certain,
+          unmarks_certain
+          ));
+    read_percent = 60;
+    drain("ECN threshold");
+    check(marks_seen[0] == 6, $sformatf("ECN threshold: %0d marks reported", marks_seen[0]));
+  endtask
+
+  // Largest part of a lone VC beyond its reserve that the dynamic threshold allows.
+  function automatic int shared_limit(int code);
+    int part;
+    for (part = 0; part * 8 < ((SHARED - part) << code); part++) begin
+    end
+    return part;
+  endfunction
+
+  task automatic admission_directed(string name, int code, int vc);
+    int bound;
+    clear_phase_counts();
+    set_knobs(0, 20, 40, 0, 0);
+    for (int c = 0; c < CFG.classes; c++) begin
+      cfg.obuf_alpha[c] = 3'(code);
+    end
+    sched_rule = 1'b1;
+    only_vcs = 1'b1;
+    vc_enable = '0;
+    vc_enable[vc] = 1'b1;
+    fill_flows(80);
+
+    // The egress is stopped until admission stops, so the VC fills to its
+    // threshold in the slot its last packet is admitted.
+    sending = 1'b1;
+    repeat (3000) step();
+    bound = RESERVE + shared_limit(code) + MAX_CELLS;
+    check(sched_count[vc] > RESERVE, $sformatf("%s: VC %0d never used the shared pool", name, vc));
+    check(peak_vc_count <= bound, $sformatf(
+          "%s: VC count %0d above the dynamic threshold bound %0d", name, peak_vc_count, bound));
+    check(held_model[vc] == sched_count[vc], $sformatf(
+          "%s: %0d cells admitted, %0d arrived in whole", name, sched_count[vc], held_model[vc]));
+    check(dut.free_count == CELLS - sched_count[vc], $sformatf(
+          "%s: %0d free cells with %0d admitted", name, dut.free_count, sched_count[vc]));
+    read_percent = 30;
+    send_pending();
+    drain(name);
+    sched_rule = 1'b0;
+    only_vcs   = 1'b0;
+    vc_enable  = '1;
+    for (int c = 0; c < CFG.classes; c++) begin
+      cfg.obuf_alpha[c] = gr_pkg::GR_ALPHA_ONE;
+    end
+  endtask
+
+  task automatic flush_directed(int port);
+    int flushed;
+    clear_phase_counts();
+    set_knobs(15, 10, 50, 0, 40);
+    model_checks = 1'b0;
+    depth_checks = 1'b0;
+    for (int n = 0; n < 120; n++) begin
+      int src;
+      int vc;
+      src = (port + 2 * $urandom_range(2)) % P;
+      vc  = $urandom_range(VCS - 1);
+      pending[src*VCS+vc].push_back(new_packet(src, vc));
+    end
+    for (int v = 0; v < 4; v++) begin
+      pending[port*VCS+v].push_front(make_packet(port, v, MAX_CELLS, 1'b1));
+    end
+
+    // Stop the input while several of its packets are part way in, let its
+    // last beats arrive, then flush its contexts while the others keep sending.
+    sending = 1'b1;
+    for (int waited = 0; waited < 4000; waited++) begin
+      int opened;
+      opened = 0;
+      for (int v = 0; v < VCS; v++) begin
+        opened += open[port*VCS+v];
+      end
+      if (opened >= 3) begin
+        break;
+      end
+      step();
+    end
+    input_stopped[port] = 1'b1;
+    repeat (40) step();
+    flushed = 0;
+    for (int v = 0; v < VCS; v++) begin
+      int flow;
+      flow = port * VCS + v;
+      pending[flow].delete();
+      if (open[flow]) begin
+        packet_t pkt;
+        int sent;
+        pkt  = open_pkt[flow];
+        sent = open_next[flow];
+        if ((pkt.poison_cell >= 0) && (pkt.poison_cell < sent)) begin
+          drop_expect[gr_pkg::GR_DROP_POISON]++;
+          drops_expected++;
+        end else begin
+          drop_expect[gr_pkg::GR_DROP_FLUSH]++;
+        end
+        occupancy += pkt.cells - sent;
+        stored_vc[v] += pkt.cells - sent;
+        open[flow] = 1'b0;
+        open_count--;
+        flushed++;
+      end
+    end
+    flush_port(port, 1'b0);
+    input_stopped[port] = 1'b0;
+    check(flushed != 0, "context flush: no open packet to flush");
+    send_pending();
+    drain($sformatf("context flush of input %0d, %0d packets", port, flushed));
+    model_checks = 1'b1;
+    depth_checks = 1'b1;
+  endtask
+
+  task automatic reinit_directed(string name);
+    clear_phase_counts();
+    set_knobs(10, 20, 20, 0, 0);
+    fill_flows(200);
+    sending = 1'b1;
+    repeat (400) step();
+    sending = 1'b0;
+    while (beat1_due) begin
+      step();
+    end
+    repeat (8) step();
+    flush_port(OWN_PORT, 1'b1);
+    repeat (3) step();
+    check(depth === '0 && dut.free_count == CELLS && fence === '0, $sformatf(
+          "%s: buffer not empty after reinitialization", name));
+    for (int v = 0; v < VCS; v++) begin
+      check(head[v].valid === 1'b0 && dut.held_count[v] == 0, $sformatf(
+            "%s: VC %0d not empty after reinitialization", name, v));
+    end
+    $display("%s: reinitialized at cycle %0d, %0d passed, %0d failed", name, cycle, passed, failed);
+  endtask
+
+  task automatic cell_error_directed();
+    int first;
+    int second;
+    clear_phase_counts();
+    set_knobs(0, 0, 0, 0, 0);
+    pending[3].push_back(make_packet(0, 3, 3, 1'b0));
+    pending[3].push_back(make_packet(0, 3, 2, 1'b0));
+    send_pending();
+    repeat (10) step();
+    check(dut.front_valid[3] == 2'b11, "cell errors: both packets not in the front");
+    first = dut.head_desc[3].pid;
+    second = dut.front_desc[3][1].pid;
+
+    // Two flipped bits poison the first packet's first cell, one is corrected.
+    dut.u_cell_ram.u_mem.mem[first][3] = ~dut.u_cell_ram.u_mem.mem[first][3];
+    dut.u_cell_ram.u_mem.mem[first][700] = ~dut.u_cell_ram.u_mem.mem[first][700];
+    dut.u_cell_ram.u_mem.mem[second][9] = ~dut.u_cell_ram.u_mem.mem[second][9];
+    bad_uid = complete[3][0].uid;
+    read_percent = 50;
+    drain("cell errors");
+    bad_uid = -1;
+    check(ecc_uncorr_seen[gr_pkg::GR_MEM_CELL] == 1 && ecc_corr_seen[gr_pkg::GR_MEM_CELL] == 1,
+          $sformatf(
+          "cell errors: %0d uncorrectable and %0d corrected reported",
+          ecc_uncorr_seen[gr_pkg::GR_MEM_CELL],
+          ecc_corr_seen[gr_pkg::GR_MEM_CELL]
+          ));
+  endtask
+
+  task automatic fence_directed(int vc);
+    int pid;
+    int waited;
+    int queued;
+    clear_phase_counts();
+    set_knobs(0, 0, 0, 0, 0);
+    model_checks = 1'b0;
+    depth_checks = 1'b0;
+    pending[0*VCS+vc].push_back(make_packet(0, vc, 4, 1'b0));
+    pending[0*VCS+vc].push_back(make_packet(0, vc, 3, 1'b0));
+    pending[0*VCS+vc].push_back(make_packet(0, vc, 2, 1'b0));
+    pending[3*VCS+vc].push_back(make_packet(3, vc, 5, 1'b0));
+    pending[4*VCS+vc+1].push_back(make_packet(4, vc + 1, 2, 1'b0));
+    send_pending();
+    repeat (10) step();
+
+    // Break the link word of the head packet's first cell.
+    pid = dut.head_desc[vc].pid;
+    out_of_use = -1;
+    foreach (complete[vc][k]) begin
+      out_of_use += complete[vc][k].cells;
+    end
+    dut.u_link_ram.u_mem.mem[pid][0] = ~dut.u_link_ram.u_mem.mem[pid][0];
+    dut.u_link_ram.u_mem.mem[pid][2] = ~dut.u_link_ram.u_mem.mem[pid][2];
+    fill_vc = vc;
+    fill_uid = complete[vc][0].uid;
+    read_enable = '0;
+    read_enable[vc] = 1'b1;
+    read_percent = 60;
+    waited = 0;
+    while ((fence[vc] !== 1'b1) && (waited < 200)) begin
+      step();
+      waited++;
+    end
+    check(fence === VCS'(1) << vc, $sformatf("pointer fence: fence %b", fence));
+
+    // Every packet still queued on the VC is dropped, later ones too.
+    queued = complete[vc].size();
+    drop_expect[gr_pkg::GR_DROP_FENCED] += queued;
+    complete[vc].delete();
+    fenced_model[vc] = 1'b1;
+    read_enable = '1;
+    pending[1*VCS+vc].push_back(make_packet(1, vc, 3, 1'b1));
+    pending[2*VCS+vc].push_back(make_packet(2, vc, 1, 1'b1));
+    pending[2*VCS+vc+1].push_back(make_packet(2, vc + 1, 2, 1'b0));
+    send_pending();
+
+    // Returns of other VCs carry the charge for the cells out of use.
+    only_vcs = 1'b1;
+    vc_enable = '1;
+    vc_enable[vc] = 1'b0;
+    set_knobs(0, 50, 0, 1, 40);
+    fill_flows(30);
+    send_pending();
+    only_vcs = 1'b0;
+    drain($sformatf("pointer fence on VC %0d, %0d queued packets dropped", vc, queued));
+    check(queued == 3, $sformatf("pointer fence: %0d packets were queued behind the head", queued));
+    check(fence === VCS'(1) << vc, "pointer fence: fence not held");
+    check(ecc_uncorr_seen[gr_pkg::GR_MEM_PTR] >= 1, "pointer fence: error not reported");
+    fill_vc = -1;
+  endtask
+
+  task automatic free_error_directed();
+    int entry;
+    check(dut.u_free.fifo_count_q != 0, "free list error: FIFO empty");
+    entry = dut.u_free.fifo_head_q;
+    dut.u_free.u_fifo_ram.u_mem.mem[entry][1] = ~dut.u_free.u_fifo_ram.u_mem.mem[entry][1];
+    dut.u_free.u_fifo_ram.u_mem.mem[entry][4] = ~dut.u_free.u_fifo_ram.u_mem.mem[entry][4];
+    out_of_use = 1;
+    depth_checks = 1'b0;
+    run_phase("free list error", 300, 0, 50, 0, 1, 60, FLOWS);
+    check(dut.fenced_q == 1 && dut.free_count == CELLS - 1, $sformatf(
+          "free list error: %0d cells out of use, %0d free", dut.fenced_q, dut.free_count));
+    check(ecc_uncorr_seen[gr_pkg::GR_MEM_PTR] >= 1, "free list error: not reported");
+    depth_checks = 1'b1;
+  endtask
+
+  // A single flipped bit in an idle link word is found and rewritten by the scrubber.
+  task automatic scrub_directed();
+    int address;
+    logic [$bits(dut.u_link_ram.u_mem.mem[0])-1:0] word;
+    clear_phase_counts();
+    address = $urandom_range(CELLS - 1);
+    word = dut.u_link_ram.u_mem.mem[address];
+    dut.u_link_ram.u_mem.mem[address][1] = ~dut.u_link_ram.u_mem.mem[address][1];
+    repeat (3 * CELLS) step();
+    check(dut.u_link_ram.u_mem.mem[address] === word, "scrub: link word not rewritten");
+    check(ecc_corr_seen[gr_pkg::GR_MEM_PTR] == 1, $sformatf(
+          "scrub: %0d corrected errors reported", ecc_corr_seen[gr_pkg::GR_MEM_PTR]));
+    $display("scrub: cycle %0d, %0d passed, %0d failed", cycle, passed, failed);
+  endtask
+
   initial begin
     int seed;
     if ($value$plusargs("seed=%d", seed)) begin
@@ -546,7 +1139,24 @@ module tb;
     cycle = 0;
     uid_next = 0;
     rst_n = 1'b0;
+    cfg = '0;
+    cfg.scrub_enable = 1'b1;
+    cfg.scrub_interval = 16'd64;
+    for (int c = 0; c < CFG.classes; c++) begin
+      cfg.ecn_threshold[c] = '1;
+      cfg.obuf_alpha[c] = gr_pkg::GR_ALPHA_ONE;
+    end
+    fl_cmd = '0;
+    ect_percent = 50;
+    sched_rule = 1'b0;
+    only_vcs = 1'b0;
+    vc_enable = '1;
     reset_dut();
+
+    // Thresholds low enough that the random phases mark some packets.
+    for (int c = 0; c < CFG.classes; c++) begin
+      cfg.ecn_threshold[c] = gr_pkg::GR_ECN_W'($urandom_range(40, 4));
+    end
 
     run_phase("mixed", 1500, 10, 20, 10, 3, 60, FLOWS);
     run_phase("single back-to-back", 1500, 0, 100, 0, 0, 100, FLOWS);
@@ -554,6 +1164,20 @@ module tb;
     run_phase("poisoned", 800, 50, 20, 20, 2, 70, FLOWS);
     run_phase("slow egress", 600, 5, 10, 10, 0, 15, FLOWS);
     run_phase("full buffer", 3 * CELLS, 0, 100, 0, 0, 4, FLOWS);
+    check(peak_occupancy == CELLS, "full buffer: the last cell was never taken");
+
+    ecn_directed();
+    admission_directed("alpha 8 on one VC", 6, 4);
+    admission_directed("alpha 1/8 on one VC", 0, 7);
+    cell_error_directed();
+    scrub_directed();
+    flush_directed(2);
+    flush_directed(0);
+    free_error_directed();
+    reinit_directed("reinit after a free list error");
+    fence_directed(5);
+    reinit_directed("reinit after a fence");
+    run_phase("after reinit", 600, 10, 20, 10, 2, 60, FLOWS);
 
     // Reset in mid-traffic, then run again from a clean state.
     poison_percent = 10;
