@@ -32,13 +32,23 @@ chosen by a define and the test by plusargs.
    * - Scheduler iterations
      - ``+iterations=N`` (1 by default, 3 in ``random`` and ``swap``)
    * - Size knobs
-     - ``+packets=N`` (``random``), ``+stride=N`` (``lengths``),
-       ``+swaps=N`` (``swap``), ``+cycles=N`` (``speed``),
-       ``+window=N`` and ``+warmup=N`` in cycles (target tests)
+     - ``+packets=N`` (``random``, ``stats``), ``+stride=N`` (``lengths``),
+       ``+swaps=N`` (``swap``, ``ugal_swap``), ``+cycles=N`` (``speed``),
+       ``+window=N`` and ``+warmup=N`` in cycles (target tests,
+       ``pacing``, ``credits``)
    * - Target test options
      - ``+load=N`` in percent of the line rate (``throughput``),
        ``+part=inputs`` or ``+part=classes`` (``fairness``, both by
        default), ``+class_strict=H`` (``isolation``)
+   * - Input credit loop
+     - ``+credit_rtt=N``, cycles from a grant leaving the core to the
+       partner using it (0 by default, 256 in ``throughput``,
+       ``fairness`` and ``credits``). ``+release_idle=N``, idle cycles of
+       a partner VC before it releases credits above its reserve (512, 0
+       turns release off)
+   * - Memory error injection
+     - the define ``GR_TB_INJECT`` and ``+part=cells`` or
+       ``+part=pointers`` (``ecc``)
    * - Delivery trace
      - ``+trace``
 
@@ -49,29 +59,47 @@ The environment has these parts, all in ``dv/tb``:
 
 - A link partner per input port. It keeps a queue per VC, sends a cell only
   against a granted credit, voids its credits when ``link_up`` falls and
-  waits for fresh grants after it rises. It can idle between and inside
-  packets, and it injects every error of the specification (``tuser.err``,
-  bad CRC, VC and class mismatch, bad length, early and late ``tlast``, a
-  short last ``tkeep`` and a cell without credit).
+  waits for fresh grants after it rises. Grants reach it after the credit
+  round trip. It keeps every credit it is granted, and when a VC has had
+  nothing to send for the release time it gives back the credits above its
+  reserve of 16 on ``rx_rls``. It can idle between and inside packets, and
+  it injects every error of the specification (``tuser.err``, bad CRC, VC
+  and class mismatch, bad length, early and late ``tlast``, a short last
+  ``tkeep`` and a cell without credit).
 - A receiver per output port. It stalls ``tx_tready`` at a programmed rate,
   checks ``tkeep``, ``tlast`` against the header length, the header CRC and
   ``tuser``, and returns a credit per cell after a programmed round trip. It
   grants a programmed number of cells per VC when ``link_up`` rises, and it
   fails any packet the core starts without credits for all of its cells.
+  A release on ``tx_rls`` returns credits to its pool. It must come while
+  ``link_up`` is high, name 1 to 16 credits and leave the core at least
+  ``RELEASE.keep``. Tests that expect a packet to be cut (flush, poison)
+  let the receiver take a packet ending with ``tuser.err`` as discarded.
 - ``link_up`` per port, raised only while ``port_ready`` is high and lowered
   when it falls.
 - An AXI4-Lite host that checks OKAY and SLVERR against the register map.
-- The reference model. It keeps both table banks as the host writes them and
-  records each swap. For a packet it gives every legal outcome: the drop
-  cause, or the output port and rewritten header for each table version that
-  can have been active when the header was routed, and for both ports of an
-  adaptive group entry.
+- The reference model. It keeps both banks of the tables and shadowed
+  registers (class profiles and quanta, the intermediate-group list and its
+  length) as the host writes them and records each swap. For a packet it
+  gives every legal outcome: the drop cause, or the output port and
+  rewritten header for each table version that can have been active when
+  the header was routed, for both ports of an adaptive group entry, and for
+  a UGAL packet also the non-minimal path through each usable listed group
+  (flag set, intermediate group rewritten). A packet sent into a switch
+  whose depths have been steady is allowed the minimal path only.
+- The credit bound. Every cycle, the credits the core counts as
+  outstanding on each input (granted less cells sent and released) must
+  fit the input buffer with every VC at least at its reserve.
 - The scoreboard. Each packet carries a unique tag in header bytes 7 to 10.
   Every delivery must match one sent packet, once, on a legal port with the
   header of one table version, with payload and reserved bytes intact, and
-  in arrival order per input, output and output VC. At the end the drop
-  counters and ``IRQ_STATUS`` are read and compared with the packets that
-  were not delivered, cause by cause.
+  in arrival order per input, output and output VC. CE may be set only
+  with ECT, and where a test knows the output VC occupancy it must be set
+  or clear as ``ECN_THRESHOLD`` says. At the end the drop counters and
+  ``IRQ_STATUS`` are read and compared with the packets that were not
+  delivered, cause by cause. A packet caught by a port disable or a fence
+  may leave uncounted, as the specification allows, and the check then
+  takes a range.
 - A watchdog fails the run after 20,000 cycles without a beat or a register
   access, and every drain has a timeout that fails the test.
 
@@ -92,8 +120,11 @@ Tests
      - One 64-byte packet from port 0 to port 1.
      - Delivery, header rewrite, no drop counted.
    * - ``regs``
-     - Reset values, byte strobes, table windows written with one strobe,
-       writes to read-only registers, unmapped addresses.
+     - Reset values of the whole map, byte strobes, table windows and the
+       intermediate-group list written with one strobe, a write that
+       clears ``ECC_COUNT``, writes to read-only registers (``PORT_STATUS``,
+       ``STATS``, ``DROP_COUNT[13]``), unmapped addresses (``STATS``
+       indexes 8 to 15, windows above the last port).
      - Read values, OKAY and SLVERR, refused reads return 0, refused writes
        have no effect.
    * - ``lengths``
@@ -160,8 +191,9 @@ Tests
    * - ``fairness``
      - All inputs but the hot output's own (7 at R8, 32 at FULL) keep class
        1 backlogged to output ``P - 1``. Then the same inputs keep all four
-       classes backlogged with ``CLASS_STRICT`` cleared and lengths of 64
-       to 256 bytes.
+       classes backlogged with ``CLASS_STRICT`` cleared, ``CLASS_QUANTUM``
+       of 8, 4, 2 and 1 cells and 2,048, 1,024, 512 and 256 bytes, and
+       lengths of 64 to 256 bytes.
      - Each input's packet share within 10 % of 1/N. Class byte shares
        within 3 % of 8/15, 4/15, 2/15 and 1/15.
    * - ``isolation``
@@ -169,7 +201,79 @@ Tests
        outputs but ``P - 1``. A second run adds the ``fairness`` hotspot in
        class 1 and offers the same class 0 packets at the same cycles.
      - Class 0 99th-percentile latency with the hotspot at most 1.2 times
-       the value without it.
+       the value without it. Run again with a 256-cycle credit round trip,
+       where class 0 needs shared credits.
+   * - ``pacing``
+     - Four inputs keep output ``P - 1`` backlogged at each
+       ``PORT_CTRL.pace``, first with 64-byte packets and then with lengths
+       of 16 bytes to the largest.
+     - Bytes delivered plus 20 per packet over 100,000 cycles within 0.5 %
+       of 100, 50 and 25 Gb/s.
+   * - ``ecn``
+     - ``ECN_THRESHOLD`` 0 and then 0x3FF under mixed ECT and CE. Then 30
+       packets of one to three cells on an output VC whose downstream
+       credits are withheld, against a threshold of 10 cells.
+     - Every ECT packet marked at 0 and none at 0x3FF. On the blocked VC
+       the cells held when a packet's last cell is written are the sum of
+       the cells so far, so the mark of each packet is known. CE set only
+       with ECT, CE kept, CRC recomputed.
+   * - ``fill_slot``
+     - Two inputs race largest packets into an output VC without downstream
+       credits, behind a filler of 0 to 15 cells, so the admission limit
+       falls at every offset. Credits are then granted.
+     - Nothing leaves while the VC has no credits. Every packet is then
+       delivered in order with no drop, so no admission overbooked the
+       output buffer.
+   * - ``ugal``
+     - Endpoint ports 0 to 3, global ports above. The destination group
+       routes minimally through port 4. Classes 0 to 3 are deterministic,
+       adaptive, UGAL and ordered UGAL. Single packets into an idle switch,
+       then all classes backlogged while port 4 returns credits slowly,
+       then lists that hold only the own group (``UGAL_COUNT`` 0) or only
+       unusable groups.
+     - Idle switch minimal. Under the hotspot at least 10 % of the class 2
+       packets take a listed non-minimal path, other classes and packets
+       from global ports never do, order kept. Entries past
+       ``UGAL_COUNT`` are never used. Unusable lists route minimally.
+   * - ``ugal_swap``
+     - The ``ugal`` hotspot with 16 double swaps that change the list, its
+       length, group entries and the UGAL bias.
+     - Every packet matches exactly one table version.
+   * - ``credits``
+     - One VC of input 0 at 95 % of the line rate in 64-byte packets with a
+       256-cycle credit round trip and eleven idle VCs, then a second VC
+       after the first went idle. ``link_up`` falls, and later ``rst_n``
+       is asserted, while a VC holds shared credits.
+     - Delivered over offered at least 0.995 for both VCs. After each
+       drain, release and link rise every partner VC holds exactly 16
+       credits, and the core counts the same. The credit bound every cycle.
+   * - ``stats``
+     - Random traffic with ERR and CRC drops, ``ECN_THRESHOLD`` 0 for class
+       1, and reads of a byte counter while it moves.
+     - Counters 0 to 6 of every port and class against the model's own
+       counts. The moving counter never goes back.
+   * - ``disable``
+     - Uniform load with port 3 sending largest packets. Port 3 is disabled
+       with its packets in reassembly at other outputs, then enabled after
+       the sequence ends, and in a second round enabled again while it
+       runs. Then largest packets to and from port 3.
+     - ``PORT_STATUS`` flushed then clear, ``IRQ_STATUS`` bit 19. Other
+       ports delivered intact and in order. Every port clean and every
+       partner VC at exactly its reserve afterwards, and the last burst
+       through port 3 delivered.
+   * - ``ecc``
+     - Bits flipped in the stored words found by content. ``cells``: one
+       and two bits in a cell held at the output buffer (VC without
+       credits) and at the input buffer (behind a full output VC).
+       ``pointers``: two bits in the input link word of cell 8 of a
+       16-cell packet, then two bits in the output link word of the second
+       of five packets queued on a VC. Scrubbing is off.
+     - Single errors delivered intact, double errors counted as POISON.
+       ``ECC_COUNT`` of the right kind is 1, ``IRQ_STATUS`` bits 16 to 18.
+       A fenced input VOQ shows in ``PORT_STATUS``, the packets behind are
+       never delivered, later ones are FENCED, other VOQs deliver, and a
+       disable clears the fence. A fenced output VC drops its later
+       packets as FENCED while other VCs deliver.
 
 The testbench drives ``rst_n`` high at time 0 and low one time unit later,
 so the asynchronous reset sees an edge before the first clock edge. The
@@ -193,7 +297,10 @@ The link partners of the target tests pace their packet starts to the line
 rate of 100 Gb/s at the 480 MHz core clock, counting 20 bytes of line
 overhead per packet. A 64-byte packet thus takes 3.23 cycles of the link, and
 95 % load offers one with probability 0.2945 per cycle and input. Receivers
-do not stall and return credits after 8 to 16 cycles.
+do not stall and return credits after 8 to 16 cycles. The input credit round
+trip is 256 cycles in ``throughput`` and ``fairness``. ``isolation`` keeps
+no round trip, because its class 0 load on one VC needs shared credits over
+a long loop, and ``top_isolation_rtt256`` runs it with 256 cycles.
 
 - Throughput counts every delivery whose first ``tx_tvalid`` falls in the
   window, against the packets offered in it, after a warm-up of 5,000
@@ -201,9 +308,7 @@ do not stall and return credits after 8 to 16 cycles.
 - Fairness counts the deliveries to the hot output whose first
   ``tx_tvalid`` falls in the window. The limits are relative, so a share of
   1/N must lie between 0.9/N and 1.1/N, and a class weight ``w`` of 15
-  between 0.97 w/15 and 1.03 w/15. The specification has no class weight
-  register yet, so the weighted part checks the 8:4:2:1 target with nothing
-  programmed.
+  between 0.97 w/15 and 1.03 w/15.
 - Isolation measures latency as the scoreboard does, from beat 0 accepted
   to the first ``tx_tvalid``. It also prints the latency from the cycle the
   packet was offered to the partner, which includes waiting for the input
@@ -233,8 +338,8 @@ list's options.
      - pass
    * - ``fairness``, classes
      - byte shares 0.533, 0.267, 0.133, 0.067 within 3 %
-     - 0.250, 0.250, 0.249, 0.250
-     - fail, deficit round robin is not built
+     - 0.250, 0.250, 0.249, 0.250, before the quanta were built
+     - fail
    * - ``isolation``
      - 99th percentile ratio at most 1.2
      - 37 and 37 cycles (1.000). From the offer, 43 and 54.
@@ -251,7 +356,9 @@ We count these as covered when a passing test reaches them.
   every VC.
 - Group, switch and endpoint lookups, the non-minimal flag cleared at the
   own group, and a non-minimal packet routed on its intermediate group.
-- Deterministic, adaptive, UGAL-as-adaptive and ordered class profiles.
+- Deterministic, adaptive, UGAL and ordered class profiles, a UGAL packet
+  on a non-minimal path, a list entry past ``UGAL_COUNT``, a list of only
+  unusable groups.
 - Endpoint, local and global output ports, and a global hop at hop phase 2.
 - A swap under traffic, a second swap while ``swap_busy`` is set, and a table
   write straight after a swap.
@@ -259,7 +366,13 @@ We count these as covered when a passing test reaches them.
 - ``rst_n`` under traffic and an AXI4-Lite read and write meeting in the
   first cycle after reset.
 - Iteration count changed under load.
-- Receiver stalls, credit round trips up to 100 cycles and partner gaps.
+- Receiver stalls, credit round trips up to 600 cycles downstream and 256
+  upstream, and partner gaps.
+- A release on ``rx_rls`` and on ``tx_rls``, credits held above the reserve
+  when ``link_up`` falls and when ``rst_n`` is asserted.
+- ECN marks on both sides of a threshold, each pacing rate, a disable with
+  an enable written during it, single and double errors in every memory
+  kind.
 
 Design review coverage
 ----------------------
@@ -278,7 +391,7 @@ covers are covered by unit tests, or wait for units that are not built.
    * - First review 2 (claims of one VOQ by two matches)
      - ``random`` and ``lengths`` at 3 iterations, order and payload checks
    * - First review 3 (uncorrectable error in mid-packet)
-     - none, ECC is not built
+     - ``ecc`` with ``+part=pointers``, cell 8 of a 16-cell packet
    * - First review 4 (reset while the partner holds credits)
      - ``reset`` and ``link``
    * - First review 5 (iterations cut from 3 to 1)
@@ -286,8 +399,7 @@ covers are covered by unit tests, or wait for units that are not built.
    * - First review 6 (host rewrites a bank in use)
      - ``swap``
    * - First review 7 (UGAL draws)
-     - none, UGAL is not built. ``random`` checks that UGAL mode acts as
-       adaptive minimal.
+     - ``ugal`` and ``ugal_swap``
    * - First review 8 (ordered class on two VCs)
      - order check in every test
    * - First review 9 (RAM ports per slot)
@@ -297,23 +409,18 @@ covers are covered by unit tests, or wait for units that are not built.
    * - First review 11 (size of the full design)
      - ``speed`` at FULL
    * - First review 12 (counter clearing)
-     - ``regs`` and ``reset`` check that ``DROP_COUNT`` reads 0 after reset.
-       Statistics are not built.
+     - ``regs`` and ``reset`` check that ``DROP_COUNT`` reads 0 after reset,
+       ``regs`` that ``STATS`` and ``ECC_COUNT`` do, ``stats`` the counts
    * - Second review 1 (admission at alpha above 1)
      - ``random`` hotspot at alpha 8, lossless check
    * - Second review 2 (full VC hides others)
      - ``random`` hotspot with receiver stalls, partly
    * - Second review 3 (idle VCs keep shared credits)
-     - Planned with shared credits: one busy VC with the other eleven idle and
-       a credit round trip longer than 80 cells must still carry 100 Gb/s of
-       64-byte packets, and an idle VC must hold no more than its reserve.
+     - ``credits``
    * - Second review 4 (link drop in mid-packet on tx)
      - ``link``
    * - Second review 5 (fenced output queue)
-     - Planned with ECC: an injected uncorrectable pointer error fences one
-       output VC queue. Packets for it are dropped with a counter when they
-       would be linked, packets already waiting for it are flushed, and the
-       feeding VCs keep delivering to every other output.
+     - ``ecc`` with ``+part=pointers``, the output link word
 
 Limits
 ------
@@ -325,4 +432,12 @@ Limits
 - An overrun cell that meets a grant one edge later can be either outcome.
   The run prints a note when that happens.
 - CE in a delivered header may be set when ECT is set, and is otherwise
-  carried through.
+  carried through, except in ``ecn`` where the occupancy is known.
+- The UGAL depths are not visible, so under load a UGAL packet may take the
+  minimal path or any usable listed group. Only an idle switch fixes the
+  choice.
+- Counter 7 of ``STATS`` (cycles a VC waits for credits) depends on egress
+  timing and is not checked against a count.
+- ``ecc`` turns scrubbing off, so that each error is found by the traffic
+  read, whose queue is known. Single errors in the pointer RAMs and errors
+  in free-list entries are not injected.

@@ -449,6 +449,8 @@ module gr_tb #(
 
   task automatic apply_reset(input int cycles);
     if (cycles < RESET_MIN_CYCLES) cycles = RESET_MIN_CYCLES;
+    // Assert between edges, so the first checked edge sees outputs that have already left the last transfer.
+    #2;
     in_reset_check = 1;
     rst_n = 1'b0;
     model.reset();
@@ -584,6 +586,7 @@ module gr_tb #(
     p.mark = -1;
     p.minimal_only = 0;
     p.target = -1;
+    p.forced_cause = -1;
     p.bytes = new[wire_length];
     head = '0;
     head[8*0+:8] = fields.group;
@@ -2300,6 +2303,279 @@ module gr_tb #(
     check_counters(1);
   endtask
 
+`ifdef GR_TB_INJECT
+  // MEMORY ERROR INJECTION
+  // Requests are served by the generate block of the port at the next clock edge, because the RAM arrays can
+  // only be named with a constant port index.
+  localparam int MEM_IN_CELL = 0;
+  localparam int MEM_IN_LINK = 1;
+  localparam int MEM_OUT_CELL = 2;
+  localparam int MEM_OUT_LINK = 3;
+
+  int inject_request;
+  int inject_done[P];
+  bit inject_search;
+  int inject_kind;
+  int inject_port;
+  int inject_address;
+  int inject_bits[2];
+  logic [127:0] inject_pattern;
+  int found_address;
+  int found_count;
+
+`define GR_TB_SERVE(MEM) \
+  if (inject_search) begin \
+    for (int a = 0; a < $size(MEM); a++) begin \
+      if (MEM[a][127:0] === inject_pattern) begin \
+        found_count++; \
+        found_address = a; \
+      end \
+    end \
+  end else begin \
+    for (int b = 0; b < 2; b++) \
+      if (inject_bits[b] >= 0) MEM[inject_address][inject_bits[b]] = ~MEM[inject_address][inject_bits[b]]; \
+  end
+
+  for (genvar p = 0; p < P; p++) begin : g_inject
+    initial inject_done[p] = 0;
+    always @(posedge clk) begin
+      if (inject_port == p && inject_request != inject_done[p]) begin
+        inject_done[p] = inject_request;
+        case (inject_kind)
+          MEM_IN_CELL: `GR_TB_SERVE(dut.g_in[p].u_in_slice.u_ibuf.u_cell_ram.u_mem.mem)
+          MEM_IN_LINK: `GR_TB_SERVE(dut.g_in[p].u_in_slice.u_ibuf.u_link_ram.u_mem.mem)
+          MEM_OUT_CELL: `GR_TB_SERVE(dut.g_out[p].u_out_slice.u_obuf.u_cell_ram.u_mem.mem)
+          default: `GR_TB_SERVE(dut.g_out[p].u_out_slice.u_obuf.u_link_ram.u_mem.mem)
+        endcase
+      end
+    end
+  end
+
+  task automatic serve_inject();
+    inject_request++;
+    wait_cycles(2);
+  endtask
+
+  // Address of the cell whose first 16 bytes are those of cell k of a packet, -1 unless exactly one matches
+  task automatic find_cell(input int kind, input int port, input gr_tb_packet packet, input int cell_index,
+                           output int address);
+    int base;
+    base = cell_index * BEAT_BYTES * CELL_BEATS;
+    inject_pattern = '0;
+    for (int i = 0; i < 16; i++) inject_pattern[8*i+:8] = packet.bytes[base+i];
+    inject_search = 1;
+    inject_kind = kind;
+    inject_port = port;
+    found_count = 0;
+    found_address = -1;
+    serve_inject();
+    gr_tb_log::check(found_count == 1, $sformatf("cell %0d of %s found %0d times in memory %0d of port %0d", cell_index,
+                                                 packet.describe(), found_count, kind, port));
+    address = (found_count == 1) ? found_address : -1;
+  endtask
+
+  task automatic flip_bits(input int kind, input int port, input int address, input int first_bit,
+                           input int second_bit);
+    if (address < 0) return;
+    inject_search = 0;
+    inject_kind = kind;
+    inject_port = port;
+    inject_address = address;
+    inject_bits[0] = first_bit;
+    inject_bits[1] = second_bit;
+    serve_inject();
+    $display("[%0d] flipped bits %0d and %0d of word %0d in memory %0d of port %0d", cycle, first_bit, second_bit,
+             address, kind, port);
+  endtask
+
+  task automatic read_ecc(input int port, input int index, output int unsigned value);
+    logic [31:0] data;
+    axil_read(REG_ECC_COUNT + 32 * port + 4 * index, data);
+    value = data;
+  endtask
+
+  // Hold packets in the input buffer: the output VC is blocked downstream and already full of largest packets
+  task automatic fill_blocked_vc(input int out_port, input int vc, input int first_input);
+    for (int i = 0; i < 14; i++) begin
+      send(make_packet(first_input, vc, to_port(out_port, vc, MAX_BYTES), MAX_BYTES));
+      send(make_packet(first_input + 1, vc, to_port(out_port, vc, MAX_BYTES), MAX_BYTES));
+    end
+    wait_cycles(4000);
+  endtask
+
+  task automatic unblock(input int out_port, input int vc);
+    receivers[out_port].ready_credits[vc] += 1000;
+  endtask
+
+  task automatic check_irq_bits(input logic [31:0] bits, input string what);
+    logic [31:0] status;
+    axil_read(REG_IRQ_STATUS, status);
+    gr_tb_log::check((status & bits) == bits, $sformatf("%s: IRQ_STATUS %h lacks %h", what, status, bits));
+    axil_write(REG_IRQ_STATUS, bits);
+  endtask
+
+  task automatic ecc_setup(input int out_port, input int vc);
+    set_receivers(0, 8, 16, 32, 32);
+    receivers[out_port].initial_grant[vc] = 0;
+    bring_up(0, 0);
+    foreach (receivers[p]) receivers[p].err_allowed = 1;
+    // Scrubbing is off so that the traffic read, whose queue is known, finds each error.
+    axil_write(REG_ECC_CTRL, 32'h0100_0000);
+    axil_write(REG_IRQ_STATUS, IRQ_ALL);
+  endtask
+
+  // Single and double bit errors in the cell RAMs of a packet held at either buffer
+  task automatic ecc_cells();
+    int out_port;
+    int vc;
+    int address;
+    int unsigned count;
+    out_port = 5;
+    vc = 7;
+    for (int double_bit = 0; double_bit < 2; double_bit++) begin
+      gr_tb_packet held;
+      int unsigned poison_before[CAUSES];
+
+      // output cell RAM: the packet waits for downstream credits
+      ecc_setup(out_port, vc);
+      read_drop_counts(poison_before);
+      held = make_packet(0, vc, to_port(out_port, vc, 300), 300);
+      if (double_bit) held.forced_cause = CAUSE_POISON;
+      send(held);
+      wait_cycles(2000);
+      find_cell(MEM_OUT_CELL, out_port, held, 1, address);
+      flip_bits(MEM_OUT_CELL, out_port, address, 8 * 20 + 3, double_bit ? 8 * 20 + 4 : -1);
+      unblock(out_port, vc);
+      drain(50000);
+      read_ecc(out_port, double_bit ? 5 : 4, count);
+      gr_tb_log::check(count == 1, $sformatf("output cell %s error counted %0d times", double_bit ? "double" : "single",
+                                             count));
+      check_irq_bits(double_bit ? 32'h2_0000 : 32'h1_0000, "output cell error");
+      check_counters(0);
+
+      // input cell RAM: the packet waits behind a full output VC
+      ecc_setup(out_port, vc);
+      fill_blocked_vc(out_port, vc, 1);
+      held = make_packet(0, vc, to_port(out_port, vc, 3 * BEAT_BYTES * CELL_BEATS), 3 * BEAT_BYTES * CELL_BEATS);
+      if (double_bit) held.forced_cause = CAUSE_POISON;
+      send(held);
+      wait_cycles(1000);
+      find_cell(MEM_IN_CELL, 0, held, 2, address);
+      flip_bits(MEM_IN_CELL, 0, address, 8 * 40 + 1, double_bit ? 8 * 70 + 6 : -1);
+      unblock(out_port, vc);
+      drain(200000);
+      read_ecc(0, double_bit ? 1 : 0, count);
+      gr_tb_log::check(count == 1, $sformatf("input cell %s error counted %0d times", double_bit ? "double" : "single",
+                                             count));
+      check_irq_bits(double_bit ? 32'h2_0000 : 32'h1_0000, "input cell error");
+      check_counters(0);
+    end
+  endtask
+
+  // Uncorrectable pointers: cell 8 of a 16-cell packet in its VOQ, then a packet in an output VC queue
+  task automatic ecc_pointers();
+    int out_port;
+    int vc;
+    int address;
+    int unsigned count;
+    logic [31:0] status;
+    gr_tb_packet held;
+    gr_tb_packet behind[$];
+    out_port = 5;
+    vc = 7;
+
+    // input link RAM
+    ecc_setup(out_port, vc);
+    fill_blocked_vc(out_port, vc, 1);
+    held = make_packet(0, vc, to_port(out_port, vc, MAX_BYTES), MAX_BYTES);
+    held.forced_cause = CAUSE_POISON;
+    send(held);
+    for (int i = 0; i < 3; i++) begin
+      gr_tb_packet p;
+      p = make_packet(0, vc, to_port(out_port, vc, 200), 200);
+      p.may_vanish = 1;
+      p.forced_cause = CAUSE_POISON;
+      behind.push_back(p);
+      send(p);
+    end
+    send(make_packet(0, 2, to_port(out_port, 2, 500), 500));
+    send(make_packet(0, vc, to_port(2, vc, 500), 500));
+    wait_cycles(1500);
+    find_cell(MEM_IN_CELL, 0, held, 8, address);
+    flip_bits(MEM_IN_LINK, 0, address, 0, 1);
+    unblock(out_port, vc);
+    drain(200000);
+    read_ecc(0, 3, count);
+    gr_tb_log::check(count == 1, $sformatf("input pointer error counted %0d times", count));
+    check_irq_bits(32'h6_0000, "input pointer error");
+    axil_read(REG_PORT_STATUS, status);
+    gr_tb_log::check(status[3] === 1'b1, $sformatf("PORT_STATUS[0] %h does not show the fenced VOQ", status));
+
+    // later packets for the fenced VOQ are dropped at the input, and a disable clears the fence
+    for (int i = 0; i < 2; i++) begin
+      gr_tb_packet p;
+      p = make_packet(0, vc, to_port(out_port, vc, 100), 100);
+      p.forced_cause = CAUSE_FENCED;
+      send(p);
+    end
+    drain(50000);
+    link_want[0] = 0;
+    write_port(0, 1'b0, PORT_ENDPOINT);
+    wait_port_status(0, 32'h4, 32'h7, "disable after a fence");
+    write_port(0, 1'b1, PORT_ENDPOINT);
+    link_want[0] = 1;
+    wait_port_status(0, 32'h1, 32'h0FFF_000F, "enable after a fence");
+    send(make_packet(0, vc, to_port(out_port, vc, 700), 700));
+    drain(50000);
+    check_counters(0);
+
+    // output link RAM: the pointer after the second of five queued packets
+    ecc_setup(out_port, vc);
+    behind.delete();
+    for (int i = 0; i < 5; i++) begin
+      gr_tb_packet p;
+      p = make_packet(1, vc, to_port(out_port, vc, 150), 150);
+      if (i == 1) p.may_vanish = 1;
+      if (i > 1) p.forced_cause = CAUSE_FENCED;
+      behind.push_back(p);
+      send(p);
+    end
+    send(make_packet(1, 1, to_port(out_port, 1, 400), 400));
+    wait_cycles(2000);
+    find_cell(MEM_OUT_CELL, out_port, behind[1], 0, address);
+    flip_bits(MEM_OUT_LINK, out_port, address, 0, 1);
+    unblock(out_port, vc);
+    drain(50000);
+    for (int i = 0; i < 2; i++) begin
+      gr_tb_packet p;
+      p = make_packet(2, vc, to_port(out_port, vc, 100), 100);
+      p.forced_cause = CAUSE_FENCED;
+      send(p);
+    end
+    send(make_packet(2, 1, to_port(out_port, 1, 100), 100));
+    drain(50000);
+    read_ecc(out_port, 7, count);
+    gr_tb_log::check(count == 1, $sformatf("output pointer error counted %0d times", count));
+    check_irq_bits(32'h6_0000, "output pointer error");
+    axil_read(REG_PORT_STATUS + 4 * out_port, status);
+    gr_tb_log::check(status[16+vc] === 1'b1, $sformatf("PORT_STATUS[%0d] %h does not show output VC %0d fenced",
+                                                       out_port, status, vc));
+    check_counters(0);
+  endtask
+
+  task automatic test_ecc();
+    string part;
+    if (!$value$plusargs("part=%s", part)) part = "cells";
+    if (part == "cells") ecc_cells();
+    else if (part == "pointers") ecc_pointers();
+    else gr_tb_log::fail($sformatf("unknown part %s", part));
+  endtask
+`else
+  task automatic test_ecc();
+    gr_tb_log::fail("memory error injection needs the GR_TB_INJECT define");
+  endtask
+`endif
+
   // MAIN
   initial begin
     // Start high and fall at once, so the asynchronous reset sees an edge even from a random two-state start.
@@ -2312,6 +2588,9 @@ module gr_tb #(
     startup_reset = 1;
     reset_edges = 0;
     next_tag = 1;
+`ifdef GR_TB_INJECT
+    inject_request = 0;
+`endif
     rx_tvalid = '0;
     rx_tdata = '0;
     rx_tkeep = '0;
@@ -2378,6 +2657,7 @@ module gr_tb #(
       "credits": test_credits();
       "stats": test_stats();
       "disable": test_disable();
+      "ecc": test_ecc();
       default: gr_tb_log::fail($sformatf("unknown test %s", test_name));
     endcase
     finish_run();

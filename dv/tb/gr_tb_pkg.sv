@@ -184,6 +184,7 @@ package gr_tb_pkg;
     bit minimal_only;           // sent into a steady idle switch, so UGAL must choose the minimal port
     bit may_vanish;             // a flush, a port reinitialization or a fence may remove it, counted or not
     int target;                 // output the stimulus aimed at, -1 when routed by the tables
+    int forced_cause;           // drop cause an injected memory error leaves as the only outcome, -1 none
 
     // arrival
     int beats_accepted;
@@ -525,6 +526,10 @@ package gr_tb_pkg;
       if (p.overrun_unsure) begin
         // The partner could not tell whether a grant beat the cell in.
         add_outcome(CAUSE_OVERRUN, -1, -1, '0);
+      end
+      if (p.forced_cause >= 0) begin
+        outcomes.delete();
+        add_outcome(p.forced_cause, -1, -1, '0);
       end
     endfunction
   endclass
