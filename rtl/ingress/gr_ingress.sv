@@ -148,9 +148,12 @@ module gr_ingress #(
   logic [GR_HDR_BITS-1:0] hdr_raw_q;
   vc_t                    in_vc_q;
 
+  // A one-beat cell carries a zero upper half, so the cell RAM's check bits
+  // are computed over defined data.
   always_ff @(posedge clk) begin
     if (accept && !half_q) begin
       lo_q <= rx_beat.data;
+      hi_q <= '0;
     end
     if (accept && half_q) begin
       hi_q <= rx_beat.data;
