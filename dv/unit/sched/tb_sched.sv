@@ -168,6 +168,7 @@ module tb;
           unreserved[i][o][v].delete();
           head_done[i][o][v]     = 0;
           waiting_since[i][o][v] = -1;
+          wait_origin[i][o][v]   = -1;
           late[i][o][v]          = 1'b0;
         end
       end
@@ -198,9 +199,11 @@ module tb;
     for (int p = 0; p < P; p++) begin
       disabled_at[p] = 0;
       quiet_port[p]  = 1'b0;
+      out_cells[p]   = 0;
     end
     strict_last     = 0;
     max_wait        = 0;
+    max_wait_cells  = 0;
     cells_announced = 0;
     cells_dequeued  = 0;
     latency_seen    = -1;
@@ -310,12 +313,30 @@ module tb;
         return 1'b0;
       end
     end
-    if ((head_done[i][o][v] == 0) && !ob_fence[o][v] && !model_room(
-            o, v, iterations_now() + 1
-        )) begin
-      return 1'b0;
+    for (int j = 0; j < VPC; j++) begin
+      int w;
+      w = c * VPC + j;
+      if (((w == v) || (announced[i][o][w].size() != 0)) && (head_done[i][o][w] == 0) &&
+          !ob_fence[o][w] && !model_room(
+              o, w, iterations_now() + 1
+          )) begin
+        return 1'b0;
+      end
     end
     return 1'b1;
+  endfunction
+
+  // The same bound counted in first-iteration accepts at the output:
+  //   VPC * P * (1 + sum of the quanta of the other non-strict classes)
+  // With one iteration every match is a first-iteration accept, so it is the number of
+  // cells the output sends while the VOQ waits.
+  longint out_cells[P];
+  longint max_wait_cells;
+  longint wait_origin[P][P][V];
+  longint wait_cells_start[P][P][V];
+
+  function automatic longint accept_bound(int c);
+    return (wait_bound(c) - iterations_now() - 2) / (2 * P);
   endfunction
 
   // ADMISSION RULE
@@ -391,6 +412,7 @@ module tb;
           continue;
         end
         taken[o]++;
+        out_cells[o]++;
         if (taken[o] > 1) begin
           error(CHK_MATCH, $sformatf("output %0d matched to two inputs", o));
         end
@@ -519,6 +541,30 @@ module tb;
           if ((waiting_since[i][o][v] >= 0) && !bound_applies(i, o, v)) begin
             waiting_since[i][o][v] = cycle;
           end
+          if (waiting_since[i][o][v] != wait_origin[i][o][v]) begin
+            wait_origin[i][o][v]      = waiting_since[i][o][v];
+            wait_cells_start[i][o][v] = out_cells[o];
+          end
+          if ((waiting_since[i][o][v] >= 0) && (iterations_now() == 1) && !late[i][o][v] &&
+              (out_cells[o] - wait_cells_start[i][o][v] > accept_bound(
+                  vc_class(v)
+              ) + 1)) begin
+            late[i][o][v] = 1'b1;
+            error(CHK_PROGRESS, $sformatf(
+                  "VOQ %0d -> %0d VC %0d waited while its output sent %0d cells, bound %0d",
+                  i,
+                  o,
+                  v,
+                  out_cells[o] - wait_cells_start[i][o][v],
+                  accept_bound(
+                      vc_class(v)
+                  ) + 1
+                  ));
+          end
+          if ((waiting_since[i][o][v] >= 0) &&
+              (out_cells[o] - wait_cells_start[i][o][v] > max_wait_cells)) begin
+            max_wait_cells = out_cells[o] - wait_cells_start[i][o][v];
+          end
           if (waiting_since[i][o][v] >= 0) begin
             longint wait_slots;
             wait_slots = (cycle - waiting_since[i][o][v]) / 2;
@@ -605,7 +651,8 @@ module tb;
     for (int k = 0; k < CHK_NUM; k++) begin
       verdict(check_names[k], errors[k] == 0);
     end
-    $display("test %s: %0d cells, longest wait %0d slots", test_name, cells_dequeued, max_wait);
+    $display("test %s: %0d cells, longest wait %0d slots and %0d cells of its output", test_name,
+             cells_dequeued, max_wait, max_wait_cells);
   endtask
 
   function automatic int random_size();
