@@ -274,6 +274,15 @@ Tests
        never delivered, later ones are FENCED, other VOQs deliver, and a
        disable clears the fence. A fenced output VC drops its later
        packets as FENCED while other VCs deliver.
+   * - ``races``
+     - A write and a read of one address presented in the same cycle: in
+       the first cycle after each of four resets (a table entry, a
+       register, the intermediate-group list, a threshold), while running,
+       and straight after a ``SWAP``. Two writes to one endpoint entry
+       before a swap.
+     - Both answered, the read returns the written value, table accesses
+       held until initialization and the swap end. A packet routes by the
+       later write.
 
 The testbench drives ``rst_n`` high at time 0 and low one time unit later,
 so the asynchronous reset sees an edge before the first clock edge. The
@@ -438,6 +447,9 @@ Limits
   choice.
 - Counter 7 of ``STATS`` (cycles a VC waits for credits) depends on egress
   timing and is not checked against a count.
+- A drop meeting a write of 1 to its ``IRQ_STATUS`` bit, and an error meeting
+  a write to ``ECC_COUNT``, cannot be placed in one cycle from the ports and
+  are not tested.
 - ``ecc`` turns scrubbing off, so that each error is found by the traffic
   read, whose queue is known. Single errors in the pointer RAMs and errors
   in free-list entries are not injected.

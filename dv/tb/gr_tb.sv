@@ -2303,6 +2303,94 @@ module gr_tb #(
     check_counters(1);
   endtask
 
+  // REGISTER ACCESS RACES
+  // A write and a read presented in the same cycle: the write goes first and the read returns its value
+  task automatic same_cycle_access(input int address, input logic [31:0] data, output logic [31:0] read_value,
+                                   output bit answered);
+    bit write_done;
+    bit read_done;
+    longint start;
+    model.table_write(address, data);
+    s_axil_awvalid <= 1'b1;
+    s_axil_awaddr <= ADDR_W'(address);
+    s_axil_wvalid <= 1'b1;
+    s_axil_wdata <= data;
+    s_axil_wstrb <= 4'hF;
+    s_axil_bready <= 1'b1;
+    s_axil_arvalid <= 1'b1;
+    s_axil_araddr <= ADDR_W'(address);
+    s_axil_rready <= 1'b1;
+    write_done = 0;
+    read_done = 0;
+    read_value = 'x;
+    start = cycle;
+    while (!(write_done && read_done) && cycle - start < AXI_TIMEOUT) begin
+      @(posedge clk);
+      if (s_axil_awvalid && s_axil_awready === 1'b1) s_axil_awvalid <= 1'b0;
+      if (s_axil_wvalid && s_axil_wready === 1'b1) s_axil_wvalid <= 1'b0;
+      if (s_axil_arvalid && s_axil_arready === 1'b1) s_axil_arvalid <= 1'b0;
+      if (s_axil_bvalid === 1'b1 && !write_done) begin
+        write_done = 1;
+        s_axil_bready <= 1'b0;
+        gr_tb_log::check(s_axil_bresp === RESP_OKAY, $sformatf("write 0x%04h meeting a read not OKAY", address));
+      end
+      if (s_axil_rvalid === 1'b1 && !read_done) begin
+        read_done = 1;
+        read_value = s_axil_rdata;
+        s_axil_rready <= 1'b0;
+      end
+    end
+    clear_bus();
+    answered = write_done && read_done;
+    gr_tb_log::progress();
+  endtask
+
+  task automatic check_same_cycle(input int address, input logic [31:0] data, input logic [31:0] mask,
+                                  input string when);
+    logic [31:0] value;
+    bit answered;
+    same_cycle_access(address, data, value, answered);
+    gr_tb_log::check(answered, $sformatf("%s: write and read of 0x%04h not both answered", when, address));
+    gr_tb_log::check((value & mask) === (data & mask),
+                     $sformatf("%s: read of 0x%04h meeting a write returned %h, written %h", when, address, value,
+                               data));
+  endtask
+
+  task automatic test_races();
+    int addresses[4];
+    logic [31:0] values[4];
+    logic [31:0] masks[4];
+    addresses = '{REG_GROUP_TABLE + 4 * 77, REG_CLASS_STRICT, REG_UGAL_LIST + 4 * 200, REG_ECN_THRESHOLD + 8};
+    values = '{32'h8000_0304, 32'h0000_0006, 32'h0000_0091, 32'h0000_0155};
+    masks = '{32'h8000_FFFF, 32'h0000_000F, 32'h0000_00FF, 32'h0000_03FF};
+
+    // an access in the first cycle after each reset, table windows held until initialization ends
+    for (int round = 0; round < 4; round++) begin
+      apply_reset(8 + 3 * round);
+      check_same_cycle(addresses[round], values[round], masks[round], $sformatf("reset %0d", round));
+      in_reset_check = 0;
+      wait_init();
+    end
+
+    // after initialization, a register and a table entry
+    bring_up(0, 0);
+    check_same_cycle(REG_ECN_THRESHOLD + 4, 32'h0000_0222, 32'h3FF, "running");
+    check_same_cycle(REG_SWITCH_TABLE + 4 * 3, 32'h8000_0002, 32'h8000_00FF, "running");
+
+    // a table write and read held while a swap copies the banks, then two writes to one entry before a swap
+    axil_write(REG_SWAP, 32'h1);
+    check_same_cycle(REG_ENDPOINT_TABLE + 4 * 9, 32'h8000_0003, 32'h8000_00FF, "swap busy");
+    axil_write(REG_ENDPOINT_TABLE + 4 * 10, 32'h8000_0001);
+    axil_write(REG_ENDPOINT_TABLE + 4 * 10, 32'h8000_0006);
+    swap_tables();
+    wait_cycles(50);
+    send(make_packet(0, 0, to_port(10, 0, 64), 64));
+    drain(5000);
+    gr_tb_log::check(sb.delivered == 1 && sb.arrived[0].out_port == 6,
+                     $sformatf("the later of two writes before a swap did not route: %0d delivered", sb.delivered));
+    check_counters(1);
+  endtask
+
 `ifdef GR_TB_INJECT
   // MEMORY ERROR INJECTION
   // Requests are served by the generate block of the port at the next clock edge, because the RAM arrays can
@@ -2658,6 +2746,7 @@ module gr_tb #(
       "stats": test_stats();
       "disable": test_disable();
       "ecc": test_ecc();
+      "races": test_races();
       default: gr_tb_log::fail($sformatf("unknown test %s", test_name));
     endcase
     finish_run();
