@@ -7,8 +7,13 @@ in a reassembly context. When a packet's last cell arrives, its chain is
 spliced whole onto the packet queue of its output VC, where the egress finds it
 through ``head[v]`` and reads it cell by cell with ``rd``. A packet with a
 poisoned cell goes to a drop queue instead, and a walker returns its cells to
-the free list. Every cell that leaves the buffer, read or dropped, is reported
-to the scheduler on ``ob_free``.
+the free list. Every cell the scheduler admitted is reported back to it on
+``ob_free``, whether it was read, dropped or flushed.
+
+The unit also decides ECN marks, keeps the fences of its VC queues after
+uncorrectable pointer errors, flushes the contexts of a disabled input,
+reinitializes itself when its own port is disabled, and reports drops, marks
+and memory errors.
 
 Ports
 -----
@@ -24,7 +29,7 @@ Ports
      - cell beats from the crossbar, at most one cell per slot
    * - ``ob_free``
      - out
-     - one record per returned cell (``count`` = 1), at most one per cycle
+     - cells returned for one VC, at most one record per cycle
    * - ``depth``
      - out
      - occupancy quantized to 4 bits, registered
@@ -36,10 +41,28 @@ Ports
      - egress read of the next cell of a VC, and the two beats it returns
    * - ``init_done``
      - out
-     - reassembly contexts cleared, cells may arrive
+     - every RAM wrapper has cleared its words, cells may arrive
    * - ``port_index``
      - in
-     - not used, because cells carry no destination
+     - tells a flush of the own port from a flush of another input
+   * - ``cfg``
+     - in
+     - ``ecn_threshold``, ``scrub_enable`` and ``scrub_interval`` are read
+   * - ``fl_cmd``, ``fl_busy``
+     - in, out
+     - flush command and its busy flag
+   * - ``fence[VCS]``
+     - out
+     - VC queue fenced after an uncorrectable pointer error
+   * - ``drop``
+     - out
+     - one record per dropped packet (POISON, FENCED, FLUSH), registered
+   * - ``mark``
+     - out
+     - one record per marked packet (class, bytes), registered
+   * - ``ecc``
+     - out
+     - corrected and uncorrectable errors per kind (cell, pointer), registered
 
 Structures
 ----------
@@ -51,20 +74,20 @@ Structures
      - Where
      - Contents
    * - cell RAM
-     - ``gr_ram_sp``, ``obuf_cells`` words
+     - ``u_cell_ram``, ``gr_ram_sp``, ``obuf_cells`` words
      - both beats and the cell sideband (1,064 bits at full size)
    * - link RAM
-     - ``gr_ram_1r1w``, ``obuf_cells`` words
-     - next cell of the same packet
+     - ``u_link_ram``, ``gr_ram_1r1w``, ``obuf_cells`` words
+     - word ``a`` holds the address of the cell after the cell at ``a``
    * - context RAM
-     - ``gr_ram_1r1w``, ``ports x VCS`` words
-     - poison, cell count, head and tail of the chain being assembled
+     - ``u_context_ram``, ``gr_ram_1r1w``, ``ports x VCS`` words
+     - poison, ECT, packet cell count, cells arrived, head and tail
    * - free FIFO RAM
      - ``gr_ram_1r1w`` in ``gr_obuf_free``
      - returned cells, behind a bump pointer over cells never used
    * - packet info RAM
      - ``gr_ram_1r1w`` in ``gr_obuf_queues``
-     - cells, bytes and VC of a queued packet, indexed by its first cell
+     - cells, bytes, VC and ECN mark of a queued packet, by its first cell
    * - next packet RAM
      - ``gr_ram_1r1w`` in ``gr_obuf_queues``
      - first cell of the packet behind it in the same queue
@@ -72,13 +95,14 @@ Structures
      - flops, 13 queues (12 VCs and the drop queue)
      - the first two packets of each queue, fetch pointer, tail, count
 
-A packet is named by its first cell, so the packet RAMs need no allocator of
-their own. The first two packets of every queue sit in flops, which lets
-``head[v]`` move to the second packet in the cycle after the first ``rd`` of a
-packet. Packets behind the front are linked in the next packet RAM, and a
-round-robin arbiter refills one front per cycle from the packet RAMs. A splice
-goes straight into the front when nothing is linked behind it and the front
-has room.
+Every RAM is protected by SECDED in its wrapper. The four pointer RAMs other
+than the context RAM are scrubbed. A packet is named by its first cell, so the
+packet RAMs need no allocator of their own. The first two packets of every
+queue sit in flops, which lets ``head[v]`` move to the second packet in the
+cycle after the first ``rd`` of a packet. Packets behind the front are linked
+in the next packet RAM, and a round-robin arbiter refills one front per cycle
+from the packet RAMs. A splice goes straight into the front when nothing is
+linked behind it and the front has room.
 
 Arrival pipeline
 ----------------
@@ -94,9 +118,9 @@ has no slot phase of its own, so a can be either phase.
    * - a
      - beat 0 is captured and its context (``src * VCS + vc``) is read
    * - a+1
-     - beat 1 arrives, a free cell is taken, the context is written back (count
-       cleared on the last cell), the cell is linked behind the old tail, and the
-       whole cell is placed in ``pend_q``
+     - beat 1 arrives, a free cell is taken, the context is written back (cleared
+       on the last cell), the cell is linked behind the old tail, the whole cell
+       is placed in ``pend_q``, and a last cell's ECN mark is decided
    * - a+2
      - ``pend_q`` is written to the cell RAM (a+3 if a read holds the port), and a
        last cell's packet is spliced onto its queue. A packet spliced onto an
@@ -105,14 +129,15 @@ has no slot phase of its own, so a can be either phase.
      - ``head[v]`` shows the packet from the front if it is first in its queue
 
 A cell's context is written in a+1 and the next cell of any context is read no
-earlier than a+2, so the context RAM needs no bypass.
+earlier than a+2, so the context RAM needs no bypass. A cell for a fenced VC,
+or one whose context word is uncorrectable, is not stored: it takes no cell and
+no link, and only its context count moves on.
 
-A packet that lands on an empty queue (nothing in the front and nothing
-linked) is shown in a+2, a cycle before it is in the front. An ``rd`` in a+2
-starts it from the splice register, and the splice is then not written to the
-front. The cell RAM read for that ``rd`` is in a+3. The last cell's write can
-be held to a+3 only by a read in a+2, which would need an ``rd`` in a+1, so
-the cell is always written before it is read.
+A packet that lands on an empty queue is shown in a+2, a cycle before it is in
+the front. An ``rd`` in a+2 starts it from the splice register, and the splice
+is then not written to the front. The cell RAM read for that ``rd`` is in a+3.
+The last cell's write can be held to a+3 only by a read in a+2, which would
+need an ``rd`` in a+1, so the cell is always written before it is read.
 
 Read pipeline
 -------------
@@ -123,20 +148,29 @@ Read pipeline
    * - Cycle
      - Step
    * - t
-     - ``rd`` for VC v, the cell address is taken from the started packet's read
-       pointer or from the head packet, and the link RAM is read for the next cell
+     - ``rd`` for VC v, the cell address is taken from the head packet, from the
+       started packet's read pointer, or from the link RAM output when the link
+       was read in t-1
    * - t+1
-     - cell RAM read, read pointer updated from the link RAM, cell returned to the
-       free list and on ``ob_free``
+     - cell RAM read, link RAM read for the next cell of the packet, cell
+       returned to the free list and reported on ``ob_free``
    * - t+2
-     - RAM output valid
+     - RAM outputs valid, read pointer updated
    * - t+3
      - beat 0 on ``rd_beat``
    * - t+4
      - beat 1 on ``rd_beat`` (the RAM output holds, because the next read is in
        t+3 at the earliest and lands at the end of it)
 
-``rd_beat`` carries the stored sideband with ``mark`` cleared.
+The link is read a cycle after ``rd`` so that the link RAM is never read on two
+cycles in a row (see below). An ``rd`` in t+2 on the same VC takes the address
+straight from the link RAM output.
+
+``rd_beat`` carries the stored sideband. ``sb.mark`` is set on both beats of a
+marked packet's first cell and clear elsewhere. ``sb.poison`` is set when the
+cell arrived poisoned or its cell RAM word is uncorrectable, so the egress ends
+the packet with ``err``. An ``rd`` on a fenced VC returns filler: zero data,
+``sb.poison`` set, ``sb.first`` clear and ``sb.last`` on the packet's last cell.
 
 RAM port use per cycle
 ----------------------
@@ -151,14 +185,14 @@ RAM port use per cycle
      - ``pend_q`` in any cycle without a read
      - the cycle after ``rd``
    * - link
-     - beat-1 cycle of a cell that is not first
-     - ``rd`` cycle, otherwise the drop walker
+     - beat-1 cycle of a stored cell that is not first
+     - the cycle after ``rd``, otherwise the drop walker
    * - context
-     - beat-1 cycle, or the initialization walk
-     - beat-0 cycle
+     - beat-1 cycle, flush walk, clear walk
+     - beat-0 cycle, otherwise the flush walk
    * - free FIFO
      - cycle after a return, unless the return is handed straight to allocation
-     - refill of the allocation register
+     - refill of the allocation registers
    * - packet info
      - splice behind the front
      - front refill
@@ -166,62 +200,182 @@ RAM port use per cycle
      - splice behind a linked packet
      - front refill
 
-Each RAM sees at most one write and one read per cycle. ``rd`` is never issued
-on two consecutive cycles, because each one returns two beats, so every pair of
-cycles has one cell RAM cycle free for the write and at most one cell waits in
-``pend_q``.
+A scrubbed RAM needs a cycle without an owner read at least once per
+``scrub_interval`` cycles, or it raises ``scrub_hold`` and the owner must not
+read in the next cycle. We keep the link and free FIFO RAMs from ever being
+read on two cycles in a row, so their scrubbers always find a cycle and the
+hold never rises (an assertion checks it). The walker steps only when neither
+the previous cycle read the link RAM nor the present ``rd`` will read it next
+cycle, so it frees at most one cell every two cycles. The packet RAMs obey the
+hold by skipping a refill. The context RAM is not scrubbed, because the flush
+walk reads it between arrival reads and an arrival read cannot wait. Every
+context in use is rewritten on each of its cells.
 
 Free list and allocation
 ------------------------
 
-Allocation reads from a one-entry register, refilled in the cycle it is taken
-from the bump pointer, then from the FIFO RAM. When the list is empty, a
-returned cell is put straight into the register, because the scheduler can
+Two addresses are kept ready in registers, refilled from the bump pointer,
+then from the FIFO RAM. A cell arriving every slot always finds one, even when
+a FIFO entry comes back uncorrectable and is dropped. When the list is empty,
+a returned cell is put straight into the registers, because the scheduler can
 admit a cell on the cycle it sees the return on ``ob_free``.
 
-Poisoned packets
-----------------
+Admission accounting
+--------------------
 
-A packet with ``sb.poison`` on any beat of any cell is spliced onto the drop
-queue, and ``drop_pulse`` is raised for one cycle for the statistics unit. The
-walker takes packets from the drop queue and returns one cell per cycle,
-following the link RAM in cycles where ``rd`` does not need it. The scheduler
-sees each dropped cell on ``ob_free`` as it returns, so its admission count
-never runs ahead of the cells that are really free.
+The scheduler decides admission from its own count per VC: the whole cell
+count of each admitted packet, less the cells returned on ``ob_free``. The unit
+keeps the matching count in ``held_count[v]``:
+
+- it rises by ``sb.pkt_cells`` at the edge that ends the beat-1 cycle of a
+  packet's first cell (cycle a+1), whether the cell is stored or not;
+- it falls by ``ob_free.count`` at the edge that ends the cycle ``ob_free``
+  is valid, the same edge at which the scheduler subtracts it.
+
+So ``held_count[v]`` equals the scheduler's count less the packets of VC v
+admitted whose first cell has not yet arrived. Both are cleared when the port
+is reinitialized.
+
+``ob_free`` carries three kinds of record. A read, walked or filler cell gives
+a record of count 1 in the cycle after, in step with the free list. Cells that
+never took a cell here, or left use with a fence, are queued per VC and sent
+in cycles without such a record, up to a largest packet per record, lowest VC
+first.
+
+A cell that leaves use (fenced, or lost from the free list) is charged to
+admission by withholding one later return of an unfenced VC. That VC's count
+then stays higher by the charge until the port is reinitialized, and the
+scheduler never admits into a cell that is gone. Fenced VCs are skipped
+because the scheduler stops counting them.
+
+ECN
+---
+
+A packet is marked when its last cell arrives (cycle a+1) if its ECT bit is set
+(beat 0 of its first cell, byte 3 bit 5, held in the context) and the cells of
+its VC held here, this cell included, exceed ``cfg.ecn_threshold`` of its
+class. The count covers cells in reassembly and queued cells not yet read, and
+excludes cells on the drop queue. The mark travels with the packet through the
+queue to its first cell on ``rd_beat``, and a splice onto a VC queue reports it
+on ``mark`` one cycle later.
+
+Drops
+-----
+
+Each dropped packet gives one ``drop`` record, with the class of its VC:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cause
+     - When
+   * - POISON
+     - a packet with ``sb.poison`` on any beat is spliced, or a flushed context
+       had already taken a poisoned cell
+   * - FENCED
+     - a packet completes or is flushed while its VC is fenced, or it was queued
+       on a VC queue when the fence was set
+   * - FLUSH
+     - a clean context of a disabled input is flushed
+
+A splice gives its record at once. Packets emptied from a fenced queue are
+counted per VC and reported one per cycle in the cycles between. A packet
+started by the egress when its VC is fenced is not counted here, because the
+egress ends it with ``err`` and counts it.
+
+Flush
+-----
+
+``fl_cmd`` is valid for one cycle, and ``fl_busy`` rises in the next cycle.
+
+For another input p, the flush walk reads the 12 contexts of input p, one
+every two cycles in cycles without an arrival read, and clears each. A context
+with cells is spliced onto the drop queue with the cells that arrived, and the
+walker frees them. Its packet is reported on ``ob_free`` as a whole, the walked
+cells one at a time and the cells that never arrived in one record. Input p
+must have stopped sending before the command, which the scheduler's drain
+guarantees and an assertion checks. ``fl_busy`` falls when the walk is done
+and the drop queue, walker and pending returns are empty.
+
+For the own port, every structure is cleared at the command edge: free list,
+queues, fronts, walker, read state, fences, counts, pending returns and
+reports. A clear walk then writes every context to zero, one per cycle
+(768 cycles at full size), and ``fl_busy`` falls when it ends. Nothing is
+counted and nothing is reported on ``ob_free``, because the scheduler clears its
+own counts. No cell and no ``rd`` may come while this runs.
+
+Memory errors and fences
+------------------------
+
+Single-bit errors are corrected by the wrappers and only counted. The effect of
+an uncorrectable word depends on where it is read.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Word
+     - Effect
+   * - cell RAM, read for the egress
+     - both beats leave with ``sb.poison``
+   * - link RAM, read for an ``rd`` of VC v
+     - VC v is fenced, the rest of the packet is filler
+   * - link RAM, read by the walker
+     - the rest of that packet leaves use and is reported
+   * - context RAM, read for an arrival or the flush walk
+     - the VC is fenced
+   * - packet RAMs, front refill of VC queue v
+     - VC v is fenced
+   * - packet RAMs, front refill of the drop queue
+     - the linked part of the drop queue leaves use and is reported per VC
+   * - free FIFO RAM
+     - the cell leaves use
+   * - any scrubbed RAM, found by the scrubber
+     - only counted
+
+A fence of VC v moves every stored cell of VC v (in reassembly and queued) out
+of use at once, empties the VC queue, and queues the returns of its unstarted
+packets. Later cells for VC v are not stored. Each such packet is reported on
+``ob_free`` and dropped (FENCED) when its last cell arrives. ``fence[v]`` holds
+until the port is reinitialized, and a reinitialization in the same cycle as a
+new error wins.
+
+Every error found in a cycle is ORed per kind into ``ecc`` in the next cycle,
+so two errors of one kind in one cycle count once.
 
 Depth
 -----
 
 ``depth`` is ``obuf_cells`` minus the free count, times 16, shifted right by
 the address width, and saturated at 15. The occupancy includes cells in
-reassembly, queued, and waiting to be walked. ``obuf_cells`` must be a power of
-two, which elaboration checks.
+reassembly, queued, waiting to be walked, and out of use. ``obuf_cells`` must
+be a power of two, which elaboration checks.
 
 Initialization
 --------------
 
-After reset a walk writes every context with a zero count, one per cycle. This
-takes ``ports x VCS`` cycles (768 at full size), and ``init_done`` rises at its
-end. Cells must not arrive before that. The other RAMs are read only at words
-written since reset.
+After reset the wrappers clear their words (the context RAM 768 cycles at full
+size, the others 512), and ``init_done`` rises in the cycle after the last of
+them is done. Cells must not arrive before that.
 
 Invariants
 ----------
 
-Every cell is counted in exactly one of five counters, and an assertion
-checks in every cycle that
+Every cell is counted in exactly one place, and an assertion checks in every
+cycle that
 
-free + reassembly + queued + being dropped + being returned = ``obuf_cells``
+free + reassembly + queued + being dropped + being returned + out of use = ``obuf_cells``
 
 where "being returned" is the one-cycle register between a read or walk step
-and the free FIFO. The scheduler adds its own reserved-not-arrived term.
+and the free list. Reassembly, queued and dropping cells are counted per VC.
 
-Other assertions cover the arrival order of beats, a free cell for every
+Other assertions cover the arrival order of beats, a free cell for every stored
 arrival, the first flag against the context count, the packet cell count at the
-last cell, ``rd`` spacing, a ``rd`` that starts a packet only when one is
-shown, known link words on every pointer that is followed, the front depth and
-refill of every queue, the free list count against the bump pointer and FIFO,
-and known control outputs.
+last cell, ``rd`` spacing, a ``rd`` that starts a packet only when one is shown
+and never on a fenced VC, known link words on every pointer that is followed,
+link RAM reads never on consecutive cycles, scrub holds that never rise, a
+return never above ``held_count``, quiet inputs during a reinitialization and
+from a flushed input, the front depth and refill of every queue, the free list
+count against the bump pointer, FIFO and registers, and known control outputs.
 
 Contract decisions
 ------------------
@@ -229,70 +383,83 @@ Contract decisions
 - ``head[v]`` is never stale. It can be invalid for a cycle or two after a
   packet starts when the second packet of the queue is still being fetched
   from the packet RAMs.
-- ``ob_free`` returns cells one at a time. This keeps the report in step with
-  the free list.
+- Read and walked cells are returned one at a time, in step with the free
+  list. Cells that never took a cell here are returned in larger records.
 - The unit does not keep a slot phase flop. Cells and reads are accepted at
   either phase, and the assertions check the spacing instead.
+- A context word found uncorrectable by the flush walk fences its VC. Its
+  packet's cell count is unknown, so its cells are not returned and stay in
+  the VC's admission count until the port is reinitialized.
 
 Verification
 ------------
 
-The unit testbench (``dv/unit/obuf``) has its own model of reassembly and VC
-queues. It interleaves cells from all inputs and VCs cell by cell, in order
-per (input, VC), admits a packet only when the buffer has room for all its
-cells, and frees room on ``ob_free`` in the cycle it is seen. An egress model
-reads with random gaps at either phase and switches between VCs. The
-testbench checks every beat on ``rd_beat`` (data, sideband, beat index and
-timing), ``head[]`` against the model in every cycle, a bound on how long a
-whole packet may wait to appear on ``head[]``, the exact ``depth`` value,
-per-VC and total return counts, and the drop count. The egress model may
-read in the cycle a packet is shown, and the run fails if no packet was started
-in its splice cycle. A watchdog fails the run when work is pending and no cell
-has moved for 20,000 cycles. The phases are:
+The unit testbench (``dv/unit/obuf``) has its own model of reassembly, VC
+queues, the scheduler's admission count and the ECN rule. It interleaves cells
+from all inputs and VCs cell by cell, in order per (input, VC), admits a
+packet only when the buffer has room for all its cells, and frees room on
+``ob_free`` in the cycle it is seen. An egress model reads with random gaps at
+either phase and switches between VCs. In every cycle it checks
+``held_count`` against the model, and every beat on ``rd_beat`` (data,
+sideband, mark, beat index and timing), ``head[]``, a bound on how long a whole
+packet may wait to appear on ``head[]``, and the exact ``depth``. Each phase
+ends with every admitted cell returned once per VC, drops per cause, and mark
+reports per class against the marked first cells read.
+
+The model knows a VC's cell count at each last cell only within a window,
+because poisoned packets leave the count at their splice. It expects a mark
+where the low end is above the threshold and no mark where the high end is at
+or below it.
+
+The phases are:
 
 - mixed sizes with 10 % of packets poisoned,
 - back-to-back single-cell packets with an eager egress,
 - interleaved largest packets from every input,
 - half of the packets poisoned,
 - a slow egress that keeps the buffer near full,
-- single-cell packets with a very slow egress, which fills every cell,
+- single-cell packets with a very slow egress, which fills every cell, and the
+  cell freed by each read is admitted again as soon as it is returned,
+- ECN threshold 6 with the egress stopped: six single cells unmarked, six
+  marked, and packets with ECT clear never marked,
+- one VC at alpha 8 and at alpha 1/8 under the scheduler's admission rule
+  (reserve and dynamic threshold, from the specification), with the egress
+  stopped until admission stops, so the VC fills in the slot its last packet
+  is admitted; the count must stay within the threshold bound, every admitted
+  cell must have arrived in whole, and the free count must match,
+- two flipped bits in a queued cell (poison on that cell) and one in another
+  (corrected data),
+- one flipped bit in an idle link word, rewritten by the scrubber,
+- flushes of inputs 2 and 0 with several of their packets part way in, while
+  the other inputs keep sending,
+- two flipped bits in a free FIFO entry: the cell leaves use and traffic goes
+  on,
+- reinitialization with cells queued and packets part way in,
+- two flipped bits in the link word of a queued packet's first cell: the VC is
+  fenced, the rest of that packet is filler, the three packets behind it are
+  dropped, later packets for the VC are dropped, and other VCs' returns carry
+  the charge for the cells out of use,
+- reinitialization, which clears the fence, and a fresh run,
 - a reset in mid-traffic, followed by a fresh run.
 
 .. list-table::
    :header-rows: 1
 
-   * - Config
+   * - Test
+     - Config
      - Seed
-     - Simulator
-     - Verilator
-   * - R8
+     - Result
+   * - ``obuf_r8``
+     - R8
      - 1
-     - 3,870,445 passed, 0 failed
-     - 3,785,650 passed, 0 failed
-   * - R8
-     - 2, 3
-     - 3,795,617 and 3,786,325 passed, 0 failed
-     - not run
-   * - FULL
+     - 10,497,601 passed, 0 failed
+   * - ``obuf_full``
+     - FULL
      - 1
-     - 5,062,375 passed, 0 failed
-     - 5,294,894 passed, 0 failed
-   * - FULL
-     - 2, 3
-     - 5,154,579 and 5,070,564 passed, 0 failed
-     - not run
+     - 16,537,473 passed, 0 failed
+   * - ``obuf_r8_vl`` (Verilator)
+     - R8
+     - 1
+     - 10,582,249 passed, 0 failed
 
-LAYOUT, R16 and FORMAL pass in the simulator with seed 1. The two simulators
-draw different random streams from the same seed, so their counts differ.
-
-Not built yet
--------------
-
-- ECN marking. The splice stage is where CE will be set, from a per-VC
-  occupancy counter and the per-class threshold, once the threshold reaches
-  this unit.
-- VC reserve and dynamic-threshold sharing, which live in the scheduler's
-  admission.
-- Port disable flush of the contexts from a disabled input, obuf fences, and
-  SECDED on the RAMs.
-- ``drop_pulse`` is an internal signal until the statistics unit takes it.
+Mutants M020 to M024 are killed by ``obuf_r8``.
