@@ -655,14 +655,17 @@ module gr_ibuf #(
   logic [COUNT_W-1:0] occupied_count;
 
   gr_ibuf_credit #(
-      .CFG  (CFG),
-      .crd_t(crd_t)
+      .CFG      (CFG),
+      .crd_t    (crd_t),
+      .csr_cfg_t(csr_cfg_t)
   ) u_credit (
       .clk           (clk),
       .rst_n         (rst_n),
       .slot_start    (slot_start),
+      .cfg           (cfg),
       .crd_enable    (crd_enable),
       .crd_grant     (crd_grant),
+      .crd_release   (crd_release),
       .take_valid    (ib_cell.valid),
       .take_vc       (ib_cell.in_vc),
       .release_valid (release_valid),

@@ -1,92 +1,145 @@
-// Input buffer credit policy and per arrival VC occupancy.
+// Input buffer credit policy: reserves, the shared pool and per arrival VC occupancy.
 module gr_ibuf_credit #(
     parameter gr_pkg::gr_cfg_t CFG = gr_pkg::GR_CFG_FULL,
     parameter type crd_t = logic,
+    parameter type csr_cfg_t = logic,
     localparam int unsigned VCS = gr_pkg::gr_vcs(CFG),
     localparam int unsigned VC_IDX_W = gr_pkg::gr_clog2(VCS),
     localparam int unsigned COUNT_W = gr_pkg::gr_ibuf_count_w(CFG),
     localparam int unsigned VC_W = gr_pkg::GR_VC_W
 ) (
-    input  logic               clk,
-    input  logic               rst_n,
-    input  logic               slot_start,     // first cycle of a slot
-    input  logic               crd_enable,
-    output crd_t               crd_grant,
-    input  logic               take_valid,     // cell presented, uses a credit
-    input  logic [   VC_W-1:0] take_vc,
-    input  logic               release_valid,  // cell freed after dequeue
-    input  logic [   VC_W-1:0] release_vc,
-    input  logic               recycle_valid,  // deferred or dropped cell freed
-    input  logic [   VC_W-1:0] recycle_vc,
-    output logic [COUNT_W-1:0] free_count,
-    output logic [COUNT_W-1:0] credit_count,
-    output logic [COUNT_W-1:0] occupied_count
+    input  logic                   clk,
+    input  logic                   rst_n,
+    input  logic                   slot_start,     // first cycle of a slot
+    /* verilator lint_off UNUSEDSIGNAL */
+    // Only the input alpha codes of the shared configuration are read.
+    input  csr_cfg_t               cfg,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic                   crd_enable,
+    output crd_t                   crd_grant,
+    input  crd_t                   crd_release,    // unused credits given back by the sender
+    input  logic                   take_valid,     // cell presented, uses a credit
+    input  logic     [   VC_W-1:0] take_vc,
+    input  logic                   release_valid,  // cell freed after dequeue
+    input  logic     [   VC_W-1:0] release_vc,
+    input  logic                   recycle_valid,  // deferred or dropped cell freed
+    input  logic     [   VC_W-1:0] recycle_vc,
+    output logic     [COUNT_W-1:0] free_count,
+    output logic     [COUNT_W-1:0] credit_count,
+    output logic     [COUNT_W-1:0] occupied_count
 );
 
   import gr_pkg::*;
 
   localparam int unsigned CRD_W = GR_CRD_COUNT_W;
   localparam logic [COUNT_W-1:0] RESERVE = COUNT_W'(CFG.vc_reserve);
+  localparam logic [COUNT_W-1:0] POOL = COUNT_W'(CFG.ibuf_cells - VCS * CFG.vc_reserve);
   localparam logic [COUNT_W-1:0] CRD_MAX = COUNT_W'(GR_CRD_MAX);
+  // Shared grants need this many free shared cells in the registered count, which is one
+  // cycle old. Up to three grants a cycle in that cycle and the current one can never
+  // take the pool below zero.
+  localparam logic [COUNT_W-1:0] SHARED_MARGIN = COUNT_W'(6);
+  localparam int unsigned SCALED_W = COUNT_W + 8;  // alpha scaled by 8, codes up to 7
+
+  if (CFG.ibuf_cells < VCS * CFG.vc_reserve + 6) begin : g_pool_check
+    $error("gr_ibuf_credit: the shared pool is smaller than its grant margin");
+  end
 
   // PER VC STATE
-  logic [     VCS-1:0][COUNT_W-1:0] occupied_q;
-  logic [     VCS-1:0][COUNT_W-1:0] outstanding_q;
-  logic [     VCS-1:0][COUNT_W-1:0] room_q;
-  logic [     VCS-1:0]              room_valid;
+  logic [     VCS-1:0][COUNT_W-1:0] occupied_q;  // cells held
+  logic [     VCS-1:0][COUNT_W-1:0] outstanding_q;  // credits at the sender
+  logic [     VCS-1:0][COUNT_W-1:0] owed_q;  // credits decided, not yet sent
+  logic [ COUNT_W-1:0]              free_q;
+  logic [ COUNT_W-1:0]              credit_q;  // outstanding plus owed, all VCs
+  logic [ COUNT_W-1:0]              occupied_total_q;
+  logic [ COUNT_W-1:0]              shared_free_q;
+  logic                             enable_seen_q;
   logic [VC_IDX_W-1:0]              rr_pointer_q;
 
-  // Grant selection
-  logic                             grant_any;
-  /* verilator lint_off UNUSEDSIGNAL */
-  // The grant is used by index.
-  logic [     VCS-1:0]              grant_onehot;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic [VC_IDX_W-1:0]              grant_vc;
-  logic [VC_IDX_W-1:0]              grant_next_pointer;
-  logic                             grant_go;
-  logic [ COUNT_W-1:0]              grant_count;
-  logic [ COUNT_W-1:0]              grant_room;
+  // EVENTS PER VC
+  logic [     VCS-1:0]              taken;
+  logic [     VCS-1:0]              departed;
+  logic [     VCS-1:0]              recycled;
+  logic [     VCS-1:0]              released;
+  logic [     VCS-1:0][COUNT_W-1:0] given_back;
+  logic                             link_rise;
 
-  // Totals
-  logic [ COUNT_W-1:0]              free_q;
-  logic [ COUNT_W-1:0]              credit_q;
-  logic [ COUNT_W-1:0]              occupied_total_q;
-  logic [ COUNT_W-1:0]              released_cells;
-  logic [ COUNT_W-1:0]              voided_cells;
-
-  // ROOM PER VC
-  // The room is registered a cycle ahead of the grant, which only goes out in the
-  // first cycle of a slot, so a grant always sees its own previous grant.
-  logic [     VCS-1:0][COUNT_W-1:0] used;
+  assign link_rise = crd_enable && !enable_seen_q;
 
   always_comb begin
     for (int vc = 0; vc < VCS; vc++) begin
-      used[vc] = occupied_q[vc] + outstanding_q[vc];
+      taken[vc] = take_valid && (take_vc == VC_W'(vc));
+      released[vc] = release_valid && (release_vc == VC_W'(vc));
+      recycled[vc] = recycle_valid && (recycle_vc == VC_W'(vc));
+      departed[vc] = released[vc] || recycled[vc];
+      given_back[vc] = (crd_enable && crd_release.valid && (crd_release.vc == VC_W'(vc))) ?
+          COUNT_W'(crd_release.count) : '0;
     end
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      room_q <= '0;
-    end else begin
-      for (int vc = 0; vc < VCS; vc++) begin
-        room_q[vc] <= (used[vc] < RESERVE) ? RESERVE - used[vc] : '0;
+  // GRANT DECISIONS
+  // Each arrival and each departure of a VC may earn it one credit: always while its
+  // cells, credits and owed credits stay within the reserve, and otherwise while its
+  // shared use is below alpha times the free shared space. A rise of crd_enable tops
+  // every VC up to its reserve.
+  logic [VCS-1:0][COUNT_W-1:0] earned;
+
+  function automatic logic shared_room(logic [COUNT_W-1:0] used, logic [2:0] code,
+                                       logic [COUNT_W-1:0] shared_free);
+    logic [SCALED_W-1:0] use_scaled;
+    logic [SCALED_W-1:0] limit_scaled;
+    use_scaled   = SCALED_W'(used - RESERVE) << 3;
+    limit_scaled = SCALED_W'(shared_free) << code;
+    return (used < RESERVE) || ((shared_free >= SHARED_MARGIN) && (use_scaled < limit_scaled));
+  endfunction
+
+  for (genvar vc = 0; vc < VCS; vc++) begin : g_earn
+    logic [COUNT_W-1:0] used;
+    logic [        2:0] code;
+    logic               first_grant;
+    logic               second_grant;
+
+    assign code = cfg.ibuf_alpha[vc/CFG.vcs_per_class];
+    assign used = occupied_q[vc] + outstanding_q[vc] + owed_q[vc] - COUNT_W'(departed[vc]) -
+        given_back[vc];
+    assign first_grant = (taken[vc] || departed[vc]) && shared_room(used, code, shared_free_q);
+    assign second_grant = taken[vc] && departed[vc] && shared_room(
+        used + COUNT_W'(first_grant), code, shared_free_q
+    );
+
+    always_comb begin
+      if (!crd_enable) begin
+        earned[vc] = '0;
+      end else if (link_rise) begin
+        earned[vc] = (used < RESERVE) ? RESERVE - used : '0;
+      end else begin
+        earned[vc] = COUNT_W'(first_grant) + COUNT_W'(second_grant);
       end
     end
   end
 
+  // GRANT
+  logic [     VCS-1:0] owed_any;
+  logic                grant_any;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // The grant is used by index.
+  logic [     VCS-1:0] grant_onehot;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [VC_IDX_W-1:0] grant_vc;
+  logic [VC_IDX_W-1:0] grant_next_pointer;
+  logic                grant_go;
+  logic [ COUNT_W-1:0] grant_count;
+
   always_comb begin
     for (int vc = 0; vc < VCS; vc++) begin
-      room_valid[vc] = (room_q[vc] != '0);
+      owed_any[vc] = (owed_q[vc] != '0);
     end
   end
 
-  // GRANT
   gr_rr_arb #(
       .N(VCS)
   ) u_grant_arb (
-      .request     (room_valid),
+      .request     (owed_any),
       .pointer     (rr_pointer_q),
       .valid       (grant_any),
       .grant       (grant_onehot),
@@ -94,45 +147,35 @@ module gr_ibuf_credit #(
       .next_pointer(grant_next_pointer)
   );
 
-  always_comb begin
-    grant_room  = room_q[grant_vc];
-    grant_count = grant_room;
-    if (grant_count > CRD_MAX) begin
-      grant_count = CRD_MAX;
-    end
-    if (grant_count > free_q) begin
-      grant_count = free_q;
-    end
-  end
+  assign grant_count = (owed_q[grant_vc] > CRD_MAX) ? CRD_MAX : owed_q[grant_vc];
+  assign grant_go    = slot_start && crd_enable && grant_any;
 
-  assign grant_go = slot_start && crd_enable && grant_any && (free_q != '0);
+  // A grant registered just before crd_enable falls is voided with the rest, so it is
+  // not shown.
+  crd_t grant_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      crd_grant    <= '0;
+      grant_q      <= '0;
       rr_pointer_q <= '0;
     end else begin
-      crd_grant.valid <= grant_go;
-      crd_grant.vc    <= VC_W'(grant_vc);
-      crd_grant.count <= CRD_W'(grant_count);
+      grant_q.valid <= grant_go;
+      grant_q.vc    <= VC_W'(grant_vc);
+      grant_q.count <= CRD_W'(grant_count);
       if (grant_go) begin
         rr_pointer_q <= grant_next_pointer;
       end
     end
   end
 
-  // OCCUPANCY AND OUTSTANDING CREDITS
-  logic [VCS-1:0] taken;
+  assign crd_grant = crd_enable ? grant_q : '0;
+
+  // PER VC UPDATE
   logic [VCS-1:0] granted;
-  logic [VCS-1:0] released;
-  logic [VCS-1:0] recycled;
 
   always_comb begin
     for (int vc = 0; vc < VCS; vc++) begin
-      taken[vc]    = take_valid && (take_vc == VC_W'(vc));
-      granted[vc]  = grant_go && (grant_vc == VC_IDX_W'(vc));
-      released[vc] = release_valid && (release_vc == VC_W'(vc));
-      recycled[vc] = recycle_valid && (recycle_vc == VC_W'(vc));
+      granted[vc] = grant_go && (grant_vc == VC_IDX_W'(vc));
     end
   end
 
@@ -140,22 +183,45 @@ module gr_ibuf_credit #(
     if (!rst_n) begin
       occupied_q    <= '0;
       outstanding_q <= '0;
+      owed_q        <= '0;
+      enable_seen_q <= 1'b0;
     end else begin
+      enable_seen_q <= crd_enable;
       for (int vc = 0; vc < VCS; vc++) begin
-        occupied_q[vc] <= occupied_q[vc] + COUNT_W'(taken[vc]) - COUNT_W'(released[vc])
-            - COUNT_W'(recycled[vc]);
+        occupied_q[vc] <= occupied_q[vc] + COUNT_W'(taken[vc]) - COUNT_W'(departed[vc]);
         if (!crd_enable) begin
           outstanding_q[vc] <= '0;
+          owed_q[vc]        <= '0;
         end else begin
-          outstanding_q[vc] <= outstanding_q[vc] - COUNT_W'(taken[vc])
-              + (granted[vc] ? grant_count : '0);
+          outstanding_q[vc] <= outstanding_q[vc] - COUNT_W'(taken[vc]) - given_back[vc] +
+              (granted[vc] ? grant_count : '0);
+          owed_q[vc] <= owed_q[vc] + earned[vc] - (granted[vc] ? grant_count : '0);
         end
       end
     end
   end
 
   // TOTALS
-  assign released_cells = COUNT_W'(release_valid) + COUNT_W'(recycle_valid);
+  logic [COUNT_W-1:0] departed_cells;
+  logic [COUNT_W-1:0] voided_cells;
+  logic [COUNT_W-1:0] returned_cells;
+  logic [COUNT_W-1:0] earned_cells;
+  logic [COUNT_W-1:0] shared_used;
+
+  always_comb begin
+    returned_cells = '0;
+    earned_cells   = '0;
+    shared_used    = '0;
+    for (int vc = 0; vc < VCS; vc++) begin
+      logic [COUNT_W-1:0] used;
+      used           = occupied_q[vc] + outstanding_q[vc] + owed_q[vc];
+      returned_cells = returned_cells + given_back[vc];
+      earned_cells   = earned_cells + earned[vc];
+      shared_used    = shared_used + ((used > RESERVE) ? used - RESERVE : '0);
+    end
+  end
+
+  assign departed_cells = COUNT_W'(release_valid) + COUNT_W'(recycle_valid);
   assign voided_cells   = crd_enable ? '0 : credit_q - COUNT_W'(take_valid);
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -163,27 +229,43 @@ module gr_ibuf_credit #(
       free_q           <= COUNT_W'(CFG.ibuf_cells);
       credit_q         <= '0;
       occupied_total_q <= '0;
+      shared_free_q    <= POOL;
     end else begin
-      free_q <= free_q + released_cells + voided_cells - (grant_go ? grant_count : '0);
-      credit_q <= crd_enable ? credit_q - COUNT_W'(take_valid) + (grant_go ? grant_count : '0) : '0;
-      occupied_total_q <= occupied_total_q + COUNT_W'(take_valid) - released_cells;
+      free_q <= free_q + departed_cells + voided_cells + returned_cells - earned_cells;
+      credit_q <= crd_enable ? credit_q - COUNT_W'(take_valid) - returned_cells + earned_cells : '0;
+      occupied_total_q <= occupied_total_q + COUNT_W'(take_valid) - departed_cells;
+      shared_free_q <= (shared_used > POOL) ? '0 : POOL - shared_used;
     end
   end
 
-  assign free_count     = free_q;
-  assign credit_count   = credit_q;
+  // Owed credits are reported as free cells, because the sender does not hold them yet.
+  logic [COUNT_W-1:0] owed_total_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      owed_total_q <= '0;
+    end else begin
+      owed_total_q <= crd_enable ? owed_total_q + earned_cells - (grant_go ? grant_count : '0) : '0;
+    end
+  end
+
+  assign free_count     = free_q + owed_total_q;
+  assign credit_count   = credit_q - owed_total_q;
   assign occupied_count = occupied_total_q;
 
   // ASSERTIONS
-  logic [COUNT_W-1:0] outstanding_sum;
+  logic [COUNT_W-1:0] credit_sum;
+  logic [COUNT_W-1:0] owed_sum;
   logic [COUNT_W-1:0] occupied_sum;
 
   always_comb begin
-    outstanding_sum = '0;
-    occupied_sum    = '0;
+    credit_sum   = '0;
+    owed_sum     = '0;
+    occupied_sum = '0;
     for (int vc = 0; vc < VCS; vc++) begin
-      outstanding_sum = outstanding_sum + outstanding_q[vc];
-      occupied_sum    = occupied_sum + occupied_q[vc];
+      credit_sum   = credit_sum + outstanding_q[vc] + owed_q[vc];
+      owed_sum     = owed_sum + owed_q[vc];
+      occupied_sum = occupied_sum + occupied_q[vc];
     end
   end
 
@@ -207,25 +289,44 @@ module gr_ibuf_credit #(
     !(release_valid && recycle_valid && (release_vc == recycle_vc)))
   else $error("gr_ibuf_credit: two releases of one VC in a cycle");
 
+  a_given_back_outstanding :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    crd_release.valid && crd_enable |-> (crd_release.vc < VC_W'(VCS)) &&
+        (COUNT_W'(crd_release.count) + COUNT_W'(taken[crd_release.vc[VC_IDX_W-1:0]]) <=
+         outstanding_q[crd_release.vc[VC_IDX_W-1:0]]))
+  else $error("gr_ibuf_credit: credits given back that were not outstanding");
+
   a_grant_range :
   assert property (@(posedge clk) disable iff (!rst_n)
     crd_grant.valid |-> (crd_grant.count != '0) && (crd_grant.count <= CRD_W'(GR_CRD_MAX)))
   else $error("gr_ibuf_credit: grant count out of range");
 
+  a_free_cover :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ({1'b0, free_q} + {1'b0, departed_cells} + {1'b0, voided_cells} + {1'b0, returned_cells}) >=
+        {1'b0, earned_cells})
+  else $error("gr_ibuf_credit: credits promised beyond the free cells");
+
+  a_capacity :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ({1'b0, free_q} + {1'b0, occupied_total_q} + {1'b0, credit_q}) ==
+        (COUNT_W + 1)'(CFG.ibuf_cells))
+  else $error("gr_ibuf_credit: free + held + owed + outstanding differs from capacity");
+
   a_credit_total :
-  assert property (@(posedge clk) disable iff (!rst_n) outstanding_sum == credit_q)
-  else $error("gr_ibuf_credit: outstanding credits disagree with their total");
+  assert property (@(posedge clk) disable iff (!rst_n) credit_sum == credit_q)
+  else $error("gr_ibuf_credit: outstanding and owed credits disagree with their total");
+
+  a_owed_total :
+  assert property (@(posedge clk) disable iff (!rst_n) owed_sum == owed_total_q)
+  else $error("gr_ibuf_credit: owed credits disagree with their total");
 
   a_occupied_sum :
   assert property (@(posedge clk) disable iff (!rst_n) occupied_sum == occupied_total_q)
   else $error("gr_ibuf_credit: occupancy disagrees with its total");
 
-  // Only the reserve is granted for now, so no VC may hold more than it.
-  for (genvar vc = 0; vc < VCS; vc++) begin : g_reserve
-    a_within_reserve :
-    assert property (@(posedge clk) disable iff (!rst_n)
-      (occupied_q[vc] + outstanding_q[vc]) <= RESERVE)
-    else $error("gr_ibuf_credit: VC %0d above its reserve", vc);
-  end
+  a_pool :
+  assert property (@(posedge clk) disable iff (!rst_n) shared_used <= POOL)
+  else $error("gr_ibuf_credit: shared use above the pool");
 
 endmodule

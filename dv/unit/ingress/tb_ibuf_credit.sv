@@ -1,0 +1,400 @@
+// Unit testbench for gr_ibuf_credit with a link partner across a long credit round trip.
+`include "gr_typedef.svh"
+
+`ifndef TB_CFG
+`define TB_CFG GR_CFG_FULL
+`endif
+
+module tb_ibuf_credit;
+
+  import gr_pkg::*;
+
+  localparam gr_cfg_t CFG = gr_pkg::`TB_CFG;
+  localparam int VCS = gr_vcs(CFG);
+  localparam int VPC = CFG.vcs_per_class;
+  localparam int RESERVE = CFG.vc_reserve;
+  localparam int CAPACITY = CFG.ibuf_cells;
+  localparam int POOL = CAPACITY - VCS * RESERVE;
+  localparam int COUNT_W = gr_ibuf_count_w(CFG);
+  localparam int HALF_TRIP = 128;  // grant to sender, and cell to buffer
+  localparam int STAY = 40;  // cycles a cell spends in the buffer
+  localparam int BUSY_VC = 4;
+  localparam int GRANT_SLACK = GR_CRD_MAX + 6;  // one merged record plus the grant margin
+
+  `GR_TYPEDEF_ALL(CFG)
+
+  // DUT
+  logic                   clk = 1'b0;
+  logic                   rst_n = 1'b0;
+  logic                   slot_start;
+  csr_cfg_t               cfg;
+  logic                   crd_enable;
+  crd_t                   crd_grant;
+  crd_t                   crd_release;
+  logic                   take_valid;
+  logic     [GR_VC_W-1:0] take_vc;
+  logic                   release_valid;
+  logic     [GR_VC_W-1:0] release_vc;
+  logic                   recycle_valid;
+  logic     [GR_VC_W-1:0] recycle_vc;
+  logic     [COUNT_W-1:0] free_count;
+  logic     [COUNT_W-1:0] credit_count;
+  logic     [COUNT_W-1:0] occupied_count;
+
+  always #5 clk = ~clk;
+
+  gr_ibuf_credit #(
+      .CFG      (CFG),
+      .crd_t    (crd_t),
+      .csr_cfg_t(csr_cfg_t)
+  ) u_dut (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .slot_start    (slot_start),
+      .cfg           (cfg),
+      .crd_enable    (crd_enable),
+      .crd_grant     (crd_grant),
+      .crd_release   (crd_release),
+      .take_valid    (take_valid),
+      .take_vc       (take_vc),
+      .release_valid (release_valid),
+      .release_vc    (release_vc),
+      .recycle_valid (recycle_valid),
+      .recycle_vc    (recycle_vc),
+      .free_count    (free_count),
+      .credit_count  (credit_count),
+      .occupied_count(occupied_count)
+  );
+
+  // CHECKS
+  int pass_count = 0;
+  int fail_count = 0;
+
+  function automatic void check(bit condition, string what);
+    if (condition) begin
+      pass_count++;
+    end else begin
+      fail_count++;
+      if (fail_count <= 20) begin
+        $display("FAIL %0t: %s", $time, what);
+      end
+    end
+  endfunction
+
+  // SLOT PHASE
+  logic phase_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      phase_q <= 1'b0;
+    end else begin
+      phase_q <= !phase_q;
+    end
+  end
+
+  assign slot_start = !phase_q;
+
+  // PARTNER AND BUFFER MODEL
+  typedef struct {
+    longint due;
+    int     vc;
+    int     count;
+  } event_t;
+
+  event_t grant_wire            [  $];  // grants on their way to the sender
+  event_t cell_wire             [  $];  // cells on their way to the buffer
+  event_t in_buffer             [  $];  // cells held, in departure order
+  int     sender                [VCS];  // credits the sender holds
+  int     held                  [VCS];  // cells held, seen at the ports
+  int     outstanding           [VCS];  // credits granted and neither used nor given back
+  int     granted               [VCS];  // credits granted since the last link rise
+  int     held_at_rise          [VCS];
+  bit     sending;
+  longint cycle;
+  longint takes;
+  int     departures;
+  int     release_pending_vc;
+  int     release_pending_count;
+
+  function automatic int shared_use(int vc);
+    int used;
+    used = held[vc] + outstanding[vc] - RESERVE;
+    return (used > 0) ? used : 0;
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      take_valid    <= 1'b0;
+      release_valid <= 1'b0;
+      recycle_valid <= 1'b0;
+      crd_release   <= '0;
+    end else begin
+      int total_shared;
+
+      // Events seen at the DUT ports in this cycle
+      if (crd_grant.valid) begin
+        check(crd_enable, "grant while credits are disabled");
+        check(crd_grant.count >= 1 && crd_grant.count <= 16, "grant count out of range");
+        outstanding[crd_grant.vc] += int'(crd_grant.count);
+        granted[crd_grant.vc] += int'(crd_grant.count);
+        grant_wire.push_back('{cycle + HALF_TRIP, int'(crd_grant.vc), int'(crd_grant.count)});
+      end
+      if (take_valid) begin
+        outstanding[take_vc]--;
+        held[take_vc]++;
+        takes++;
+      end
+      if (release_valid) begin
+        held[release_vc]--;
+        departures++;
+      end
+      if (recycle_valid) begin
+        held[recycle_vc]--;
+        departures++;
+      end
+      if (crd_release.valid) begin
+        outstanding[crd_release.vc] -= int'(crd_release.count);
+      end
+      if (!crd_enable) begin
+        for (int vc = 0; vc < VCS; vc++) begin
+          outstanding[vc] = 0;
+        end
+      end
+
+      // The shared rules, checked against what the ports show
+      total_shared = 0;
+      for (int vc = 0; vc < VCS; vc++) begin
+        check(outstanding[vc] >= 0, $sformatf("VC %0d used more credits than granted", vc));
+        total_shared += shared_use(vc);
+      end
+      check(total_shared <= POOL, $sformatf(
+            "shared use %0d above the pool of %0d", total_shared, POOL));
+      for (int vc = 0; vc < VCS; vc++) begin
+        int code;
+        code = int'(cfg.ibuf_alpha[vc/VPC]);
+        check(8 * shared_use(vc) <= ((POOL - total_shared + GRANT_SLACK) << code), $sformatf(
+              "VC %0d shared use %0d above alpha code %0d times %0d free",
+              vc,
+              shared_use(
+                  vc
+              ),
+              code,
+              POOL - total_shared
+              ));
+      end
+
+      // Sender: one cell per slot on the busy VC while it holds a credit
+      while (grant_wire.size() > 0 && grant_wire[0].due <= cycle) begin
+        event_t grant;
+        grant = grant_wire.pop_front();
+        if (crd_enable) begin
+          sender[grant.vc] += grant.count;
+        end
+      end
+      if (sending && crd_enable && !phase_q && sender[BUSY_VC] > 0) begin
+        sender[BUSY_VC]--;
+        cell_wire.push_back('{cycle + HALF_TRIP, BUSY_VC, 1});
+      end
+
+      // Buffer: cells arrive after the trip and leave after their stay, one a cycle
+      take_valid <= 1'b0;
+      if (cell_wire.size() > 0 && cell_wire[0].due <= cycle) begin
+        event_t item;
+        item = cell_wire.pop_front();
+        take_valid <= 1'b1;
+        take_vc    <= GR_VC_W'(item.vc);
+        in_buffer.push_back('{cycle + STAY, item.vc, 1});
+      end
+      release_valid <= 1'b0;
+      recycle_valid <= 1'b0;
+      if (in_buffer.size() > 0 && in_buffer[0].due <= cycle) begin
+        event_t item;
+        item = in_buffer.pop_front();
+        if (departures % 5 == 4) begin
+          recycle_valid <= 1'b1;
+          recycle_vc    <= GR_VC_W'(item.vc);
+        end else begin
+          release_valid <= 1'b1;
+          release_vc    <= GR_VC_W'(item.vc);
+        end
+      end
+
+      // Sender gives back credits when asked to
+      crd_release <= '0;
+      if (release_pending_count > 0) begin
+        int count;
+        count = (release_pending_count > 16) ? 16 : release_pending_count;
+        crd_release.valid <= 1'b1;
+        crd_release.vc    <= GR_VC_W'(release_pending_vc);
+        crd_release.count <= GR_CRD_COUNT_W'(count);
+        sender[release_pending_vc] -= count;
+        release_pending_count -= count;
+      end
+      cycle++;
+    end
+  end
+
+  // SCENARIO STEPS
+  task automatic wait_cycles(int count);
+    repeat (count) @(posedge clk);
+  endtask
+
+  task automatic link_up();
+    @(negedge clk);
+    for (int vc = 0; vc < VCS; vc++) begin
+      granted[vc]      = 0;
+      held_at_rise[vc] = held[vc];
+    end
+    crd_enable = 1'b1;
+  endtask
+
+  task automatic link_down();
+    @(negedge clk);
+    crd_enable = 1'b0;
+    grant_wire.delete();
+    cell_wire.delete();
+    for (int vc = 0; vc < VCS; vc++) begin
+      sender[vc] = 0;
+    end
+  endtask
+
+  // The reserve is granted at each rise, less the cells still held.
+  task automatic check_reserves(string when);
+    for (int vc = 0; vc < VCS; vc++) begin
+      if (vc != BUSY_VC || !sending) begin
+        int want;
+        want = RESERVE - held_at_rise[vc];
+        check(granted[vc] == want && outstanding[vc] + held[vc] == RESERVE, $sformatf(
+              "%s: VC %0d granted %0d and holds %0d credits and %0d cells, want %0d granted",
+              when,
+              vc,
+              granted[vc],
+              outstanding[vc],
+              held[vc],
+              want
+              ));
+      end
+    end
+  endtask
+
+  task automatic measure_rate(string when);
+    longint start;
+    real    rate;
+    wait_cycles(4000);
+    start = takes;
+    wait_cycles(10000);
+    rate = real'(takes - start) / 5000.0;
+    $display("%s: %0.4f cells per slot on VC %0d", when, rate, BUSY_VC);
+    check(rate >= 0.999, $sformatf("%s: %0.4f cells per slot, not line rate", when, rate));
+  endtask
+
+  task automatic drain_and_release();
+    sending = 1'b0;
+    wait_cycles(2 * HALF_TRIP + STAY + 200);
+    check(in_buffer.size() == 0 && cell_wire.size() == 0, "traffic drained");
+    @(negedge clk);
+    release_pending_vc    = BUSY_VC;
+    release_pending_count = sender[BUSY_VC] - RESERVE;
+    check(release_pending_count >= 0, "sender holds at least its reserve after draining");
+    $display("sender gives back %0d credits of VC %0d", release_pending_count, BUSY_VC);
+    wait_cycles(100);
+    check(
+        int'(credit_count) == VCS * RESERVE && int'(occupied_count) == 0 &&
+              int'(free_count) == CAPACITY - VCS * RESERVE,
+        $sformatf(
+        "after the release: %0d credits, %0d held, %0d free",
+        credit_count,
+        occupied_count,
+        free_count
+        ));
+    for (int vc = 0; vc < VCS; vc++) begin
+      check(outstanding[vc] == RESERVE && sender[vc] == RESERVE, $sformatf(
+            "VC %0d holds %0d credits at the buffer and %0d at the sender after the release",
+            vc,
+            outstanding[vc],
+            sender[vc]
+            ));
+    end
+  endtask
+
+  // WATCHDOG
+  initial begin
+    #5_000_000;
+    $display("%0d passed, %0d failed", pass_count, fail_count + 1);
+    $fatal(1, "watchdog: the test did not finish");
+  end
+
+  initial begin
+    cfg                   = '0;
+    crd_enable            = 1'b0;
+    sending               = 1'b0;
+    cycle                 = 0;
+    takes                 = 0;
+    departures            = 0;
+    release_pending_count = 0;
+    release_pending_vc    = 0;
+    for (int cls = 0; cls < CFG.classes; cls++) begin
+      cfg.ibuf_alpha[cls] = GR_ALPHA_ONE;
+    end
+    for (int vc = 0; vc < VCS; vc++) begin
+      sender[vc]      = 0;
+      held[vc]        = 0;
+      outstanding[vc] = 0;
+    end
+    wait_cycles(4);
+    rst_n = 1'b1;
+    wait_cycles(4);
+
+    // Reserves at link-up
+    $display("phase: reserves");
+    link_up();
+    wait_cycles(100);
+    check_reserves("link up");
+    check(int'(credit_count) == VCS * RESERVE, "credit count after the reserves");
+
+    // One VC at line rate over the long round trip while eleven stay idle
+    $display("phase: line rate");
+    sending = 1'b1;
+    if (RESERVE + POOL / 2 - GRANT_SLACK >= 2 * HALF_TRIP / 2 + STAY / 2) begin
+      measure_rate("line rate");
+    end else begin
+      wait_cycles(14000);
+      $display("line rate not checked: the pool of %0d cells is below the round trip", POOL);
+    end
+    check_reserves("under load");
+    $display("VC %0d: %0d credits outstanding, %0d cells held", BUSY_VC, outstanding[BUSY_VC],
+             held[BUSY_VC]);
+    check(outstanding[BUSY_VC] + held[BUSY_VC] > RESERVE, "busy VC never went above its reserve");
+
+    // The sender gives back what it no longer needs
+    $display("phase: release");
+    drain_and_release();
+    wait_cycles(200);
+    check(int'(credit_count) == VCS * RESERVE, "no grants follow a release on an idle VC");
+
+    // Link drop in the middle of traffic, then traffic again
+    $display("phase: link drop");
+    sending = 1'b1;
+    wait_cycles(3000);
+    link_down();
+    wait_cycles(2);
+    check(int'(credit_count) == 0, "credits voided by the link drop");
+    wait_cycles(30);
+    link_up();
+    wait_cycles(100);
+    check_reserves("after the link drop");
+    if (RESERVE + POOL / 2 - GRANT_SLACK >= 2 * HALF_TRIP / 2 + STAY / 2) begin
+      measure_rate("line rate after the link drop");
+    end
+    drain_and_release();
+    check(int'(free_count) + int'(occupied_count) + int'(credit_count) == CAPACITY,
+          "free, held and outstanding add up to the buffer");
+
+    $display("%0d passed, %0d failed", pass_count, fail_count);
+    if (fail_count != 0) begin
+      $fatal(1, "tb_ibuf_credit: %0d checks failed", fail_count);
+    end
+    $finish;
+  end
+
+endmodule
