@@ -45,7 +45,9 @@ module gr_ram_1r1w #(
   function automatic mask_t parity_masks();
     int unsigned position;
     mask_t masks;
-    masks    = '0;
+    for (int unsigned j = 0; j < HAMMING_W; j++) begin
+      masks[j] = '0;
+    end
     position = 2;
     for (int unsigned i = 0; i < WIDTH; i++) begin
       position++;
