@@ -479,8 +479,50 @@ module gr_core #(
     clock_seen && !core_rst_n |-> (rx_tready == '0) && (tx_tvalid == '0)
         && (rx_crd_valid == '0) && (tx_rls_valid == '0))
   else $error("gr_core: port active while in reset");
-`endif
 
+
+  // The obuf never holds more than the scheduler admitted, and the two agree
+  // exactly at any cycle with no dequeue for 16 cycles before and after it,
+  // because an admitted packet is dequeued within a few slots and arrives
+  // within 16 cycles of its dequeue. The check therefore looks 16 cycles back.
+  // Fenced VCs leave the scheduler's count.
+  logic [5:0] quiet_q;
+  logic       dequeue_any;
+
+  always_comb begin
+    dequeue_any = 1'b0;
+    for (int port = 0; port < P; port++) begin
+      dequeue_any = dequeue_any || deq[port].valid;
+    end
+  end
+
+  always_ff @(posedge clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      quiet_q <= '0;
+    end else if (dequeue_any) begin
+      quiet_q <= '0;
+    end else if (quiet_q != '1) begin
+      quiet_q <= quiet_q + 1'b1;
+    end
+  end
+
+  for (genvar port = 0; port < P; port++) begin : g_admit_check
+    for (genvar vc = 0; vc < VCS; vc++) begin : g_vc
+      a_admit_covers_held :
+      assert property (@(posedge clk) disable iff (!core_rst_n)
+        !ob_fence_q[port][vc] |-> 32'(g_out[port].u_out_slice.u_obuf.held_count[vc])
+            <= 32'(u_sched.adm_count[port][vc]))
+      else $error("gr_core: output %0d VC %0d holds more cells than were admitted", port, vc);
+
+      a_admit_agrees :
+      assert property (@(posedge clk) disable iff (!core_rst_n)
+        (quiet_q >= 6'd32) && !ob_fence_q[port][vc] && !fl_busy_q |->
+            $past(32'(g_out[port].u_out_slice.u_obuf.held_count[vc]), 16)
+                == $past(32'(u_sched.adm_count[port][vc]), 16))
+      else $error("gr_core: output %0d VC %0d admission count differs from the obuf's", port, vc);
+    end
+  end
+`endif
   a_outputs_known : assert property (@(posedge clk) disable iff (!core_rst_n)
     !$isunknown({rx_tready, tx_tvalid, rx_crd_valid, tx_rls_valid, port_ready, irq}))
   else $error("gr_core: unknown control output");
