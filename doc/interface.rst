@@ -439,8 +439,53 @@ quantum per class from ``CLASS_QUANTUM``.
 Scheduling bound
 ~~~~~~~~~~~~~~~~
 
-A VOQ that holds a packet and whose output VC has room is served within a
-bound stated here as a formula in ports, classes, quanta and iterations.
+Take a VOQ of class ``c`` at input ``i`` for output ``o``, with ``P`` ports,
+``K`` VCs per class, ``Q_k`` the scheduler quantum of class ``k`` (0 read as
+1) and ``I`` the iterations (``CTRL``, 0 read as 1). ``S_c`` is the sum of the
+quanta of the non-strict classes other than ``c``, and 0 when ``c`` is strict.
+The bound applies while all of these hold:
+
+- the VOQ holds a cell and both ports are enabled;
+- its output VC, and every other VC of class ``c`` with a waiting packet from
+  ``i`` to ``o``, has room for ``I + 1`` largest packets under the admission
+  rule (see Output buffer admission and ECN);
+- no cell of a strict class waits anywhere in the core, or, when ``c`` is
+  strict, no cell of a lower-numbered strict class.
+
+The VOQ then has a cell accepted within ``N = K * P * (1 + S_c)``
+first-iteration accepts at output ``o``. With one iteration every match is a
+first-iteration accept, so ``o`` sends at most ``N`` other cells before the
+VOQ's cell. In slots, the VOQ's cell is dequeued within
+``W = 2 * P * N + I + 2`` slots. For the R8 build with every quantum 1 and
+one iteration, ``N`` is 96 and ``W`` is 1,539.
+
+The bound follows from the arbiters:
+
+- An input accepts the first valid grant at or after its accept pointer, and
+  a first-iteration accept moves the pointer one past that output. An output
+  that grants the input in the first iteration of every slot is therefore
+  accepted within ``P`` slots.
+- Between two first-iteration accepts at ``o``, the class in turn and the
+  class input pointers of ``o`` do not move. A turn ends only on a
+  first-iteration accept that leaves the class deficit at or below zero, and
+  a turn of class ``k`` holds at most ``Q_k`` first-iteration accepts, so at
+  most ``S_c`` first-iteration accepts of other classes come between two of
+  class ``c``.
+- Each first-iteration accept of class ``c`` at ``o`` goes to the first
+  requesting input at or after the class input pointer and moves the pointer
+  one past it. Input ``i`` is accepted in class ``c`` within ``P`` of them.
+- The pair ``(i, o)`` offers one VC of class ``c``, the first with a cell and
+  room at or after its VC pointer, and the pointer moves past every accepted
+  VC. The VOQ's VC is taken within ``K`` accepts of the pair.
+- Together this gives ``K * P`` accepts of class ``c``, each preceded by at
+  most ``S_c`` others, which is ``N``.
+- For the slot form, each of the ``N`` accepts comes within ``P`` slots of a
+  grant held on one input, and a grant cycle can be lost after each accept
+  that starts a packet, because room is then checked one rank lower. The
+  accept reaches ``deq`` ``I`` slots later, and an announcement forms a
+  request within 2 slots. The slot form assumes that no request appears at
+  ``o`` ahead of the input being granted, as at a saturated output, while
+  ``N`` needs no such assumption.
 
 Errors
 ------
