@@ -17,3 +17,6 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/core/gr_core.sv" -match "*rt_rd_rsp*"
 
 // A testbench-only flag starts at 0 so the reset assertion can skip the first clock edge.
 lint_off -rule PROCASSINIT -file "*rtl/core/gr_core.sv" -match "*clock_seen*"
+
+// The top-level admission check compares counts 16 cycles back; it runs in simulation only.
+lint_off -rule TICKCOUNT -file "*rtl/core/gr_core.sv" -match "*$past*"
