@@ -6,7 +6,8 @@ iSLIP. It keeps the request state of every VOQ next to its crosspoint, runs up
 to ``CFG.max_iter`` overlapped match engines over one request, grant and accept
 bit matrix, admits packets against per-output VC counters, and issues one match
 per slot as dequeue commands to the ibufs and, ``GR_DEQ_LAT`` cycles later, as
-crossbar selects. There are no RAMs in the unit. All state is in flops, and
+crossbar selects. Each output picks a class by strict priority and then by
+deficit round robin in cells. There are no RAMs in the unit. All state is in flops, and
 every control flop has the asynchronous active-low reset, so the scheduler
 needs no initialization walk.
 
@@ -22,6 +23,9 @@ Ports
    * - ``cfg``
      - in
      - ``port_en``, ``iterations``, ``class_strict`` and ``obuf_alpha`` are read
+   * - ``profile``
+     - in
+     - active bank of the shadowed registers, ``sched_quantum`` is read
    * - ``ann[P]``
      - in
      - one announced packet per input per cycle (output, VC, cell count)
@@ -34,6 +38,15 @@ Ports
    * - ``ob_free[P]``
      - in
      - per output, cells returned to the obuf for one VC
+   * - ``ob_fence[P][VCS]``
+     - in
+     - registered fences of the output VC queues
+   * - ``fl_cmd``
+     - in
+     - flush of one port after it was masked (valid for one cycle)
+   * - ``fl_busy``
+     - out
+     - the flush is being applied
 
 Structure
 ---------
@@ -61,7 +74,8 @@ Structure
        per-engine output match, room per engine, select register
    * - ``gr_sched_class_pick``
      - P
-     - strict classes by index, then round robin over the other classes
+     - strict classes by index, then deficit round robin over the other
+       classes, with the turn pointer and the deficits
    * - ``gr_sched_admit``
      - P
      - per-VC admission counters, shared pool and ranked room registers
@@ -110,7 +124,8 @@ The same pipeline runs every slot for all engines at once.
    * - phase 1 (slot s)
      - crosspoints check the claims of the grants against the current state;
        every engine's accept arbiters pick per input; engine match state,
-       grant and accept pointers update; the oldest engine issues
+       grant and accept pointers, class turn and deficits update; the oldest
+       engine issues
    * - phase 0 (slot s+1)
      - ``deq`` is valid for the match issued in slot s
    * - phase 0 + ``GR_DEQ_LAT``
@@ -131,11 +146,36 @@ register holds, per class, the request bit, the candidate VC, whether the next
 cell starts a packet, and the unscheduled count saturated at 3.
 
 Class summaries (any request of a class at an output) are registered together
-with the request bits, so the class pick reads no fan-in tree. The output picks
-the lowest-numbered strict class with a request, or else the next class with a
-request after its class pointer. The four per-class input arbiters
-(``gr_rr_arb``, lookahead) run in parallel, and the picked class selects one of
-their results.
+with the request bits, so the class pick reads no fan-in tree. The four
+per-class input arbiters (``gr_rr_arb``, lookahead) run in parallel with the
+class pick, and the picked class selects one of their results.
+
+The class pick takes the lowest-numbered strict class with a request. Among
+the other classes it keeps a turn pointer and a signed deficit per class:
+
+- The class in turn is picked while it has a request. A class without one is
+  passed over, and the first class after it with a request is picked, without
+  moving the pointer.
+- Every accepted grant at the output, in any engine, takes one cell from the
+  deficit of its class.
+- A first-iteration accept of the class in turn ends the turn if the deficit
+  is then at or below zero. The class gets its quantum added for its next
+  turn, and the pointer moves to the next class. Otherwise the turn goes on.
+- A first-iteration accept of a class other than the one in turn starts that
+  class's turn. The classes passed over on the way had no requests, so their
+  deficits restart at one quantum, as an emptied queue does in plain deficit
+  round robin.
+- Quantum 0 acts as 1, and the quanta come from ``profile``, so a swap takes
+  effect at its slot boundary while the deficits carry over.
+
+With one iteration a turn of class ``k`` is exactly ``Q_k`` cells while the
+class has requests, so saturated classes get cell shares of ``Q_k / sum(Q)``.
+Because a turn ends only on a first-iteration accept, an output keeps granting
+the input its class pointer names until that input accepts, even when older
+engines spend the deficit first. Their overdraft is carried into the next turn.
+A class whose carried overdraft exceeds its quantum still gets one cell in its
+turn, which only happens with more than one iteration. After reset every
+deficit is 1, because the quanta are not known then.
 
 The request registers miss the accepts being folded in the grant cycle. A
 request whose whole unscheduled count was taken by those accepts is masked
@@ -177,8 +217,12 @@ safe. Invalid claims are masked ahead of the accept arbiters.
 
 Per input and engine, two ``gr_rr_arb`` instances run in parallel, one over
 grants of strict classes and one over all grants, both from the input's accept
-pointer. The strict one wins when it has a candidate. Grant, class and accept
-pointers move only on accepts of the engine in its first iteration.
+pointer. The strict one wins when it has a candidate. Grant, class turn and
+accept pointers move only on accepts of the engine in its first iteration.
+
+Each crosspoint also reports whether a valid claim may start a packet (any
+cell up to its position is a first cell). The row ANDs it with the accept, and
+the output counts these accepts for the room ranks below.
 
 All engines arbitrate over the same request bits in the same cycle. With one
 start position they would grant the same input for the same one-cell VOQ, and
@@ -204,34 +248,80 @@ packet ``M = CFG.max_pkt_cells`` and shared pool ``S = C - VCS * R``:
   ``need <= SF``, and if ``need > 0`` also ``8 * s < SF << code``, where
   ``code`` is ``cfg.obuf_alpha`` of the VC's class (alpha = 2 ** (code - 3)).
 
-Room is registered for ranks 1 to ``2 * CFG.max_iter`` a cycle ahead. An engine
-with ``k`` younger active engines uses rank ``k + 1 + a``, where ``a`` is the
-number of accepts at this output in the last accept cycle, on any VC. Those
-accepts are not yet in the counters when the room registers load. Counting
-them on every VC is needed because a packet on another VC can still take up to
-one largest packet of the shared pool. The testbench found the shared pool
-overbooked when only same-VC accepts were counted.
+A packet therefore uses its VC's reserve first, and the shared pool only under
+the class's dynamic threshold. Room is registered for ranks 1 to
+``2 * CFG.max_iter`` a cycle ahead. An engine with ``k`` younger active
+engines uses rank ``k + 1 + a``, where ``a`` is the number of accepts at this
+output in the last accept cycle whose claims may start a packet, on any VC.
+Those accepts are not yet in the counters when the room registers load.
+Counting them on every VC is needed because a packet on another VC can still
+take up to one largest packet of the shared pool. The testbench found the
+shared pool overbooked when only same-VC accepts were counted. Accepts of
+continuations reserve nothing and are left out. We counted them at first, and
+under load every grant cycle then followed an accept, so first cells needed
+room for two largest packets while continuations went on, and a VOQ could wait
+for room far longer than the arbiters explain.
 
-Masks
------
+A fenced output VC (``ob_fence``) has room at every rank, so its waiting
+packets are granted without a room check and leave their VOQs, and nothing is
+reserved for it. The obuf can still return cells it reserved before the
+fence, so the count of a fenced VC stops at zero.
 
-A crosspoint whose input or output has ``cfg.port_en`` low forms no request.
-Fenced VOQs and outputs being flushed have no input in the current port list
-and are not masked yet.
+``adm_count[p][v]`` in ``gr_sched`` is the count ``u`` of output ``p`` and VC
+``v``, for the top-level check against the obufs' ``held_count``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Event
+     - Effect on ``adm_count``
+   * - accept of a packet's first cell in cycle ``t`` (accept cycle)
+     - the packet's cell count is added, visible from ``t + 2``, unless the
+       VC is fenced in ``t + 1``
+   * - ``ob_free`` record at the scheduler input in cycle ``t``
+     - its count is subtracted, visible from ``t + 1`` (a fenced VC stops at
+       zero)
+   * - ``fl_cmd`` for port ``p`` in cycle ``t``
+     - every count of output ``p`` is zero from ``t + 2``, and a record in
+       ``t + 1`` is lost
+
+Masks and flush
+---------------
+
+A crosspoint whose input or output has ``cfg.port_en`` low forms no request,
+and every output also ANDs ``cfg.port_en`` of the input and its own into the
+grant, so the request registers loaded before the mask cannot grant a
+continuation. Matches accepted before the mask still issue, within ``I``
+slots, and the drain time before the flush covers them.
+
+``fl_cmd`` is registered. In the next cycle ``fl_busy`` is high, and every
+crosspoint of the row and of the column of the port clears its request state
+(an announcement in that cycle is dropped with it), and the admission counts
+of the output are cleared. The clear is parallel, so ``fl_busy`` is high for
+one cycle. The ibufs must not announce packets for the flushed VOQs after the
+command, because the flush of their own queues removes them.
 
 Timing
 ------
 
 The grant cycle runs from registered requests, summaries, room and engine
 state through a VC-select of the room bit, the 64-input lookahead arbiters and a
-4:1 class select into the grant registers. The accept cycle runs from the grant
-registers through the claim check and the two accept arbiters into the match,
-pointer and registered accept flops. The claim check's position decode depends
-only on the request state and request registers, which are stable from the
-start of the cycle, so only its last gates are in series with the grants. The
-fold, the request formation, the summaries and the room arithmetic each have a
-cycle of their own, outside the grant and accept loop. Synthesis timing of the
-unit has not been run yet.
+4:1 class select into the grant registers. The class pick reads only the
+registered summaries and the turn pointer, and runs beside the arbiters, so
+deficit round robin adds nothing to that path. The port enables enter the
+eligibility AND with the request bits.
+
+The accept cycle runs from the grant registers through the claim check and the
+two accept arbiters into the match, pointer and registered accept flops. The
+claim check's position decode depends only on the request state and request
+registers, which are stable from the start of the cycle, so only its last gates
+are in series with the grants. The deficit of the granted class is charged for
+every possible accept count from registered values, and the count only selects
+the result, as the grant pointer update selects the arbiter's next pointer.
+
+The fold, the request formation, the summaries and the room arithmetic each
+have a cycle of their own, outside the grant and accept loop. Synthesis timing
+of the unit has not been run yet.
 
 Invariants and assertions
 -------------------------
@@ -260,6 +350,9 @@ Invariants and assertions
      - ``gr_sched_admit``
    * - at most one grant per engine and output, held for one cycle
      - ``gr_sched_out``
+   * - a picked class has a request, and no deficit exceeds one largest
+       quantum
+     - ``gr_sched_class_pick``
 
 Verification
 ------------
@@ -269,20 +362,27 @@ and a model obuf written from the rules above. The model ibuf links packets of
 1 to ``M`` cells, announces one packet per input per cycle while fewer than
 ``ann_depth`` packets of the VOQ are announced and not fully dequeued, and
 binds each ``deq`` to the head cell of the named VOQ. The model obuf charges a
-packet's cells when its first cell is dequeued and returns them on ``ob_free``
-in random pieces after a random delay. Every cycle it checks:
+packet's cells when its first cell is dequeued, unless its VC is fenced, and
+returns them on ``ob_free`` in random pieces after a random delay. Every cycle
+it checks:
 
 * every ``deq`` falls in the first cycle of a slot, every output is taken at
-  most once, and only enabled ports take part;
+  most once, and a masked port takes part only in matches that issue within
+  ``2 * I + 2`` cycles of the mask;
 * every dequeued VOQ has an announced cell, and at the end every announced cell
   has been dequeued exactly once;
 * ``xb_sel`` carries the dequeuing input exactly ``GR_DEQ_LAT`` and
   ``GR_DEQ_LAT + 1`` cycles after each ``deq``, and is idle otherwise;
 * every output's charged cells stay within ``obuf_cells`` and the shared parts
   within the shared pool;
-* no VOQ with an announced cell waits more than ``P * V * M + 64`` slots for a
-  cell while its output VC can free cells (every other VOQ of its output sends
-  at most one largest packet, plus the model obuf's free delay).
+* the scheduling bound of the specification (Class arbitration and pacing,
+  Scheduling bound), as ``W`` slots at every iteration count and as ``N + 1``
+  cells sent by the output at one iteration (one more for the accept of the
+  slot before the wait). A wait starts again whenever the bound's conditions
+  do not hold, with room taken from the model obuf's counts.
+
+At the end of the random, fence and flush tests, once every return has been
+made, ``adm_count`` must equal the model obuf's counts.
 
 .. list-table::
    :header-rows: 1
@@ -303,19 +403,30 @@ in random pieces after a random delay. Every cycle it checks:
      - saturated one-cell traffic, every share within 10 % of an even split,
        for one output and for one input, I = 1 and 3
    * - strict class
-     - a strict class linked behind a saturated class is served within
-       ``P + 6`` slots
+     - a strict class linked behind three saturated classes with quanta
+       4:2:1 is served within ``P + 6`` slots, I = 1 and 3
+   * - class shares
+     - four saturated classes with quanta 8:4:2:1 at one output, each cell
+       share within 3 % of its weight, I = 1 and 3
+   * - fenced output VC
+     - packets waiting for a full VC leave once it is fenced, and its
+       admission count does not grow, I = 1 and 3
+   * - port disable and flush
+     - random traffic while one port is masked and flushed: ``fl_busy``
+       within two cycles, counts of the output cleared, clean traffic after
+       the port comes back, I = 1 and 3
    * - random load
      - uniform traffic of mixed sizes at 60 % of a cell per slot with class 0
-       strict (I = 1, 2, 3), and at 95 % with round robin among all classes,
-       one-cell and mixed (I = 1, 3)
+       strict (I = 1, 2, 3), and at 95 % with all classes in round robin,
+       one-cell and mixed
+   * - progress (``sched_r8_heavy_i1`` to ``_i3``)
+     - mixed sizes at 95 % with all four classes, quanta 1 and 4:3:2:1, at
+       I = 1, 2 and 3
    * - iteration change under load
      - 3, 1, 2, 3, 0 and 3 while traffic runs
 
 Each test reports six checks (the five above and the drain), and the latency,
-fairness and strict-class tests add their own. A strict class may starve the
-other classes when the offered load exceeds what the iterations can carry, so
-the runs near saturation use round robin among all classes.
+fairness, strict-class, share, fence and flush tests add their own.
 
 .. list-table::
    :header-rows: 1
@@ -323,24 +434,25 @@ the runs near saturation use round robin among all classes.
    * - Config (seed 1)
      - Simulator
      - Verilator 5.052
-   * - R8 (``sched_r8``, without the case below)
-     - 135 passed, 0 failed
+   * - R8 (``sched_r8``)
+     - 195 passed, 0 failed
      - not run
-   * - R8 with the case below (``sched_r8_heavy_i1``)
-     - 140 passed, 1 failed
-     - 140 passed, 1 failed
+   * - R8, progress at I = 1, 2, 3 (``sched_r8_heavy_i1`` to ``_i3``)
+     - 14 passed, 0 failed each
+     - not run
    * - FORMAL (``sched_formal``)
-     - 135 passed, 0 failed
-     - 135 passed, 0 failed
+     - 195 passed, 0 failed
+     - 195 passed, 0 failed
    * - FULL (lone request, 100 slots of random load)
-     - 20 passed, 0 failed
+     - 21 passed, 0 failed
      - not run
 
-The failing check is the progress bound of mixed-size traffic at 95 % load with
-one iteration. It runs as its own test, listed in the known issues, so the
-required run leaves it out. The announce-to-``deq`` latency measured
-4 cycles at every iteration count and in every config. Seed 2 gives the same
-counts at R8 and FORMAL.
+Seed 2 gives the same counts. The class shares came out at 0.5333, 0.2667,
+0.1333 and 0.0667 at both iteration counts. At one iteration the longest wait
+was 95 cells of the output with quanta 1 (``N`` is 96) and 239 with quanta
+4:3:2:1 (``N`` is 240 for class 3) at every seed from 1 to 7, so the bound in
+accepts is reached and not passed. The longest waits in slots were 146 to 202
+with quanta 1 and 310 to 421 with 4:3:2:1, well inside ``W``.
 
 The random tests also print the share of linked cells that left while traffic
 ran. The share stays below 100 % by the few cells in flight at the end, so it
@@ -354,17 +466,22 @@ is only a rough throughput figure (R8, seed 1).
      - I = 2
      - I = 3
    * - mixed sizes, 60 %, class 0 strict
-     - 93.0 %
-     - 99.2 %
-     - 99.5 %
+     - 91.4 %
+     - 99.3 %
+     - 99.4 %
    * - one cell, 95 %, round robin
-     - 69.9 %
+     - 69.3 %
      -
-     - 97.3 %
+     - 97.5 %
    * - mixed sizes, 95 %, round robin
-     - 67.0 %
-     -
-     - 92.3 %
+     - 67.4 %
+     - 86.9 %
+     - 92.4 %
+
+The pipeline model (``dv/model/gr_sched_pipe.m``, one class, two ports, two
+VCs) holds its watched VOQ to 7 slots, inside the bound of 21 slots at that
+size. It has no classes, so the class terms of the bound are checked only in
+simulation.
 
 Lint
 ----
@@ -381,25 +498,24 @@ minute at FORMAL.
 Known issues
 ------------
 
-* With one iteration and several classes the scheduler carries about 70 % of
-  uniform one-cell traffic (97 % with all traffic in one class). Each class has
-  its own grant pointer, and an output uses a different class almost every
-  slot, so the pointers of the outputs are not pushed apart by accepts as in
-  iSLIP. The random test at 95 % with one iteration therefore fails its
-  progress bound at R8. A trial with one grant pointer per output shared by
-  all classes reached 87 %.
-* At three iterations the scheduler kept up with 97.3 % of 95 % one-cell load
+* With one iteration the scheduler carries about 70 % of uniform one-cell
+  traffic. Each class has its own grant pointer, and an output changes class
+  after every turn, so the pointers of the outputs are not pushed apart by
+  accepts as in iSLIP. A trial with one grant pointer per output shared by all
+  classes reached 87 %, but the requirements keep the pointers per class.
+* At three iterations the scheduler kept up with 97.5 % of 95 % one-cell load
   at R8 in this testbench. The architecture's target (99.5 % delivered over
   200,000 cycles) has not been measured and may not be met.
 * The stale-request mask before the grant arbiters only saves grants. No test
   fails when it is removed.
+* The slot form of the scheduling bound assumes that no request appears ahead
+  of the granted input. The accept form has no such assumption but can be
+  checked from outside only at one iteration.
 
 Not built yet
 -------------
 
-* Deficit round robin among the non-strict classes. The class pick is its own
-  module so the deficits can be added there.
-* Masks for fenced VOQs, obuf fences and flushed outputs, which need ports that
-  the top level does not have yet.
+* Masks for fenced VOQs at the input. The ibuf drops packets for them at link
+  time and announces nothing, so the scheduler has no input for them.
 * Synthesis timing of the unit at full radix.
 * Formal proofs of the match and admission invariants at FORMAL size.
