@@ -76,7 +76,8 @@ synthesize
 report_results > $out/results.txt
 report_cell_usage > $out/cells.txt
 report_checks -path_count 5 > $out/paths.txt
-report_checks -path_count 100000 -slack_max 0 -format end > $out/failing.txt
+set endpoint_limit 1000000
+report_checks -path_count $endpoint_limit -slack_max 0 -format end > $out/failing.txt
 report_estimate > $out/estimate.txt
 write_netlist $out/netlist.v
 
@@ -130,17 +131,37 @@ foreach line [split [read_text $out/failing.txt] "\n"] {
   }
   dict set groups $key [list [expr {min($worst, $slack)}] [incr count]]
 }
+# The layout estimate's worst slack counts the buffers and sizes that repair
+# will add, so it stands beside the slack of the timing report.
+set estimate ""
+foreach line [split [read_text $out/estimate.txt] "\n"] {
+  if {[regexp {^Path from .* slack (-?[0-9.]+)$} $line -> slack]} {
+    if {$estimate eq "" || $slack < $estimate} {
+      set estimate $slack
+    }
+  }
+}
+if {$estimate eq ""} {
+  puts stderr "gr_synth.tcl: no path in the layout estimate"
+  exit 2
+}
+
 set failing 0
 set rows {}
 dict for {key value} $groups {
   incr failing [lindex $value 1]
   lappend rows [concat $value $key]
 }
+if {$failing >= $endpoint_limit} {
+  puts stderr "gr_synth.tcl: failing endpoints reach the report limit of $endpoint_limit"
+  exit 2
+}
 
 set handle [open $out/summary.txt w]
 puts $handle "unit $top"
 puts $handle "worst_slack [format %.1f [worst_slack -max]]"
 puts $handle "total_negative_slack [format %.1f [total_negative_slack -max]]"
+puts $handle "estimate_slack [format %.1f $estimate]"
 puts $handle "failing_endpoints $failing"
 puts $handle "cells [figure $results cells]"
 puts $handle "flops [figure $results registers]"
