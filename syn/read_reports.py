@@ -12,6 +12,7 @@ SUMMARY = {
     "unit": r"(\w+)",
     "worst_slack": NUMBER,
     "total_negative_slack": NUMBER,
+    "estimate_slack": NUMBER,
     "failing_endpoints": r"(\d+)",
     "cells": r"(\d+)",
     "flops": r"(\d+)",
@@ -74,20 +75,21 @@ def main():
         out = os.path.join(args.build, unit["name"])
         run = parse(os.path.join(out, "run.txt"), RUN)
         if run["exit"] != "0":
-            rows.append((unit["name"], unit["copies"], "failed", "", "", "", "", "", "",
+            rows.append((unit["name"], unit["copies"], "failed", "", "", "", "", "", "", "",
                          run["seconds"], run["peak_mb"]))
             continue
         endpoints = []
         summary = parse(os.path.join(out, "summary.txt"), SUMMARY, endpoints)
         rows.append((unit["name"], unit["copies"], summary["worst_slack"],
-                     summary["total_negative_slack"], summary["failing_endpoints"],
+                     summary["total_negative_slack"], summary["estimate_slack"],
+                     summary["failing_endpoints"],
                      summary["cells"], summary["flops"], summary["macros"], summary["area"],
                      run["seconds"], run["peak_mb"]))
         details += [f"{unit['name']:12s} {slack:9.1f} {count:6d}  {start}  ->  {end}"
                     for slack, count, start, end in endpoints[:args.paths]]
 
-    header = ("unit", "copies", "WNS ps", "TNS ps", "failing", "cells", "flops", "macros",
-              "area um2", "time s", "peak MB")
+    header = ("unit", "copies", "WNS ps", "TNS ps", "estimate ps", "failing", "cells", "flops",
+              "macros", "area um2", "time s", "peak MB")
     widths = [max(len(str(row[i])) for row in rows + [header]) for i in range(len(header))]
     for row in [header] + rows:
         print("  ".join(str(value).rjust(width) for value, width in zip(row, widths)))
