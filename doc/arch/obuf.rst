@@ -425,8 +425,8 @@ The phases are:
 - one VC at alpha 8 and at alpha 1/8 under the scheduler's admission rule
   (reserve and dynamic threshold, from the specification), with the egress
   stopped until admission stops, so the VC fills in the slot its last packet
-  is admitted; the count must stay within the threshold bound, every admitted
-  cell must have arrived in whole, and the free count must match,
+  is admitted; once the admitted packets have arrived, the count must stay
+  within the threshold bound and the free count must match it,
 - two flipped bits in a queued cell (poison on that cell) and one in another
   (corrected data),
 - one flipped bit in an idle link word, rewritten by the scrubber,
@@ -452,7 +452,11 @@ The phases are:
    * - ``obuf_r8``
      - R8
      - 1
-     - 10,497,601 passed, 0 failed
+     - 10,413,389 passed, 0 failed
+   * - ``obuf_r8``, ``obuf_full``
+     - R8, FULL
+     - 2 to 13
+     - passed, 0 failed
    * - ``obuf_full``
      - FULL
      - 1
@@ -460,6 +464,6 @@ The phases are:
    * - ``obuf_r8_vl`` (Verilator)
      - R8
      - 1
-     - 10,582,249 passed, 0 failed
+     - 10,593,587 passed, 0 failed
 
 Mutants M020 to M024 are killed by ``obuf_r8``.

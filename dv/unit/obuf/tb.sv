@@ -116,6 +116,7 @@ module tb;
   int unsigned ect_percent;
   bit sending;
   bit sched_rule;  // admit by VC reserve and dynamic threshold instead of total room
+  bit hold_admission;  // finish open packets, start none
   bit only_vcs;  // new packets only on the VCs in vc_enable
   bit [VCS-1:0] vc_enable;
   bit [VCS-1:0] read_enable;
@@ -578,7 +579,7 @@ module tb;
         end
       end
       go = open[flow] && !input_stopped[flow/VCS];
-      if (!go && !input_stopped[flow/VCS] && (pending[flow].size() != 0)
+      if (!go && !input_stopped[flow/VCS] && !hold_admission && (pending[flow].size() != 0)
           && (open_count < open_limit) && (admitted + pending[flow][0].cells <= CELLS)
           && (!sched_rule || admit_room(
               pending[flow][0].vc
@@ -900,6 +901,12 @@ module tb;
     // threshold in the slot its last packet is admitted.
     sending = 1'b1;
     repeat (3000) step();
+    hold_admission = 1'b1;
+    while ((open_count != 0) || beat1_due) begin
+      step();
+    end
+    repeat (4) step();
+    hold_admission = 1'b0;
     bound = RESERVE + shared_limit(code) + MAX_CELLS;
     check(sched_count[vc] > RESERVE, $sformatf("%s: VC %0d never used the shared pool", name, vc));
     check(peak_vc_count <= bound, $sformatf(
@@ -1149,6 +1156,7 @@ module tb;
     fl_cmd = '0;
     ect_percent = 50;
     sched_rule = 1'b0;
+    hold_admission = 1'b0;
     only_vcs = 1'b0;
     vc_enable = '1;
     reset_dut();
