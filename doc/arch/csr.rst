@@ -294,3 +294,6 @@ from more than one block of 64 get added. Eight single-line faults in the new
 logic (profile bank, fence event, a drop source, the strobe rule of the
 forwarded write, the hold of a forwarded read, the STATS index decode, the
 ready bit and a reset value) were each caught by ``csr_r8``.
+
+Synthesis of the FULL build at the slow corner meets the 2,083 ps clock with
+230 ps of slack (27,466 cells, 6,310 of them flops).

@@ -13,7 +13,9 @@ Tables and RAMs
 Each table lives in one ``gr_ram_1r1w`` whose address is ``{bank, index}``, so
 both banks share one read port and one write port per table. Every word is a
 ``gr_route_entry_t`` (valid, alternate, primary), 17 bits. The list keeps its
-group in the primary field. A fifth RAM, the draw RAM, holds a second copy of
+group in the primary field. The tables carry no check bits (``ECC`` off in
+the wrappers), because only the buffer memories are protected and the encoder
+would sit on the write path behind ``rt_wr`` and the walk. A fifth RAM, the draw RAM, holds a second copy of
 the group table's valid bit and primary port (9 bits), so the drawn group can be
 looked up one cycle after the destination without taking the group table's read
 port.
@@ -188,8 +190,8 @@ most one of any two cycles. The other users fit in the cycles left over.
    * - write
      - 2
      - post-swap copy
-     - the cycle after each copy read, ``{shadow, copy index}``, data straight
-       from the RAM output
+     - two cycles after each copy read, ``{shadow, copy index}``, data from a
+       register loaded from the RAM output
    * - write
      - 3
      - ``rt_wr``
@@ -214,7 +216,7 @@ its last entry and no packet that latched the old bank is left in cycles 1 to 4.
 The copy needs 256 read cycles, so under a request every slot it ends about 512
 cycles after the swap. A packet latches its bank in cycle 0 and reads the tables
 in that cycle. Its draw RAM read in cycle 1 is at the latest in the swap cycle,
-and the first copy write comes two cycles after the swap, so copy writes into
+and the first copy write comes three cycles after the swap, so copy writes into
 the old active bank cannot reach it either.
 
 The draw index of each bank is registered from that bank's list length, so the
@@ -323,3 +325,7 @@ endpoint-port condition were caught. Reading the draw RAM in the active bank
 instead of the latched one, and dropping the destination-group test, are
 equivalent: the active bank equals the latched bank in cycle 1, and the
 destination group never qualifies, as noted above.
+
+Synthesis of the input slice at full parameters on the slow corner at 2,083 ps
+shows no failing path inside the route unit. The failing paths of that run are
+in the input buffer.

@@ -77,8 +77,9 @@ module gr_route #(
   endfunction
 
   // TABLE RAMS
-  // The table errors are corrected in the wrappers and not counted, and the walk below
-  // clears the tables, so the wrappers' own status outputs are left unused.
+  // The tables are stored without check bits: only the buffer memories are protected, and the
+  // encoder would sit on the write path behind rt_wr and the walk. The walk below clears the
+  // tables, so the wrappers' status outputs are left unused.
   logic            [TABLES-1:0] ram_rd_en;
   ram_addr_t       [TABLES-1:0] ram_rd_addr;
   gr_route_entry_t [TABLES-1:0] ram_rd_data;
@@ -100,7 +101,8 @@ module gr_route #(
 
     gr_ram_1r1w #(
         .DEPTH(DEPTH),
-        .WIDTH(ENTRY_W)
+        .WIDTH(ENTRY_W),
+        .ECC  (1'b0)
     ) u_ram (
         .clk           (clk),
         .rst_n         (rst_n),
@@ -149,7 +151,8 @@ module gr_route #(
 
   gr_ram_1r1w #(
       .DEPTH(DRAW_DEPTH),
-      .WIDTH($bits(draw_entry_t))
+      .WIDTH($bits(draw_entry_t)),
+      .ECC  (1'b0)
   ) u_draw_ram (
       .clk           (clk),
       .rst_n         (rst_n),
@@ -173,6 +176,8 @@ module gr_route #(
   ram_addr_t init_addr_q;
   logic      copy_active_q;
   index_t    copy_index_q;
+  logic      copy_data_q;  // copy read data at the RAM outputs
+  index_t    copy_data_index_q;
   logic      copy_wr_q;
   index_t    copy_wr_index_q;
   logic      lookup_bank;
@@ -209,24 +214,24 @@ module gr_route #(
   endfunction
 
   logic   [LFSR_W-1:0] lfsr_q;
-  logic   [       7:0] draw_byte;
+  logic   [       7:0] draw_byte_q;
   index_t [       1:0] draw_index_q;
 
-  assign draw_byte = lfsr_q[7:0] ^ 8'(port_index);
-
-  count_t incoming_count;
+  count_t              incoming_count;
 
   assign incoming_count = shadow[!active_q].ugal_count;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       lfsr_q       <= LFSR_SEED;
+      draw_byte_q  <= '0;
       draw_index_q <= '0;
     end else begin
-      lfsr_q <= lfsr_advance(lfsr_q);
+      lfsr_q      <= lfsr_advance(lfsr_q);
+      draw_byte_q <= lfsr_q[7:0] ^ 8'(port_index);
       for (int b = 0; b < 2; b++) begin
         draw_index_q[b] <=
-            index_t'(({9'd0, draw_byte} * 17'(list_length(shadow[b].ugal_count))) >> 8);
+            index_t'(({9'd0, draw_byte_q} * 17'(list_length(shadow[b].ugal_count))) >> 8);
       end
     end
   end
@@ -516,7 +521,8 @@ module gr_route #(
 
   // SWAP AND COPY
   // The copy reads the new active bank only in cycles the lookup and the CSR read leave free,
-  // and writes the same index of the new shadow bank one cycle later.
+  // and writes the same index of the new shadow bank two cycles later. The read data is
+  // registered first, so the wrappers' decoder and encoder are not on one path.
   logic csr_rd_pending_q;
   logic copy_rd;
   logic csr_rd;
@@ -528,15 +534,21 @@ module gr_route #(
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      active_q        <= 1'b0;
-      copy_active_q   <= 1'b0;
-      copy_index_q    <= '0;
-      copy_wr_q       <= 1'b0;
-      copy_wr_index_q <= '0;
+      active_q          <= 1'b0;
+      copy_active_q     <= 1'b0;
+      copy_index_q      <= '0;
+      copy_data_q       <= 1'b0;
+      copy_data_index_q <= '0;
+      copy_wr_q         <= 1'b0;
+      copy_wr_index_q   <= '0;
     end else begin
-      copy_wr_q <= copy_rd;
+      copy_data_q <= copy_rd;
+      copy_wr_q   <= copy_data_q;
       if (copy_rd) begin
-        copy_wr_index_q <= copy_index_q;
+        copy_data_index_q <= copy_index_q;
+      end
+      if (copy_data_q) begin
+        copy_wr_index_q <= copy_data_index_q;
       end
       if (swap) begin
         active_q      <= !active_q;
@@ -553,7 +565,15 @@ module gr_route #(
       (s2_valid_q && (s2_bank_q != active_q)) || (s3_valid_q && (s3_bank_q != active_q)) ||
       (rsp.valid && (rsp_bank_q != active_q));
 
-  assign swap_busy = copy_active_q || copy_wr_q || stale_in_flight;
+  assign swap_busy = copy_active_q || copy_data_q || copy_wr_q || stale_in_flight;
+
+  gr_route_entry_t [TABLES-1:0] copy_entry_q;
+
+  always_ff @(posedge clk) begin
+    if (copy_data_q) begin
+      copy_entry_q <= ram_rd_data;
+    end
+  end
 
   // INITIALIZATION WALK
   always_ff @(posedge clk or negedge rst_n) begin
@@ -653,7 +673,7 @@ module gr_route #(
       end else if (copy_wr_q) begin
         ram_wr_en[t]   = index_in_range(gr_table_e'(t), copy_wr_index_q);
         ram_wr_addr[t] = {!active_q, copy_wr_index_q};
-        ram_wr_data[t] = ram_rd_data[t];
+        ram_wr_data[t] = copy_entry_q[t];
       end else if (rt_wr.valid && (rt_wr.table_sel == gr_table_e'(t))) begin
         ram_wr_en[t]   = index_in_range(gr_table_e'(t), rt_wr.index);
         ram_wr_addr[t] = {!active_q, rt_wr.index};
