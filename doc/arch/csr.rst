@@ -270,23 +270,33 @@ register model written from the specification's map. It checks:
 
    * - Test
      - Config
+     - Seeds
      - Simulator
      - Checks passed
      - Failed
    * - ``csr_r8``
      - R8
+     - 1, 2, 3
      - simulator
-     - 19,936
+     - 19,936 to 20,705
      - 0
    * - ``csr_full``
      - FULL
+     - 1, 2, 3
      - simulator
-     - 34,652
+     - 34,229 to 34,800
      - 0
    * - ``csr_r8_vl``
      - R8
+     - 1
      - Verilator
      - 20,407
+     - 0
+   * - (outside the list)
+     - R16, LAYOUT, FORMAL
+     - 1
+     - simulator
+     - 22,113, 19,936, 17,651
      - 0
 
 The FULL run matters for the drop counters, because only there do records

@@ -296,28 +296,37 @@ The UGAL cases use steady depths, so each case has one allowed outcome:
 
    * - Test
      - Configuration
-     - Seed
+     - Seeds
      - Simulator
      - Checks passed
      - Failed
    * - ``route_full``
      - FULL
-     - 1
+     - 1, 2, 3
      - simulator
-     - 24,037
+     - 24,019 to 24,126
      - 0
    * - ``route_layout``
      - LAYOUT
-     - 1
+     - 1, 2, 3
      - simulator
-     - 24,076
+     - 24,055 to 24,232
      - 0
    * - ``route_full_vl``
      - FULL
      - 1
      - Verilator
-     - 24,062
+     - 23,919
      - 0
+   * - (outside the list)
+     - FORMAL
+     - 1
+     - simulator
+     - 17,444
+     - 0
+
+The FORMAL build has two classes, so the directed UGAL cases are skipped there
+and UGAL is covered by the random mix only.
 
 Six single-line faults in the UGAL logic were run against ``route_full``. The
 comparison at the limit, the length of 0, the bias of the latched bank and the
