@@ -16,7 +16,7 @@ const
   MAXITER    : 3;
   REQCELLS   : 3;       -- unscheduled count saturates here
   ITER_CHANGES : 1;     -- writes of the iteration register per run
-  WAIT_BOUND : 7;       -- slots a persistent request may wait
+  WAIT_BOUND : 7;       -- slots a persistent request may wait, inside the scheduling bound (21 here)
   QUIET_OUT  : 1;       -- gets VC 0 from input 0 only
   OFFERED    : 2;       -- packets each input offers in a run
   WATCH_IN   : 0;       -- the VOQ whose wait is counted
