@@ -236,7 +236,8 @@ answers each request once after 1 to 24 cycles. Expected values come from a
 register model written from the specification's map. It checks:
 
 * an ID read requested in the first cycle after reset, twice (at start and
-  after a reset in mid-traffic);
+  after a reset in mid-traffic), with a RELEASE write in the same cycle the
+  first time;
 * the reset value of every mapped register, including every PORT_STATUS, and
   the SLVERR of unmapped words, among them the first entry above the last port
   of PORT_CTRL, PORT_STATUS, ECC_COUNT and STATS, the first DROP_COUNT above
@@ -278,25 +279,25 @@ register model written from the specification's map. It checks:
      - R8
      - 1, 2, 3
      - simulator
-     - 19,936 to 20,705
+     - 19,940 to 20,726
      - 0
    * - ``csr_full``
      - FULL
      - 1, 2, 3
      - simulator
-     - 34,229 to 34,800
+     - 34,336 to 34,762
      - 0
    * - ``csr_r8_vl``
      - R8
      - 1
      - Verilator
-     - 20,407
+     - 20,422
      - 0
    * - (outside the list)
      - R16, LAYOUT, FORMAL
      - 1
      - simulator
-     - 22,113, 19,936, 17,651
+     - 22,307, 19,940, 17,647
      - 0
 
 The FULL run matters for the drop counters, because only there do records

@@ -865,21 +865,48 @@ module tb_gr_csr;
   endtask
 
   // Releases reset with a read of ID already requested in the first cycle after it.
-  task automatic release_with_read();
+  // Releases reset with a read of ID, and optionally a write of RELEASE, already requested in
+  // the first cycle after it. The write is undone, so the reset values are checked only after
+  // a release without it.
+  task automatic release_with_read(bit with_write);
     logic [31:0] data;
     @(negedge clk);
     rst_n             = 1'b1;
     axil_req.ar_valid = 1'b1;
     axil_req.ar_addr  = A_ID;
+    axil_req.aw_valid = with_write;
+    axil_req.aw_addr  = A_RELEASE;
+    axil_req.w_valid  = with_write;
+    axil_req.w_data   = 32'h0005_0040;
+    axil_req.w_strb   = 4'hF;
     @(posedge clk);
-    check(axil_rsp.ar_ready === 1'b1, "ar_ready in the first cycle after reset");
+    check(axil_rsp.ar_ready === 1'b1 && axil_rsp.aw_ready === 1'b1 && axil_rsp.w_ready === 1'b1,
+          "ready in the first cycle after reset");
     axil_req.ar_valid <= 1'b0;
+    axil_req.aw_valid <= 1'b0;
+    axil_req.w_valid  <= 1'b0;
     axil_req.r_ready  <= 1'b1;
-    do @(posedge clk); while (!axil_rsp.r_valid);
-    data = axil_rsp.r_data;
-    axil_req.r_ready <= 1'b0;
-    check(data === 32'h4752_5452 && axil_rsp.r_resp === OKAY, "first-cycle read of ID");
+    axil_req.b_ready  <= 1'b1;
+    fork
+      begin
+        do @(posedge clk); while (!axil_rsp.r_valid);
+        data = axil_rsp.r_data;
+        axil_req.r_ready <= 1'b0;
+        check(data === 32'h4752_5452 && axil_rsp.r_resp === OKAY, "first-cycle read of ID");
+      end
+      if (with_write) begin
+        do @(posedge clk); while (!axil_rsp.b_valid);
+        axil_req.b_ready <= 1'b0;
+        check(axil_rsp.b_resp === model_write(A_RELEASE, 32'h0005_0040, 4'hF),
+              "first-cycle write of RELEASE");
+      end
+    join
+    axil_req.b_ready <= 1'b0;
     @(posedge clk);
+    if (with_write) begin
+      do_read_check(A_RELEASE);
+      do_write(A_RELEASE, 32'h0010_1000);
+    end
   endtask
 
   // INTERRUPT SOURCES
@@ -940,7 +967,7 @@ module tb_gr_csr;
     event_on        = 1'b0;
     event_source    = 16;
     apply_reset();
-    release_with_read();
+    release_with_read(1'b1);
 
     // RESET VALUES
     $display("phase: reset values");
@@ -1362,7 +1389,7 @@ module tb_gr_csr;
     join
     apply_reset();
     init_done <= 1'b0;
-    release_with_read();
+    release_with_read(1'b0);
     foreach (list[index]) do_read_check(list[index]);
     check_cfg("after reset under traffic");
     init_done <= 1'b1;
