@@ -252,7 +252,8 @@ register model written from the specification's map. It checks:
   checked after each, and ``profile`` compared with the model's active bank in
   every cycle, where the pulse cycle must already show the new bank;
 * table writes, table reads, profile writes and list length writes held while
-  ``rt_swap_busy`` is high, and STATUS bit 2;
+  ``rt_swap_busy`` is high, STATUS bit 2, and a second SWAP written while the
+  first is busy, which gives exactly one more pulse after busy falls;
 * drop counts against the model under light and full load with all four
   sources of a port sending in one cycle, IRQ_STATUS, IRQ_ENABLE and ``irq``,
   and 24 clears timed so that new drops meet them;

@@ -13,12 +13,14 @@ Tables and RAMs
 Each table lives in one ``gr_ram_1r1w`` whose address is ``{bank, index}``, so
 both banks share one read port and one write port per table. Every word is a
 ``gr_route_entry_t`` (valid, alternate, primary), 17 bits. The list keeps its
-group in the primary field. The tables carry no check bits (``ECC`` off in
-the wrappers), because only the buffer memories are protected and the encoder
-would sit on the write path behind ``rt_wr`` and the walk. A fifth RAM, the draw RAM, holds a second copy of
+group in the primary field. A fifth RAM, the draw RAM, holds a second copy of
 the group table's valid bit and primary port (9 bits), so the drawn group can be
 looked up one cycle after the destination without taking the group table's read
 port.
+
+The tables carry no check bits (``ECC`` off in the wrappers). Only the buffer
+memories are protected, and the encoder would otherwise sit on the write path
+behind ``rt_wr`` and the walk, which failed the clock in synthesis.
 
 .. list-table::
    :header-rows: 1
@@ -74,6 +76,29 @@ The alternate is unusable when it equals the primary or is not a port of this
 build. Ordered classes are always deterministic. The profile, the UGAL bias and
 the list length are read from ``shadow[bank]`` of the bank the packet latched.
 
+The output VC is ``cls * vcs_per_class + hop_phase``. The response reports a
+drop with the first cause that applies, in this order:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cause
+     - Condition
+   * - ``GR_DROP_MISS``
+     - table entry invalid, or the primary port is not a port of this build
+   * - ``GR_DROP_PHASE``
+     - the chosen port is global and ``hop_phase`` is the last phase, or
+       ``hop_phase`` is past the last phase, or the class is not in the build
+   * - ``GR_DROP_DISABLED``
+     - ``cfg.port_en`` of the chosen port is clear
+
+The last phase is ``GR_MAX_HOP_PHASE`` (2) when there are three VCs per class.
+With fewer VCs per class it is ``vcs_per_class - 1``, so the output VC always
+exists. ``rsp.nonmin`` and ``rsp.inter_group`` are the values the egress writes
+into the header (``inter_group`` passes through unchanged unless UGAL sends the
+packet through a drawn group). When ``rsp.drop`` is set, ``rsp.port`` is zero
+for a miss and the other fields are still driven.
+
 UGAL
 ----
 
@@ -97,34 +122,12 @@ of the class routes as adaptive minimal.
   when the draw is usable, the minimal entry hit, and
   ``q_min > 2 * q_nonmin + bias``. It then leaves with ``rsp.nonmin`` set,
   ``rsp.inter_group = g`` and ``g``'s primary port, and the phase and disable
-  checks below apply to that port.
+  checks above apply to that port.
 
 A packet whose minimal entry misses is dropped as a miss even when the draw is
 usable, because there is no ``q_min`` to compare. The destination-group test can
 never change a choice, since ``q_min`` is never above the depth of the
 destination's primary port, but it is kept as the specification states it.
-
-The output VC is ``cls * vcs_per_class + hop_phase``. The response reports a
-drop with the first cause that applies, in this order:
-
-.. list-table::
-   :header-rows: 1
-
-   * - Cause
-     - Condition
-   * - ``GR_DROP_MISS``
-     - table entry invalid, or the primary port is not a port of this build
-   * - ``GR_DROP_PHASE``
-     - the chosen port is global and ``hop_phase`` is the last phase, or
-       ``hop_phase`` is past the last phase, or the class is not in the build
-   * - ``GR_DROP_DISABLED``
-     - ``cfg.port_en`` of the chosen port is clear
-
-The last phase is ``GR_MAX_HOP_PHASE`` (2) when there are three VCs per class.
-With fewer VCs per class it is ``vcs_per_class - 1``, so the output VC always
-exists. ``rsp.nonmin`` and ``rsp.inter_group`` are the values the egress writes
-into the header (``inter_group`` passes through unchanged). When ``rsp.drop`` is
-set, ``rsp.port`` is zero for a miss and the other fields are still driven.
 
 Pipeline
 --------

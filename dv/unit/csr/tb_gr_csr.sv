@@ -1177,6 +1177,28 @@ module tb_gr_csr;
       settle();
       read_reg(A_STATUS, data, resp);
       check(data[2] === 1'b0, "STATUS swap busy clears");
+      // A second SWAP while the first is busy waits, then gives exactly one more swap.
+      begin
+        int     swaps_before;
+        longint release_cycle;
+        swaps_before = swap_cycles.size();
+        do_write(A_SWAP, 32'd1);
+        busy_hold = 1'b1;
+        repeat (2) @(posedge clk);
+        fork
+          do_write(A_SWAP, 32'd1);
+          begin
+            repeat (25) @(posedge clk);
+            check(swap_cycles.size() == swaps_before + 1, "second swap held while busy");
+            release_cycle = cycle;
+            busy_hold     = 1'b0;
+          end
+        join
+        while (rt_swap_busy) @(posedge clk);
+        settle();
+        check(swap_cycles.size() == swaps_before + 2 && swap_cycles[$] > release_cycle,
+              "held second swap performed once after busy");
+      end
       check_cfg("after held accesses");
     end
 
