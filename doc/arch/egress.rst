@@ -6,11 +6,13 @@ from the heads of the twelve VC queues of its output buffer, reads the
 packet's cells out of the buffer one per slot, rewrites the routing header in
 beat 0 and streams the beats on ``tx`` as AXI4-Stream. It keeps one credit
 counter per VC against the downstream partner and starts a packet only when
-the partner has room for all of its cells.
+the partner has room for all of its cells, the port's pacing bucket is not
+negative and the class rules pick it.
 
-The unit holds no RAM. Its state is the credit counters, two round-robin
-pointers, the context of the packet being read, a small table of packets in
-flight and a seven-beat output FIFO built from flops.
+The unit holds no RAM. Its state is the credit counters with their cover
+bits, the class deficits, the pacing bucket, the round-robin pointers, an idle
+counter per VC, the context of the packet being read, a small table of packets
+in flight and a seven-beat output FIFO built from flops.
 
 Ports
 -----
@@ -23,10 +25,14 @@ Ports
      - Use
    * - ``port_index``
      - in
-     - selects this port's type from ``cfg.port_type``
+     - selects this port's fields of ``cfg``
    * - ``cfg``
      - in
-     - ``port_type`` and ``class_strict`` are read, nothing else
+     - ``port_en``, ``port_type``, ``port_pace``, ``class_strict``,
+       ``release_idle`` and ``release_keep`` are read
+   * - ``profile``
+     - in
+     - ``egress_quantum`` of the active bank is read
    * - ``link_up``
      - in
      - credits are held at zero while low
@@ -36,6 +42,9 @@ Ports
    * - ``tx_crd``
      - in
      - credit return from the partner, count 1 to 16
+   * - ``tx_rls``
+     - out
+     - credits given back to the partner, count 1 to 16
    * - ``head[v]``
      - in
      - first unstarted packet of VC queue ``v`` (cells, bytes)
@@ -45,61 +54,96 @@ Ports
    * - ``rd_beat``
      - in
      - the two beats of each read, ``GR_OBUF_RD_LAT`` cycles later
-
-Operation
----------
+   * - ``tx_pkt``
+     - out
+     - one record per packet sent without err (class, bytes)
+   * - ``stall``
+     - out
+     - per class, a packet of the class heads a VC whose credits do not
+       cover it
+   * - ``drop``
+     - out
+     - one record per packet ended with err for a cause of this port
+   * - ``fl_cmd``, ``fl_busy``
+     - in, out
+     - unused, ``fl_busy`` is tied low because ``cfg.port_en`` already does
+       the egress part of a disable
 
 Credits
-   Each VC has a counter. A credit return adds its count and a packet start
-   subtracts the packet's cell count, both in the same cycle if they meet.
-   While ``link_up`` is low every counter is cleared and held at zero. The
-   counters are ``gr_ibuf_count_w(CFG) + 1`` bits wide, one bit more than a
-   partner of the same build can ever grant.
+-------
 
-Eligibility and selection
-   VC ``v`` is eligible when ``head[v].valid`` is set and its counter is at
-   least ``head[v].cells``. The lowest-numbered class in ``cfg.class_strict``
-   that has an eligible VC wins, and a round-robin arbiter picks among that
-   class's eligible VCs. When no strict class has one, a second round-robin
-   arbiter picks among the eligible VCs of the other classes. Each arbiter has
-   its own pointer, which moves to one past its grant when the packet starts.
-   Both arbiters look at all twelve VCs, so the shared one can later be
-   replaced by a deficit round robin over classes without touching the rest.
+Each VC has a counter ``credit_q`` of ``gr_ibuf_count_w(CFG) + 1`` bits, one
+bit more than a partner of the same build can ever grant. A credit return
+adds its count, a packet start subtracts the packet's cell count and a
+release subtracts the released count, all in one update if they meet. While
+``link_up`` is low every counter is cleared and held at zero.
 
-Reads
-   ``rd`` is issued only in the second cycle of a slot, so the decision is made
-   in the first cycle and registered. Cells reach the output buffer with beat 0
-   in the first cycle of a slot, and a packet that lands on an empty queue is
-   shown on ``head`` two cycles later, again in a first cycle, so it is decided
-   on at once. A packet starts when no packet is being read, a VC was picked,
-   ``link_up`` is high, the output FIFO has room and an in-flight entry is
-   free. The remaining cells of the packet are read in the
-   following slots. Every read reserves two FIFO places until its beats come
-   back, so ``rd_beat`` never finds the FIFO full.
+Beside each counter we register ``cover_q[v][k]``, which says that VC ``v``
+holds at least ``k`` credits, for ``k`` from 0 to ``max_pkt_cells``. The bits
+are computed from the counter's next value, so a head is checked against its
+credits by a mux on ``head[v].cells`` instead of a compare. This and the
+delayed take below keep the counters off the arbitration path.
 
-Header rewrite
-   Beat 0 of the first cell is rewritten as it arrives. VC takes ``sb.vc``,
-   the non-minimal flag and intermediate group take ``sb.nonmin`` and
-   ``sb.inter_group``, CE becomes ``ce | (sb.mark & ect)``, and hop phase is
-   incremented (modulo 4) when this port's type is ``GR_PORT_GLOBAL``. The
-   CRC-16 over bytes 0 to 13 is then recomputed into bytes 14 (high) and 15
-   (low). Reserved bits pass through.
+Class choice
+------------
 
-Framing
-   Framing comes from the byte count latched from ``head`` at the start, not
-   from the returning sideband. A packet of ``n`` bytes has
-   ``ceil(n / beat_bytes)`` beats. The last one has ``tlast`` set and keeps
-   the ``((n - 1) mod beat_bytes) + 1`` low byte lanes. The unused second beat
-   of an odd packet's last cell is dropped before the FIFO. ``tuser.vc`` is
-   ``sb.vc`` on every beat, and ``tuser.err`` can only be set on the
-   ``tlast`` beat.
+VC ``v`` is eligible when ``head[v].valid`` and its cover bit for the head's
+cell count are set. A class is eligible when one of its VCs is.
 
-Pipeline
---------
+#. The lowest-numbered eligible class in ``cfg.class_strict`` wins.
+#. Otherwise deficit round robin in bytes runs over the eligible classes
+   outside ``cfg.class_strict``. Each class has a signed deficit. A class
+   may be picked while its deficit is not negative, and pays the packet's
+   length at its start, so a deficit can go below zero by up to one
+   packet. When no eligible class has a deficit left, every non-strict class
+   gets its quantum (``profile.egress_quantum``, 0 acting as 1) and a deficit
+   never exceeds one quantum after the refill. A class that cannot send
+   therefore banks at most one round.
+#. The class pointer rests on the class last served, so a class keeps the
+   port while its deficit lasts and the next class in order follows.
+#. Within the chosen class a round-robin arbiter per class picks the VC. Its
+   pointer moves to one past the grant.
 
-Cycle numbers count from the cycle in which a head becomes eligible, for a
-decision in the first cycle of a slot. A head that becomes eligible in the
-second cycle of a slot waits one more cycle.
+Two class arbiters run in parallel, one over the classes with a deficit and
+one over those that a refill would bring back to zero or above. The refill
+happens in a decision slot in which the first is empty, and the start takes
+the second arbiter's grant, so no slot is lost when the quantum is at least
+the largest packet. With a smaller quantum a slot can pass with only the
+refill. The registered flags ``deficit_ok_q`` and ``refill_ok_q`` are all the
+decision reads of the deficits.
+
+Strict classes leave their deficits untouched. A swap changes the quanta from
+the next refill, and the deficits carry over.
+
+Pacing
+------
+
+The bucket ``bucket_q`` is a signed count in units of 1/256 byte. It gains
+6,667, 3,333 or 1,667 units per cycle for ``cfg.port_pace`` 0, 1 and 2 or 3,
+is capped at 4,096 bytes (and starts there after reset), and loses the
+packet's length plus 20 bytes at a start. A packet may start only while the
+bucket's sign bit is clear. The bucket keeps filling while the port is idle,
+disabled or the link is down.
+
+Reads and the decision pipeline
+-------------------------------
+
+``rd`` is issued only in the second cycle of a slot, so the pick is made in
+the first cycle and registered. Cells reach the output buffer with beat 0 in
+the first cycle of a slot, and a packet that lands on an empty queue is shown
+on ``head`` two cycles later, again in a first cycle, so it is decided on at
+once. A packet starts when no packet is being read, a class and VC were
+picked, ``link_up`` and the port enable are high, no disable cut is draining,
+the bucket is not negative, the output FIFO has room and an in-flight entry
+is free.
+
+The pick registers only the VC, the class and whether a refill ran. In the
+second cycle of the slot ``head`` of the picked VC still shows the started
+packet, because the output buffer moves it only in the cycle after the first
+``rd``. That cycle reads its size and updates the credits, the deficit, the
+bucket and the read context, and forms the read tag. The next decision, one
+slot later, sees all of them. Back-to-back packets therefore keep one start
+per slot.
 
 .. list-table::
    :header-rows: 1
@@ -107,10 +151,12 @@ second cycle of a slot waits one more cycle.
    * - Cycle
      - Step
    * - 0
-     - eligibility from registered credits and ``head``, class pick, round
-       robin, room check; ``rd``, read tag and credit update registered
+     - eligibility from ``cover_q`` and ``head``, strict pick, deficit and
+       refill class arbiters, VC arbiters, room check; ``rd`` and the pick
+       registered
    * - 1
-     - ``rd`` at the output buffer, second cycle of a slot
+     - ``rd`` at the output buffer; picked head size read, credits, deficit,
+       bucket and read context updated, read tag into the delay line
    * - 4
      - beat 0 on ``rd_beat``; header rewrite and CRC, keep and last, pushed
        into the FIFO
@@ -119,32 +165,104 @@ second cycle of a slot waits one more cycle.
    * - 6
      - beat 1 valid on ``tx`` if beat 0 was taken
 
-A read tag (first and last cell, last-beat lane and parity, in-flight entry)
-travels through a ``GR_OBUF_RD_LAT`` delay line beside each read, so the
-returning beats are classified without looking at the buffer's sideband.
-Back-to-back packets keep one read per slot, so the port sends one beat per
-cycle while packets have an even number of beats.
+Cycle numbers count from the cycle in which a head becomes eligible, for a
+decision in the first cycle of a slot. A head that becomes eligible in the
+second cycle of a slot waits one more cycle. Every read reserves two FIFO
+places until its beats come back, so ``rd_beat`` never finds the FIFO full.
+
+Header rewrite and framing
+--------------------------
+
+Beat 0 of the first cell is rewritten as it arrives. VC takes ``sb.vc``, the
+non-minimal flag and intermediate group take ``sb.nonmin`` and
+``sb.inter_group``, CE becomes ``ce | (sb.mark & ect)``, and hop phase is
+incremented (modulo 4) when this port's type is ``GR_PORT_GLOBAL``. The
+CRC-16 over bytes 0 to 13 is then recomputed into bytes 14 (high) and 15
+(low). Reserved bits pass through.
+
+Framing comes from the byte count read from ``head`` at the start, not from
+the returning sideband. A packet of ``n`` bytes has ``ceil(n / beat_bytes)``
+beats. The last one has ``tlast`` set and keeps the
+``((n - 1) mod beat_bytes) + 1`` low byte lanes. The unused second beat of an
+odd packet's last cell is dropped before the FIFO. ``tuser.vc`` is ``sb.vc``
+on every beat, and ``tuser.err`` can only be set on the ``tlast`` beat.
+
+Credit release downstream
+-------------------------
+
+Each VC has an idle counter that counts cycles with ``head[v].valid`` low and
+saturates. A VC is ready to release when ``cfg.release_idle`` is not zero, its
+idle count has reached ``cfg.release_idle`` and it holds more than
+``cfg.release_keep`` credits. In the second cycle of each slot, while
+``link_up`` is high, the lowest ready VC gives back the smaller of its excess
+and 16. The record is registered and the counter is lowered on the same
+edge, so a credit return in that cycle adds on top.
+
+Releases use only the second cycle of a slot because a VC that was idle
+through the first cycle cannot have been picked in it. A release and a start
+on one VC never meet. A record whose cycle on ``tx_rls`` finds ``link_up``
+low is suppressed at the port, since the partner voids its counts then
+anyway.
+
+Statistics and drop records
+---------------------------
+
+Records are made as the last beat of a packet leaves the FIFO, whether it is
+sent or drained by a disable. The packet's length is read from the header
+field of its first beat as that beat leaves.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Packet end
+     - Record
+   * - sent, ``err`` clear
+     - ``tx_pkt`` with class ``vc / 3`` and the length
+   * - a cell of the packet was poisoned (sent or drained)
+     - ``drop`` with ``GR_DROP_POISON``
+   * - drained by a disable, not poisoned
+     - ``drop`` with ``GR_DROP_FLUSH``
+   * - sent with ``err`` because ``link_up`` fell, not poisoned
+     - none
+
+``stall[c]`` is registered each cycle from the heads and cover bits, so it
+is high in the cycle after one in which a packet of class ``c`` heads a VC
+whose credits do not cover it.
+
+Port disable
+------------
+
+``cfg.port_en`` of the port is registered. From the cycle after it falls no
+packet starts, and a cut flag stays set until the port is enabled again and
+everything in flight has drained. While it is set:
+
+- a beat already offered on ``tx`` stays offered until it is taken, as
+  AXI4-Stream requires;
+- after that, if a packet is open on ``tx`` (some beats taken, not its
+  last), one filler beat with ``tlast``, ``err``, the packet's VC and byte 0
+  kept is offered, and then nothing;
+- the FIFO is drained without being offered, and reads of started packets
+  run to their last cell so the output buffer frees every cell. Each packet
+  drained this way gets its drop record.
 
 Abort on link loss or poison
 ----------------------------
 
-A packet that has started is always read to its last cell, so the output
-buffer frees every cell. It is streamed to its normal ``tlast``, and
-``tuser.err`` is set on that beat when either of these holds:
+A packet that has started is always read to its last cell. It is streamed to
+its normal ``tlast``, and ``tuser.err`` is set on that beat when either of
+these holds:
 
 * a cell of the packet arrived with ``sb.poison`` set;
 * ``link_up`` was low in any cycle between the packet's start and the cycle
   its last beat entered the output FIFO.
 
 The second rule uses four in-flight entries, one per packet between its start
-and its last beat, each recording whether the link dropped in that window. The
-entry covers the cycles between the last read and the first returning beat,
-which a sticky flag on either side alone would miss. A link drop after the
-last beat has entered the FIFO, but before ``tx`` accepts it, leaves ``err``
-clear, because the beat is already offered and must stay stable. The MAC
-discards that packet anyway, since it was in progress when the link fell. No
-new packet starts while ``link_up`` is low, and afterwards only against fresh
-credits.
+and its last beat, each recording whether the link dropped in that window. A
+link drop after the last beat has entered the FIFO, but before ``tx`` accepts
+it, leaves ``err`` clear, because the beat is already offered and must stay
+stable. The MAC discards that packet anyway, since it was in progress when
+the link fell. No new packet starts while ``link_up`` is low, and afterwards
+only against fresh credits.
 
 Invariants and assertions
 -------------------------
@@ -159,12 +277,19 @@ Invariants and assertions
    * - ``a_rd_phase``, ``a_rd_one_per_slot``
      - ``rd`` only in the second cycle of a slot, so never two in one slot
    * - ``a_credit_cover``
-     - a packet starts only with credits for all its cells, so no counter
-       goes negative
+     - in the cycle after a pick the VC holds credits for all its cells
+   * - ``a_head_held``
+     - the picked VC's head is valid and unchanged in that cycle
+   * - ``a_cover_matches``
+     - every cover bit agrees with its counter
    * - ``a_credit_no_wrap``
      - a credit return never overflows a counter
-   * - ``a_crd_fields``
-     - credit returns name a VC of this build and a count of 1 to 16
+   * - ``a_crd_fields``, ``a_release_fields``
+     - credit returns and releases name a VC of this build and 1 to 16
+   * - ``a_release_idle``
+     - a release comes from an idle VC that was not picked in the slot
+   * - ``a_start_paced``, ``a_start_enabled``
+     - no start with a negative bucket or on a disabled port
    * - ``a_head_size``
      - ``head`` cells agree with its byte count
    * - ``a_beat_expected``, ``a_beat_order``
@@ -183,21 +308,40 @@ The unit testbench (``dv/unit/egress``) models the output buffer (VC queues,
 ``head`` updates the cycle after a start, beats returned after
 ``GR_OBUF_RD_LAT``), a link partner that grants random credits up to 48
 outstanding cells per VC, and a receiver with random ``tready``. Its own
-model predicts each start from the specification (eligibility from its credit
-count, strict classes, round robin) and checks every packet's beats, keep,
-last, VC, err and rewritten header. The CRC in the testbench is written
-separately from the RTL and is checked against the standard check value
-(0x29B1 for "123456789"). It runs these phases on one seed:
+model, written from the rules above, predicts every start exactly (strict
+classes, deficits and refills, class and VC pointers), checks the pacing
+bucket at each start, predicts every release record (VC and count) and every
+stall bit cycle by cycle, and expects a ``tx_pkt`` or ``drop`` record for
+each packet. After the link and disable phases it checks that every started
+packet ended in exactly one record or in an err caused by the link. The CRC
+in the testbench is written separately from the RTL and is checked against
+the standard check value (0x29B1 for "123456789"). The quanta in the exact
+phases cover the largest packet, so the model never needs more than one
+refill.
+
+It runs these phases on one seed:
 
 * random traffic with class 0 strict and random stalls;
-* a global port (hop phase increment) with all VCs shared;
+* a global port (hop phase increment) with no strict class;
 * two strict classes with scarce credits;
 * poisoned cells;
 * twelve link drops of 1 to 30 cycles under traffic;
-* 40 back-to-back packets with an even beat count and no stalls, which must
-  leave no idle cycle on ``tx``;
+* back-to-back packets with an even beat count, as many as the full bucket
+  allows (at most 40), which must leave no idle cycle on ``tx``;
+* 60 one-cell packets, which must start in consecutive slots;
 * one packet on an idle port, which must be valid on ``tx`` within 6 cycles
   of becoming eligible;
+* four saturated classes with quanta 8:4:2:1 (in units of the largest
+  packet) over at least 100 rounds, each byte share within 3 % of 8/15,
+  4/15, 2/15 and 1/15;
+* a strict class preempting three saturated classes;
+* pacing at 100, 50 and 25 Gb/s with 64-byte and mixed lengths, each over a
+  window of 100,000 cycles, within 0.5 % of the rate counted as length plus
+  20 bytes (rates above the line rate of the build are skipped);
+* credit release with an idle time of 64 and 4 credits kept, then a link
+  down for 300 cycles with no release, then releases again;
+* a head stalled for want of credits, counted for exactly 100 of 100 cycles;
+* six port disables under traffic with random ``tready``;
 * a reset in mid-traffic followed by new traffic.
 
 .. list-table::
@@ -205,31 +349,65 @@ separately from the RTL and is checked against the standard check value
 
    * - Config
      - Simulator
+     - Checks passed
+     - Failed
+   * - LAYOUT
+     - simulator
+     - 4,047,962
+     - 0
+   * - LAYOUT
      - Verilator
-   * - LAYOUT (default)
-     - 36,026 passed, 0 failed
-     - 35,939 passed, 0 failed
+     - 4,051,371
+     - 0
    * - FULL
-     - 35,393 passed, 0 failed
-     - 35,048 passed, 0 failed
-   * - R8 and R16
-     - 35,393 passed, 0 failed
-     - 35,048 passed, 0 failed
-   * - FORMAL
-     - 21,462 passed, 0 failed
-     - 21,430 passed, 0 failed
+     - simulator
+     - 6,140,417
+     - 0
 
-Counts differ between simulators because random streams differ. The measured
-throughput phase had no idle cycle, and the idle-port latency was 5 cycles.
-A synthesis estimate of the FULL build at the slow corner met the 2,083 ps
-clock (about 13,400 cells, 4,300 of them flops). The longest path runs from
-``head`` through eligibility and the arbiters to the credit counters.
+.. list-table::
+   :header-rows: 1
 
-Not built yet
--------------
+   * - Measurement (seed 1)
+     - LAYOUT
+     - FULL
+   * - Byte shares, quanta 8:4:2:1
+     - 0.530, 0.268, 0.135, 0.067
+     - 0.535, 0.266, 0.133, 0.067
+   * - 100 Gb/s (26.042 bytes per cycle), 64 bytes and mixed
+     - above the line rate
+     - 26.043, 26.043
+   * - 50 Gb/s (13.021), 64 bytes and mixed
+     - 13.020, 13.018
+     - 13.020, 13.023
+   * - 25 Gb/s (6.510), 64 bytes and mixed
+     - 6.512, 6.512
+     - 6.512, 6.515
+   * - Idle-port latency, head to ``tvalid``
+     - 6 cycles
+     - 5 cycles
 
-* Weighted deficit round robin in bytes among the non-strict classes. The
-  shared arbiter is plain round robin over VCs for now.
-* Pacing at 100, 50 or 25 Gb/s. ``pace_ok`` is tied high, and the token
-  bucket will gate eligibility there.
-* Credit-stall and packet counters for the statistics unit.
+The latency depends on the slot phase in which the head appears, so it is 5
+or 6 cycles.
+
+Timing
+------
+
+Before this change the longest path ran from ``head`` through eligibility and
+the arbiters to the credit counters and missed the 480 MHz clock by about
+65 ps at the slow corner. The counters are now updated a cycle after the
+pick and eligibility reads registered cover bits, so the first cycle of a slot
+holds only the cover mux, the class and VC arbiters and the room check. The
+new unit has not yet been timed by synthesis.
+
+Decisions on the contract
+-------------------------
+
+- The deficit round robin is the variant that lets a deficit go negative and
+  refills when no eligible class has one left. Its long-run shares equal the
+  quanta ratio, and it needs no compare of a deficit with a length in the
+  decision cycle.
+- A packet ended by a disable is counted as ``GR_DROP_FLUSH``, or as
+  ``GR_DROP_POISON`` when it also met a poisoned cell. A packet ended with
+  err only because ``link_up`` fell gets no record at this port.
+- The pacing bucket starts full after reset.
+- Releases come at most once per slot, within the limit of one per cycle.

@@ -5,8 +5,10 @@ Ingress unit (gr_ingress)
 header in beat 0, cuts the packet into two-beat cells for the input buffer,
 asks the route unit for the output, and sends one packet record per packet to
 the input buffer once both the last cell and the route answer are known. It
-also forwards the input buffer's credit grants to the link partner and keeps its
-own count of outstanding credits per VC to catch overruns.
+also forwards the input buffer's credit grants to the link partner, passes the
+partner's credit releases back to the input buffer, and keeps its own count of
+outstanding credits per VC to catch overruns. The input buffer's credit policy
+(``gr_ibuf_credit``) is described at the end of this note.
 
 Ports
 -----
@@ -32,9 +34,15 @@ Ports
    * - ``ib_cell``, ``ib_pkt``
      - out
      - cells and packet records to the input buffer
+   * - ``rx_rls``
+     - in
+     - credits the partner gives back, count 1 to 16
+   * - ``crd_release``
+     - out
+     - the same releases, clipped to what is outstanding, to the input buffer
    * - ``drop``
      - out
-     - one record per dropped packet with its cause
+     - one record per dropped packet with its cause and the header class
    * - ``link_up``, ``port_ready``
      - in, out
      - link state from the MAC, and port enabled and initialized
@@ -138,7 +146,8 @@ Packet records
 --------------
 
 When a packet ends (its last beat in the check stage, or the link cut), the unit
-pushes an end record (cells presented, arrival VC, bytes and its cause) into a
+pushes an end record (cells presented, arrival VC, bytes, header class and its
+cause) into a
 four-entry queue. Route responses arrive in request order into another
 four-entry queue, which the head response bypasses when it is empty. When both
 heads are present they are merged into ``ib_pkt`` (only if a cell was presented)
@@ -162,6 +171,13 @@ of a packet after an overrun) returns its credit to the partner on ``rx_crd`` in
 a cycle with no grant to forward. The input buffer never sees such cells, so
 without the return the credit would be lost for good. Returns for one VC are
 sent together, up to 16 at a time, and count as sent credits.
+
+A release on ``rx_rls`` is applied to the VC's count after the same cycle's
+arrival. A release that names more credits than that is cut down to them, and
+one that finds none outstanding is dropped. The result lowers the count on the
+same edge and is registered onto ``crd_release``, so the input buffer never
+sees more given back than it granted. Releases are ignored while
+``crd_enable`` or ``link_up`` is low.
 
 ``crd_enable`` is registered from ``link_up && cfg.port_en[port_index] &&
 init_done``, and the unit uses the same register. While it is low the counters
@@ -217,6 +233,8 @@ Assertions
   1 to 16. A presented cell always has a credit.
 - Records carry 1 to ``max_pkt_cells`` cells. Neither queue overflows, and no
   outstanding counter wraps.
+- Releases name a VC inside the build and 1 to 16 credits, and a forwarded
+  release is never larger than the one received.
 
 Verification
 ------------
@@ -233,7 +251,12 @@ credit, with partial credit and with credit arriving after the overrun, link
 drops in mid-packet, a packet on a down link, a port disable, and a reset in
 mid-traffic with a beat offered from the first cycle after it. At a link drop
 the partner either abandons the packet or sends its rest while the link is
-down. A directed case cuts a longest packet on VC 0 after three or four beats,
+down. The partner also gives credits back: 60 single releases in a quiet link,
+a third of them asking for up to 16 so that many are clipped, each checked for
+the exact forwarded count (or none when nothing is outstanding), then 300
+releases within what the partner holds while 150 packets run, and ten releases
+while the link is down, none of which may pass. Every drop record is checked
+for the header class. A directed case cuts a longest packet on VC 0 after three or four beats,
 holds the link down for 100 cycles and then sends a two-cell packet on each of
 VC 0 and VC 1, both of which must arrive whole. After each phase the test waits
 for quiet and checks that the partner and the buffer agree on every VC's
@@ -243,35 +266,28 @@ outstanding credits, and that no output is left over.
    :header-rows: 1
 
    * - Configuration
-     - Seeds
+     - Seed
      - Tool
      - Checks passed
      - Failed
    * - FULL
-     - 1, 2, 3
+     - 1
      - simulator
-     - 34,099 to 35,582
+     - 42,126
      - 0
    * - LAYOUT
-     - 1, 2, 3
+     - 1
      - simulator
-     - 34,220 to 35,761
+     - 42,411
      - 0
-   * - FORMAL
-     - 1, 2, 3
-     - simulator
-     - 15,743 to 16,559
-     - 0
-   * - FULL, random start state
-     - 5, 6
-     - simulator
-     - 34,816 to 35,696
-     - 0
-   * - FULL, random start state
-     - 1, 2, 3
+   * - FULL
+     - 1
      - Verilator
-     - 34,673 to 36,789
+     - 43,609
      - 0
+
+The counts from earlier seeds and the FORMAL build were measured before the
+credit release was added and are not repeated here.
 
 Ten single-line faults (keep check, cause order, credit return, tail cell
 flag, CRC check, sticky overrun, route drop in the record, length limit, length
@@ -279,3 +295,89 @@ cut-off of cells, link abort) were each caught by seed 1. With the beat count
 kept across a link drop, the directed case fails at FULL seed 1 (766 failed
 checks), because the first packet after the rise is discarded as the rest of
 the cut one.
+
+Input buffer credit policy
+--------------------------
+
+``gr_ibuf_credit`` sits inside the input buffer and decides every credit the
+ingress forwards. It sees each presented cell (``take``), each cell freed
+after its dequeue (``release``) or as a drop or deferred cell (``recycle``),
+and the clipped releases from the ingress. Per arrival VC it keeps the cells
+held, the credits outstanding at the sender and the credits owed (decided
+but not yet sent).
+
+We call ``used`` the sum of the three and ``shared use`` its excess over the
+reserve of 16. The shared pool is the buffer less the reserves (832 cells in
+the full build, 64 in the layout build).
+
+- At each rise of ``crd_enable`` every VC is owed ``16 - used`` credits, which
+  is its whole reserve unless cells are still held from before.
+- Each arrival and each departure of a VC earns it one credit when ``used``
+  after the event is below the reserve, or when its shared use is below alpha
+  times the free shared space (alpha from ``cfg.ibuf_alpha`` of its class,
+  ``2 ** (code - 3)``). A VC with an arrival and a departure in one cycle is
+  judged twice, the second time with the first credit counted.
+- A release from the sender lowers its outstanding count and is not an event.
+- While ``crd_enable`` is low nothing is earned, and outstanding and owed
+  credits are voided.
+
+Owed credits go out merged. In the first cycle of each slot a round robin over
+the VCs that are owed credits sends the smaller of what is owed and 16 as one
+grant, registered. A grant that meets the fall of ``crd_enable`` is not shown,
+since it is voided with the rest.
+
+The free shared space is computed from the registered counts and registered
+once more, so it is a cycle old. Up to three grants can be decided per cycle
+(one arrival and two departures), so shared grants stop while fewer than six
+shared cells are free. This keeps the pool from ever going below zero, which
+an assertion checks.
+
+The free count reported to the input buffer includes the owed credits, and
+the credit count is what the sender holds, so the buffer's own accounting
+(free + queued + assembly + credits = capacity) holds unchanged. The module
+asserts its own form of it: free + held + owed + outstanding = capacity.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Assertion
+     - Property
+   * - ``a_capacity``
+     - free + held + owed + outstanding equals the buffer
+   * - ``a_pool``
+     - the shared use of all VCs never exceeds the pool
+   * - ``a_free_cover``
+     - no credit is promised beyond the free cells
+   * - ``a_credit_total``, ``a_owed_total``, ``a_occupied_sum``
+     - the totals agree with the per-VC counts
+   * - ``a_given_back_outstanding``
+     - a release never exceeds what is outstanding after the arrival
+   * - ``a_take_has_credit``, ``a_release_held``, ``a_recycle_held``
+     - every cell uses a credit and every freed cell was held
+
+The unit test (``dv/unit/ingress/tb_ibuf_credit.sv``) plays a sender 128
+cycles from the buffer in each direction, so the credit round trip is 256
+cycles, and a buffer that holds each cell for 40 cycles. Its own accounting of
+held and outstanding cells, written from the ports, checks in every cycle that
+the shared use stays within the pool and that no VC's shared use exceeds
+alpha times the free shared space by more than one merged grant and the
+margin. The phases are the reserves at link-up, VC 4 at line rate with the
+other eleven idle (each must hold exactly its reserve), the sender giving
+back everything above the reserve once traffic stops (after which no grant
+may follow), and a link drop in the middle of traffic, after which every VC
+must be granted its reserve less the cells still held and VC 4 must reach line
+rate again.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Build
+     - Result (seed 1)
+   * - FULL, simulator
+     - 1.000 cells per slot before and after the link drop, VC 4 peaks at 411
+       credits outstanding and 20 cells held, 845,295 checks passed, 0 failed
+   * - FULL, Verilator
+     - 845,295 checks passed, 0 failed
+   * - LAYOUT, simulator
+     - line rate not checked, because a 64-cell pool cannot cover the round
+       trip; 471,225 checks passed, 0 failed
