@@ -307,5 +307,10 @@ logic (profile bank, fence event, a drop source, the strobe rule of the
 forwarded write, the hold of a forwarded read, the STATS index decode, the
 ready bit and a reset value) were each caught by ``csr_r8``.
 
+Line coverage of the seed 1 run, measured with Verilator, reaches every line of
+``gr_csr.sv`` and ``gr_csr_drop.sv`` outside functions. The only lines counted
+as never run are inside functions, which Verilator inlines without counting,
+and the unreachable default of a case.
+
 Synthesis of the FULL build at the slow corner meets the 2,083 ps clock with
 230 ps of slack (27,466 cells, 6,310 of them flops).

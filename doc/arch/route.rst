@@ -335,8 +335,12 @@ Six single-line faults in the UGAL logic were run against ``route_full``. The
 comparison at the limit, the length of 0, the bias of the latched bank and the
 endpoint-port condition were caught. Reading the draw RAM in the active bank
 instead of the latched one, and dropping the destination-group test, are
-equivalent: the active bank equals the latched bank in cycle 1, and the
+equivalent faults. The active bank equals the latched bank in cycle 1, and the
 destination group never qualifies, as noted above.
+
+Line coverage of the seed 1 run, measured with Verilator, reaches every line of
+``gr_route.sv`` outside functions. The only lines counted as never run are inside
+functions, which Verilator inlines without counting.
 
 Synthesis of the input slice at full parameters on the slow corner at 2,083 ps
 shows no failing path inside the route unit. The failing paths of that run are
