@@ -119,13 +119,26 @@ module gr_obuf #(
   // INITIALIZATION AND REINITIALIZATION
   // The RAM wrappers clear their words after reset. A flush of the own port
   // restarts every structure and walks the contexts back to zero, one a cycle.
-  logic     reinit;
+  // The command is registered first, so the port compare starts no long path.
+  logic     reinit_q;
+  logic     flush_start_q;
+  port_t    flush_cmd_port_q;
   logic     rams_ready;
   logic     init_done_q;
   logic     clear_walk_q;
   context_t clear_index_q;
 
-  assign reinit = fl_cmd.valid && (fl_cmd.port == port_index);
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reinit_q         <= 1'b0;
+      flush_start_q    <= 1'b0;
+      flush_cmd_port_q <= '0;
+    end else begin
+      reinit_q         <= fl_cmd.valid && (fl_cmd.port == port_index);
+      flush_start_q    <= fl_cmd.valid && (fl_cmd.port != port_index);
+      flush_cmd_port_q <= fl_cmd.port;
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -134,7 +147,7 @@ module gr_obuf #(
       clear_index_q <= '0;
     end else begin
       init_done_q <= init_done_q || rams_ready;
-      if (reinit) begin
+      if (reinit_q) begin
         clear_walk_q  <= 1'b1;
         clear_index_q <= '0;
       end else if (clear_walk_q) begin
@@ -155,12 +168,15 @@ module gr_obuf #(
   logic [VCS-1:0] fence_hit;
   logic [VCS-1:0] fence_new;
 
-  assign fence_new = fence_hit & ~fence_q;
+  logic [VCS-1:0] fence_next;
+
+  assign fence_new  = fence_hit & ~fence_q;
+  assign fence_next = reinit_q ? '0 : (fence_q | fence_new);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       fence_q <= '0;
-    end else if (reinit) begin
+    end else if (reinit_q) begin
       fence_q <= '0;
     end else begin
       fence_q <= fence_q | fence_new;
@@ -210,10 +226,12 @@ module gr_obuf #(
     arrival_sb.poison = arrival_sb.poison | xb_in.sb.poison;
   end
 
-  // Cells of a fenced VC, or whose context word is lost, are not stored.
+  // Cells of a fenced VC take no cell. A cell whose context word is lost takes
+  // one without waiting for the decode, and that cell leaves use.
   logic [VCS-1:0] arrival_select;
   logic           arrival_fenced;
   logic           arrival_context_error;
+  logic           take;
   logic           store;
   logic [    1:0] context_err;
 
@@ -225,7 +243,8 @@ module gr_obuf #(
 
   assign arrival_fenced        = |(arrival_select & fence_q);
   assign arrival_context_error = arrive1 && context_err[1];
-  assign store                 = arrive1 && !arrival_fenced && !arrival_context_error;
+  assign take                  = arrive1 && !arrival_fenced;
+  assign store                 = take && !context_err[1];
 
   // FREE LIST
   logic         alloc_valid;
@@ -245,10 +264,10 @@ module gr_obuf #(
       .rst_n         (rst_n),
       .alloc_valid   (alloc_valid),
       .alloc_addr    (alloc_addr),
-      .take          (store),
+      .take          (take),
       .release_valid (release_valid_q),
       .release_addr  (release_addr_q),
-      .clear         (reinit),
+      .clear         (reinit_q),
       .free_count    (free_count),
       .lost          (free_lost),
       .scrub_en      (cfg.scrub_enable),
@@ -287,6 +306,28 @@ module gr_obuf #(
     end
   end
 
+  // The write goes out a cycle late to keep the decode and encode of the
+  // word in separate cycles. A read of the same context in that cycle gets
+  // the new word through the wrapper's write-first bypass.
+  logic           context_wr_q;
+  context_t       context_waddr_q;
+  context_entry_t context_wdata_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      context_wr_q <= 1'b0;
+    end else begin
+      context_wr_q <= context_wr;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (context_wr) begin
+      context_waddr_q <= context_waddr;
+      context_wdata_q <= context_wdata;
+    end
+  end
+
   always_comb begin
     context_wr    = clear_walk_q || arrive1 || flush_check_q;
     context_waddr = context_index_q;
@@ -317,9 +358,9 @@ module gr_obuf #(
   ) u_context_ram (
       .clk           (clk),
       .rst_n         (rst_n),
-      .wr_en         (context_wr),
-      .wr_addr       (context_waddr),
-      .wr_data       (context_wdata),
+      .wr_en         (context_wr_q),
+      .wr_addr       (context_waddr_q),
+      .wr_data       (context_wdata_q),
       .rd_en         (context_rd),
       .rd_addr       (context_raddr),
       .rd_data       (context_old),
@@ -351,7 +392,29 @@ module gr_obuf #(
   logic        walk_read;
   addr_t       walk_ptr_q;
 
-  assign link_wr    = store && !arrival_sb.first;
+  // The link is written a cycle after the arrival, like the context. Its first
+  // reader comes no earlier than that cycle and meets the write-first bypass.
+  logic        link_wr_q;
+  addr_t       link_waddr_q;
+  addr_t       link_wdata_q;
+
+  assign link_wr = store && !arrival_sb.first;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      link_wr_q <= 1'b0;
+    end else begin
+      link_wr_q <= link_wr;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (link_wr) begin
+      link_waddr_q <= context_old.tail;
+      link_wdata_q <= alloc_addr;
+    end
+  end
+
   assign link_rd    = read_link_q || walk_read;
   assign link_raddr = read_link_q ? read_link_addr_q : walk_ptr_q;
 
@@ -362,9 +425,9 @@ module gr_obuf #(
   ) u_link_ram (
       .clk           (clk),
       .rst_n         (rst_n),
-      .wr_en         (link_wr),
-      .wr_addr       (context_old.tail),
-      .wr_data       (alloc_addr),
+      .wr_en         (link_wr_q),
+      .wr_addr       (link_waddr_q),
+      .wr_data       (link_wdata_q),
       .rd_en         (link_rd),
       .rd_addr       (link_raddr),
       .rd_data       (link_rdata),
@@ -388,13 +451,11 @@ module gr_obuf #(
   // A flush of another port reads that input's contexts one by one, in cycles
   // without an arrival read, and sends each open packet to the drop queue.
   logic  flush_active_q;
-  logic  flush_start;
   port_t flush_port_q;
   vc_t   flush_vc_q;
   logic  flush_context_error;
   logic  flush_take;
 
-  assign flush_start = fl_cmd.valid && !reinit;
   assign flush_read = flush_active_q && !flush_check_q && !arrive0;
   assign flush_index = context_t'(flush_port_q) * context_t'(VCS) + context_t'(flush_vc_q);
   assign flush_context_error = flush_check_q && context_err[1];
@@ -406,14 +467,14 @@ module gr_obuf #(
       flush_check_q  <= 1'b0;
       flush_port_q   <= '0;
       flush_vc_q     <= '0;
-    end else if (reinit) begin
+    end else if (reinit_q) begin
       flush_active_q <= 1'b0;
       flush_check_q  <= 1'b0;
     end else begin
       flush_check_q <= flush_read;
-      if (flush_start) begin
+      if (flush_start_q) begin
         flush_active_q <= 1'b1;
-        flush_port_q   <= fl_cmd.port;
+        flush_port_q   <= flush_cmd_port_q;
         flush_vc_q     <= '0;
       end else if (flush_check_q) begin
         if (flush_vc_q == vc_t'(VCS - 1)) begin
@@ -454,6 +515,7 @@ module gr_obuf #(
   logic   splice_flush_q;
   cells_t splice_total_q;  // cells the scheduler reserved for the packet
   logic   splice_fenced;
+  logic   splice_fenced_q;  // the VC is fenced by the splice cycle
   logic   splice_enqueue;
   logic   to_drop_queue;
   vc_t    splice_vc;
@@ -462,14 +524,14 @@ module gr_obuf #(
 
   assign splice_arrival = arrive1 && arrival_sb.last;
   assign splice_vc      = splice_desc_q.info.vc;
-  assign splice_fenced  = splice_valid_q && (|(fence_q & (VCS'(1) << splice_vc)));
+  assign splice_fenced  = splice_valid_q && splice_fenced_q;
   assign splice_enqueue = splice_valid_q && !splice_fenced;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       splice_valid_q <= 1'b0;
     end else begin
-      splice_valid_q <= (splice_arrival || flush_take) && !reinit;
+      splice_valid_q <= (splice_arrival || flush_take) && !reinit_q;
     end
   end
 
@@ -482,6 +544,7 @@ module gr_obuf #(
       splice_desc_q.info.vc <= arrival_sb.vc;
       splice_desc_q.info.mark <= ecn_mark;
       splice_poison_q <= context_new.poison;
+      splice_fenced_q <= |(fence_next & arrival_select);
       splice_flush_q <= 1'b0;
       splice_total_q <= arrival_sb.pkt_cells;
     end else if (flush_take) begin
@@ -492,6 +555,7 @@ module gr_obuf #(
       splice_desc_q.info.vc <= flush_vc_q;
       splice_desc_q.info.mark <= 1'b0;
       splice_poison_q <= context_old.poison;
+      splice_fenced_q <= |(fence_next & (VCS'(1) << flush_vc_q));
       splice_flush_q <= 1'b1;
       splice_total_q <= context_old.pkt_cells;
     end
@@ -521,7 +585,7 @@ module gr_obuf #(
   desc_t  [   VCS-1:0]            shown_desc;
 
   always_comb begin
-    queue_clear = {QUEUES{reinit}};
+    queue_clear = {QUEUES{reinit_q}};
     queue_clear[VCS-1:0] |= fence_new;
   end
 
@@ -628,7 +692,7 @@ module gr_obuf #(
       read_link_addr_q   <= '0;
       read_link_done_q   <= 1'b0;
       read_link_select_q <= '0;
-    end else if (reinit) begin
+    end else if (reinit_q) begin
       read_left_q      <= '0;
       read_link_q      <= 1'b0;
       read_link_done_q <= 1'b0;
@@ -667,7 +731,7 @@ module gr_obuf #(
   assign walk_last  = walk_step && (walk_left_q == cells_t'(1));
   assign walk_read  = walk_step && !walk_last;
   assign walk_error = walk_fetch_q && link_err[1];
-  assign walk_start = head_valid[DROP_QUEUE] && (!walk_active_q || walk_last) && !reinit;
+  assign walk_start = head_valid[DROP_QUEUE] && (!walk_active_q || walk_last) && !reinit_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -676,7 +740,7 @@ module gr_obuf #(
       walk_ptr_q    <= '0;
       walk_left_q   <= '0;
       walk_vc_q     <= '0;
-    end else if (reinit) begin
+    end else if (reinit_q) begin
       walk_active_q <= 1'b0;
       walk_fetch_q  <= 1'b0;
     end else begin
@@ -720,7 +784,7 @@ module gr_obuf #(
       release_valid_q <= 1'b0;
       release_addr_q  <= '0;
     end else begin
-      release_valid_q <= (read_cell || walk_step) && !reinit;
+      release_valid_q <= (read_cell || walk_step) && !reinit_q;
       if (rd.valid) begin
         release_addr_q <= read_addr;
       end else if (walk_step) begin
@@ -945,7 +1009,7 @@ module gr_obuf #(
     end
   end
 
-  assign withhold_add = fence_moved + lost_total + count_t'(free_lost)
+  assign withhold_add = fence_moved + lost_total + count_t'(free_lost) + count_t'(take && !store)
       + (walk_error ? count_t'(walk_left_q) : '0);
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -954,7 +1018,7 @@ module gr_obuf #(
       queued_vc_q     <= '0;
       dropping_vc_q   <= '0;
       fenced_q        <= '0;
-    end else if (reinit) begin
+    end else if (reinit_q) begin
       reassembly_vc_q <= '0;
       queued_vc_q     <= '0;
       dropping_vc_q   <= '0;
@@ -1048,7 +1112,7 @@ module gr_obuf #(
       ob_free_q  <= '0;
       held_count <= '0;
       withhold_q <= '0;
-    end else if (reinit) begin
+    end else if (reinit_q) begin
       pending_q  <= '0;
       ob_free_q  <= '0;
       held_count <= '0;
@@ -1083,7 +1147,7 @@ module gr_obuf #(
         fence_hit[v] = 1'b1;
       end
     end
-    if (reinit) begin
+    if (reinit_q) begin
       fence_hit = '0;
     end
   end
@@ -1117,7 +1181,7 @@ module gr_obuf #(
       fence_drops_q <= '0;
       drop_q        <= '0;
       mark_out_q    <= '0;
-    end else if (reinit) begin
+    end else if (reinit_q) begin
       fence_drops_q <= '0;
       drop_q        <= '0;
       mark_out_q    <= '0;
@@ -1179,8 +1243,9 @@ module gr_obuf #(
   logic fl_busy_q;
   logic flush_settled;
 
-  assign flush_settled = !clear_walk_q && !flush_active_q && !flush_check_q && !splice_valid_q
-      && (packets[DROP_QUEUE] == '0) && !walk_active_q && !release_valid_q && (pending_q == '0);
+  assign flush_settled = !reinit_q && !flush_start_q && !clear_walk_q && !context_wr_q
+      && !flush_active_q && !flush_check_q && !splice_valid_q && (packets[DROP_QUEUE] == '0)
+      && !walk_active_q && !release_valid_q && (pending_q == '0);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -1222,7 +1287,7 @@ module gr_obuf #(
 
   a_quiet_in_reinit :
   assert property (@(posedge clk) disable iff (!rst_n)
-    (reinit || clear_walk_q) |-> !xb_in.valid && !rd.valid)
+    (reinit_q || clear_walk_q) |-> !xb_in.valid && !rd.valid)
   else $error("gr_obuf: traffic while the port is reinitialized");
 
   a_flush_after_init :
@@ -1263,7 +1328,7 @@ module gr_obuf #(
   else $error("gr_obuf: beats of one cell from different contexts");
 
   a_alloc_ready :
-  assert property (@(posedge clk) disable iff (!rst_n) store |-> alloc_valid)
+  assert property (@(posedge clk) disable iff (!rst_n) take |-> alloc_valid)
   else $error("gr_obuf: no free cell for an admitted arrival");
 
   a_first_matches_context :

@@ -46,7 +46,8 @@ module gr_obuf_free #(
   // arriving every slot always finds one, even when a FIFO entry turns out
   // uncorrectable and is dropped. With the list empty, a returned cell goes
   // straight to the registers, because the scheduler may admit a cell as soon
-  // as it sees the return.
+  // as it sees the return. That choice looks only at the registers before this
+  // cycle's take, which keeps the arrival off the FIFO write enable.
   logic   kept_valid;
   addr_t  kept_addr;
   logic   kept_spare;
@@ -60,14 +61,15 @@ module gr_obuf_free #(
   addr_t  fifo_rdata;
   logic   fetched;
 
-  assign kept_valid   = take ? spare_valid_q : alloc_valid_q;
-  assign kept_addr    = take ? spare_addr_q : alloc_addr_q;
-  assign kept_spare   = spare_valid_q && !take;
-  assign need         = !(kept_valid && kept_spare) && !fetch_q;
-  assign from_bump    = need && (bump_q != count_t'(CELLS));
-  assign from_fifo    = need && !from_bump && (fifo_count_q != '0);
-  assign from_release = need && !from_bump && !from_fifo && release_valid;
-  assign fifo_push    = release_valid && !from_release;
+  assign kept_valid = take ? spare_valid_q : alloc_valid_q;
+  assign kept_addr = take ? spare_addr_q : alloc_addr_q;
+  assign kept_spare = spare_valid_q && !take;
+  assign need = !(kept_valid && kept_spare) && !fetch_q;
+  assign from_bump = need && (bump_q != count_t'(CELLS));
+  assign from_fifo = need && !from_bump && (fifo_count_q != '0);
+  assign from_release = release_valid && (bump_q == count_t'(CELLS)) && (fifo_count_q == '0)
+      && !fetch_q && !(alloc_valid_q && spare_valid_q);
+  assign fifo_push = release_valid && !from_release;
 
   // FIFO RAM
   // The FIFO is never read on two cycles in a row (fetch_q blocks the next

@@ -77,7 +77,8 @@ module gr_obuf_queues #(
 
   // SPLICE ROUTING
   // A splice goes straight to the front only when nothing is behind the front
-  // and the front has room after this cycle's pop. Per-queue values are picked
+  // and the front has room before this cycle's pop, which keeps the egress rd
+  // off the packet RAM write enable. Per-queue values are picked
   // by one-hot AND-OR so no index can read past the last queue. A splice onto an
   // empty queue is landing: it is shown on head already, and a pop in the same
   // cycle takes it before it is written to the front.
@@ -96,8 +97,7 @@ module gr_obuf_queues #(
       pop_front[q] = pop[q] && (front_count_q[q] != '0);
       splice_here[q] = splice_valid && (splice_queue == queue_t'(q));
       landing[q] = splice_here[q] && (rest_q[q] == '0) && (front_count_q[q] == '0);
-      to_front[q]    = splice_here[q] && (rest_q[q] == '0)
-          && ((front_count_q[q] - front_count_t'(pop_front[q])) < front_count_t'(FRONT));
+      to_front[q] = splice_here[q] && (rest_q[q] == '0) && (front_count_q[q] < front_count_t'(FRONT));
       to_rest[q] = splice_here[q] && !to_front[q];
       link_behind[q] = to_rest[q] && (rest_q[q] != '0);
       if (link_behind[q]) begin

@@ -463,7 +463,8 @@ module tb;
         end
       end else begin
         check(head[v].valid === 1'b0, "head valid known");
-        if (complete[v].size() != 0) begin
+        // A fenced VC shows nothing, and the directed test drops its packets.
+        if ((complete[v].size() != 0) && (fence[v] !== 1'b1)) begin
           check(cycle - complete_since[v] <= HEAD_LIMIT, $sformatf(
                 "head[%0d] not shown %0d cycles after its packet completed",
                 v,
@@ -835,12 +836,13 @@ module tb;
     step();
     fl_cmd.valid = 1'b1;
     fl_cmd.port  = port_t'(port);
-    if (port == OWN_PORT) begin
-      clear_model();
-    end
     step();
     fl_cmd = '0;
     check(fl_busy === 1'b1, "fl_busy not raised in the cycle after the command");
+    // The buffer clears its state at the next edge.
+    if (port == OWN_PORT) begin
+      clear_model();
+    end
     waited = 0;
     while ((fl_busy === 1'b1) && (waited < 4000)) begin
       if (quiet) begin
@@ -1042,10 +1044,42 @@ module tb;
           ));
   endtask
 
-  task automatic fence_directed(int vc);
+  // Sends packets on the other VCs, whose returns carry the charge for cells
+  // out of use.
+  task automatic other_vc_traffic(int vc);
+    only_vcs = 1'b1;
+    vc_enable = '1;
+    vc_enable[vc] = 1'b0;
+    set_knobs(0, 50, 0, 1, 40);
+    fill_flows(30);
+    send_pending();
+    only_vcs = 1'b0;
+  endtask
+
+  // Reads the head packet's first cell on the VC and stops the egress.
+  task automatic start_head(int vc);
+    read_enable = '0;
+    read_enable[vc] = 1'b1;
+    read_percent = 100;
+    while (read_left[vc] == 0) begin
+      step();
+    end
+    read_percent = 0;
+  endtask
+
+  typedef enum {
+    FENCE_LINK,
+    FENCE_PACKET_RAM
+  } fence_source_e;
+
+  // Two flipped bits in a pointer word of a queued packet fence the VC once the
+  // egress has started the head packet.
+  task automatic fence_directed(int vc, fence_source_e source);
     int pid;
     int waited;
     int queued;
+    string name;
+    name = (source == FENCE_LINK) ? "link word" : "packet RAM word";
     clear_phase_counts();
     set_knobs(0, 0, 0, 0, 0);
     model_checks = 1'b0;
@@ -1058,25 +1092,32 @@ module tb;
     send_pending();
     repeat (10) step();
 
-    // Break the link word of the head packet's first cell.
-    pid = dut.head_desc[vc].pid;
+    // Break the link word of the head packet's first cell, or the packet RAM
+    // word of the first packet behind the front.
     out_of_use = -1;
     foreach (complete[vc][k]) begin
       out_of_use += complete[vc][k].cells;
     end
-    dut.u_link_ram.u_mem.mem[pid][0] = ~dut.u_link_ram.u_mem.mem[pid][0];
-    dut.u_link_ram.u_mem.mem[pid][2] = ~dut.u_link_ram.u_mem.mem[pid][2];
-    fill_vc = vc;
+    if (source == FENCE_LINK) begin
+      pid = dut.head_desc[vc].pid;
+      dut.u_link_ram.u_mem.mem[pid][0] = ~dut.u_link_ram.u_mem.mem[pid][0];
+      dut.u_link_ram.u_mem.mem[pid][2] = ~dut.u_link_ram.u_mem.mem[pid][2];
+    end else begin
+      check(dut.u_queues.rest_q[vc] != 0, "packet RAM fence: nothing behind the front");
+      pid = dut.u_queues.fetch_pid_q[vc];
+      dut.u_queues.u_info_ram.u_mem.mem[pid][3] = ~dut.u_queues.u_info_ram.u_mem.mem[pid][3];
+      dut.u_queues.u_info_ram.u_mem.mem[pid][6] = ~dut.u_queues.u_info_ram.u_mem.mem[pid][6];
+    end
+    fill_vc  = vc;
     fill_uid = complete[vc][0].uid;
-    read_enable = '0;
-    read_enable[vc] = 1'b1;
-    read_percent = 60;
+    start_head(vc);
     waited = 0;
     while ((fence[vc] !== 1'b1) && (waited < 200)) begin
       step();
       waited++;
     end
-    check(fence === VCS'(1) << vc, $sformatf("pointer fence: fence %b", fence));
+    check(fence === VCS'(1) << vc, $sformatf("%s fence: fence %b", name, fence));
+    read_percent = 60;
 
     // Every packet still queued on the VC is dropped, later ones too.
     queued = complete[vc].size();
@@ -1088,20 +1129,95 @@ module tb;
     pending[2*VCS+vc].push_back(make_packet(2, vc, 1, 1'b1));
     pending[2*VCS+vc+1].push_back(make_packet(2, vc + 1, 2, 1'b0));
     send_pending();
-
-    // Returns of other VCs carry the charge for the cells out of use.
-    only_vcs = 1'b1;
-    vc_enable = '1;
-    vc_enable[vc] = 1'b0;
-    set_knobs(0, 50, 0, 1, 40);
-    fill_flows(30);
-    send_pending();
-    only_vcs = 1'b0;
-    drain($sformatf("pointer fence on VC %0d, %0d queued packets dropped", vc, queued));
-    check(queued == 3, $sformatf("pointer fence: %0d packets were queued behind the head", queued));
-    check(fence === VCS'(1) << vc, "pointer fence: fence not held");
-    check(ecc_uncorr_seen[gr_pkg::GR_MEM_PTR] >= 1, "pointer fence: error not reported");
+    other_vc_traffic(vc);
+    drain($sformatf("%s fence on VC %0d, %0d queued packets dropped", name, vc, queued));
+    check(queued == 3, $sformatf("%s fence: %0d packets were queued behind the head", name, queued
+          ));
+    check(fence === VCS'(1) << vc, $sformatf("%s fence: fence not held", name));
+    check(ecc_uncorr_seen[gr_pkg::GR_MEM_PTR] >= 1, $sformatf("%s fence: not reported", name));
     fill_vc = -1;
+  endtask
+
+  // Reassembly context word read back from the stored word, data in the low bits.
+  function automatic int context_head(int src, int vc);
+    localparam int unsigned ADDR_W = $clog2(CELLS);
+    logic [$bits(dut.u_context_ram.u_mem.mem[0])-1:0] word;
+    word = dut.u_context_ram.u_mem.mem[src*VCS+vc];
+    return int'(word[2*ADDR_W-1:ADDR_W]);
+  endfunction
+
+  // Sends the first cells of a packet from input 0 and holds the rest back.
+  task automatic open_packet(int vc, int cells, int sent, int poison_cell);
+    packet_t pkt;
+    pkt = make_packet(0, vc, cells, 1'b0);
+    pkt.poison_cell = poison_cell;
+    pkt.poison_beat = 1'b1;
+    pending[vc].push_back(pkt);
+    sending = 1'b1;
+    while (!(open[vc] && (open_next[vc] == sent) && !beat1_due)) begin
+      input_stopped[0] = open[vc] && (open_next[vc] == sent);
+      step();
+    end
+    input_stopped[0] = 1'b1;
+    repeat (6) step();
+  endtask
+
+  // Two flipped bits in the context word of a packet part way in fence its VC
+  // when its next cell arrives.
+  task automatic context_fence_directed(int vc);
+    int waited;
+    int queued;
+    clear_phase_counts();
+    set_knobs(0, 0, 0, 0, 0);
+    model_checks = 1'b0;
+    depth_checks = 1'b0;
+    pending[3*VCS+vc].push_back(make_packet(3, vc, 3, 1'b0));
+    pending[4*VCS+vc].push_back(make_packet(4, vc, 2, 1'b0));
+    send_pending();
+    open_packet(vc, MAX_CELLS, 2, -1);
+    // The two cells in, the five queued, and the cell that meets the error.
+    out_of_use = 2 + 3 + 2 + 1;
+    dut.u_context_ram.u_mem.mem[vc][1] = ~dut.u_context_ram.u_mem.mem[vc][1];
+    dut.u_context_ram.u_mem.mem[vc][5] = ~dut.u_context_ram.u_mem.mem[vc][5];
+    input_stopped[0] = 1'b0;
+    waited = 0;
+    while ((fence[vc] !== 1'b1) && (waited < 400)) begin
+      step();
+      waited++;
+    end
+    check(fence === VCS'(1) << vc, $sformatf("context fence: fence %b", fence));
+    queued = complete[vc].size();
+    drop_expect[gr_pkg::GR_DROP_FENCED] += queued;
+    complete[vc].delete();
+    fenced_model[vc] = 1'b1;
+    read_percent = 60;
+    send_pending();
+    other_vc_traffic(vc);
+    drain($sformatf("context fence on VC %0d, %0d queued packets dropped", vc, queued));
+    check(queued == 2, $sformatf("context fence: %0d packets were queued", queued));
+    check(drop_seen[gr_pkg::GR_DROP_FENCED] == 3,
+          "context fence: packet in reassembly not dropped");
+  endtask
+
+  // Two flipped bits in the first link of a poisoned packet stop the drop
+  // walker after one cell, and the rest of the packet leaves use.
+  task automatic walker_error_directed(int vc);
+    int first;
+    clear_phase_counts();
+    set_knobs(0, 0, 0, 0, 0);
+    depth_checks = 1'b0;
+    model_checks = 1'b0;
+    open_packet(vc, 4, 2, 3);
+    first = context_head(0, vc);
+    dut.u_link_ram.u_mem.mem[first][1] = ~dut.u_link_ram.u_mem.mem[first][1];
+    dut.u_link_ram.u_mem.mem[first][3] = ~dut.u_link_ram.u_mem.mem[first][3];
+    out_of_use = 3;
+    input_stopped[0] = 1'b0;
+    send_pending();
+    other_vc_traffic(vc);
+    drain($sformatf("drop walker error on VC %0d", vc));
+    check(fence === '0, "drop walker error: a VC was fenced");
+    check(ecc_uncorr_seen[gr_pkg::GR_MEM_PTR] >= 1, "drop walker error: not reported");
   endtask
 
   task automatic free_error_directed();
@@ -1183,8 +1299,14 @@ module tb;
     flush_directed(0);
     free_error_directed();
     reinit_directed("reinit after a free list error");
-    fence_directed(5);
-    reinit_directed("reinit after a fence");
+    fence_directed(5, FENCE_LINK);
+    reinit_directed("reinit after a link fence");
+    fence_directed(8, FENCE_PACKET_RAM);
+    reinit_directed("reinit after a packet RAM fence");
+    context_fence_directed(2);
+    reinit_directed("reinit after a context fence");
+    walker_error_directed(10);
+    reinit_directed("reinit after a drop walker error");
     run_phase("after reinit", 600, 10, 20, 10, 2, 60, FLOWS);
 
     // Reset in mid-traffic, then run again from a clean state.
