@@ -280,25 +280,25 @@ register model written from the specification's map. It checks:
      - R8
      - 1, 2, 3
      - simulator
-     - 19,940 to 20,726
+     - 20,150 to 20,414
      - 0
    * - ``csr_full``
      - FULL
      - 1, 2, 3
      - simulator
-     - 34,336 to 34,762
+     - 34,164 to 34,789
      - 0
    * - ``csr_r8_vl``
      - R8
      - 1
      - Verilator
-     - 20,422
+     - 20,628
      - 0
    * - (outside the list)
      - R16, LAYOUT, FORMAL
      - 1
      - simulator
-     - 22,307, 19,940, 17,647
+     - 22,368, 20,238, 17,991
      - 0
 
 The FULL run matters for the drop counters, because only there do records
