@@ -311,9 +311,10 @@ other packet of a UGAL class is routed as in adaptive minimal mode.
   ``UGAL_COUNT`` (1 to 256). Each input port draws with its own
   pseudo-random generator, so every listed entry can be drawn. The draw is
   not part of the specification.
-- The packet routes minimally (as in adaptive minimal mode) when the drawn
-  group equals the own group or the destination group, or when the group
-  table entry of the drawn group is invalid.
+- A packet whose minimal route is a miss is dropped (MISS) whatever the
+  draw. The packet routes minimally (as in adaptive minimal mode) when the
+  drawn group equals the own group or the destination group, or when the
+  group table entry of the drawn group is invalid.
 - Otherwise ``q_min`` is the quantized depth of the minimal port (the port
   adaptive minimal mode would choose) and ``q_nonmin`` that of the group
   table's primary port for the drawn group. The packet takes the non-minimal
