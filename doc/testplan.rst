@@ -325,10 +325,11 @@ a long loop, and ``top_isolation_rtt256`` runs it with 256 cycles.
   full load, so a class 0 packet can wait behind a class 1 packet on its own
   link before the core sees it.
 
-The window is 200,000 cycles in all three, which is 100,000 slots. At R8
-each test takes under a minute in the simulator, so the test list runs the
-full window. The table gives the figures of seed 1 at R8 with the test
-list's options.
+The window is 200,000 cycles in all three, which is 100,000 slots. ``pacing``
+measures over 100,000 cycles per rate and length mix, and ``credits`` over
+50,000 cycles per VC. At R8 each test takes under two minutes in the
+simulator, so the test list runs the full window. The table gives the
+figures of seed 1 at R8 with the test list's options.
 
 .. list-table::
    :header-rows: 1
@@ -339,19 +340,33 @@ list's options.
      - Result
    * - ``throughput``
      - delivered over offered at least 0.995, no drop
-     - 471,375 of 471,390 (1.000), no drop
+     - 471,372 of 471,390 (1.000), no drop
      - pass
    * - ``fairness``, inputs
      - each share 0.9 to 1.1 of 1/7
-     - 1.000 for every input, 100,000 packets
-     - pass
+     - 1.500, 1.000, 0.750, 1.000, 1.000, 0.750, 1.000, 62,007 packets
+     - fail
    * - ``fairness``, classes
      - byte shares 0.533, 0.267, 0.133, 0.067 within 3 %
-     - 0.250, 0.250, 0.249, 0.250, before the quanta were built
-     - fail
+     - 0.533, 0.267, 0.133, 0.067
+     - pass
    * - ``isolation``
      - 99th percentile ratio at most 1.2
-     - 37 and 37 cycles (1.000). From the offer, 43 and 54.
+     - 36 and 36 cycles (1.000). From the offer, 42 and 50.
+     - pass
+   * - ``isolation``, 256-cycle credit loop
+     - 99th percentile ratio at most 1.2
+     - 36 and 36 cycles (1.000)
+     - pass
+   * - ``pacing``, 100, 50 and 25 Gb/s
+     - 26.042, 13.021 and 6.510 bytes per cycle within 0.5 %
+     - 26.043, 13.019, 6.512 with 64-byte packets and 26.045, 13.016,
+       6.502 with mixed lengths
+     - pass
+   * - ``credits``
+     - delivered over offered at least 0.995 on one VC
+     - 14,573 of 14,583 and 14,589 of 14,606, at most 432 credits
+       outstanding
      - pass
 
 Cover points
