@@ -50,25 +50,25 @@ module gr_ibuf #(
   localparam int unsigned BEAT_BITS = CFG.beat_bits;
   localparam int unsigned CELL_BITS = gr_cell_bits(CFG);
   localparam int unsigned VC_W = GR_VC_W;
+  localparam int unsigned PORTS = CFG.ports;
+  localparam int unsigned HEAD_W = PORT_W + VC_IDX_W;
   localparam int unsigned REC_DEPTH = 8;
   localparam int unsigned CLOSED_DEPTH = 8;
 
   typedef logic [ADDR_W-1:0] addr_t;
   typedef logic [VOQ_W-1:0] voq_t;
+  typedef logic [HEAD_W-1:0] head_index_t;
   typedef logic [CELLS_W-1:0] cells_t;
+  typedef logic [CELL_BITS-1:0] cell_data_t;
+  typedef logic [PORT_W-1:0] port_index_t;
+  typedef logic [VC_IDX_W-1:0] vc_index_t;
+  typedef logic [VC_W-1:0] vc_num_t;
+  typedef logic [PORTS-1:0][VCS-1:0] voq_flags_t;  // one bit per VOQ, by port and VC
 
-  // Stored beside each cell
-  typedef struct packed {
-    logic            first;
-    logic            last;
-    logic [VC_W-1:0] in_vc;
-    addr_t           first_addr;  // descriptor index
-  } cell_tag_t;
+  // Dequeued cell as the credit module sees it, with the arrival VC from the head word
+  typedef struct packed {logic [VC_W-1:0] in_vc;} cell_tag_t;
 
-  typedef struct packed {
-    cell_tag_t            tag;
-    logic [CELL_BITS-1:0] data;
-  } cell_word_t;
+  typedef struct packed {cell_tag_t tag;} cell_word_t;
 
   // Packet descriptor, indexed by the first cell address
   typedef struct packed {
@@ -78,18 +78,23 @@ module gr_ibuf #(
     logic [GR_GROUP_W-1:0] inter_group;
   } desc_t;
 
-  // VOQ head: the cell and whether it ends its packet
+  // VOQ head: the cell, whether it ends its packet, its arrival VC and the first
+  // cell of its packet, which a flush must free when the packet has started
   typedef struct packed {
-    addr_t addr;
-    logic  last;
+    addr_t           addr;
+    logic            last;
+    cells_t          index;  // position in its packet
+    logic [VC_W-1:0] in_vc;
+    addr_t           first;
   } head_t;
 
   // Link word. The packet fields are written only where one packet meets the next.
   typedef struct packed {
-    addr_t  next;
-    logic   next_last;
-    cells_t pkt_cells;
-    addr_t  pkt_last;
+    addr_t           next;
+    logic            next_last;
+    logic [VC_W-1:0] next_in_vc;
+    cells_t          pkt_cells;
+    addr_t           pkt_last;
   } link_word_t;
 
   // Packet whose cells are all written, waiting for its record
@@ -104,63 +109,127 @@ module gr_ibuf #(
     return voq_t'(port) * voq_t'(VCS) + voq_t'(vc);
   endfunction
 
-  // SLOT PHASE AND INIT
-  // Nothing in this unit reads a RAM word before writing it, so no walk is needed.
+  // The head RAM is indexed by port and VC side by side, so a dequeue addresses
+  // it without arithmetic.
+  function automatic head_index_t head_index_of(logic [PORT_W-1:0] port, logic [VC_IDX_W-1:0] vc);
+    return {port, vc};
+  endfunction
+
+  function automatic logic [GR_CLASS_W-1:0] class_of(logic [VC_W-1:0] vc);
+    class_of = '0;
+    for (int cls = 1; cls < CFG.classes; cls++) begin
+      if (vc >= VC_W'(cls * CFG.vcs_per_class)) begin
+        class_of = GR_CLASS_W'(cls);
+      end
+    end
+  endfunction
+
+  // SLOT PHASE
   logic phase_q;
   logic slot_start;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      phase_q   <= 1'b0;
-      init_done <= 1'b0;
+      phase_q <= 1'b0;
     end else begin
-      phase_q   <= !phase_q;
-      init_done <= 1'b1;
+      phase_q <= !phase_q;
     end
   end
 
   assign slot_start = !phase_q;
 
   // RAM PORTS
-  logic       cell_enable;
-  logic       cell_write;
-  addr_t      cell_addr;
-  cell_word_t cell_wdata;
-  cell_word_t cell_rdata;
+  logic        cell_enable;
+  logic        cell_write;
+  addr_t       cell_addr;
+  cell_data_t  cell_wdata;
+  cell_data_t  cell_ram_rdata;
+  cell_word_t  cell_rdata;
 
-  logic       head_wr_en;
-  voq_t       head_wr_addr;
-  head_t      head_wr_data;
-  logic       head_rd_en;
-  voq_t       head_rd_addr;
-  head_t      head_rd_data;
+  logic        head_wr_en;
+  head_index_t head_wr_addr;
+  head_t       head_wr_data;
+  logic        head_rd_en;
+  head_index_t head_rd_addr;
+  head_t       head_rd_data;
 
-  logic       tail_wr_en;
-  voq_t       tail_wr_addr;
-  addr_t      tail_wr_data;
-  logic       tail_rd_en;
-  voq_t       tail_rd_addr;
-  addr_t      tail_rd_data;
+  logic        tail_wr_en;
+  voq_t        tail_wr_addr;
+  addr_t       tail_wr_data;
+  logic        tail_rd_en;
+  voq_t        tail_rd_addr;
+  addr_t       tail_rd_data;
 
-  logic       link_wr_en;
-  addr_t      link_wr_addr;
-  link_word_t link_wr_data;
-  logic       link_rd_en;
-  addr_t      link_rd_addr;
-  link_word_t link_rd_data;
+  logic        link_wr_en;
+  addr_t       link_wr_addr;
+  link_word_t  link_wr_data;
+  logic        link_rd_en;
+  addr_t       link_rd_addr;
+  link_word_t  link_rd_data;
 
-  logic       desc_wr_en;
-  addr_t      desc_wr_addr;
-  desc_t      desc_wr_data;
-  logic       desc_rd_en;
-  addr_t      desc_rd_addr;
-  desc_t      desc_rd_data;
+  logic        desc_wr_en;
+  addr_t       desc_wr_addr;
+  desc_t       desc_wr_data;
+  logic        desc_rd_en;
+  addr_t       desc_rd_addr;
+  desc_t       desc_rd_data;
 
   // Requests from the announce pipeline
-  logic       ann_tail_rd_en;
-  voq_t       ann_tail_rd_addr;
-  logic       ann_link_rd_en;
-  addr_t      ann_link_rd_addr;
+  logic        ann_tail_rd_en;
+  voq_t        ann_tail_rd_addr;
+  logic        ann_link_rd_en;
+  addr_t       ann_link_rd_addr;
+
+  // Flush and fences
+  logic        flush_busy;
+  logic        reinit;
+  logic        discard;
+  logic        own_command;
+  logic        flush_mask_valid;
+  port_index_t flush_mask_port;
+  logic        mask_valid;
+  port_index_t mask_port;
+  logic        flush_pick_hold;
+  logic        flush_tail_slot;
+  logic        flush_tail_rd_en;
+  logic        flush_head_rd_en;
+  logic        flush_link_rd_en;
+  addr_t       flush_link_rd_addr;
+  voq_t        flush_voq;
+  vc_index_t   flush_vc;
+  logic        flush_voq_busy;
+  logic        flush_clear;
+  logic        flush_drop_valid;
+  vc_num_t     flush_drop_in_vc;
+  logic        drain_done;
+  voq_flags_t  voq_fence_q;
+  voq_flags_t  voq_filler_q;
+  logic        tail_hold_q;
+  logic        ann_fence_valid;
+  port_index_t ann_fence_port;
+  vc_index_t   ann_fence_vc;
+  logic        ann_ptr_corr;
+  logic        ann_ptr_uncorr;
+  logic        ann_ptr_ready;
+
+  // Uncorrectable pointer and cell words, each in the cycle its read data arrives. The
+  // link read by the last cell of a VOQ is not used, so a lost word there is only counted.
+  logic        head_lost;
+  logic        link_lost_deq;
+  logic        link_lost_ann;
+  logic        link_lost_flush;
+  logic        tail_lost_ann;
+  logic        tail_lost_link;
+  logic        cell_lost;
+  logic        desc_lost;
+  logic        filler_set;
+  head_index_t filler_index;
+
+  // A command for another output masks that output's VOQs from its own cycle on, so
+  // nothing for them is linked or announced after the scheduler has cleared them.
+  assign own_command = fl_cmd.valid && (fl_cmd.port == port_index);
+  assign mask_valid  = flush_mask_valid || (fl_cmd.valid && !own_command);
+  assign mask_port   = flush_mask_valid ? flush_mask_port : fl_cmd.port;
 
   // CELL ARRIVAL
   // Every cell is registered and written at the next slot start. With one cell
@@ -180,6 +249,8 @@ module gr_ibuf #(
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      hold_valid_q <= 1'b0;
+    end else if (reinit) begin
       hold_valid_q <= 1'b0;
     end else if (ib_cell.valid) begin
       hold_valid_q <= 1'b1;
@@ -228,8 +299,8 @@ module gr_ibuf #(
 
   // A packet dropped part way has no last cell. It is closed by the next first cell
   // or taken directly by its record.
-  assign closed_push = (write_go && hold_cell_q.first && open_q && !take_open)
-      || (!slot_start && complete_q);
+  assign closed_push = ((write_go && hold_cell_q.first && open_q && !take_open)
+      || (!slot_start && complete_q)) && !reinit;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -239,6 +310,9 @@ module gr_ibuf #(
       asm_last_q  <= '0;
       asm_cells_q <= '0;
       asm_in_vc_q <= '0;
+    end else if (reinit) begin
+      open_q     <= 1'b0;
+      complete_q <= 1'b0;
     end else begin
       if (!slot_start && complete_q) begin
         open_q     <= 1'b0;
@@ -268,7 +342,7 @@ module gr_ibuf #(
       .rst_n    (rst_n),
       .push     (closed_push),
       .push_data(closed_current),
-      .pop      (rec_go && !closed_empty),
+      .pop      ((rec_go || discard) && !closed_empty),
       .pop_data (closed_head),
       .empty    (closed_empty),
       .full     (closed_full),
@@ -290,7 +364,7 @@ module gr_ibuf #(
       .rst_n    (rst_n),
       .push     (ib_pkt.valid),
       .push_data(ib_pkt),
-      .pop      (rec_go),
+      .pop      (rec_go || (discard && !rec_empty)),
       .pop_data (rec_head),
       .empty    (rec_empty),
       .full     (rec_full),
@@ -300,18 +374,39 @@ module gr_ibuf #(
   // One record per slot, in the first cycle, so the link lands in the second. A
   // record may overtake its last cell while that cell is still held, so an open
   // packet is only taken when no cell is held.
-  assign rec_go = slot_start && !rec_empty && (!closed_empty || (open_q && !hold_valid_q));
-  assign take_open  = rec_go && closed_empty;
+  // Records wait while a flush reads a tail in the same cycle, and are discarded
+  // after a reinit.
+  assign rec_go = slot_start && !rec_empty && (!closed_empty || (open_q && !hold_valid_q))
+      && !flush_tail_slot && !reinit && !discard && !tail_hold_q;
+  assign take_open = rec_go && closed_empty;
   assign rec_target = closed_empty ? closed_current : closed_head;
-  assign rec_voq    = voq_of(rec_head.port, rec_head.vc[VC_IDX_W-1:0]);
+  assign rec_voq = voq_of(rec_head.port, rec_head.vc[VC_IDX_W-1:0]);
+
+  // LINK-TIME DROPS
+  // A packet for a fenced output VC or a fenced VOQ is dropped instead of
+  // linked, and so is one for the output being flushed.
+  logic             rec_fenced;
+  logic             rec_flushed;
+  logic             rec_drop;
+  logic             own_drop;
+  gr_pkg::gr_drop_e own_drop_cause;
+
+  assign rec_fenced = ob_fence[rec_head.port][rec_head.vc[VC_IDX_W-1:0]]
+      || voq_fence_q[rec_head.port][rec_head.vc[VC_IDX_W-1:0]];
+  assign rec_flushed = mask_valid && (rec_head.port == mask_port);
+  assign rec_drop = rec_head.drop || rec_fenced || rec_flushed;
+  assign own_drop = rec_go && !rec_head.drop && (rec_fenced || rec_flushed);
+  assign own_drop_cause = rec_flushed ? GR_DROP_FLUSH : GR_DROP_FENCED;
 
   // LINK INTO VOQ
   typedef struct packed {
-    logic  valid;
-    voq_t  voq;
-    addr_t first_addr;
-    addr_t last_addr;
-    desc_t desc;
+    logic            valid;
+    voq_t            voq;
+    head_index_t     head_index;
+    logic [VC_W-1:0] in_vc;
+    addr_t           first_addr;
+    addr_t           last_addr;
+    desc_t           desc;
   } link_t;
 
   link_t link_q;
@@ -321,9 +416,11 @@ module gr_ibuf #(
     if (!rst_n) begin
       link_q <= '0;
     end else begin
-      link_q.valid <= rec_go && !rec_head.drop;
+      link_q.valid <= rec_go && !rec_drop && !own_command;
       if (rec_go) begin
         link_q.voq              <= rec_voq;
+        link_q.head_index       <= head_index_of(rec_head.port, rec_head.vc[VC_IDX_W-1:0]);
+        link_q.in_vc            <= rec_target.in_vc;
         link_q.first_addr       <= rec_target.first_addr;
         link_q.last_addr        <= rec_target.last_addr;
         link_q.desc.cells       <= rec_target.cells;
@@ -337,56 +434,118 @@ module gr_ibuf #(
   // DEQUEUE PIPELINE
   // Cycle 0 reads the head, 1 reads the cell and its link and counts a finished
   // packet, 2 writes the new head and reads the descriptor, 3 stages the cell,
-  // 4 loads beat 0, which is at xb_out in cycle 5.
+  // 4 loads beat 0, which is at xb_out in cycle 5. A dequeue of a VOQ whose pointers
+  // were lost reads no RAM and sends a poisoned filler cell.
   typedef struct packed {
     logic            valid;
+    logic            filler;
     voq_t            voq;
+    head_index_t     head_index;
     logic [VC_W-1:0] vc;
   } deq_stage_t;
 
-  deq_stage_t            deq1_q;
-  deq_stage_t            deq2_q;
-  logic                  deq3_valid_q;
-  logic       [VC_W-1:0] deq3_vc_q;
-  head_t                 deq2_head_q;
-  cell_tag_t             deq3_tag_q;
-  logic                  deq_remain;
-  logic                  release_valid;
-  logic                  defer_valid;
+  deq_stage_t deq1_q;
+  deq_stage_t deq2_q;
+  head_t      deq2_head_q;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Stage 3 copies whole stage words. Its VOQ index and arrival VC are not needed.
+  deq_stage_t deq3_q;
+  head_t      deq3_head_q;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic       deq3_poison_q;
+  logic       deq3_link_lost_q;
+  logic       deq1_filler;
+  logic       deq_remain;
+  logic       release_valid;
+  logic       defer_valid;
+  logic       deq_first;
+
+  // A filler flag set by the dequeue two cycles earlier is seen here through the bypass.
+  assign deq1_filler = deq1_q.filler || head_lost;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      deq1_q       <= '0;
-      deq2_q       <= '0;
-      deq3_valid_q <= 1'b0;
-      deq3_vc_q    <= '0;
-      deq2_head_q  <= '0;
-      deq3_tag_q   <= '0;
+      deq1_q           <= '0;
+      deq2_q           <= '0;
+      deq3_q           <= '0;
+      deq2_head_q      <= '0;
+      deq3_head_q      <= '0;
+      deq3_poison_q    <= 1'b0;
+      deq3_link_lost_q <= 1'b0;
     end else begin
       deq1_q.valid <= deq.valid;
-      deq1_q.voq   <= voq_of(deq.port, deq.vc[VC_IDX_W-1:0]);
-      deq1_q.vc    <= deq.vc;
-      deq2_q       <= deq1_q;
-      deq3_valid_q <= deq2_q.valid;
-      deq3_vc_q    <= deq2_q.vc;
+      deq1_q.filler     <= voq_filler_q[deq.port][deq.vc[VC_IDX_W-1:0]]
+          || (filler_set && (filler_index == head_index_of(
+          deq.port, deq.vc[VC_IDX_W-1:0]
+      )));
+      deq1_q.voq <= voq_of(deq.port, deq.vc[VC_IDX_W-1:0]);
+      deq1_q.head_index <= head_index_of(deq.port, deq.vc[VC_IDX_W-1:0]);
+      deq1_q.vc <= deq.vc;
+      deq2_q <= deq1_q;
+      deq2_q.filler <= deq1_filler;
+      deq3_q <= deq2_q;
+      deq3_poison_q <= cell_lost;
+      deq3_link_lost_q <= link_lost_deq;
       if (deq1_q.valid) begin
         deq2_head_q <= head_rd_data;
       end
       if (deq2_q.valid) begin
-        deq3_tag_q <= cell_rdata.tag;
+        deq3_head_q <= deq2_head_q;
       end
     end
   end
 
-  // The first cell of a packet holds the descriptor, so it is freed one cycle after
-  // the last cell of the packet.
-  assign release_valid = deq2_q.valid && (!cell_rdata.tag.first || cell_rdata.tag.last);
-  assign defer_valid   = deq2_q.valid && cell_rdata.tag.last && !cell_rdata.tag.first;
+  // The cell tag comes from the head word, so a cell word that cannot be corrected
+  // only spoils the data. The first cell of a packet holds the descriptor, so it is
+  // freed one cycle after the last cell of the packet.
+  assign deq_first = (deq2_head_q.addr == deq2_head_q.first);
+  assign cell_rdata.tag.in_vc = deq2_head_q.in_vc;
+  assign release_valid = deq2_q.valid && !deq2_q.filler && (!deq_first || deq2_head_q.last);
+  assign defer_valid = deq2_q.valid && !deq2_q.filler && deq2_head_q.last && !deq_first;
+
+  // FILLER
+  // After a lost link the rest of the packet is sent as filler, so its length is
+  // kept. Filler after a lost head, or past the end of that packet, goes out as
+  // one-cell packets.
+  typedef struct packed {
+    logic        valid;
+    head_index_t head_index;
+    cells_t      cells;
+    cells_t      left;
+  } filler_track_t;
+
+  filler_track_t filler_track_q;
+  logic          filler_tracked;
+  logic          filler_first;
+  logic          filler_last;
+
+  assign filler_tracked = filler_track_q.valid && (filler_track_q.left != '0)
+      && (filler_track_q.head_index == deq3_q.head_index);
+  assign filler_first = !filler_tracked;
+  assign filler_last = !filler_tracked || (filler_track_q.left == cells_t'(1));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      filler_track_q <= '0;
+    end else if (reinit) begin
+      filler_track_q <= '0;
+    end else if (deq3_q.valid && deq3_link_lost_q && !deq3_head_q.last
+                 && !(filler_tracked && !filler_last)) begin
+      filler_track_q.valid      <= 1'b1;
+      filler_track_q.head_index <= deq3_q.head_index;
+      filler_track_q.cells      <= desc_rd_data.cells;
+      filler_track_q.left       <= desc_rd_data.cells - deq3_head_q.index - 1'b1;
+    end else if (deq3_q.valid && deq3_q.filler && filler_tracked) begin
+      filler_track_q.left <= filler_track_q.left - 1'b1;
+    end
+  end
 
   // CROSSBAR OUTPUT
   typedef struct packed {
     logic [CELL_BITS-1:0] data;
-    cell_tag_t            tag;
+    logic                 first;
+    logic                 last;
+    logic                 poison;
     desc_t                desc;
     logic [VC_W-1:0]      vc;
   } out_stage_t;
@@ -399,16 +558,22 @@ module gr_ibuf #(
     if (!rst_n) begin
       out_valid_q <= 1'b0;
     end else begin
-      out_valid_q <= deq3_valid_q;
+      out_valid_q <= deq3_q.valid;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (deq3_valid_q) begin
-      out_q.data <= cell_rdata.data;
-      out_q.tag  <= deq3_tag_q;
-      out_q.desc <= desc_rd_data;
-      out_q.vc   <= deq3_vc_q;
+    if (deq3_q.valid) begin
+      out_q.data   <= cell_ram_rdata;
+      out_q.first  <= deq3_q.filler ? filler_first : (deq3_head_q.addr == deq3_head_q.first);
+      out_q.last   <= deq3_q.filler ? filler_last : deq3_head_q.last;
+      out_q.poison <= deq3_q.filler || deq3_poison_q || desc_lost;
+      out_q.desc   <= desc_rd_data;
+      out_q.vc     <= deq3_q.vc;
+      if (deq3_q.filler) begin
+        out_q.desc       <= '0;
+        out_q.desc.cells <= filler_tracked ? filler_track_q.cells : cells_t'(1);
+      end
     end
   end
 
@@ -419,8 +584,8 @@ module gr_ibuf #(
       xb_q.valid          <= out_valid_q;
       xb_q.beat           <= 1'b0;
       xb_q.data           <= out_q.data[0+:BEAT_BITS];
-      xb_q.sb.first       <= out_q.tag.first;
-      xb_q.sb.last        <= out_q.tag.last;
+      xb_q.sb.first       <= out_q.first;
+      xb_q.sb.last        <= out_q.last;
       xb_q.sb.pkt_cells   <= out_q.desc.cells;
       xb_q.sb.pkt_bytes   <= out_q.desc.bytes;
       xb_q.sb.vc          <= out_q.vc;
@@ -428,7 +593,7 @@ module gr_ibuf #(
       xb_q.sb.nonmin      <= out_q.desc.nonmin;
       xb_q.sb.inter_group <= out_q.desc.inter_group;
       xb_q.sb.mark        <= 1'b0;
-      xb_q.sb.poison      <= 1'b0;
+      xb_q.sb.poison      <= out_q.poison;
     end else begin
       xb_q.valid <= xb_q.valid && !xb_q.beat;
       xb_q.beat  <= 1'b1;
@@ -441,38 +606,43 @@ module gr_ibuf #(
   // RAM PORT SCHEDULE
   always_comb begin
     cell_enable = 1'b0;
-    cell_write = 1'b0;
-    cell_addr = alloc_addr;
-    cell_wdata = '{
-        tag: '{
-            first: hold_cell_q.first,
-            last: hold_cell_q.last,
-            in_vc: hold_cell_q.in_vc,
-            first_addr: hold_cell_q.first ? alloc_addr : asm_first_q
-        },
-        data: hold_cell_q.data
-    };
+    cell_write  = 1'b0;
+    cell_addr   = alloc_addr;
+    cell_wdata  = hold_cell_q.data;
     if (write_go) begin
       cell_enable = 1'b1;
       cell_write  = 1'b1;
-    end else if (deq1_q.valid) begin
+    end else if (deq1_q.valid && !deq1_filler) begin
       cell_enable = 1'b1;
       cell_addr   = head_rd_data.addr;
     end
   end
 
   always_comb begin
-    head_rd_en   = deq.valid;
-    head_rd_addr = voq_of(deq.port, deq.vc[VC_IDX_W-1:0]);
-    head_wr_en   = 1'b0;
-    head_wr_addr = deq2_q.voq;
-    head_wr_data = '{addr: link_rd_data.next, last: link_rd_data.next_last};
-    if (deq2_q.valid && deq_remain) begin
+    head_rd_en = deq.valid || flush_head_rd_en;
+    head_rd_addr = flush_head_rd_en ? head_index_of(flush_mask_port, flush_vc) :
+        head_index_of(deq.port, deq.vc[VC_IDX_W-1:0]);
+    head_wr_en = 1'b0;
+    head_wr_addr = deq2_q.head_index;
+    head_wr_data = '{
+        addr: link_rd_data.next,
+        last: link_rd_data.next_last,
+        index: deq2_head_q.last ? '0 : deq2_head_q.index + 1'b1,
+        in_vc: link_rd_data.next_in_vc,
+        first: deq2_head_q.last ? link_rd_data.next : deq2_head_q.first
+    };
+    if (deq2_q.valid && !deq2_q.filler && deq_remain && !link_lost_deq) begin
       head_wr_en = 1'b1;
     end else if (link_q.valid && link_empty) begin
-      head_wr_en   = 1'b1;
-      head_wr_addr = link_q.voq;
-      head_wr_data = '{addr: link_q.first_addr, last: (link_q.desc.cells == cells_t'(1))};
+      head_wr_en = 1'b1;
+      head_wr_addr = link_q.head_index;
+      head_wr_data = '{
+          addr: link_q.first_addr,
+          last: (link_q.desc.cells == cells_t'(1)),
+          index: '0,
+          in_vc: link_q.in_vc,
+          first: link_q.first_addr
+      };
     end
   end
 
@@ -486,28 +656,42 @@ module gr_ibuf #(
     if (rec_go && !rec_head.drop) begin
       tail_rd_en   = 1'b1;
       tail_rd_addr = rec_voq;
+    end else if (flush_tail_rd_en) begin
+      tail_rd_en   = 1'b1;
+      tail_rd_addr = flush_voq;
     end
   end
 
   always_comb begin
-    link_wr_en   = 1'b0;
+    link_wr_en = 1'b0;
     link_wr_addr = asm_last_q;
-    link_wr_data = '{next: alloc_addr, next_last: hold_cell_q.last, pkt_cells: '0, pkt_last: '0};
+    link_wr_data = '{
+        next: alloc_addr,
+        next_last: hold_cell_q.last,
+        next_in_vc: hold_cell_q.in_vc,
+        pkt_cells: '0,
+        pkt_last: '0
+    };
     if (write_go && !hold_cell_q.first) begin
       link_wr_en = 1'b1;
-    end else if (link_q.valid && !link_empty) begin
+    end else if (link_q.valid && !link_empty && !tail_lost_link) begin
       link_wr_en = 1'b1;
       link_wr_addr = tail_rd_data;
       link_wr_data = '{
           next: link_q.first_addr,
           next_last: (link_q.desc.cells == cells_t'(1)),
+          next_in_vc: link_q.in_vc,
           pkt_cells: link_q.desc.cells,
           pkt_last: link_q.last_addr
       };
     end
     link_rd_en   = ann_link_rd_en;
     link_rd_addr = ann_link_rd_addr;
-    if (deq1_q.valid) begin
+    if (flush_link_rd_en) begin
+      link_rd_en   = 1'b1;
+      link_rd_addr = flush_link_rd_addr;
+    end
+    if (deq1_q.valid && !deq1_filler) begin
       link_rd_en   = 1'b1;
       link_rd_addr = head_rd_data.addr;
     end
@@ -516,13 +700,31 @@ module gr_ibuf #(
   assign desc_wr_en   = link_q.valid;
   assign desc_wr_addr = link_q.first_addr;
   assign desc_wr_data = link_q.desc;
-  assign desc_rd_en   = deq2_q.valid;
-  assign desc_rd_addr = cell_rdata.tag.first_addr;
+  assign desc_rd_en   = deq2_q.valid && !deq2_q.filler;
+  assign desc_rd_addr = deq2_head_q.first;
 
   // RAMS
+  // The dequeue reads the head RAM in the first cycle of a slot and the link RAM in
+  // the second, at a fixed latency, so their scrubbers run only in the other cycle.
+  // The tail RAM's readers can wait, so its scrubber holds them when it must.
+  logic [1:0] cell_err;
+  logic [1:0] head_err;
+  logic [1:0] head_scrub_err;
+  logic       head_hold;
+  logic       head_ready;
+  logic [1:0] tail_err;
+  logic [1:0] tail_scrub_err;
+  logic       tail_hold;
+  logic       tail_ready;
+  logic [1:0] link_err;
+  logic [1:0] link_scrub_err;
+  logic       link_hold;
+  logic       link_ready;
+  logic [1:0] desc_err;
+
   gr_ram_sp #(
       .DEPTH(CFG.ibuf_cells),
-      .WIDTH($bits(cell_word_t))
+      .WIDTH(CELL_BITS)
   ) u_cell_ram (
       .clk   (clk),
       .rst_n (rst_n),
@@ -530,64 +732,119 @@ module gr_ibuf #(
       .write (cell_write),
       .addr  (cell_addr),
       .wdata (cell_wdata),
-      .rdata (cell_rdata)
+      .rdata (cell_ram_rdata),
+      .rd_err(cell_err)
   );
 
   gr_ram_1r1w #(
-      .DEPTH(VOQS),
-      .WIDTH($bits(head_t))
+      .DEPTH(PORTS << VC_IDX_W),
+      .WIDTH($bits(head_t)),
+      .SCRUB(1'b1)
   ) u_head_ram (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .wr_en  (head_wr_en),
-      .wr_addr(head_wr_addr),
-      .wr_data(head_wr_data),
-      .rd_en  (head_rd_en),
-      .rd_addr(head_rd_addr),
-      .rd_data(head_rd_data)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .wr_en         (head_wr_en),
+      .wr_addr       (head_wr_addr),
+      .wr_data       (head_wr_data),
+      .rd_en         (head_rd_en),
+      .rd_addr       (head_rd_addr),
+      .rd_data       (head_rd_data),
+      .rd_err        (head_err),
+      .scrub_en      (cfg.scrub_enable && !slot_start),
+      .scrub_interval(cfg.scrub_interval),
+      .scrub_err     (head_scrub_err),
+      .scrub_hold    (head_hold),
+      .init_done     (head_ready)
   );
 
   gr_ram_1r1w #(
       .DEPTH(VOQS),
-      .WIDTH(ADDR_W)
+      .WIDTH(ADDR_W),
+      .SCRUB(1'b1)
   ) u_tail_ram (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .wr_en  (tail_wr_en),
-      .wr_addr(tail_wr_addr),
-      .wr_data(tail_wr_data),
-      .rd_en  (tail_rd_en),
-      .rd_addr(tail_rd_addr),
-      .rd_data(tail_rd_data)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .wr_en         (tail_wr_en),
+      .wr_addr       (tail_wr_addr),
+      .wr_data       (tail_wr_data),
+      .rd_en         (tail_rd_en),
+      .rd_addr       (tail_rd_addr),
+      .rd_data       (tail_rd_data),
+      .rd_err        (tail_err),
+      .scrub_en      (cfg.scrub_enable),
+      .scrub_interval(cfg.scrub_interval),
+      .scrub_err     (tail_scrub_err),
+      .scrub_hold    (tail_hold),
+      .init_done     (tail_ready)
   );
 
   gr_ram_1r1w #(
       .DEPTH(CFG.ibuf_cells),
-      .WIDTH($bits(link_word_t))
+      .WIDTH($bits(link_word_t)),
+      .SCRUB(1'b1)
   ) u_link_ram (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .wr_en  (link_wr_en),
-      .wr_addr(link_wr_addr),
-      .wr_data(link_wr_data),
-      .rd_en  (link_rd_en),
-      .rd_addr(link_rd_addr),
-      .rd_data(link_rd_data)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .wr_en         (link_wr_en),
+      .wr_addr       (link_wr_addr),
+      .wr_data       (link_wr_data),
+      .rd_en         (link_rd_en),
+      .rd_addr       (link_rd_addr),
+      .rd_data       (link_rd_data),
+      .rd_err        (link_err),
+      .scrub_en      (cfg.scrub_enable && slot_start),
+      .scrub_interval(cfg.scrub_interval),
+      .scrub_err     (link_scrub_err),
+      .scrub_hold    (link_hold),
+      .init_done     (link_ready)
   );
 
+  /* verilator lint_off PINCONNECTEMPTY */
   gr_ram_1r1w #(
       .DEPTH(CFG.ibuf_cells),
       .WIDTH($bits(desc_t))
   ) u_desc_ram (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .wr_en  (desc_wr_en),
-      .wr_addr(desc_wr_addr),
-      .wr_data(desc_wr_data),
-      .rd_en  (desc_rd_en),
-      .rd_addr(desc_rd_addr),
-      .rd_data(desc_rd_data)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .wr_en         (desc_wr_en),
+      .wr_addr       (desc_wr_addr),
+      .wr_data       (desc_wr_data),
+      .rd_en         (desc_rd_en),
+      .rd_addr       (desc_rd_addr),
+      .rd_data       (desc_rd_data),
+      .rd_err        (desc_err),
+      .scrub_en      (1'b0),
+      .scrub_interval('0),
+      .scrub_err     (),
+      .scrub_hold    (),
+      .init_done     ()
   );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  // LINK RAM SCRUB GAP
+  // After about scrub_interval cycles with a link read in every first cycle of a
+  // slot, the announce pick is skipped once, which leaves a first cycle free.
+  logic [GR_SCRUB_W-1:0] link_busy_q;
+  logic                  link_gap;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      link_busy_q <= '0;
+      tail_hold_q <= 1'b0;
+    end else begin
+      tail_hold_q <= tail_hold;
+      if (slot_start) begin
+        if (!link_rd_en) begin
+          link_busy_q <= '0;
+        end else if (link_busy_q < GR_SCRUB_W'(2 ** GR_SCRUB_W - 2)) begin
+          link_busy_q <= link_busy_q + GR_SCRUB_W'(2);
+        end
+      end
+    end
+  end
+
+  assign link_gap = cfg.scrub_enable
+      && (({1'b0, link_busy_q} + (GR_SCRUB_W + 1)'(4)) >= {1'b0, cfg.scrub_interval});
 
   // ANNOUNCE
   gr_ibuf_announce #(
@@ -597,12 +854,33 @@ module gr_ibuf #(
       .clk            (clk),
       .rst_n          (rst_n),
       .slot_start     (slot_start),
+      .reinit         (reinit),
+      .block          (reinit || own_command),
+      .mask_valid     (mask_valid),
+      .mask_port      (mask_port),
+      .pick_hold      (flush_pick_hold || link_gap),
+      .fence          (voq_fence_q),
+      .query_voq      (flush_voq),
+      .query_busy     (flush_voq_busy),
+      .clear_valid    (flush_clear),
+      .clear_voq      (flush_voq),
+      .tail_hold      (tail_hold_q),
+      .tail_lost      (tail_lost_ann),
+      .link_lost      (link_lost_ann),
+      .fence_valid    (ann_fence_valid),
+      .fence_port     (ann_fence_port),
+      .fence_vc       (ann_fence_vc),
+      .scrub_en       (cfg.scrub_enable),
+      .scrub_interval (cfg.scrub_interval),
+      .ptr_corr       (ann_ptr_corr),
+      .ptr_uncorr     (ann_ptr_uncorr),
+      .ptr_ready      (ann_ptr_ready),
       .link_valid     (link_q.valid),
       .link_voq       (link_q.voq),
       .link_cells     (link_q.desc.cells),
       .link_last      (link_q.last_addr),
       .link_empty     (link_empty),
-      .deq_valid      (deq1_q.valid),
+      .deq_valid      (deq1_q.valid && !deq1_filler),
       .deq_voq        (deq1_q.voq),
       .deq_last       (head_rd_data.last),
       .remain_voq     (deq2_q.voq),
@@ -619,9 +897,16 @@ module gr_ibuf #(
   );
 
   // FREE LIST
+  logic [        1:0] free_mem_corr;
+  logic [        1:0] free_mem_uncorr;
+  logic               lost_free;
+  logic               lost_dropped;
+  logic               free_rams_ready;
   logic               recycle_valid;
   logic               recycle_dropped;
   logic [   VC_W-1:0] recycle_in_vc;
+  logic               free_recycle_valid;
+  logic [   VC_W-1:0] free_recycle_in_vc;
   logic [COUNT_W-1:0] free_cells;
 
   gr_ibuf_free #(
@@ -630,24 +915,102 @@ module gr_ibuf #(
       .clk            (clk),
       .rst_n          (rst_n),
       .slot_start     (slot_start),
+      .port_index     (port_index),
+      .cmd_valid      (fl_cmd.valid),
+      .cmd_port       (fl_cmd.port),
+      .busy           (flush_busy),
+      .reinit         (reinit),
+      .discard        (discard),
+      .drain_done     (drain_done),
+      .mask_valid     (flush_mask_valid),
+      .mask_port      (flush_mask_port),
+      .pick_hold      (flush_pick_hold),
+      .tail_slot      (flush_tail_slot),
+      .voq            (flush_voq),
+      .voq_vc         (flush_vc),
+      .voq_busy       (flush_voq_busy),
+      .voq_fenced     (voq_fence_q[flush_mask_port][flush_vc]),
+      .clear_valid    (flush_clear),
+      .tail_rd_en     (flush_tail_rd_en),
+      .tail_rd_data   (tail_rd_data),
+      .head_rd_en     (flush_head_rd_en),
+      .head_addr      (head_rd_data.addr),
+      .head_last      (head_rd_data.last),
+      .head_in_vc     (head_rd_data.in_vc),
+      .head_first     (head_rd_data.first),
+      .link_rd_en     (flush_link_rd_en),
+      .link_rd_addr   (flush_link_rd_addr),
+      .link_next      (link_rd_data.next),
+      .link_next_last (link_rd_data.next_last),
+      .link_next_in_vc(link_rd_data.next_in_vc),
+      .head_lost      (head_err[1]),
+      .link_lost      (link_lost_flush),
+      .drop_valid     (flush_drop_valid),
+      .drop_in_vc     (flush_drop_in_vc),
+      .tail_ok        (!tail_hold_q),
+      .head_ok        (1'b1),
+      .link_ok        (!link_gap),
+      .scrub_en       (cfg.scrub_enable),
+      .scrub_interval (cfg.scrub_interval),
+      .mem_corr       (free_mem_corr),
+      .mem_uncorr     (free_mem_uncorr),
+      .lost_free      (lost_free),
+      .lost_dropped   (lost_dropped),
+      .rams_ready     (free_rams_ready),
       .alloc_valid    (alloc_valid),
       .alloc_addr     (alloc_addr),
       .alloc_take     (write_go),
       .pkt_valid      (rec_go),
-      .pkt_drop       (rec_head.drop),
+      .pkt_drop       (rec_drop),
       .pkt_cells      (rec_target.cells),
       .pkt_in_vc      (rec_target.in_vc),
       .deq_ahead      (deq1_q.valid),
       .release_valid  (release_valid),
       .release_addr   (deq2_head_q.addr),
       .defer_valid    (defer_valid),
-      .defer_addr     (cell_rdata.tag.first_addr),
-      .defer_in_vc    (cell_rdata.tag.in_vc),
-      .recycle_valid  (recycle_valid),
+      .defer_addr     (deq2_head_q.first),
+      .defer_in_vc    (deq2_head_q.in_vc),
+      .recycle_valid  (free_recycle_valid),
       .recycle_dropped(recycle_dropped),
-      .recycle_in_vc  (recycle_in_vc),
+      .recycle_in_vc  (free_recycle_in_vc),
       .free_cells     (free_cells)
   );
+
+
+  // HELD CELLS PER ARRIVAL VC
+  // The credit module counts every cell held per arrival VC. After a reinit the
+  // discarded cells are handed back to it one per cycle, while credits are disabled,
+  // so its counts return to an empty buffer without a grant.
+  logic [ VCS-1:0][COUNT_W-1:0] held_q;
+  logic                         drain_valid;
+  logic [VC_W-1:0]              drain_vc;
+
+  always_comb begin
+    drain_valid = 1'b0;
+    drain_vc    = '0;
+    for (int vc = VCS - 1; vc >= 0; vc--) begin
+      if (held_q[vc] != '0) begin
+        drain_valid = discard && !reinit;
+        drain_vc    = VC_W'(vc);
+      end
+    end
+  end
+
+  assign recycle_valid = free_recycle_valid || drain_valid;
+  assign recycle_in_vc = drain_valid ? drain_vc : free_recycle_in_vc;
+  assign drain_done    = (held_q == '0) && rec_empty && closed_empty;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      held_q <= '0;
+    end else begin
+      for (int vc = 0; vc < VCS; vc++) begin
+        held_q[vc] <= held_q[vc] + COUNT_W'(ib_cell.valid && (ib_cell.in_vc == VC_W'(vc)))
+            - COUNT_W'(release_valid && (deq2_head_q.in_vc == VC_W'(vc)))
+            - COUNT_W'(recycle_valid && (recycle_in_vc == VC_W'(vc)));
+      end
+    end
+  end
 
   // CREDITS
   logic [COUNT_W-1:0] free_count;
@@ -678,47 +1041,204 @@ module gr_ibuf #(
   );
 
   // ACCOUNTING
+  // Cells left in a fenced VOQ stay in the queued count. Fenced counts cells whose
+  // address was lost, and discarded the cells of a reinit not yet handed back. A
+  // free cell lost with its list entry is still free for the credit module, so it
+  // is counted once more in lost.
   logic [COUNT_W-1:0] queued_q;
   logic [COUNT_W-1:0] assembly_q;
+  logic [COUNT_W-1:0] fenced_q;
+  logic [COUNT_W-1:0] lost_q;
+  logic [COUNT_W-1:0] discarded_q;
   logic [COUNT_W-1:0] linked_cells;
+  logic [COUNT_W-1:0] held_total;
 
   assign linked_cells = link_q.valid ? COUNT_W'(link_q.desc.cells) : '0;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      queued_q   <= '0;
-      assembly_q <= '0;
+      queued_q    <= '0;
+      assembly_q  <= '0;
+      fenced_q    <= '0;
+      lost_q      <= '0;
+      discarded_q <= '0;
+    end else if (reinit) begin
+      queued_q    <= '0;
+      assembly_q  <= '0;
+      fenced_q    <= '0;
+      lost_q      <= '0;
+      discarded_q <= queued_q + assembly_q + fenced_q - lost_q;
     end else begin
       queued_q <= queued_q + linked_cells - COUNT_W'(release_valid)
-          - COUNT_W'(recycle_valid && !recycle_dropped);
+          - COUNT_W'(free_recycle_valid && !recycle_dropped);
       assembly_q <= assembly_q + COUNT_W'(ib_cell.valid) - linked_cells
-          - COUNT_W'(recycle_valid && recycle_dropped);
+          - COUNT_W'(free_recycle_valid && recycle_dropped) - COUNT_W'(lost_dropped);
+      fenced_q <= fenced_q + COUNT_W'(lost_free) + COUNT_W'(lost_dropped);
+      lost_q <= lost_q + COUNT_W'(lost_free);
+      discarded_q <= discarded_q - COUNT_W'(drain_valid);
     end
   end
 
-  // SHARED CREDITS, FENCES, FLUSH AND STATISTICS
-  // Tied off until these features land.
-  assign fl_busy = 1'b0;
-  assign drop    = '0;
-  assign rx_pkt  = '0;
-  assign ecc     = '0;
-  assign fenced  = 1'b0;
+  always_comb begin
+    held_total = '0;
+    for (int vc = 0; vc < VCS; vc++) begin
+      held_total = held_total + held_q[vc];
+    end
+  end
+
+  // MEMORY ERRORS
+  // Owner of each pointer RAM read, to tell whose data an error belongs to
+  logic link_read_ann_q;
+  logic link_read_flush_q;
+  logic tail_read_ann_q;
+  logic tail_read_link_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      link_read_ann_q   <= 1'b0;
+      link_read_flush_q <= 1'b0;
+      tail_read_ann_q   <= 1'b0;
+      tail_read_link_q  <= 1'b0;
+    end else begin
+      link_read_ann_q   <= ann_link_rd_en;
+      link_read_flush_q <= flush_link_rd_en;
+      tail_read_ann_q   <= ann_tail_rd_en;
+      tail_read_link_q  <= rec_go && !rec_head.drop;
+    end
+  end
+
+  assign head_lost       = deq1_q.valid && !deq1_q.filler && head_err[1];
+  assign link_lost_deq   = deq2_q.valid && !deq2_q.filler && deq_remain && link_err[1];
+  assign link_lost_ann   = link_read_ann_q && link_err[1];
+  assign link_lost_flush = link_read_flush_q && link_err[1];
+  assign tail_lost_ann   = tail_read_ann_q && tail_err[1];
+  assign tail_lost_link  = tail_read_link_q && link_q.valid && !link_empty && tail_err[1];
+  assign cell_lost       = deq2_q.valid && !deq2_q.filler && cell_err[1];
+  assign desc_lost       = deq3_q.valid && !deq3_q.filler && desc_err[1];
+  assign filler_set      = link_lost_deq;
+  assign filler_index    = deq2_q.head_index;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ecc <= '0;
+    end else begin
+      ecc.corr[GR_MEM_CELL] <= cell_err[0] || desc_err[0];
+      ecc.uncorr[GR_MEM_CELL] <= cell_err[1] || desc_err[1];
+      ecc.corr[GR_MEM_PTR] <= head_err[0] || head_scrub_err[0] || tail_err[0] || tail_scrub_err[0]
+          || link_err[0] || link_scrub_err[0] || ann_ptr_corr || (|free_mem_corr);
+      ecc.uncorr[GR_MEM_PTR] <= head_err[1] || head_scrub_err[1] || tail_err[1]
+          || tail_scrub_err[1] || link_err[1] || link_scrub_err[1] || ann_ptr_uncorr
+          || (|free_mem_uncorr);
+    end
+  end
+
+  // Every pointer RAM is written with valid check bits before traffic starts.
+  assign init_done = head_ready && tail_ready && link_ready && ann_ptr_ready && free_rams_ready;
+
+  // FENCES
+  // A lost head or link on the dequeue path, or a lost tail under a link, also
+  // turns the VOQ's later dequeues into filler. A flush or reinit clears both.
+  logic fenced_any_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      voq_fence_q  <= '0;
+      voq_filler_q <= '0;
+      fenced_any_q <= 1'b0;
+    end else begin
+      fenced_any_q <= |voq_fence_q;
+      if (reinit) begin
+        voq_fence_q  <= '0;
+        voq_filler_q <= '0;
+      end else begin
+        if (head_lost) begin
+          voq_fence_q[deq1_q.head_index[HEAD_W-1:VC_IDX_W]][deq1_q.head_index[VC_IDX_W-1:0]]  <= 1'b1;
+          voq_filler_q[deq1_q.head_index[HEAD_W-1:VC_IDX_W]][deq1_q.head_index[VC_IDX_W-1:0]] <= 1'b1;
+        end
+        if (link_lost_deq) begin
+          voq_fence_q[deq2_q.head_index[HEAD_W-1:VC_IDX_W]][deq2_q.head_index[VC_IDX_W-1:0]]  <= 1'b1;
+          voq_filler_q[deq2_q.head_index[HEAD_W-1:VC_IDX_W]][deq2_q.head_index[VC_IDX_W-1:0]] <= 1'b1;
+        end
+        if (tail_lost_link) begin
+          voq_fence_q[link_q.head_index[HEAD_W-1:VC_IDX_W]][link_q.head_index[VC_IDX_W-1:0]]  <= 1'b1;
+          voq_filler_q[link_q.head_index[HEAD_W-1:VC_IDX_W]][link_q.head_index[VC_IDX_W-1:0]] <= 1'b1;
+        end
+        if (ann_fence_valid) begin
+          voq_fence_q[ann_fence_port][ann_fence_vc] <= 1'b1;
+        end
+        if (flush_clear) begin
+          voq_fence_q[flush_mask_port][flush_vc]  <= 1'b0;
+          voq_filler_q[flush_mask_port][flush_vc] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  assign fenced = fenced_any_q;
+
+  // DROPS AND STATISTICS
+  // Link-time drops come in the first cycle of a slot and flushed packets in the
+  // second, so one record per cycle is enough.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      drop   <= '0;
+      rx_pkt <= '0;
+    end else begin
+      drop.valid   <= own_drop || flush_drop_valid;
+      drop.cause   <= own_drop ? own_drop_cause : GR_DROP_FLUSH;
+      drop.cls     <= class_of(own_drop ? rec_target.in_vc : flush_drop_in_vc);
+      rx_pkt.valid <= link_q.valid;
+      rx_pkt.cls   <= class_of(link_q.in_vc);
+      rx_pkt.bytes <= link_q.desc.bytes;
+    end
+  end
+
+  assign fl_busy = flush_busy;
 
   // ASSERTIONS
   a_capacity :
   assert property (@(posedge clk) disable iff (!rst_n)
-    (free_count + queued_q + assembly_q + credit_count) == COUNT_W'(CFG.ibuf_cells))
-  else $error("gr_ibuf: free + queued + assembly + credits differs from capacity");
+    (free_count - lost_q + queued_q + assembly_q + credit_count + fenced_q + discarded_q)
+      == COUNT_W'(CFG.ibuf_cells))
+  else $error("gr_ibuf: free + queued + assembly + credits + fenced differs from capacity");
 
   // A held cell has used its credit but not yet its address.
   a_free_list :
   assert property (@(posedge clk) disable iff (!rst_n)
-    free_cells == (free_count + credit_count + COUNT_W'(hold_valid_q)))
+    (free_cells + lost_q) == (free_count + credit_count + COUNT_W'(hold_valid_q) + discarded_q))
   else $error("gr_ibuf: free list disagrees with free and promised cells");
 
   a_occupancy :
-  assert property (@(posedge clk) disable iff (!rst_n) occupied_count == (queued_q + assembly_q))
+  assert property (@(posedge clk) disable iff (!rst_n)
+    occupied_count == (queued_q + assembly_q + fenced_q - lost_q + discarded_q))
   else $error("gr_ibuf: per-VC occupancy disagrees with queued and assembly cells");
+
+  // The head and link RAMs are scrubbed only in cycles their dequeue reads leave free.
+  a_no_scrub_hold :
+  assert property (@(posedge clk) disable iff (!rst_n) !head_hold && !link_hold)
+  else $error("gr_ibuf: a scrubber held the head or link RAM");
+
+  a_init :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !init_done |-> !ib_cell.valid && !ib_pkt.valid && !deq.valid)
+  else $error("gr_ibuf: traffic before init_done");
+
+  a_held :
+  assert property (@(posedge clk) disable iff (!rst_n) held_total == occupied_count)
+  else $error("gr_ibuf: held cells per VC disagree with the credit module");
+
+  a_drain_disabled :
+  assert property (@(posedge clk) disable iff (!rst_n) drain_valid |-> !crd_enable)
+  else $error("gr_ibuf: reinit cells handed back while credits are enabled");
+
+  a_one_drop :
+  assert property (@(posedge clk) disable iff (!rst_n) !(own_drop && flush_drop_valid))
+  else $error("gr_ibuf: two drop records in one cycle");
+
+  a_quiet_reinit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    discard |-> !deq.valid && !ib_cell.valid && !deq1_q.valid && !deq2_q.valid)
+  else $error("gr_ibuf: traffic during a reinit");
 
   a_one_cell_per_slot :
   assert property (@(posedge clk) disable iff (!rst_n) ib_cell.valid |-> !hold_valid_q || write_go)

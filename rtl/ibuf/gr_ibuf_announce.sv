@@ -4,42 +4,65 @@ module gr_ibuf_announce #(
     parameter type ann_t = logic,
     localparam int unsigned VOQ_W = gr_pkg::gr_voq_w(CFG),
     localparam int unsigned ADDR_W = gr_pkg::gr_ibuf_addr_w(CFG),
-    localparam int unsigned CELLS_W = gr_pkg::gr_cells_w(CFG)
+    localparam int unsigned CELLS_W = gr_pkg::gr_cells_w(CFG),
+    localparam int unsigned PORT_W = gr_pkg::gr_port_w(CFG),
+    localparam int unsigned VCS = gr_pkg::gr_vcs(CFG)
 ) (
-    input  logic               clk,
-    input  logic               rst_n,
-    input  logic               slot_start,
+    input  logic                                      clk,
+    input  logic                                      rst_n,
+    input  logic                                      slot_start,
+    // Flush and fences
+    input  logic                                      reinit,
+    input  logic                                      block,            // no announce loaded
+    input  logic                                      mask_valid,       // no announce for this port
+    input  logic [               PORT_W-1:0]          mask_port,
+    input  logic                                      pick_hold,
+    input  logic [            CFG.ports-1:0][VCS-1:0] fence,
+    input  logic [                VOQ_W-1:0]          query_voq,
+    output logic                                      query_busy,
+    input  logic                                      clear_valid,      // VOQ emptied by a flush
+    input  logic [                VOQ_W-1:0]          clear_voq,
+    // Pointer errors: a VOQ whose pointers were lost is fenced
+    input  logic                                      tail_hold,        // no tail read this cycle
+    input  logic                                      tail_lost,        // tail read for stage 1
+    input  logic                                      link_lost,        // link read for stage 2
+    output logic                                      fence_valid,
+    output logic [               PORT_W-1:0]          fence_port,
+    output logic [gr_pkg::gr_clog2(VCS)-1:0]          fence_vc,
+    input  logic                                      scrub_en,
+    input  logic [   gr_pkg::GR_SCRUB_W-1:0]          scrub_interval,
+    output logic                                      ptr_corr,
+    output logic                                      ptr_uncorr,
+    output logic                                      ptr_ready,
     // Packet linked, second cycle of a slot
-    input  logic               link_valid,
-    input  logic [  VOQ_W-1:0] link_voq,
-    input  logic [CELLS_W-1:0] link_cells,
-    input  logic [ ADDR_W-1:0] link_last,
-    output logic               link_empty,
+    input  logic                                      link_valid,
+    input  logic [                VOQ_W-1:0]          link_voq,
+    input  logic [              CELLS_W-1:0]          link_cells,
+    input  logic [               ADDR_W-1:0]          link_last,
+    output logic                                      link_empty,
     // Head cell read for a dequeue, second cycle of a slot
-    input  logic               deq_valid,
-    input  logic [  VOQ_W-1:0] deq_voq,
-    input  logic               deq_last,
+    input  logic                                      deq_valid,
+    input  logic [                VOQ_W-1:0]          deq_voq,
+    input  logic                                      deq_last,
     // Same dequeue one cycle later: does the VOQ hold more cells
-    input  logic [  VOQ_W-1:0] remain_voq,
-    input  logic               remain_last,
-    output logic               remain,
+    input  logic [                VOQ_W-1:0]          remain_voq,
+    input  logic                                      remain_last,
+    output logic                                      remain,
     // Reads of the shared pointer RAMs
-    output logic               tail_rd_en,
-    output logic [  VOQ_W-1:0] tail_rd_addr,
-    input  logic [ ADDR_W-1:0] tail_rd_data,
-    output logic               link_rd_en,
-    output logic [ ADDR_W-1:0] link_rd_addr,
-    input  logic [CELLS_W-1:0] link_next_cells,
-    input  logic [ ADDR_W-1:0] link_next_last,
-    output ann_t               ann
+    output logic                                      tail_rd_en,
+    output logic [                VOQ_W-1:0]          tail_rd_addr,
+    input  logic [               ADDR_W-1:0]          tail_rd_data,
+    output logic                                      link_rd_en,
+    output logic [               ADDR_W-1:0]          link_rd_addr,
+    input  logic [              CELLS_W-1:0]          link_next_cells,
+    input  logic [               ADDR_W-1:0]          link_next_last,
+    output ann_t                                      ann
 );
 
   import gr_pkg::*;
 
   localparam int unsigned PORTS = CFG.ports;
-  localparam int unsigned VCS = gr_vcs(CFG);
   localparam int unsigned VOQS = gr_voqs(CFG);
-  localparam int unsigned PORT_W = gr_port_w(CFG);
   localparam int unsigned VC_IDX_W = gr_clog2(VCS);
   localparam int unsigned VC_W = GR_VC_W;
   localparam int unsigned ANN_W = $clog2(CFG.ann_depth + 1);
@@ -65,29 +88,33 @@ module gr_ibuf_announce #(
   // PER VOQ STATE
   // pending: linked packets not yet announced, the oldest held in the pointer RAM.
   // announced: packets announced and not yet fully dequeued.
-  logic     [ VOQS-1:0]            pending_q;
-  logic     [ VOQS-1:0][ANN_W-1:0] announced_q;
+  logic     [    VOQS-1:0]            pending_q;
+  logic     [    VOQS-1:0][ANN_W-1:0] announced_q;
 
   // Pipeline: pick (first cycle of a slot), pointer and tail read, announce, next
   // packet read, pointer write.
-  stage_t                          pick;
-  stage_t                          stage1_q;
-  stage_t                          stage2_q;
-  logic                            stage3_valid_q;
-  logic     [VOQ_W-1:0]            stage3_voq_q;
-  logic                            stage3_next_q;
-  logic                            stage4_valid_q;
-  logic     [VOQ_W-1:0]            stage4_voq_q;
-  pkt_ref_t                        stage4_next_q;
-  pkt_ref_t                        ann_ptr_rd_data;
-  pkt_ref_t                        current;
-  logic                            has_next;
-  logic                            cancel;
+  stage_t                             pick;
+  stage_t                             stage1_q;
+  stage_t                             stage2_q;
+  logic                               stage3_valid_q;
+  logic     [   VOQ_W-1:0]            stage3_voq_q;
+  logic     [  PORT_W-1:0]            stage3_port_q;
+  logic     [VC_IDX_W-1:0]            stage3_vc_q;
+  logic                               stage3_next_q;
+  logic                               stage4_valid_q;
+  logic     [   VOQ_W-1:0]            stage4_voq_q;
+  pkt_ref_t                           stage4_next_q;
+  pkt_ref_t                           ann_ptr_rd_data;
+  pkt_ref_t                           current;
+  logic                               has_next;
+  logic                               cancel;
+  logic                               stage2_live;
+  logic                               link_masked;
 
   // ELIGIBILITY
   // The pick two cycles back is not yet counted in announced_q, so it is added here.
-  logic     [PORTS-1:0][  VCS-1:0] eligible;
-  logic     [PORTS-1:0]            port_any;
+  logic     [   PORTS-1:0][  VCS-1:0] eligible;
+  logic     [   PORTS-1:0]            port_any;
 
   always_comb begin
     for (int port = 0; port < PORTS; port++) begin
@@ -97,6 +124,9 @@ module gr_ibuf_announce #(
         voq = port * VCS + vc;
         in_flight = stage2_q.valid && (stage2_q.voq == VOQ_W'(voq));
         eligible[port][vc] = pending_q[voq] && ((announced_q[voq] + ANN_W'(in_flight)) < ANN_DEPTH);
+        if (fence[port][vc] || (mask_valid && (mask_port == PORT_W'(port)))) begin
+          eligible[port][vc] = 1'b0;
+        end
       end
       port_any[port] = |eligible[port];
     end
@@ -149,7 +179,7 @@ module gr_ibuf_announce #(
         pick_vc = VC_IDX_W'(vc);
       end
     end
-    pick.valid = slot_start && port_rr_valid;
+    pick.valid = slot_start && port_rr_valid && !pick_hold;
     pick.port  = own_hit ? port_ptr_q : port_rr_index;
     pick.vc    = pick_vc;
     pick.voq   = voq_of(pick.port, pick_vc);
@@ -217,19 +247,40 @@ module gr_ibuf_announce #(
     end
   end
 
+  logic [1:0] ann_ptr_err;
+  logic [1:0] ann_ptr_scrub_err;
+  logic       ann_ptr_hold;
+  logic       ann_ptr_hold_q;
+  logic       read_go;
+  logic       read_lost;
+
+  // A pick whose reads are held by a scrubber is dropped and picked again later.
+  assign read_go = stage1_q.valid && !tail_hold && !ann_ptr_hold_q;
+
   gr_ram_1r1w #(
       .DEPTH(VOQS),
-      .WIDTH($bits(pkt_ref_t))
+      .WIDTH($bits(pkt_ref_t)),
+      .SCRUB(1'b1)
   ) u_ann_ptr_ram (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .wr_en  (ann_ptr_wr_en),
-      .wr_addr(ann_ptr_wr_addr),
-      .wr_data(ann_ptr_wr_data),
-      .rd_en  (stage1_q.valid),
-      .rd_addr(stage1_q.voq),
-      .rd_data(ann_ptr_rd_data)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .wr_en         (ann_ptr_wr_en),
+      .wr_addr       (ann_ptr_wr_addr),
+      .wr_data       (ann_ptr_wr_data),
+      .rd_en         (read_go),
+      .rd_addr       (stage1_q.voq),
+      .rd_data       (ann_ptr_rd_data),
+      .rd_err        (ann_ptr_err),
+      .scrub_en      (scrub_en),
+      .scrub_interval(scrub_interval),
+      .scrub_err     (ann_ptr_scrub_err),
+      .scrub_hold    (ann_ptr_hold),
+      .init_done     (ptr_ready)
   );
+
+  assign ptr_corr = ann_ptr_err[0] || ann_ptr_scrub_err[0];
+  assign ptr_uncorr = ann_ptr_err[1] || ann_ptr_scrub_err[1];
+  assign read_lost = stage2_q.valid && (ann_ptr_err[1] || tail_lost);
 
   // PIPELINE
   // A VOQ can be picked again in the next slot before its pointer RAM word is
@@ -239,13 +290,19 @@ module gr_ibuf_announce #(
   assign current = (stage4_valid_q && (stage4_voq_q == stage2_q.voq)) ? stage4_next_q
                                                                       : ann_ptr_rd_data;
 
+  // A pick whose VOQ was fenced or masked on the way is dropped here. The VOQ's
+  // pending state no longer matters then.
+  assign stage2_live = stage2_q.valid && !fence[stage2_q.port][stage2_q.vc]
+      && !(mask_valid && (stage2_q.port == mask_port)) && !read_lost;
+  assign link_masked = mask_valid && (link_voq_port == mask_port);
+
   // The tail was read in the same cycle as any link's tail write, so a packet linked
   // up to the pointer read is seen here as a next packet.
   assign has_next = (tail_rd_data != current.last);
 
-  assign tail_rd_en = stage1_q.valid;
+  assign tail_rd_en = read_go;
   assign tail_rd_addr = stage1_q.voq;
-  assign link_rd_en = stage2_q.valid && has_next;
+  assign link_rd_en = stage2_live && has_next;
   assign link_rd_addr = current.last;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -254,23 +311,35 @@ module gr_ibuf_announce #(
       stage2_q       <= '0;
       stage3_valid_q <= 1'b0;
       stage3_voq_q   <= '0;
+      stage3_port_q  <= '0;
+      stage3_vc_q    <= '0;
+      ann_ptr_hold_q <= 1'b0;
       stage3_next_q  <= 1'b0;
       stage4_valid_q <= 1'b0;
       stage4_voq_q   <= '0;
       stage4_next_q  <= '0;
       ann            <= '0;
+    end else if (reinit) begin
+      stage1_q       <= '0;
+      stage2_q       <= '0;
+      stage3_valid_q <= 1'b0;
+      stage4_valid_q <= 1'b0;
+      ann            <= '0;
     end else begin
       stage1_q       <= pick;
       stage2_q       <= stage1_q;
-      stage2_q.valid <= stage1_q.valid && !cancel;
-      stage3_valid_q <= stage2_q.valid;
+      stage2_q.valid <= read_go && !cancel;
+      stage3_valid_q <= stage2_live;
       stage3_voq_q   <= stage2_q.voq;
+      stage3_port_q  <= stage2_q.port;
+      stage3_vc_q    <= stage2_q.vc;
       stage3_next_q  <= has_next;
-      stage4_valid_q <= stage3_valid_q && stage3_next_q;
+      stage4_valid_q <= stage3_valid_q && stage3_next_q && !link_lost;
+      ann_ptr_hold_q <= ann_ptr_hold;
       stage4_voq_q   <= stage3_voq_q;
       stage4_next_q  <= '{cells: link_next_cells, last: link_next_last};
 
-      ann.valid      <= stage2_q.valid || link_direct;
+      ann.valid      <= (stage2_live || (link_direct && !link_masked)) && !block;
       ann.port       <= stage2_q.port;
       ann.vc         <= VC_W'(stage2_q.vc);
       ann.cells      <= current.cells;
@@ -282,6 +351,20 @@ module gr_ibuf_announce #(
     end
   end
 
+  // FENCE REQUESTS
+  // A lost pointer or tail word comes back with stage 2, a lost link word with
+  // stage 3. They never meet because stage 2 is in the first cycle of a slot.
+  always_comb begin
+    fence_valid = read_lost;
+    fence_port  = stage2_q.port;
+    fence_vc    = stage2_q.vc;
+    if (stage3_valid_q && stage3_next_q && link_lost) begin
+      fence_valid = 1'b1;
+      fence_port  = stage3_port_q;
+      fence_vc    = stage3_vc_q;
+    end
+  end
+
   // STATE UPDATE
   logic [VOQS-1:0] announce_hit;
   logic [VOQS-1:0] dequeue_hit;
@@ -289,7 +372,7 @@ module gr_ibuf_announce #(
 
   always_comb begin
     for (int voq = 0; voq < VOQS; voq++) begin
-      announce_hit[voq] = (stage2_q.valid && (stage2_q.voq == VOQ_W'(voq)))
+      announce_hit[voq] = (stage2_live && (stage2_q.voq == VOQ_W'(voq)))
                         || (link_direct && (link_voq == VOQ_W'(voq)));
       dequeue_hit[voq] = deq_valid && deq_last && (deq_voq == VOQ_W'(voq));
       link_hit[voq] = link_valid && !link_direct && (link_voq == VOQ_W'(voq));
@@ -300,6 +383,9 @@ module gr_ibuf_announce #(
     if (!rst_n) begin
       pending_q   <= '0;
       announced_q <= '0;
+    end else if (reinit) begin
+      pending_q   <= '0;
+      announced_q <= '0;
     end else begin
       for (int voq = 0; voq < VOQS; voq++) begin
         announced_q[voq] <= announced_q[voq] + ANN_W'(announce_hit[voq]) - ANN_W'(dequeue_hit[voq]);
@@ -308,6 +394,10 @@ module gr_ibuf_announce #(
         end else if (announce_hit[voq] && !has_next) begin
           pending_q[voq] <= 1'b0;
         end
+        if (clear_valid && (clear_voq == VOQ_W'(voq))) begin
+          pending_q[voq]   <= 1'b0;
+          announced_q[voq] <= '0;
+        end
       end
     end
   end
@@ -315,6 +405,7 @@ module gr_ibuf_announce #(
   // A dequeue and a link meet only in the second cycle of a slot, where the link
   // still sees the cell being dequeued and appends behind it.
   assign link_empty = !pending_q[link_voq] && (announced_q[link_voq] == '0);
+  assign query_busy = pending_q[query_voq] || (announced_q[query_voq] != '0);
   assign remain     = !remain_last || pending_q[remain_voq] || (announced_q[remain_voq] != '0);
 
   // ASSERTIONS

@@ -1,35 +1,85 @@
-// Input buffer free list, arrival log and dropped-packet release.
+// Input buffer free list, arrival log, and the release of dropped and flushed cells.
 module gr_ibuf_free #(
     parameter gr_pkg::gr_cfg_t CFG = gr_pkg::GR_CFG_FULL,
     localparam int unsigned ADDR_W = gr_pkg::gr_ibuf_addr_w(CFG),
     localparam int unsigned COUNT_W = gr_pkg::gr_ibuf_count_w(CFG),
     localparam int unsigned CELLS_W = gr_pkg::gr_cells_w(CFG),
-    localparam int unsigned VC_W = gr_pkg::GR_VC_W
+    localparam int unsigned VC_W = gr_pkg::GR_VC_W,
+    localparam int unsigned PORT_W = gr_pkg::gr_port_w(CFG),
+    localparam int unsigned VCS = gr_pkg::gr_vcs(CFG),
+    localparam int unsigned VC_IDX_W = gr_pkg::gr_clog2(VCS),
+    localparam int unsigned VOQ_W = gr_pkg::gr_voq_w(CFG)
 ) (
-    input  logic               clk,
-    input  logic               rst_n,
-    input  logic               slot_start,
+    input  logic                          clk,
+    input  logic                          rst_n,
+    input  logic                          slot_start,
+    // Flush command. For the own port a one-cycle reinit pulse, then queued drop
+    // jobs are discarded while the held cells are handed back outside.
+    input  logic [            PORT_W-1:0] port_index,
+    input  logic                          cmd_valid,
+    input  logic [            PORT_W-1:0] cmd_port,
+    output logic                          busy,
+    output logic                          reinit,
+    output logic                          discard,
+    input  logic                          drain_done,
+    // Another output: its VOQs are masked, then walked one after the other
+    output logic                          mask_valid,
+    output logic [            PORT_W-1:0] mask_port,
+    output logic                          pick_hold,
+    output logic                          tail_slot,        // record intake held for the tail read
+    output logic [             VOQ_W-1:0] voq,
+    output logic [          VC_IDX_W-1:0] voq_vc,
+    input  logic                          voq_busy,
+    input  logic                          voq_fenced,
+    output logic                          clear_valid,
+    output logic                          tail_rd_en,
+    input  logic [            ADDR_W-1:0] tail_rd_data,
+    output logic                          head_rd_en,
+    input  logic [            ADDR_W-1:0] head_addr,
+    input  logic                          head_last,
+    input  logic [              VC_W-1:0] head_in_vc,
+    input  logic [            ADDR_W-1:0] head_first,
+    input  logic                          head_lost,        // uncorrectable head word
+    output logic                          link_rd_en,
+    output logic [            ADDR_W-1:0] link_rd_addr,
+    input  logic [            ADDR_W-1:0] link_next,
+    input  logic                          link_next_last,
+    input  logic [              VC_W-1:0] link_next_in_vc,
+    input  logic                          link_lost,        // uncorrectable link word
+    output logic                          drop_valid,       // one per packet removed
+    output logic [              VC_W-1:0] drop_in_vc,
+    input  logic                          tail_ok,          // tail and head RAMs free for the walk
+    input  logic                          head_ok,
+    input  logic                          link_ok,
+    // Memory errors
+    input  logic                          scrub_en,
+    input  logic [gr_pkg::GR_SCRUB_W-1:0] scrub_interval,
+    output logic [                   1:0] mem_corr,         // free list, arrival log
+    output logic [                   1:0] mem_uncorr,
+    output logic                          lost_free,        // free cell lost with its list entry
+    output logic                          lost_dropped,     // dropped cell lost with its log entry
+    output logic                          rams_ready,
     // Allocation, taken when a cell is written
-    output logic               alloc_valid,
-    output logic [ ADDR_W-1:0] alloc_addr,
-    input  logic               alloc_take,
+    output logic                          alloc_valid,
+    output logic [            ADDR_W-1:0] alloc_addr,
+    input  logic                          alloc_take,
     // Packet records in arrival order
-    input  logic               pkt_valid,
-    input  logic               pkt_drop,
-    input  logic [CELLS_W-1:0] pkt_cells,
-    input  logic [   VC_W-1:0] pkt_in_vc,
+    input  logic                          pkt_valid,
+    input  logic                          pkt_drop,
+    input  logic [           CELLS_W-1:0] pkt_cells,
+    input  logic [              VC_W-1:0] pkt_in_vc,
     // Dequeued cells, first cycle of a slot
-    input  logic               deq_ahead,        // dequeue may release next cycle
-    input  logic               release_valid,
-    input  logic [ ADDR_W-1:0] release_addr,
-    input  logic               defer_valid,
-    input  logic [ ADDR_W-1:0] defer_addr,
-    input  logic [   VC_W-1:0] defer_in_vc,
-    // Deferred first cells and dropped cells freed
-    output logic               recycle_valid,
-    output logic               recycle_dropped,
-    output logic [   VC_W-1:0] recycle_in_vc,
-    output logic [COUNT_W-1:0] free_cells
+    input  logic                          deq_ahead,        // dequeue may release next cycle
+    input  logic                          release_valid,
+    input  logic [            ADDR_W-1:0] release_addr,
+    input  logic                          defer_valid,
+    input  logic [            ADDR_W-1:0] defer_addr,
+    input  logic [              VC_W-1:0] defer_in_vc,
+    // Deferred first cells, dropped and flushed cells freed
+    output logic                          recycle_valid,
+    output logic                          recycle_dropped,
+    output logic [              VC_W-1:0] recycle_in_vc,
+    output logic [           COUNT_W-1:0] free_cells
 );
 
   import gr_pkg::*;
@@ -40,6 +90,12 @@ module gr_ibuf_free #(
   localparam logic [COUNT_W-1:0] CAPACITY = COUNT_W'(CFG.ibuf_cells);
 
   typedef logic [LOG_W:0] log_ptr_t;
+
+  // Cells of a flushed VOQ, pushed in the second cycle of a slot when no other push is due
+  logic              flush_valid;
+  logic [ADDR_W-1:0] flush_addr;
+  logic [  VC_W-1:0] flush_in_vc;
+  logic              flush_ready;
 
   typedef struct packed {
     log_ptr_t           start;
@@ -62,6 +118,8 @@ module gr_ibuf_free #(
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       bump_q <= '0;
+    end else if (reinit) begin
+      bump_q <= '0;
     end else if (take_bump) begin
       bump_q <= bump_q + 1'b1;
     end
@@ -76,26 +134,44 @@ module gr_ibuf_free #(
   logic               list_push;
   logic [ ADDR_W-1:0] list_push_addr;
   logic               list_read;
+  logic [        1:0] list_err;
+  logic [        1:0] list_scrub_err;
+  logic               list_hold;
+  logic               list_hold_q;
+  logic               list_init_done;
+  logic               list_read_q;
+  logic               list_head_ok;
 
   function automatic logic [ADDR_W-1:0] next_addr(logic [ADDR_W-1:0] addr);
     return (addr == ADDR_W'(CFG.ibuf_cells - 1)) ? '0 : addr + 1'b1;
   endfunction
 
-  // The RAM output register doubles as the prefetched head.
-  assign list_read = (list_count_q != '0) && (!list_head_valid_q || take_list);
+  // The RAM output register doubles as the prefetched head. An entry that cannot be
+  // corrected is dropped and the next one read at once. It follows a take in the
+  // first cycle of a slot, so the next write finds the new head in time.
+  assign lost_free    = list_read_q && list_err[1];
+  assign list_head_ok = list_head_valid_q && !lost_free;
+  assign list_read    = (list_count_q != '0) && (!list_head_ok || take_list) && !list_hold_q;
 
   gr_ram_1r1w #(
       .DEPTH(CFG.ibuf_cells),
-      .WIDTH(ADDR_W)
+      .WIDTH(ADDR_W),
+      .SCRUB(1'b1)
   ) u_list_ram (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .wr_en  (list_push),
-      .wr_addr(list_wr_ptr_q),
-      .wr_data(list_push_addr),
-      .rd_en  (list_read),
-      .rd_addr(list_rd_ptr_q),
-      .rd_data(list_head)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .wr_en         (list_push),
+      .wr_addr       (list_wr_ptr_q),
+      .wr_data       (list_push_addr),
+      .rd_en         (list_read),
+      .rd_addr       (list_rd_ptr_q),
+      .rd_data       (list_head),
+      .rd_err        (list_err),
+      .scrub_en      (scrub_en),
+      .scrub_interval(scrub_interval),
+      .scrub_err     (list_scrub_err),
+      .scrub_hold    (list_hold),
+      .init_done     (list_init_done)
   );
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -104,7 +180,16 @@ module gr_ibuf_free #(
       list_rd_ptr_q     <= '0;
       list_count_q      <= '0;
       list_head_valid_q <= 1'b0;
+      list_hold_q       <= 1'b0;
+      list_read_q       <= 1'b0;
+    end else if (reinit) begin
+      list_wr_ptr_q     <= '0;
+      list_rd_ptr_q     <= '0;
+      list_count_q      <= '0;
+      list_head_valid_q <= 1'b0;
     end else begin
+      list_hold_q <= list_hold;
+      list_read_q <= list_read;
       if (list_push) begin
         list_wr_ptr_q <= next_addr(list_wr_ptr_q);
       end
@@ -116,13 +201,15 @@ module gr_ibuf_free #(
         list_head_valid_q <= 1'b1;
       end else if (take_list) begin
         list_head_valid_q <= 1'b0;
+      end else if (lost_free) begin
+        list_head_valid_q <= 1'b0;
       end
     end
   end
 
-  assign alloc_valid = bump_avail || list_head_valid_q;
+  assign alloc_valid = bump_avail || list_head_ok;
   assign alloc_addr  = bump_avail ? bump_q[ADDR_W-1:0] : list_head;
-  assign free_cells  = (CAPACITY - bump_q) + list_count_q + COUNT_W'(list_head_valid_q);
+  assign free_cells  = (CAPACITY - bump_q) + list_count_q + COUNT_W'(list_head_ok);
 
   // ARRIVAL LOG
   // Every written cell address is logged in arrival order. A linked packet skips
@@ -138,22 +225,41 @@ module gr_ibuf_free #(
   logic                   walk_data_valid_q;
   logic     [   VC_W-1:0] walk_data_in_vc_q;
 
+  logic     [        1:0] log_err;
+  logic     [        1:0] log_scrub_err;
+  logic                   log_hold;
+  logic                   log_hold_q;
+  logic                   log_init_done;
+  logic                   log_lost;
+
   gr_ram_1r1w #(
       .DEPTH(LOG_DEPTH),
-      .WIDTH(ADDR_W)
+      .WIDTH(ADDR_W),
+      .SCRUB(1'b1)
   ) u_log_ram (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .wr_en  (alloc_take),
-      .wr_addr(log_wr_ptr_q[LOG_W-1:0]),
-      .wr_data(alloc_addr),
-      .rd_en  (log_read),
-      .rd_addr(walk_ptr_q[LOG_W-1:0]),
-      .rd_data(log_rd_data)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .wr_en         (alloc_take),
+      .wr_addr       (log_wr_ptr_q[LOG_W-1:0]),
+      .wr_data       (alloc_addr),
+      .rd_en         (log_read),
+      .rd_addr       (walk_ptr_q[LOG_W-1:0]),
+      .rd_data       (log_rd_data),
+      .rd_err        (log_err),
+      .scrub_en      (scrub_en),
+      .scrub_interval(scrub_interval),
+      .scrub_err     (log_scrub_err),
+      .scrub_hold    (log_hold),
+      .init_done     (log_init_done)
   );
+
+  assign rams_ready = list_init_done && log_init_done;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      log_wr_ptr_q     <= '0;
+      log_record_ptr_q <= '0;
+    end else if (reinit) begin
       log_wr_ptr_q     <= '0;
       log_record_ptr_q <= '0;
     end else begin
@@ -178,7 +284,7 @@ module gr_ibuf_free #(
   /* verilator lint_on UNUSEDSIGNAL */
 
   assign job_push_data = '{start: log_record_ptr_q, cells: pkt_cells, in_vc: pkt_in_vc};
-  assign job_pop       = !job_empty && !walk_active_q;
+  assign job_pop       = !job_empty && (!walk_active_q || discard);
 
   gr_fifo #(
       .T    (job_t),
@@ -199,7 +305,8 @@ module gr_ibuf_free #(
   // A log entry is read one cycle before its address is pushed, and only when
   // that push cycle is free: no deferred first cell in the second cycle of a
   // slot and no dequeue release in the first.
-  assign log_read = walk_active_q && (slot_start ? !defer_valid : !deq_ahead);
+  assign log_read = walk_active_q && (slot_start ? !defer_valid : !deq_ahead) && !log_hold_q;
+  assign log_lost = walk_data_valid_q && log_err[1];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -209,7 +316,12 @@ module gr_ibuf_free #(
       walk_active_q     <= 1'b0;
       walk_data_valid_q <= 1'b0;
       walk_data_in_vc_q <= '0;
+      log_hold_q        <= 1'b0;
+    end else if (reinit || discard) begin
+      walk_active_q     <= 1'b0;
+      walk_data_valid_q <= 1'b0;
     end else begin
+      log_hold_q        <= log_hold;
       walk_data_valid_q <= log_read;
       if (log_read) begin
         walk_data_in_vc_q <= walk_in_vc_q;
@@ -237,6 +349,8 @@ module gr_ibuf_free #(
       defer_held_q  <= 1'b0;
       defer_addr_q  <= '0;
       defer_in_vc_q <= '0;
+    end else if (reinit) begin
+      defer_held_q <= 1'b0;
     end else begin
       defer_held_q <= defer_valid;
       if (defer_valid) begin
@@ -259,14 +373,200 @@ module gr_ibuf_free #(
       list_push      = 1'b1;
       list_push_addr = defer_addr_q;
       recycle_valid  = 1'b1;
-    end else if (walk_data_valid_q) begin
+    end else if (walk_data_valid_q && !log_lost) begin
       list_push       = 1'b1;
       list_push_addr  = log_rd_data;
       recycle_valid   = 1'b1;
       recycle_dropped = 1'b1;
       recycle_in_vc   = walk_data_in_vc_q;
+    end else if (flush_valid) begin
+      list_push      = 1'b1;
+      list_push_addr = flush_addr;
+      recycle_valid  = 1'b1;
+      recycle_in_vc  = flush_in_vc;
     end
   end
+
+  assign flush_ready = !release_valid && !defer_held_q && !walk_data_valid_q;
+  assign lost_dropped = log_lost;
+
+  // ERRORS
+  assign mem_corr = {log_err[0] || log_scrub_err[0], list_err[0] || list_scrub_err[0]};
+  assign mem_uncorr = {log_err[1] || log_scrub_err[1], list_err[1] || list_scrub_err[1]};
+
+  // FLUSH WALK
+  // Links and announce stages started before the mask settle within this many cycles.
+  localparam int unsigned SETTLE_CYCLES = 8;
+  localparam int unsigned SETTLE_W = $clog2(SETTLE_CYCLES + 1);
+
+  typedef enum logic [2:0] {
+    FLUSH_IDLE,
+    FLUSH_SETTLE,
+    FLUSH_QUERY,
+    FLUSH_TAIL,
+    FLUSH_HEAD,
+    FLUSH_FIRST,
+    FLUSH_WALK,
+    FLUSH_DRAIN
+  } flush_state_e;
+
+  flush_state_e                flush_state_q;
+  logic         [  PORT_W-1:0] flush_port_q;
+  logic         [VC_IDX_W-1:0] flush_vc_q;
+  logic         [SETTLE_W-1:0] settle_q;
+  logic         [  ADDR_W-1:0] flush_tail_q;
+  logic         [  ADDR_W-1:0] flush_cell_q;
+  logic                        flush_last_q;
+  logic         [    VC_W-1:0] flush_in_vc_q;
+  logic                        first_held_q;
+  logic         [  ADDR_W-1:0] first_addr_q;
+  logic                        at_tail;
+  logic                        last_vc;
+  logic                        link_read_q;
+  logic                        tail_taken_q;
+
+  function automatic logic [VOQ_W-1:0] voq_of(logic [PORT_W-1:0] port, logic [VC_IDX_W-1:0] vc);
+    return VOQ_W'(port) * VOQ_W'(VCS) + VOQ_W'(vc);
+  endfunction
+
+  assign voq = voq_of(flush_port_q, flush_vc_q);
+  assign voq_vc = flush_vc_q;
+  assign at_tail = (flush_cell_q == flush_tail_q);
+  assign last_vc = (flush_vc_q == VC_IDX_W'(VCS - 1));
+  assign flush_valid = (flush_state_q == FLUSH_WALK) && !slot_start && flush_ready
+      && (first_held_q || at_tail || link_read_q);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      flush_state_q <= FLUSH_IDLE;
+      flush_port_q  <= '0;
+      flush_vc_q    <= '0;
+      settle_q      <= '0;
+      reinit        <= 1'b0;
+      flush_tail_q  <= '0;
+      flush_cell_q  <= '0;
+      flush_last_q  <= 1'b0;
+      flush_in_vc_q <= '0;
+      first_held_q  <= 1'b0;
+      first_addr_q  <= '0;
+      link_read_q   <= 1'b0;
+      tail_taken_q  <= 1'b0;
+    end else begin
+      reinit       <= 1'b0;
+      link_read_q  <= link_rd_en;
+      tail_taken_q <= (flush_state_q == FLUSH_HEAD);
+      case (flush_state_q)
+        FLUSH_IDLE: begin
+          if (cmd_valid) begin
+            flush_port_q <= cmd_port;
+            flush_vc_q   <= '0;
+            settle_q     <= '0;
+            if (cmd_port == port_index) begin
+              reinit        <= 1'b1;
+              flush_state_q <= FLUSH_DRAIN;
+            end else begin
+              flush_state_q <= FLUSH_SETTLE;
+            end
+          end
+        end
+
+        FLUSH_SETTLE: begin
+          settle_q <= settle_q + 1'b1;
+          if (settle_q == SETTLE_W'(SETTLE_CYCLES - 1)) begin
+            flush_state_q <= FLUSH_QUERY;
+          end
+        end
+
+        // Every VOQ of the output is cleared and unfenced here. A fenced VOQ is not
+        // walked because its links cannot be trusted. Its cells stay out of use
+        // until the own port is reinitialized.
+        FLUSH_QUERY: begin
+          if (voq_busy && !voq_fenced) begin
+            flush_state_q <= FLUSH_TAIL;
+          end else begin
+            flush_vc_q    <= flush_vc_q + 1'b1;
+            flush_state_q <= last_vc ? FLUSH_IDLE : FLUSH_QUERY;
+          end
+        end
+
+        FLUSH_TAIL: begin
+          if (tail_slot) begin
+            flush_state_q <= FLUSH_HEAD;
+          end
+        end
+
+        // The tail read in the cycle before is taken here, so a held head read keeps
+        // it in a register.
+        FLUSH_HEAD: begin
+          if (!tail_taken_q) begin
+            flush_tail_q <= tail_rd_data;
+          end
+          if (head_rd_en) begin
+            flush_state_q <= FLUSH_FIRST;
+          end
+        end
+
+        // A list whose head or a link is lost is left where it stops. Its cells stay
+        // out of use until the own port is reinitialized.
+        FLUSH_FIRST: begin
+          flush_cell_q  <= head_addr;
+          flush_last_q  <= head_last;
+          flush_in_vc_q <= head_in_vc;
+          first_held_q  <= (head_addr != head_first);
+          first_addr_q  <= head_first;
+          if (head_lost) begin
+            flush_vc_q    <= flush_vc_q + 1'b1;
+            flush_state_q <= last_vc ? FLUSH_IDLE : FLUSH_QUERY;
+          end else begin
+            flush_state_q <= FLUSH_WALK;
+          end
+        end
+
+        // One cell per slot: its link is read in the first cycle and the cell freed in
+        // the second. A packet the scheduler has started still holds its first cell.
+        FLUSH_WALK: begin
+          if (flush_valid) begin
+            if (first_held_q) begin
+              first_held_q <= 1'b0;
+            end else if (at_tail || link_lost) begin
+              flush_vc_q    <= flush_vc_q + 1'b1;
+              flush_state_q <= last_vc ? FLUSH_IDLE : FLUSH_QUERY;
+            end else begin
+              flush_cell_q  <= link_next;
+              flush_last_q  <= link_next_last;
+              flush_in_vc_q <= link_next_in_vc;
+            end
+          end
+        end
+
+        FLUSH_DRAIN: begin
+          if (drain_done && job_empty && !reinit) begin
+            flush_state_q <= FLUSH_IDLE;
+          end
+        end
+
+        default: flush_state_q <= FLUSH_IDLE;
+      endcase
+    end
+  end
+
+  assign busy         = (flush_state_q != FLUSH_IDLE);
+  assign discard      = (flush_state_q == FLUSH_DRAIN);
+  assign mask_valid   = busy && !discard;
+  assign mask_port    = flush_port_q;
+  assign pick_hold    = mask_valid;
+  assign clear_valid  = (flush_state_q == FLUSH_QUERY);
+
+  assign tail_slot    = (flush_state_q == FLUSH_TAIL) && slot_start && tail_ok;
+  assign tail_rd_en   = tail_slot;
+  assign head_rd_en   = (flush_state_q == FLUSH_HEAD) && !slot_start && head_ok;
+  assign link_rd_en   = (flush_state_q == FLUSH_WALK) && slot_start && !at_tail && link_ok;
+  assign link_rd_addr = flush_cell_q;
+
+  assign flush_addr   = first_held_q ? first_addr_q : flush_cell_q;
+  assign flush_in_vc  = flush_in_vc_q;
+  assign drop_valid   = flush_valid && !first_held_q && flush_last_q;
+  assign drop_in_vc   = flush_in_vc_q;
 
   // ASSERTIONS
   log_ptr_t log_oldest;
@@ -303,6 +603,18 @@ module gr_ibuf_free #(
   assert property (@(posedge clk) disable iff (!rst_n)
     (2'(release_valid) + 2'(defer_held_q) + 2'(walk_data_valid_q)) <= 2'd1)
   else $error("gr_ibuf_free: two free list pushes in one cycle");
+
+  a_flush_head_phase :
+  assert property (@(posedge clk) disable iff (!rst_n) head_rd_en |-> !slot_start)
+  else $error("gr_ibuf_free: flush head read outside the second cycle of a slot");
+
+  a_one_command :
+  assert property (@(posedge clk) disable iff (!rst_n) cmd_valid |-> !busy)
+  else $error("gr_ibuf_free: flush command while a flush runs");
+
+  a_flush_push :
+  assert property (@(posedge clk) disable iff (!rst_n) flush_valid |-> !slot_start)
+  else $error("gr_ibuf_free: flushed cell outside the second cycle of a slot");
 
   a_one_recycle :
   assert property (@(posedge clk) disable iff (!rst_n) !(defer_held_q && walk_data_valid_q))

@@ -25,21 +25,31 @@ module tb;
   localparam int unsigned BEAT_BITS = CFG.beat_bits;
   localparam int unsigned MAX_CELLS = CFG.max_pkt_cells;
   localparam int unsigned RESERVE = CFG.vc_reserve;
+  localparam int unsigned POOL = CFG.ibuf_cells - VCS * RESERVE;
   localparam int unsigned ANN_DEPTH = CFG.ann_depth;
   localparam int unsigned RECORD_LAG = 4;  // packets between last cell and record
   localparam port_t PORT_INDEX = port_t'(PORTS - 1);
 
   // CLOCK AND DUT
-  logic       clk;
-  logic       rst_n;
-  logic       crd_enable;
-  crd_t       crd_grant;
-  ib_cell_t   ib_cell;
-  ib_pkt_t    ib_pkt;
-  ann_t       ann;
-  deq_t       deq;
-  cell_beat_t xb_out;
-  logic       init_done;
+  logic                            clk;
+  logic                            rst_n;
+  logic                            crd_enable;
+  crd_t                            crd_grant;
+  ib_cell_t                        ib_cell;
+  ib_pkt_t                         ib_pkt;
+  ann_t                            ann;
+  deq_t                            deq;
+  cell_beat_t                      xb_out;
+  logic                            init_done;
+  csr_cfg_t                        cfg;
+  crd_t                            crd_release;
+  logic       [PORTS-1:0][VCS-1:0] ob_fence;
+  fl_cmd_t                         fl_cmd;
+  logic                            fl_busy;
+  drop_t                           drop;
+  st_pkt_t                         rx_pkt;
+  ecc_evt_t                        ecc;
+  logic                            fenced;
 
   initial clk = 1'b0;
   always #5 clk = !clk;
@@ -51,35 +61,51 @@ module tb;
       .crd_t      (crd_t),
       .ann_t      (ann_t),
       .deq_t      (deq_t),
-      .cell_beat_t(cell_beat_t)
+      .cell_beat_t(cell_beat_t),
+      .csr_cfg_t  (csr_cfg_t),
+      .drop_t     (drop_t),
+      .st_pkt_t   (st_pkt_t),
+      .ecc_evt_t  (ecc_evt_t),
+      .fl_cmd_t   (fl_cmd_t)
   ) u_dut (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .port_index(PORT_INDEX),
-      .crd_enable(crd_enable),
-      .crd_grant (crd_grant),
-      .ib_cell   (ib_cell),
-      .ib_pkt    (ib_pkt),
-      .ann       (ann),
-      .deq       (deq),
-      .xb_out    (xb_out),
-      .init_done (init_done)
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .port_index (PORT_INDEX),
+      .crd_enable (crd_enable),
+      .crd_grant  (crd_grant),
+      .ib_cell    (ib_cell),
+      .ib_pkt     (ib_pkt),
+      .ann        (ann),
+      .deq        (deq),
+      .xb_out     (xb_out),
+      .init_done  (init_done),
+      .cfg        (cfg),
+      .crd_release(crd_release),
+      .ob_fence   (ob_fence),
+      .fl_cmd     (fl_cmd),
+      .fl_busy    (fl_busy),
+      .drop       (drop),
+      .rx_pkt     (rx_pkt),
+      .ecc        (ecc),
+      .fenced     (fenced)
   );
 
   // MODEL TYPES
   class packet_c;
-    int                   in_vc;
-    int                   port;
-    int                   vc;
-    int                   cells;
-    int                   bytes;
-    bit                   nonmin;
-    int                   inter_group;
-    bit                   drop;
-    int                   cut_at;  // cells presented before a drop part way
-    int                   presented;
-    int                   dequeued;
-    logic [CELL_BITS-1:0] data                                              [$];
+    int in_vc;
+    int port;
+    int vc;
+    int cells;
+    int bytes;
+    bit nonmin;
+    int inter_group;
+    bit drop;
+    int cut_at;  // cells presented before a drop part way
+    int presented;
+    int dequeued;
+    int flips[$];  // bits flipped in each cell word
+    int break_at;  // cell whose link word was lost, or -1
+    logic [CELL_BITS-1:0] data[$];
   endclass
 
   typedef struct {
@@ -92,6 +118,7 @@ module tb;
     int                   vc;
     bit                   nonmin;
     int                   inter_group;
+    bit                   poison;       // data not checked
   } expect_t;
 
   typedef struct {
@@ -99,6 +126,17 @@ module tb;
     int     vc;
     int     count;
   } credit_t;
+
+  // Packet records expected on drop and rx_pkt
+  typedef struct {
+    gr_drop_e cause;
+    int       cls;
+  } drop_expect_t;
+
+  typedef struct {
+    int cls;
+    int bytes;
+  } rx_expect_t;
 
   // CHECK COUNTERS
   int unsigned passed;
@@ -131,6 +169,24 @@ module tb;
   bit crd_enable_prev;
   int cell_slot_offset;  // cycle of the slot chosen for the next cell
   longint dequeued_cells;
+  drop_expect_t drops_expected[$];
+  rx_expect_t rx_expected[$];
+  bit port_off[PORTS];  // output disabled: no new packets, no dequeues
+  bit deq_off[PORTS];  // output masked in the scheduler
+  int flush_masked;  // output under flush, its records are dropped, or -1
+  int force_port;  // output of the next new packet, or -1
+  bit input_off;  // own port disabled: no dequeues
+  bit ann_barred[VOQS];  // cleared by a flush, no announce allowed
+  bit voq_fenced[VOQS];  // link word lost
+  bit gen_off[PORTS];  // no new packets
+  int force_cells;  // cell count of the next new packet, or 0
+  int force_vc;  // output VC of the next new packet, or -1
+  int link_flips;  // link words flipped
+  longint cell_corr_expected;
+  longint cell_uncorr_expected;
+  longint ecc_seen[2][GR_MEM_KINDS];  // [uncorrectable][kind]
+  longint drop_records;
+  int flush_request;  // port to flush in the next cycle, or -1
 
   // Traffic knobs
   int load_pct;  // chance of a new packet when idle
@@ -163,6 +219,13 @@ module tb;
     COVER_DEFERRED_FREE,
     COVER_LIST_ALLOC,
     COVER_VOID_CREDITS,
+    COVER_FENCED_DROP,
+    COVER_FLUSH_LINK_DROP,
+    COVER_FLUSH_STARTED,
+    COVER_FLUSH_WALK,
+    COVER_REINIT_QUEUED,
+    COVER_REINIT_ASSEMBLY,
+    COVER_FILLER,
     COVER_COUNT
   } cover_e;
 
@@ -201,12 +264,37 @@ module tb;
     credit_pipe.delete();
     waiting.delete();
     record_due.delete();
-    current          = null;
-    crd_enable_prev  = 1'b0;
-    cell_slot_offset = -1;
-    dequeued_cells   = 0;
-    enable_low_left  = 0;
-    credit_stalls    = 0;
+    current = null;
+    drops_expected.delete();
+    rx_expected.delete();
+    for (int port = 0; port < PORTS; port++) begin
+      port_off[port] = 1'b0;
+      deq_off[port]  = 1'b0;
+    end
+    flush_masked = -1;
+    force_port   = -1;
+    for (int voq = 0; voq < VOQS; voq++) begin
+      ann_barred[voq] = 1'b0;
+      voq_fenced[voq] = 1'b0;
+    end
+    for (int port = 0; port < PORTS; port++) begin
+      gen_off[port] = 1'b0;
+    end
+    for (int kind = 0; kind < GR_MEM_KINDS; kind++) begin
+      ecc_seen[0][kind] = 0;
+      ecc_seen[1][kind] = 0;
+    end
+    force_cells          = 0;
+    force_vc             = -1;
+    cell_corr_expected   = 0;
+    cell_uncorr_expected = 0;
+    input_off            = 1'b0;
+    flush_request        = -1;
+    crd_enable_prev      = 1'b0;
+    cell_slot_offset     = -1;
+    dequeued_cells       = 0;
+    enable_low_left      = 0;
+    credit_stalls        = 0;
   endfunction
 
   function automatic packet_c new_packet();
@@ -225,9 +313,20 @@ module tb;
     end
     // Spread the VOQs in use over ports and VCs.
     voq_pick = (voq_pick * 37) % VOQS;
+    while (port_off[voq_pick/VCS] || gen_off[voq_pick/VCS]) begin
+      voq_pick = (voq_pick + VCS) % VOQS;
+    end
+    if (force_port >= 0) begin
+      voq_pick   = force_port * VCS + ((force_vc >= 0) ? force_vc : voq_pick % VCS);
+      force_port = -1;
+      force_vc   = -1;
+    end
     packet.port = voq_pick / VCS;
-    packet.vc = voq_pick % VCS;
-    if ($urandom_range(99) < 50) begin
+    packet.vc   = voq_pick % VCS;
+    if (force_cells != 0) begin
+      packet.cells = force_cells;
+      force_cells  = 0;
+    end else if ($urandom_range(99) < 50) begin
       packet.cells = 1;
     end else begin
       packet.cells = $urandom_range(max_cells, 1);
@@ -245,8 +344,10 @@ module tb;
     end
     packet.presented = 0;
     packet.dequeued  = 0;
+    packet.break_at  = -1;
     for (int index = 0; index < packet.cells; index++) begin
       packet.data.push_back(random_cell());
+      packet.flips.push_back(0);
     end
     return packet;
   endfunction
@@ -268,11 +369,8 @@ module tb;
     int       candidates [$];
 
     slot_start = (cycle % 2) == 0;
-    if (cycle == 1) begin
-      check(init_done === 1'b1, "init_done in the first cycle after reset");
-    end
     offered = '0;
-    record  = '0;
+    record = '0;
     dequeue = '0;
 
     // Crossbar output against the expected cells
@@ -289,8 +387,10 @@ module tb;
       end
       if (want0 || want1) begin
         check(xb_out.valid === 1'b1 && xb_out.beat === want1, "xb_out beat timing");
-        check(xb_out.data === (want1 ? item.data[BEAT_BITS+:BEAT_BITS] : item.data[0+:BEAT_BITS]),
-              "xb_out data");
+        if (!item.poison) begin
+          check(xb_out.data === (want1 ? item.data[BEAT_BITS+:BEAT_BITS] : item.data[0+:BEAT_BITS]),
+                "xb_out data");
+        end
         check(
             xb_out.sb.first === item.first && xb_out.sb.last === item.last
               && xb_out.sb.pkt_cells === cells_t'(item.cells)
@@ -298,7 +398,7 @@ module tb;
               && xb_out.sb.vc === vc_t'(item.vc) && xb_out.sb.src === PORT_INDEX
               && xb_out.sb.nonmin === item.nonmin
               && xb_out.sb.inter_group === 8'(item.inter_group)
-              && xb_out.sb.mark === 1'b0 && xb_out.sb.poison === 1'b0,
+              && xb_out.sb.mark === 1'b0 && xb_out.sb.poison === item.poison,
             "xb_out sideband");
         if (want1) begin
           void'(expected.pop_front());
@@ -322,7 +422,10 @@ module tb;
     if (ann.valid === 1'b1) begin
       int voq;
       voq = voq_of(int'(ann.port), int'(ann.vc));
-      if (int'(ann.port) >= PORTS || int'(ann.vc) >= VCS || unannounced[voq].size() == 0) begin
+      if (int'(ann.port) < PORTS && int'(ann.vc) < VCS && ann_barred[voq]) begin
+        check(1'b0, $sformatf("announce of flushed VOQ %0d.%0d", ann.port, ann.vc));
+      end else if (int'(ann.port) >= PORTS || int'(ann.vc) >= VCS
+                   || unannounced[voq].size() == 0) begin
         check(1'b0, $sformatf("announce of VOQ %0d.%0d with no linked packet", ann.port, ann.vc));
       end else begin
         packet_c packet;
@@ -334,8 +437,42 @@ module tb;
       end
     end
 
+    // Drop and statistics records
+    check(!$isunknown(drop.valid) && !$isunknown(rx_pkt.valid), "record valids known");
+    if (drop.valid === 1'b1) begin
+      int found;
+      found = -1;
+      drop_records++;
+      for (int index = 0; index < drops_expected.size(); index++) begin
+        if (drops_expected[index].cause == drop.cause && drops_expected[index].cls == int'(drop.cls)) begin
+          found = index;
+          break;
+        end
+      end
+      check(found >= 0, $sformatf(
+            "unexpected drop record, cause %0d class %0d", drop.cause, drop.cls));
+      if (found >= 0) begin
+        drops_expected.delete(found);
+      end
+    end
+    if (rx_pkt.valid === 1'b1) begin
+      check(rx_expected.size() != 0, "rx_pkt without a linked packet");
+      if (rx_expected.size() != 0) begin
+        check(int'(rx_pkt.cls) == rx_expected[0].cls && int'(rx_pkt.bytes) == rx_expected[0].bytes,
+              "rx_pkt class and bytes");
+        void'(rx_expected.pop_front());
+      end
+    end
+    check(!$isunknown(ecc), "memory error report known");
+    for (int kind = 0; kind < GR_MEM_KINDS; kind++) begin
+      ecc_seen[0][kind] += ecc.corr[kind];
+      ecc_seen[1][kind] += ecc.uncorr[kind];
+    end
+
     // Credit enable, with falls in mid-traffic
-    if (enable_low_left > 0) begin
+    if (input_off) begin
+      crd_enable = 1'b0;
+    end else if (enable_low_left > 0) begin
       enable_low_left--;
       crd_enable = 1'b0;
     end else begin
@@ -363,7 +500,8 @@ module tb;
       check(crd_enable_prev, "grant while credits disabled");
       if (vc < VCS) begin
         outstanding[vc] += count;
-        check(occupied[vc] + outstanding[vc] <= RESERVE, "grant beyond the VC reserve");
+        check(occupied[vc] + outstanding[vc] <= RESERVE + POOL,
+              "grant beyond the reserve and pool");
         if (crd_enable) begin
           credit_pipe.push_back('{usable: cycle + 2 + $urandom_range(4), vc: vc, count: count});
         end
@@ -377,8 +515,8 @@ module tb;
       end
       check(int'(u_dut.credit_count) == total, "outstanding credit total");
       check(
-          (u_dut.free_count + u_dut.queued_q + u_dut.assembly_q + u_dut.credit_count)
-            == CFG.ibuf_cells,
+          (u_dut.free_count + u_dut.queued_q + u_dut.assembly_q + u_dut.credit_count
+            + u_dut.fenced_q + u_dut.discarded_q) == CFG.ibuf_cells,
           "buffer accounting");
     end
 
@@ -449,15 +587,24 @@ module tb;
       record.inter_group = 8'(packet.inter_group);
       if (packet.drop) begin
         occupied[packet.in_vc] -= packet.presented;
+      end else if (packet.port == flush_masked) begin
+        occupied[packet.in_vc] -= packet.presented;
+        drops_expected.push_back('{cause: GR_DROP_FLUSH, cls: packet.in_vc / CFG.vcs_per_class});
+      end else if (ob_fence[packet.port][packet.vc] || voq_fenced[voq_of(
+              packet.port, packet.vc
+          )]) begin
+        occupied[packet.in_vc] -= packet.presented;
+        drops_expected.push_back('{cause: GR_DROP_FENCED, cls: packet.in_vc / CFG.vcs_per_class});
       end else begin
         unannounced[voq_of(packet.port, packet.vc)].push_back(packet);
+        rx_expected.push_back('{cls: packet.in_vc / CFG.vcs_per_class, bytes: packet.bytes});
       end
     end
 
     // Scheduler: one dequeue per slot from a random VOQ with announced cells
     if (slot_start && $urandom_range(99) < deq_pct) begin
       for (int voq = 0; voq < VOQS; voq++) begin
-        if (schedulable[voq] > 0) begin
+        if (schedulable[voq] > 0 && !port_off[voq/VCS] && !deq_off[voq/VCS] && !input_off) begin
           candidates.push_back(voq);
         end
       end
@@ -479,15 +626,47 @@ module tb;
         item.vc          = packet.vc;
         item.nonmin      = packet.nonmin;
         item.inter_group = packet.inter_group;
+        item.poison      = 1'b0;
+        if (packet.flips[packet.dequeued] == 1) begin
+          cell_corr_expected++;
+        end else if (packet.flips[packet.dequeued] == 2) begin
+          cell_uncorr_expected++;
+          item.poison = 1'b1;
+        end
+        if (packet.break_at >= 0 && packet.dequeued > packet.break_at) begin
+          // Filler: no RAM read, the cell stays out of use
+          item.poison      = 1'b1;
+          item.first       = 1'b0;
+          item.bytes       = 0;
+          item.nonmin      = 1'b0;
+          item.inter_group = 0;
+        end else begin
+          occupied[packet.in_vc]--;
+        end
+        if (packet.dequeued == packet.break_at) begin
+          voq_fenced[voq] = 1'b1;
+        end
         expected.push_back(item);
         packet.dequeued++;
         schedulable[voq]--;
-        occupied[packet.in_vc]--;
         dequeued_cells++;
         if (packet.dequeued == packet.cells) begin
           void'(announced[voq].pop_front());
         end
       end
+    end
+
+    // Flush command
+    fl_cmd = '0;
+    if (flush_request >= 0) begin
+      fl_cmd.valid = 1'b1;
+      fl_cmd.port  = port_t'(flush_request);
+      if (flush_request == int'(PORT_INDEX)) begin
+        model_reinit();
+      end else begin
+        model_flush(flush_request);
+      end
+      flush_request = -1;
     end
 
     crd_enable_prev = crd_enable;
@@ -496,6 +675,49 @@ module tb;
     deq             = dequeue;
     cycle++;
   endtask
+
+  // Every packet left in the VOQs for the output is removed and counted, started
+  // ones included.
+  function automatic void model_flush(int port);
+    for (int vc = 0; vc < VCS; vc++) begin
+      int voq;
+      voq = voq_of(port, vc);
+      for (int index = 0; index < announced[voq].size(); index++) begin
+        packet_c packet;
+        packet = announced[voq][index];
+        occupied[packet.in_vc] -= packet.cells - packet.dequeued;
+        drops_expected.push_back('{cause: GR_DROP_FLUSH, cls: packet.in_vc / CFG.vcs_per_class});
+      end
+      for (int index = 0; index < unannounced[voq].size(); index++) begin
+        packet_c packet;
+        packet = unannounced[voq][index];
+        occupied[packet.in_vc] -= packet.cells;
+        drops_expected.push_back('{cause: GR_DROP_FLUSH, cls: packet.in_vc / CFG.vcs_per_class});
+      end
+      announced[voq].delete();
+      unannounced[voq].delete();
+      schedulable[voq] = 0;
+      ann_barred[voq]  = 1'b1;
+      voq_fenced[voq]  = 1'b0;
+    end
+  endfunction
+
+  // The own buffer is emptied without a count, records not yet sent included.
+  function automatic void model_reinit();
+    for (int voq = 0; voq < VOQS; voq++) begin
+      voq_fenced[voq] = 1'b0;
+      announced[voq].delete();
+      unannounced[voq].delete();
+      schedulable[voq] = 0;
+      ann_barred[voq]  = 1'b1;
+    end
+    for (int vc = 0; vc < VCS; vc++) begin
+      occupied[vc] = 0;
+    end
+    waiting.delete();
+    record_due.delete();
+    current = null;
+  endfunction
 
   task automatic run_cycles(longint count);
     repeat (count) begin
@@ -511,14 +733,30 @@ module tb;
     ib_pkt     = '0;
     deq        = '0;
     crd_enable = 1'b0;
+    cfg        = '0;
+    for (int cls = 0; cls < CFG.classes; cls++) begin
+      cfg.ibuf_alpha[cls] = GR_ALPHA_ONE;
+    end
+    crd_release = '0;
+    ob_fence    = '0;
+    fl_cmd      = '0;
     reset_model();
     repeat (3) @(negedge clk);
-    // The cycle in which reset is released is the first cycle of a slot, and
-    // credits are enabled from that cycle on.
-    rst_n           = 1'b1;
+    // The cycle in which reset is released is the first cycle of a slot. Credits
+    // are enabled once init_done is high.
+    rst_n = 1'b1;
+    begin
+      int waited;
+      waited = 0;
+      while (init_done !== 1'b1 && waited < GR_INIT_CYCLES + 8) begin
+        @(negedge clk);
+        waited++;
+      end
+      check(init_done === 1'b1 && waited <= GR_INIT_CYCLES, "init_done within the init budget");
+      cycle = 1 + waited;
+    end
     crd_enable      = 1'b1;
     crd_enable_prev = 1'b1;
-    cycle           = 1;
   endtask
 
   // Stops new packets and runs until every linked packet has left.
@@ -541,6 +779,22 @@ module tb;
       end
     end
     check(current == null && waiting.size() == 0 && expected.size() == 0, {name, ": drained"});
+    check(drops_expected.size() == 0, $sformatf(
+          "%s: %0d drop records missing", name, drops_expected.size()));
+    check(rx_expected.size() == 0, $sformatf(
+          "%s: %0d rx_pkt records missing", name, rx_expected.size()));
+    check(fl_busy === 1'b0 && fenced === 1'b0, {name, ": no flush running, nothing fenced"});
+    check(
+        ecc_seen[0][GR_MEM_CELL] == cell_corr_expected
+            && ecc_seen[1][GR_MEM_CELL] == cell_uncorr_expected,
+        $sformatf(
+        "%s: cell errors %0d and %0d reported, %0d and %0d expected",
+        name,
+        ecc_seen[0][GR_MEM_CELL],
+        ecc_seen[1][GR_MEM_CELL],
+        cell_corr_expected,
+        cell_uncorr_expected
+        ));
     for (int voq = 0; voq < VOQS; voq++) begin
       check(unannounced[voq].size() == 0 && announced[voq].size() == 0, $sformatf(
             "%s: VOQ %0d empty at the end", name, voq));
@@ -548,7 +802,17 @@ module tb;
     check(u_dut.queued_q == 0 && u_dut.assembly_q == 0, {name, ": no cells held at the end"});
     check(int'(u_dut.u_free.free_cells) == CFG.ibuf_cells, {
           name, ": every cell back on the free list"});
-    check(int'(u_dut.credit_count) == VCS * RESERVE, {name, ": reserves granted again"});
+    for (int vc = 0; vc < VCS; vc++) begin
+      check(outstanding[vc] >= RESERVE, $sformatf("%s: reserve of VC %0d granted again", name, vc));
+    end
+    begin
+      int total;
+      total = 0;
+      for (int vc = 0; vc < VCS; vc++) begin
+        total += outstanding[vc];
+      end
+      check(total <= CFG.ibuf_cells, {name, ": credits within the buffer"});
+    end
   endtask
 
   // COVERAGE OF CORNER CASES
@@ -589,6 +853,18 @@ module tb;
       end
       if (!crd_enable && u_dut.credit_count != 0) begin
         cover_hits[COVER_VOID_CREDITS]++;
+      end
+      if (u_dut.own_drop && u_dut.own_drop_cause == GR_DROP_FENCED) begin
+        cover_hits[COVER_FENCED_DROP]++;
+      end
+      if (u_dut.own_drop && u_dut.own_drop_cause == GR_DROP_FLUSH) begin
+        cover_hits[COVER_FLUSH_LINK_DROP]++;
+      end
+      if (u_dut.u_free.flush_valid && u_dut.u_free.first_held_q) begin
+        cover_hits[COVER_FLUSH_STARTED]++;
+      end
+      if (u_dut.u_free.flush_valid) begin
+        cover_hits[COVER_FLUSH_WALK]++;
       end
     end
   end
@@ -643,6 +919,350 @@ module tb;
       check(rate >= 0.99, "four VOQs sustain one cell per slot");
     end
     drain("rotating_voq_rate");
+  endtask
+
+  // Output disable: no new packets, no dequeues, then the flush after the drain time
+  // The output is masked while one of its packets is part way out, when that comes
+  // soon. A packet being presented for it is cut, and records not yet sent are held
+  // back over the flush command, so those for the output reach the buffer while it
+  // is masked.
+  task automatic flush_output(int port);
+    int wait_cycles;
+    int hold_pct;
+    hold_pct = record_hold_pct;
+    wait_cycles = 0;
+    while (wait_cycles < 3000) begin
+      bit started;
+      started = 1'b0;
+      for (int vc = 0; vc < VCS; vc++) begin
+        int voq;
+        voq = voq_of(port, vc);
+        if (announced[voq].size() != 0) begin
+          started |= announced[voq][0].dequeued != 0;
+        end
+      end
+      if (started) begin
+        break;
+      end
+      if (current == null || current.port != port) begin
+        force_port = port;
+      end
+      run_cycles(1);
+      wait_cycles++;
+    end
+    force_port = -1;
+    deq_off[port] = 1'b1;
+    port_off[port] = 1'b1;
+    record_hold_pct = 100;
+    if (current != null && current.port == port) begin
+      if (current.presented != 0) begin
+        current.drop = 1'b1;
+        finish_current(cycle);
+      end else begin
+        current = null;
+      end
+    end
+    // One more packet for the output, cut if its credits do not come
+    wait_cycles = 0;
+    while (current != null && wait_cycles < 400) begin
+      run_cycles(1);
+      wait_cycles++;
+    end
+    if (current == null && waiting.size() < RECORD_LAG) begin
+      port_off[port] = 1'b0;
+      force_port = port;
+      wait_cycles = 0;
+      while ((force_port >= 0 || current != null) && wait_cycles < 400) begin
+        run_cycles(1);
+        wait_cycles++;
+        if (force_port < 0) begin
+          generate_on = 1'b0;
+        end
+      end
+      generate_on = 1'b1;
+      port_off[port] = 1'b1;
+      force_port = -1;
+      if (current != null) begin
+        current.drop = 1'b1;
+        finish_current(cycle);
+      end
+    end
+    run_cycles(GR_DRAIN_CYCLES);
+    flush_request = port;
+    run_cycles(1);
+    flush_masked = port;
+    record_hold_pct = 0;
+    run_cycles(2);
+    check(fl_busy === 1'b1, "flush busy within two cycles");
+    wait_cycles = 0;
+    while (fl_busy === 1'b1 && wait_cycles < 4 * CFG.ibuf_cells + 200) begin
+      run_cycles(1);
+      wait_cycles++;
+    end
+    check(fl_busy === 1'b0, "flush of another output ends");
+    foreach (waiting[index]) begin
+      check(waiting[index].port != port,
+            "records held for the flushed output sent during the flush");
+    end
+    flush_masked = -1;
+    record_hold_pct = hold_pct;
+    deq_off[port] = 1'b0;
+    for (int vc = 0; vc < VCS; vc++) begin
+      int voq;
+      voq = voq_of(port, vc);
+      check(!u_dut.u_announce.pending_q[voq] && u_dut.u_announce.announced_q[voq] == 0,
+            "flushed VOQ left empty");
+      ann_barred[voq] = 1'b0;
+    end
+    port_off[port] = 1'b0;
+  endtask
+
+  // Own port disable: link down, records held back, then the reinit
+  task automatic reinit_own();
+    int wait_cycles;
+    int hold_pct;
+    hold_pct = record_hold_pct;
+    record_hold_pct = 100;
+    run_cycles(40);
+    input_off = 1'b1;
+    run_cycles(GR_DRAIN_CYCLES + 40);
+    cover_hits[COVER_REINIT_QUEUED] += (u_dut.queued_q != 0);
+    cover_hits[COVER_REINIT_ASSEMBLY] += (u_dut.assembly_q != 0);
+    flush_request = int'(PORT_INDEX);
+    run_cycles(1);
+    run_cycles(2);
+    check(fl_busy === 1'b1, "reinit busy within two cycles");
+    wait_cycles = 0;
+    while (fl_busy === 1'b1 && wait_cycles < 2 * CFG.ibuf_cells + 200) begin
+      run_cycles(1);
+      wait_cycles++;
+    end
+    check(fl_busy === 1'b0, "reinit ends");
+    check(int'(u_dut.u_free.free_cells) == CFG.ibuf_cells, "reinit: every cell on the free list");
+    check(int'(u_dut.free_count) == CFG.ibuf_cells, "reinit: every cell free for credits");
+    check(u_dut.queued_q == 0 && u_dut.assembly_q == 0 && u_dut.occupied_count == 0,
+          "reinit: nothing held");
+    for (int voq = 0; voq < VOQS; voq++) begin
+      ann_barred[voq] = 1'b0;
+    end
+    record_hold_pct = hold_pct;
+    input_off = 1'b0;
+  endtask
+
+  // Fences on outputs in use, changed while no record is on its way
+  task automatic run_fence_test();
+    start("fenced_outputs");
+    load_pct    = 70;
+    drop_pct    = 10;
+    cut_pct     = 40;
+    deq_pct     = 70;
+    max_cells   = MAX_CELLS;
+    voq_span    = 24;
+    generate_on = 1'b1;
+    enable_gap  = 0;
+    for (int round = 0; round < 6; round++) begin
+      run_cycles(random_cycles / 16);
+      generate_on = 1'b0;
+      while (current != null || waiting.size() != 0) begin
+        run_cycles(1);
+      end
+      run_cycles(20);
+      ob_fence = '0;
+      for (int index = 0; index < 6; index++) begin
+        int voq;
+        voq = ($urandom_range(voq_span - 1) * 37) % VOQS;
+        ob_fence[voq/VCS][voq%VCS] = 1'b1;
+      end
+      generate_on = 1'b1;
+    end
+    ob_fence = '0;
+    drain("fenced_outputs");
+  endtask
+
+  // MEMORY ERRORS
+  // A cell's buffer address is found from its data in the cell RAM, then bits of the
+  // stored cell or link word at that address are flipped.
+  function automatic int find_cell(logic [CELL_BITS-1:0] data);
+    for (int addr = 0; addr < CFG.ibuf_cells; addr++) begin
+      if (u_dut.u_cell_ram.u_mem.mem[addr][CELL_BITS-1:0] === data) begin
+        return addr;
+      end
+    end
+    return -1;
+  endfunction
+
+  function automatic void flip_cell(int addr, int count);
+    int width;
+    int first_bit;
+    width = $bits(u_dut.u_cell_ram.u_mem.mem[0]);
+    first_bit = $urandom_range(width - 1);
+    u_dut.u_cell_ram.u_mem.mem[addr][first_bit] = !u_dut.u_cell_ram.u_mem.mem[addr][first_bit];
+    if (count == 2) begin
+      int second_bit;
+      second_bit = (first_bit + 1 + $urandom_range(width - 2)) % width;
+      u_dut.u_cell_ram.u_mem.mem[addr][second_bit] = !u_dut.u_cell_ram.u_mem.mem[addr][second_bit];
+    end
+  endfunction
+
+  function automatic void flip_link(int addr, int count);
+    int width;
+    int first_bit;
+    width = $bits(u_dut.u_link_ram.u_mem.mem[0]);
+    first_bit = $urandom_range(width - 1);
+    u_dut.u_link_ram.u_mem.mem[addr][first_bit] = !u_dut.u_link_ram.u_mem.mem[addr][first_bit];
+    if (count == 2) begin
+      int second_bit;
+      second_bit = (first_bit + 1 + $urandom_range(width - 2)) % width;
+      u_dut.u_link_ram.u_mem.mem[addr][second_bit] = !u_dut.u_link_ram.u_mem.mem[addr][second_bit];
+    end
+  endfunction
+
+  function automatic void default_cfg();
+    cfg = '0;
+    for (int cls = 0; cls < CFG.classes; cls++) begin
+      cfg.ibuf_alpha[cls] = GR_ALPHA_ONE;
+    end
+  endfunction
+
+  // Single and double flips in queued cells, single flips in their link words
+  task automatic run_cell_error_test();
+    int flips;
+    start("cell_errors");
+    cfg.scrub_enable   = 1'b1;
+    cfg.scrub_interval = 16'd40;
+    load_pct           = 70;
+    drop_pct           = 10;
+    cut_pct            = 40;
+    deq_pct            = 50;
+    max_cells          = MAX_CELLS;
+    voq_span           = 12;
+    generate_on        = 1'b1;
+    enable_gap         = 0;
+    link_flips         = 0;
+    flips              = 0;
+    for (int round = 0; round < 200; round++) begin
+      int voq;
+      run_cycles(40);
+      voq = ($urandom_range(voq_span - 1) * 37) % VOQS;
+      if (announced[voq].size() != 0 || unannounced[voq].size() != 0) begin
+        packet_c packet;
+        int index;
+        int addr;
+        packet = (unannounced[voq].size() != 0) ? unannounced[voq][0] : announced[voq][0];
+        index  = $urandom_range(packet.cells - 1, packet.dequeued);
+        if (index < packet.cells && packet.flips[index] == 0) begin
+          addr = find_cell(packet.data[index]);
+          if (addr >= 0) begin
+            packet.flips[index] = 1 + (round % 2);
+            flip_cell(addr, packet.flips[index]);
+            flips++;
+            if (round % 3 == 0) begin
+              flip_link(addr, 1);
+              link_flips++;
+            end
+          end
+        end
+      end
+    end
+    drain("cell_errors");
+    $display(
+        "cell errors: %0d cell words and %0d link words flipped, reported %0d/%0d cell and %0d/%0d pointer (corrected/lost)",
+        flips, link_flips, ecc_seen[0][GR_MEM_CELL], ecc_seen[1][GR_MEM_CELL],
+        ecc_seen[0][GR_MEM_PTR], ecc_seen[1][GR_MEM_PTR]);
+    check(flips > 20 && link_flips > 5, "cell_errors: enough words flipped");
+    check(ecc_seen[1][GR_MEM_PTR] == 0 && ecc_seen[0][GR_MEM_PTR] != 0,
+          "cell_errors: link words corrected, none lost");
+    default_cfg();
+  endtask
+
+  // A link word lost in the middle of a long packet: the packet ends as filler, the
+  // VOQ is fenced and later packets for it are dropped. A reinit clears it.
+  task automatic run_pointer_error_test();
+    int      port;
+    int      wait_cycles;
+    int      voq;
+    int      addr;
+    packet_c target;
+    start("pointer_error");
+    cfg.scrub_enable   = 1'b1;
+    cfg.scrub_interval = 16'd40;
+    load_pct           = 50;
+    drop_pct           = 0;
+    deq_pct            = 60;
+    max_cells          = MAX_CELLS;
+    voq_span           = 12;
+    generate_on        = 1'b1;
+    enable_gap         = 0;
+    port               = $urandom_range(PORTS - 1);
+    gen_off[port]      = 1'b1;
+    deq_off[port]      = 1'b1;
+    run_cycles(300);
+    force_port  = port;
+    force_cells = MAX_CELLS;
+    wait_cycles = 0;
+    while (force_port >= 0 && wait_cycles < 2000) begin
+      run_cycles(1);
+      wait_cycles++;
+    end
+    target = current;
+    check(target != null && target.port == port && target.cells == MAX_CELLS,
+          "pointer_error: long packet started");
+    if (target == null) begin
+      return;
+    end
+    voq = voq_of(target.port, target.vc);
+    wait_cycles = 0;
+    while ((announced[voq].size() == 0 || announced[voq][0] != target) && wait_cycles < 4000) begin
+      run_cycles(1);
+      wait_cycles++;
+    end
+    check(announced[voq].size() == 1 && announced[voq][0] == target,
+          "pointer_error: long packet announced alone");
+    deq_off[port] = 1'b0;
+    wait_cycles   = 0;
+    while (target.dequeued < 1 + MAX_CELLS / 4 && wait_cycles < 4000) begin
+      run_cycles(1);
+      wait_cycles++;
+    end
+    deq_off[port] = 1'b1;
+    run_cycles(GR_DEQ_LAT + 4);
+    addr = find_cell(target.data[target.dequeued]);
+    check(addr >= 0, "pointer_error: head cell found");
+    if (addr >= 0) begin
+      flip_link(addr, 2);
+      target.break_at = target.dequeued;
+    end
+    deq_off[port] = 1'b0;
+    wait_cycles   = 0;
+    while (announced[voq].size() != 0 && wait_cycles < 4000) begin
+      run_cycles(1);
+      wait_cycles++;
+    end
+    run_cycles(GR_DEQ_LAT + 4);
+    check(fenced === 1'b1 && voq_fenced[voq], "pointer_error: VOQ fenced");
+    check(ecc_seen[1][GR_MEM_PTR] != 0, "pointer_error: lost link word reported");
+    cover_hits[COVER_FILLER] += (target.dequeued == target.cells && target.break_at >= 0);
+    $display("pointer error: link of cell %0d of %0d lost, %0d pointer errors reported",
+             target.break_at, target.cells, ecc_seen[1][GR_MEM_PTR]);
+
+    // Later packets for the fenced VOQ are dropped at link time.
+    for (int index = 0; index < 3; index++) begin
+      force_port  = port;
+      force_vc    = target.vc;
+      wait_cycles = 0;
+      while ((force_port >= 0 || current != null) && wait_cycles < 2000) begin
+        run_cycles(1);
+        wait_cycles++;
+      end
+    end
+    run_cycles(200);
+    reinit_own();
+    check(fenced === 1'b0, "pointer_error: reinit clears the fence");
+    gen_off[port] = 1'b0;
+    deq_off[port] = 1'b0;
+    run_cycles(random_cycles / 16);
+    drain("pointer_error");
+    default_cfg();
   endtask
 
   // TESTS
@@ -721,6 +1341,43 @@ module tb;
     enable_gap  = 0;
     run_cycles(random_cycles / 2);
     drain("contention");
+
+    run_fence_test();
+    run_cell_error_test();
+    run_pointer_error_test();
+
+    // Output disables and flushes with traffic to the other outputs going on
+    start("flush_outputs");
+    load_pct    = 80;
+    drop_pct    = 10;
+    cut_pct     = 40;
+    deq_pct     = 50;
+    max_cells   = MAX_CELLS;
+    voq_span    = 24;
+    generate_on = 1'b1;
+    enable_gap  = 0;
+    for (int round = 0; round < 4; round++) begin
+      int port;
+      run_cycles(random_cycles / 16);
+      port = (($urandom_range(voq_span - 1) * 37) % VOQS) / VCS;
+      if (port == int'(PORT_INDEX)) begin
+        port = 0;
+      end
+      flush_output(port);
+    end
+    drain("flush_outputs");
+
+    // Own port disable with cells queued, in assembly and in flight
+    start("reinit");
+    load_pct    = 80;
+    deq_pct     = 20;
+    generate_on = 1'b1;
+    for (int round = 0; round < 3; round++) begin
+      run_cycles(random_cycles / 16);
+      reinit_own();
+    end
+    run_cycles(random_cycles / 16);
+    drain("reinit");
 
     // Rate tests need a reserve that covers the credit round trip.
     if (RESERVE < GR_CRD_MAX) begin
