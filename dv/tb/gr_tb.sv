@@ -2482,13 +2482,17 @@ module gr_tb #(
     value = data;
   endtask
 
-  // Hold packets in the input buffer: the output VC is blocked downstream and already full of largest packets
+  // Hold packets in the input buffer: the output VC is blocked downstream and full of largest packets. More
+  // are sent than the output buffer and both input buffers can take, so fillers still waiting at the partners
+  // show that the output buffer refuses the VC.
   task automatic fill_blocked_vc(input int out_port, input int vc, input int first_input);
-    for (int i = 0; i < 14; i++) begin
+    for (int i = 0; i < 60; i++) begin
       send(make_packet(first_input, vc, to_port(out_port, vc, MAX_BYTES), MAX_BYTES));
       send(make_packet(first_input + 1, vc, to_port(out_port, vc, MAX_BYTES), MAX_BYTES));
     end
-    wait_cycles(4000);
+    wait_cycles(6000);
+    gr_tb_log::check(!partners[first_input].idle() && !partners[first_input+1].idle(),
+                     $sformatf("fillers of output %0d vc %0d did not back up to the partners", out_port, vc));
   endtask
 
   task automatic unblock(input int out_port, input int vc);
