@@ -176,10 +176,17 @@ Verification
    * - Test
      - What it checks
    * - ``ecc_ram``, ``ecc_ram_vl``
-     - single and double flips in ``u_mem.mem`` of both wrappers, the stored
+     - single and double flips in ``u_mem.mem`` of both wrappers (every single
+       and every pair on one 57-bit word), the stored
        layout against a textbook encoder, the bypass, the walk, scrub
        correction and write-back, the write-back races, ``scrub_hold``
        under a read every cycle, random traffic with flips
+   * - ``dv/unit/ecc/formal/secded.sby``
+     - a proof, for every data word, that both wrappers correct every single
+       flip and report every double flip, at 11 and 26 data bits. The storage
+       module is replaced by one that flips the bits named by the read
+       address. Run it with ``sby -f secded.sby`` in its folder. Wider words
+       did not finish within ten minutes.
    * - ``ecc_count_r8``, ``ecc_count_full``, ``ecc_count_formal_vl``
      - counts against a model at low rates and at every event every cycle,
        reads and clears back to back, a clear meeting an event, saturation,
