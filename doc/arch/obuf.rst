@@ -102,7 +102,8 @@ queue sit in flops, which lets ``head[v]`` move to the second packet in the
 cycle after the first ``rd`` of a packet. Packets behind the front are linked
 in the next packet RAM, and a round-robin arbiter refills one front per cycle
 from the packet RAMs. A splice goes straight into the front when nothing is
-linked behind it and the front has room.
+linked behind it and the front has room before this cycle's pop, which keeps the egress ``rd`` off
+the packet RAM write enable.
 
 Arrival pipeline
 ----------------
@@ -122,16 +123,21 @@ has no slot phase of its own, so a can be either phase.
        on the last cell), the cell is linked behind the old tail, the whole cell
        is placed in ``pend_q``, and a last cell's ECN mark is decided
    * - a+2
-     - ``pend_q`` is written to the cell RAM (a+3 if a read holds the port), and a
-       last cell's packet is spliced onto its queue. A packet spliced onto an
-       empty queue is shown on ``head[v]`` from the splice register
+     - the context and link words are written, ``pend_q`` is written to the cell
+       RAM (a+3 if a read holds the port), and a last cell's packet is spliced
+       onto its queue. A packet spliced onto an empty queue is shown on
+       ``head[v]`` from the splice register
    * - a+3
      - ``head[v]`` shows the packet from the front if it is first in its queue
 
-A cell's context is written in a+1 and the next cell of any context is read no
-earlier than a+2, so the context RAM needs no bypass. A cell for a fenced VC,
-or one whose context word is uncorrectable, is not stored: it takes no cell and
-no link, and only its context count moves on.
+The context and link words are written a cycle after they are computed, so
+that the SECDED decode of the context word and the encode of the new words fall
+in different cycles. The next cell of the same context is read no earlier than
+a+2, and the first read of a new link word comes no earlier than its write, so
+both meet the wrappers' write-first bypass. A cell for a fenced VC is not
+stored: it takes no cell and no link, and only its context count moves on. A
+cell whose context word is uncorrectable takes a cell without waiting for the
+decode, and that cell leaves use.
 
 A packet that lands on an empty queue is shown in a+2, a cycle before it is in
 the front. An ``rd`` in a+2 starts it from the splice register, and the splice
@@ -218,7 +224,9 @@ Two addresses are kept ready in registers, refilled from the bump pointer,
 then from the FIFO RAM. A cell arriving every slot always finds one, even when
 a FIFO entry comes back uncorrectable and is dropped. When the list is empty,
 a returned cell is put straight into the registers, because the scheduler can
-admit a cell on the cycle it sees the return on ``ob_free``.
+admit a cell on the cycle it sees the return on ``ob_free``. That choice looks
+at the registers before the present cycle's take, so an arrival does not reach
+the FIFO write enable.
 
 Admission accounting
 --------------------
@@ -287,6 +295,8 @@ Flush
 -----
 
 ``fl_cmd`` is valid for one cycle, and ``fl_busy`` rises in the next cycle.
+The command is registered before it is decoded, so the unit acts on it one
+cycle later.
 
 For another input p, the flush walk reads the 12 contexts of input p, one
 every two cycles in cycles without an arrival read, and clears each. A context
@@ -297,7 +307,7 @@ must have stopped sending before the command, which the scheduler's drain
 guarantees and an assertion checks. ``fl_busy`` falls when the walk is done
 and the drop queue, walker and pending returns are empty.
 
-For the own port, every structure is cleared at the command edge: free list,
+For the own port, every structure is cleared at once: free list,
 queues, fronts, walker, read state, fences, counts, pending returns and
 reports. A clear walk then writes every context to zero, one per cycle
 (768 cycles at full size), and ``fl_busy`` falls when it ends. Nothing is
@@ -322,7 +332,7 @@ an uncorrectable word depends on where it is read.
    * - link RAM, read by the walker
      - the rest of that packet leaves use and is reported
    * - context RAM, read for an arrival or the flush walk
-     - the VC is fenced
+     - the VC is fenced, and an arrival's cell leaves use
    * - packet RAMs, front refill of VC queue v
      - VC v is fenced
    * - packet RAMs, front refill of the drop queue
@@ -390,6 +400,10 @@ Contract decisions
 - A context word found uncorrectable by the flush walk fences its VC. Its
   packet's cell count is unknown, so its cells are not returned and stay in
   the VC's admission count until the port is reinitialized.
+- The drop walker waits while the egress reads the link RAM in every other
+  cycle, which happens when it streams multi-cell packets at full rate.
+  Dropped cells are then freed once the egress pauses, and they stay in their
+  VC's admission count meanwhile.
 
 Verification
 ------------
@@ -436,10 +450,19 @@ The phases are:
   on,
 - reinitialization with cells queued and packets part way in,
 - two flipped bits in the link word of a queued packet's first cell: the VC is
-  fenced, the rest of that packet is filler, the three packets behind it are
-  dropped, later packets for the VC are dropped, and other VCs' returns carry
-  the charge for the cells out of use,
-- reinitialization, which clears the fence, and a fresh run,
+  fenced once the egress has read that cell, the rest of that packet is
+  filler, the three packets behind it are dropped, later packets for the VC
+  are dropped, and other VCs' returns carry the charge for the cells out of
+  use,
+- the same with two flipped bits in the packet info word of the first packet
+  behind the front, found when the front is refilled,
+- two flipped bits in the context word of a packet part way in: the VC is
+  fenced when its next cell arrives, the two queued packets and the packet
+  itself are dropped, and eight cells leave use,
+- two flipped bits in the first link of a poisoned packet: the walker frees one
+  cell, and the other three leave use without a fence,
+- a reinitialization after each of these, which clears the fence, and a fresh
+  run,
 - a reset in mid-traffic, followed by a fresh run.
 
 .. list-table::
@@ -452,7 +475,7 @@ The phases are:
    * - ``obuf_r8``
      - R8
      - 1
-     - 10,413,389 passed, 0 failed
+     - 10,675,377 passed, 0 failed
    * - ``obuf_r8``, ``obuf_full``
      - R8, FULL
      - 2 to 13
@@ -460,10 +483,10 @@ The phases are:
    * - ``obuf_full``
      - FULL
      - 1
-     - 16,537,473 passed, 0 failed
+     - 17,084,708 passed, 0 failed
    * - ``obuf_r8_vl`` (Verilator)
      - R8
      - 1
-     - 10,593,587 passed, 0 failed
+     - 10,731,420 passed, 0 failed
 
 Mutants M020 to M024 are killed by ``obuf_r8``.

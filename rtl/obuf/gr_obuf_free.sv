@@ -60,16 +60,20 @@ module gr_obuf_free #(
   logic   fifo_push;
   addr_t  fifo_rdata;
   logic   fetched;
+  logic   list_empty;
+  logic   both_full;  // allocation and spare registers before this cycle's take
 
-  assign kept_valid = take ? spare_valid_q : alloc_valid_q;
-  assign kept_addr = take ? spare_addr_q : alloc_addr_q;
-  assign kept_spare = spare_valid_q && !take;
-  assign need = !(kept_valid && kept_spare) && !fetch_q;
-  assign from_bump = need && (bump_q != count_t'(CELLS));
-  assign from_fifo = need && !from_bump && (fifo_count_q != '0);
-  assign from_release = release_valid && (bump_q == count_t'(CELLS)) && (fifo_count_q == '0)
-      && !fetch_q && !(alloc_valid_q && spare_valid_q);
-  assign fifo_push = release_valid && !from_release;
+  assign list_empty   = (bump_q == count_t'(CELLS)) && (fifo_count_q == '0);
+  assign both_full    = alloc_valid_q && spare_valid_q;
+
+  assign kept_valid   = take ? spare_valid_q : alloc_valid_q;
+  assign kept_addr    = take ? spare_addr_q : alloc_addr_q;
+  assign kept_spare   = spare_valid_q && !take;
+  assign need         = !(kept_valid && kept_spare) && !fetch_q;
+  assign from_bump    = need && (bump_q != count_t'(CELLS));
+  assign from_fifo    = need && !from_bump && (fifo_count_q != '0);
+  assign from_release = release_valid && list_empty && !fetch_q && !both_full;
+  assign fifo_push    = release_valid && !from_release;
 
   // FIFO RAM
   // The FIFO is never read on two cycles in a row (fetch_q blocks the next
