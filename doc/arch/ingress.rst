@@ -321,9 +321,13 @@ the full build, 64 in the layout build).
 - While ``crd_enable`` is low nothing is earned, and outstanding and owed
   credits are voided.
 
-Owed credits go out merged. In the first cycle of each slot a round robin over
-the VCs that are owed credits sends the smaller of what is owed and 16 as one
-grant, registered. A grant that meets the fall of ``crd_enable`` is not shown,
+Owed credits go out merged. In the second cycle of each slot a round robin over
+the VCs that are owed credits picks one and registers the smaller of what it
+is owed and 16, and in the first cycle of the next slot that count goes out as
+one grant, registered. Picking a cycle ahead keeps the arbiter off the counter
+updates. Owed counts only grow between the pick and the grant while
+``crd_enable`` stays high, so a grant follows a pick only when ``crd_enable``
+was high in both cycles. A grant that meets the fall of ``crd_enable`` is not shown,
 since it is voided with the rest.
 
 The free shared space is computed from the registered counts and registered
@@ -348,6 +352,8 @@ asserts its own form of it: free + held + owed + outstanding = capacity.
      - the shared use of all VCs never exceeds the pool
    * - ``a_free_cover``
      - no credit is promised beyond the free cells
+   * - ``a_grant_owed``
+     - a grant never sends more than the VC is still owed
    * - ``a_credit_total``, ``a_owed_total``, ``a_occupied_sum``
      - the totals agree with the per-VC counts
    * - ``a_given_back_outstanding``
@@ -374,10 +380,11 @@ rate again.
    * - Build
      - Result (seed 1)
    * - FULL, simulator
-     - 1.000 cells per slot before and after the link drop, VC 4 peaks at 411
-       credits outstanding and 20 cells held, 845,295 checks passed, 0 failed
+     - 1.000 cells per slot before and after the link drop, VC 4 at 410
+       credits outstanding and 20 cells held under load, 845,271 checks
+       passed, 0 failed
    * - FULL, Verilator
-     - 845,295 checks passed, 0 failed
+     - 845,271 checks passed, 0 failed
    * - LAYOUT, simulator
      - line rate not checked, because a 64-cell pool cannot cover the round
        trip; 471,225 checks passed, 0 failed

@@ -119,6 +119,9 @@ module gr_ibuf_credit #(
   end
 
   // GRANT
+  // The grant is picked in the second cycle of a slot and sent in the first, which keeps
+  // the arbiter off the counter updates. Owed counts only grow in between while
+  // crd_enable stays high, so the picked count is still owed when it is sent.
   logic [     VCS-1:0] owed_any;
   logic                grant_any;
   /* verilator lint_off UNUSEDSIGNAL */
@@ -129,6 +132,10 @@ module gr_ibuf_credit #(
   logic [VC_IDX_W-1:0] grant_next_pointer;
   logic                grant_go;
   logic [ COUNT_W-1:0] grant_count;
+  logic                pick_valid_q;
+  logic [VC_IDX_W-1:0] pick_vc_q;
+  logic [VC_IDX_W-1:0] pick_next_q;
+  logic [ COUNT_W-1:0] pick_count_q;
 
   always_comb begin
     for (int vc = 0; vc < VCS; vc++) begin
@@ -147,8 +154,22 @@ module gr_ibuf_credit #(
       .next_pointer(grant_next_pointer)
   );
 
-  assign grant_count = (owed_q[grant_vc] > CRD_MAX) ? CRD_MAX : owed_q[grant_vc];
-  assign grant_go    = slot_start && crd_enable && grant_any;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pick_valid_q <= 1'b0;
+      pick_vc_q    <= '0;
+      pick_next_q  <= '0;
+      pick_count_q <= '0;
+    end else if (!slot_start) begin
+      pick_valid_q <= grant_any;
+      pick_vc_q    <= grant_vc;
+      pick_next_q  <= grant_next_pointer;
+      pick_count_q <= (owed_q[grant_vc] > CRD_MAX) ? CRD_MAX : owed_q[grant_vc];
+    end
+  end
+
+  assign grant_count = pick_count_q;
+  assign grant_go    = slot_start && crd_enable && enable_seen_q && pick_valid_q;
 
   // A grant registered just before crd_enable falls is voided with the rest, so it is
   // not shown.
@@ -160,10 +181,10 @@ module gr_ibuf_credit #(
       rr_pointer_q <= '0;
     end else begin
       grant_q.valid <= grant_go;
-      grant_q.vc    <= VC_W'(grant_vc);
+      grant_q.vc    <= VC_W'(pick_vc_q);
       grant_q.count <= CRD_W'(grant_count);
       if (grant_go) begin
-        rr_pointer_q <= grant_next_pointer;
+        rr_pointer_q <= pick_next_q;
       end
     end
   end
@@ -175,7 +196,7 @@ module gr_ibuf_credit #(
 
   always_comb begin
     for (int vc = 0; vc < VCS; vc++) begin
-      granted[vc] = grant_go && (grant_vc == VC_IDX_W'(vc));
+      granted[vc] = grant_go && (pick_vc_q == VC_IDX_W'(vc));
     end
   end
 
@@ -295,6 +316,11 @@ module gr_ibuf_credit #(
         (COUNT_W'(crd_release.count) + COUNT_W'(taken[crd_release.vc[VC_IDX_W-1:0]]) <=
          outstanding_q[crd_release.vc[VC_IDX_W-1:0]]))
   else $error("gr_ibuf_credit: credits given back that were not outstanding");
+
+  a_grant_owed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    grant_go |-> (grant_count != '0) && (grant_count <= owed_q[pick_vc_q]))
+  else $error("gr_ibuf_credit: grant of credits that are not owed");
 
   a_grant_range :
   assert property (@(posedge clk) disable iff (!rst_n)
