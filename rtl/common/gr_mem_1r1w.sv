@@ -34,7 +34,7 @@ module gr_mem_1r1w #(
     logic [COLUMNS*TILE_WIDTH-1:0] tile_rdata   [ROWS];
     logic [             WIDTH-1:0] read_word;
     logic                          read_q;
-    logic [             ROW_W-1:0] rd_row_q;
+    logic [              ROWS-1:0] row_hot_q;
     logic [             WIDTH-1:0] hold_q;
 
     // Address split
@@ -101,18 +101,19 @@ module gr_mem_1r1w #(
     always_ff @(posedge clk) begin
       read_q <= rd_en;
       if (rd_en) begin
-        rd_row_q <= rd_row;
+        for (int r = 0; r < ROWS; r++) begin
+          row_hot_q[r] <= (rd_row == ROW_W'(r));
+        end
       end
       hold_q <= rd_data;
     end
 
-    // An AND-OR select, because the row count need not be a power of two.
+    // The row is kept one-hot, so the select needs no decode after the
+    // macro, and the AND-OR also serves row counts that are not a power of two.
     always_comb begin
       read_word = '0;
       for (int r = 0; r < ROWS; r++) begin
-        if (rd_row_q == ROW_W'(r)) begin
-          read_word = tile_rdata[r][WIDTH-1:0];
-        end
+        read_word = read_word | ({WIDTH{row_hot_q[r]}} & tile_rdata[r][WIDTH-1:0]);
       end
     end
 

@@ -31,7 +31,7 @@ module gr_mem_sp #(
     logic [COLUMNS*TILE_WIDTH-1:0] tile_rdata [ROWS];
     logic [             WIDTH-1:0] read_word;
     logic                          read_q;
-    logic [             ROW_W-1:0] row_q;
+    logic [              ROWS-1:0] row_hot_q;
     logic [             WIDTH-1:0] hold_q;
 
     // Address split
@@ -77,18 +77,19 @@ module gr_mem_sp #(
     always_ff @(posedge clk) begin
       read_q <= enable && !write;
       if (enable && !write) begin
-        row_q <= row;
+        for (int r = 0; r < ROWS; r++) begin
+          row_hot_q[r] <= (row == ROW_W'(r));
+        end
       end
       hold_q <= rdata;
     end
 
-    // An AND-OR select, because the row count need not be a power of two.
+    // The row is kept one-hot, so the select needs no decode after the
+    // macro, and the AND-OR also serves row counts that are not a power of two.
     always_comb begin
       read_word = '0;
       for (int r = 0; r < ROWS; r++) begin
-        if (row_q == ROW_W'(r)) begin
-          read_word = tile_rdata[r][WIDTH-1:0];
-        end
+        read_word = read_word | ({WIDTH{row_hot_q[r]}} & tile_rdata[r][WIDTH-1:0]);
       end
     end
 
