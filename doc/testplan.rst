@@ -253,7 +253,8 @@ Tests
      - Counters 0 to 6 of every port and class against the model's own
        counts. The moving counter never goes back.
    * - ``disable``
-     - Uniform load with port 3 sending largest packets. Port 3 is disabled
+     - Uniform load of 200 packets per port with port 3 sending largest
+       packets, so every port is still busy. Port 3 is disabled
        with its packets in reassembly at other outputs, then enabled after
        the sequence ends, and in a second round enabled again while it
        runs. Then largest packets to and from port 3.
@@ -265,9 +266,10 @@ Tests
      - Bits flipped in the stored words found by content. ``cells``: one
        and two bits in a cell held at the output buffer (VC without
        credits) and at the input buffer (behind a full output VC).
-       ``pointers``: two bits in the input link word of cell 8 of a
-       16-cell packet, then two bits in the output link word of the second
-       of five packets queued on a VC. Scrubbing is off.
+       ``pointers``: one bit in an input and an output link word, two bits
+       in the input link word of cell 8 of a 16-cell packet, then two bits
+       in the output link word of the second of five packets queued on a
+       VC. Scrubbing is off.
      - Single errors delivered intact, double errors counted as POISON.
        ``ECC_COUNT`` of the right kind is 1, ``IRQ_STATUS`` bits 16 to 18.
        A fenced input VOQ shows in ``PORT_STATUS``, the packets behind are
@@ -466,5 +468,4 @@ Limits
   a write to ``ECC_COUNT``, cannot be placed in one cycle from the ports and
   are not tested.
 - ``ecc`` turns scrubbing off, so that each error is found by the traffic
-  read, whose queue is known. Single errors in the pointer RAMs and errors
-  in free-list entries are not injected.
+  read, whose queue is known. Errors in free-list entries are not injected.

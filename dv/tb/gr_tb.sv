@@ -2266,8 +2266,9 @@ module gr_tb #(
     foreach (receivers[p]) receivers[p].err_allowed = 1;
     axil_write(REG_IRQ_STATUS, IRQ_ALL);
 
+    // enough queued that every port is still busy when the disable is written
     for (int round = 0; round < 2; round++) begin
-      uniform_load(40, port);
+      uniform_load(200, port);
       wait_cycles(2500 + 500 * round);
       mark_vanishing(port);
       write_port(port, 1'b0, PORT_ENDPOINT);
@@ -2286,6 +2287,12 @@ module gr_tb #(
       wait_port_status(port, 32'h1, 32'h0FFF_000F, "after the enable");
       mark_vanishing(port);
       drain(400000);
+      begin
+        int removed;
+        removed = 0;
+        foreach (sb.arrived[i]) if (sb.arrived[i].may_vanish && !sb.arrived[i].delivered) removed++;
+        $display("disable: round %0d, %0d packets to or from port %0d not delivered so far", round, removed, port);
+      end
     end
 
     // every buffer came back: clean status everywhere, reserves held, and a full burst through the port
@@ -2575,6 +2582,33 @@ module gr_tb #(
     gr_tb_packet behind[$];
     out_port = 5;
     vc = 7;
+
+    // single errors in both link RAMs are corrected and counted
+    ecc_setup(out_port, vc);
+    fill_blocked_vc(out_port, vc, 1);
+    held = make_packet(0, vc, to_port(out_port, vc, MAX_BYTES), MAX_BYTES);
+    send(held);
+    wait_cycles(1500);
+    find_cell(MEM_IN_CELL, 0, held, 5, address);
+    flip_bits(MEM_IN_LINK, 0, address, 1, -1);
+    unblock(out_port, vc);
+    drain(200000);
+    read_ecc(0, 2, count);
+    gr_tb_log::check(count == 1, $sformatf("input pointer single error counted %0d times", count));
+    check_irq_bits(32'h1_0000, "input pointer single error");
+    check_counters(0);
+    ecc_setup(out_port, vc);
+    for (int i = 0; i < 3; i++) send(make_packet(1, vc, to_port(out_port, vc, 400), 400));
+    wait_cycles(2000);
+    held = sb.by_tag[next_tag - 2];
+    find_cell(MEM_OUT_CELL, out_port, held, 1, address);
+    flip_bits(MEM_OUT_LINK, out_port, address, 0, -1);
+    unblock(out_port, vc);
+    drain(50000);
+    read_ecc(out_port, 6, count);
+    gr_tb_log::check(count == 1, $sformatf("output pointer single error counted %0d times", count));
+    check_irq_bits(32'h1_0000, "output pointer single error");
+    check_counters(0);
 
     // input link RAM
     ecc_setup(out_port, vc);
