@@ -291,11 +291,15 @@ group otherwise.
   switch, in which case the endpoint table entry of the destination endpoint
   does.
 
-The output VC is ``class * 3 + hop phase``. In deterministic mode the group
-table's primary port is used. In adaptive minimal mode (a non-ordered class
-and a valid alternate different from the primary) the port with the lower
-quantized output depth is used, ties to the primary. A class marked ordered
-always routes deterministically, whatever its mode field says.
+The output VC is ``class * 3 + hop phase``. A packet whose header hop phase is
+3 is dropped (PHASE). In deterministic mode the group table's primary port is
+used. In adaptive minimal mode (a non-ordered class and a valid alternate
+different from the primary) the port with the lower quantized output depth is
+used, ties to the primary. A class marked ordered always routes
+deterministically, whatever its mode field says. The adaptive and UGAL
+choices never pick a port whose ``PORT_CTRL.enable`` is clear while the other
+candidate is enabled, so only a packet whose every candidate is disabled is
+dropped (DISABLED).
 
 UGAL
 ~~~~
