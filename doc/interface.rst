@@ -251,7 +251,8 @@ granted again.
      - the route table entry used is invalid, or names a port that does not exist
    * - 8
      - PHASE
-     - the packet would take a global hop at hop phase 2
+     - the packet would take a global hop at hop phase 2, or its hop phase
+       is 3
    * - 9
      - DISABLED
      - the output port is disabled
