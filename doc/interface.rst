@@ -358,7 +358,8 @@ of a port is valid only while ``link_up`` is high.
 
 - Input side. While ``link_up`` is high, the port is enabled and
   initialization has ended, the core grants credits on ``rx_crd_*``. At each
-  rise of ``link_up`` every VC is granted its reserve of 16 credits. When
+  rise of ``link_up`` every VC is granted its reserve less the cells it still
+  holds (``max(0, 16 - held)``). When
   ``link_up`` falls, every outstanding credit is void and a packet in progress
   is dropped (cause LINK).
 - Input buffer sharing. The input buffer has 16 reserved cells per VC and a
@@ -370,15 +371,20 @@ of a port is valid only while ``link_up`` is high.
   ``alpha * free shared space`` (alpha from ``THRESHOLD.input_alpha`` of its
   class). After each cell of ``v`` leaves the buffer (or is freed as a drop),
   the core grants ``v`` one credit if ``held + out < 16`` or if the shared
-  use is below the same limit. Grants may be merged (count 1 to 16) and leave
-  at most one per cycle, a few cycles after the event. A VC can therefore run
+  use is below the same limit. Whenever ``held + out`` is below 16 for any
+  other reason (a release, a link rise), the core grants the difference. A
+  grant counts as outstanding from the cycle it is decided. Grants may be
+  merged (count 1 to 16) and leave at most one per cycle, at most 8 cycles
+  after the event. A VC can therefore run
   at line rate over a long link while the others are idle, and an idle VC
   holds only its reserve once its sender has released the rest.
 - Credit release from upstream. The sender may give back credits it holds
   and does not need on ``rx_rls_*``, one record per cycle, while ``link_up``
   is high. They stop being outstanding in the cycle after the record. A
   record that names more credits than are outstanding for that VC releases
-  only those outstanding. Records while ``link_up`` is low are ignored.
+  only those outstanding. Records while ``link_up`` is low are ignored. A
+  release that takes ``held + out`` below the reserve is granted back (see
+  above), so a sender gains nothing by releasing its reserve.
 - Output side. The core keeps a credit count per VC from ``tx_crd_*``. A
   packet starts only when its VC holds credits for all its cells, and they are
   all taken at its start. When ``link_up`` falls, the counts are cleared. A
@@ -389,8 +395,9 @@ of a port is valid only while ``link_up`` is high.
   egress and has started none for ``RELEASE.idle`` cycles, and it holds more
   than ``RELEASE.keep`` credits, the core gives the excess back on
   ``tx_rls_*`` (at most 16 per record, one record per cycle) and subtracts it
-  from its count. ``RELEASE.idle`` of 0 turns release off. Nothing is
-  released while ``link_up`` is low.
+  from its count. ``RELEASE.keep`` values below 16 act as 16, so a VC always
+  keeps credits for a largest packet. ``RELEASE.idle`` of 0 turns release
+  off. Nothing is released while ``link_up`` is low.
 
 ``port_ready`` is high while the port is enabled and initialization has
 ended. The MAC raises ``link_up`` only while ``port_ready`` is high on both
@@ -402,10 +409,15 @@ Output buffer admission and ECN
 Each output buffer has 16 reserved cells per VC and a shared pool of the rest
 (320 cells in the full build). A packet is admitted to output VC ``v`` when
 its first cell is scheduled, and its whole cell count is reserved then. It is
-admitted only while ``v`` has room for a largest packet, either within its
-reserve or within ``alpha * free shared space`` (alpha from
-``THRESHOLD.output_alpha`` of its class), so the output buffer never
-overflows and never drops for congestion.
+admitted only while ``v`` has room for a largest packet: either the largest
+packet fits in what is left of ``v``'s reserve, or ``v``'s shared use plus
+the part of a largest packet beyond its reserve is within ``alpha * free
+shared space`` (alpha from ``THRESHOLD.output_alpha`` of its class) and the
+free shared space itself covers that part. When several matches in flight
+can admit packets to one VC in the same slot, the room must cover one
+largest packet per match. The output buffer therefore never overflows and
+never drops for congestion. Continuation cells of an admitted packet need no
+room.
 
 When a packet's last cell is written into the output buffer, the packet is
 marked if the cells of its output VC held in the output buffer (this packet's
@@ -439,8 +451,12 @@ quantum per class from ``CLASS_QUANTUM``.
   units per cycle), and holds at most 4,096 bytes. A packet may start only
   while the bucket is not negative, and its length plus 20 bytes of line
   overhead are taken from it at its start. While a port has packets and
-  credits, its rate counted as length plus 20 bytes per packet is within
-  0.5 % of the selected rate over any window of 100,000 cycles.
+  credits and ``tx_tready`` stays high, its rate counted as length plus 20
+  bytes per packet is within 0.5 % of the lower of the selected rate and the
+  port's cell rate (one cell per slot, 240 M cells per second, so packets of
+  31 bytes or less cannot reach 100 Gb/s) over any window of 100,000 cycles.
+  A class's deficit is kept while it waits for credits or tokens and cleared
+  when it has no packet.
 
 Scheduling bound
 ~~~~~~~~~~~~~~~~
@@ -457,6 +473,10 @@ The bound applies while all of these hold:
   rule (see Output buffer admission and ECN);
 - no cell of a strict class waits anywhere in the core, or, when ``c`` is
   strict, no cell of a lower-numbered strict class.
+
+A swap changes the quanta at its slot boundary and the deficits carry over,
+so the bound holds for the new quanta once every class has ended the turn it
+was in at the swap.
 
 The VOQ then has a cell accepted within ``N = K * P * (1 + S_c)``
 first-iteration accepts at output ``o``. With one iteration every match is a
@@ -510,15 +530,25 @@ affected. A double-bit error is detected and counted, with these effects:
   poisoned filler and freed at the output as POISON. Packets that arrive for
   a fenced VOQ are dropped (FENCED, counted at the input). Other packets left
   in a fenced VOQ are not delivered, and their cells stay out of use until
-  the input port is disabled and enabled again.
+  the input port is disabled and enabled again. Cells out of use leave their
+  VC's ``held`` count and shrink the shared pool instead, so the VC keeps its
+  reserve and its credits for every other output. Filler is not a departure
+  and earns no credit.
 - An uncorrectable error in an output buffer pointer fences that output VC
   queue. Its packets, and every later packet for it, are dropped (FENCED,
-  counted at the output). The scheduler stops reserving space for it, so
-  packets waiting for it at every input still leave their VOQs and the feeding
-  VCs keep their credits flowing. New packets for a fenced output VC are
-  dropped at the input (FENCED) when they would be queued.
+  counted at the output). The scheduler stops checking room for it but keeps
+  counting what it admits, and the output buffer returns every cell it frees,
+  so packets admitted before the fence and after it balance exactly. Packets
+  waiting for it at every input therefore still leave their VOQs and the
+  feeding VCs keep their credits flowing. New packets for a fenced output VC
+  are dropped at the input (FENCED) when they would be queued. Cells that a
+  broken pointer makes unreachable stay counted until the port is
+  reinitialized.
 - An uncorrectable error in a free-list entry takes that cell out of use and
   traffic continues.
+- A flush that meets an uncorrectable pointer stops walking that list. The
+  cells it could not reach stay out of use, counted as fenced, until their
+  port is reinitialized, and only the cells actually freed are returned.
 - A scrubber reads the pointer memories in cycles without a traffic read and
   corrects single-bit errors it finds. When no such cycle comes for
   ``ECC_CTRL.interval`` cycles it takes one. Scrubbing is on while
@@ -539,21 +569,27 @@ Clearing ``PORT_CTRL.enable`` of port ``p`` starts a disable sequence.
    grants no credits. The egress ends any packet in progress with one beat
    that carries ``tlast`` and ``tuser.err``.
 #. The scheduler stops matching ``p`` as input and as output, and the
-   pipeline drains.
+   pipeline drains. From here on, a packet routed to ``p`` before the
+   disable that reaches the point of being queued is dropped there
+   (DISABLED, counted at its input), so none is queued for ``p`` after the
+   flush.
 #. The VOQs for output ``p`` at every input and the reassembly contexts of
    packets from input ``p`` at every other output are flushed. Each packet
    removed is counted once (FLUSH) at the port whose buffer held it. Input
    ``p``'s own buffer and output ``p``'s own buffer are reinitialized, and
    the packets they held are discarded without a count. Every cell returns
-   to its free list and every output reservation is released.
+   to its free list and every output reservation is released. For a
+   reassembly context the output buffer returns the cells of the packet not
+   yet returned, so a cell is never returned twice.
 #. ``PORT_STATUS.busy`` clears, ``PORT_STATUS.flushed`` is set and
    ``IRQ_STATUS`` bit 19 is raised.
 
 Setting ``PORT_CTRL.enable`` again brings the port back clean: empty
 buffers, no fences, and credits granted afresh when ``link_up`` rises. Every
 other port keeps forwarding throughout, and its packets are delivered intact
-and in order, except packets to or from ``p``, which are delivered or counted
-as dropped.
+and in order. A packet to or from ``p`` is delivered, counted as dropped, or
+lost without a count when it was in ``p``'s own input or output buffer at
+the flush.
 
 Statistics
 ----------
@@ -828,7 +864,8 @@ Requests that meet
      - The new quanta apply from the slot boundary of the swap. Deficits
        carry over.
    * - An uncorrectable error and a flush of the same queue
-     - The flush wins: the queue is emptied and not fenced.
+     - The flush empties what it can reach and stops at the error. Cells
+       beyond it stay out of use until their port is reinitialized.
 
 Memories for error injection
 ----------------------------
