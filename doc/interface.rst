@@ -896,3 +896,9 @@ These are the instances, under the ``gr_core`` instance:
      - ``g_out[p].u_out_slice.u_obuf.u_link_ram.u_mem.mem``
      - the buffer address of the cell after the cell at ``a`` in its
        reassembly chain or VC queue, in the low bits
+   * - input free list of port ``p``
+     - ``g_in[p].u_in_slice.u_ibuf.u_free.u_list_ram.u_mem.mem``
+     - a free buffer address, in the low bits, for the entries the list holds
+   * - output free list of port ``p``
+     - ``g_out[p].u_out_slice.u_obuf.u_free.u_fifo_ram.u_mem.mem``
+     - a free buffer address, in the low bits, for the entries the list holds
