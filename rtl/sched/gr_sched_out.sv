@@ -151,8 +151,8 @@ module gr_sched_out #(
   assign out_single = out_single_q;
 
   // CLASS PICK
-  // The pick reads only registered summaries and deficits, and runs beside the grant
-  // arbiters. Its result selects among their outputs.
+  // The pick reads only the registered summaries and turn pointer, and runs beside the
+  // grant arbiters. Its result selects among their outputs.
   logic             pick_valid;
   logic [  CLW-1:0] pick_class;
   logic [  CLW-1:0] picked_q;
