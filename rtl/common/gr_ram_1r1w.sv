@@ -91,8 +91,7 @@ module gr_ram_1r1w #(
   logic [ WIDTH-1:0] writeback_data_q;
 
   // WRITE PORT
-  // The walk owns the port until init_done, then owner writes go ahead of a
-  // scrub write-back.
+  // Walk first, owner next, write-back last
   logic              mem_wr_en;
   logic [ADDR_W-1:0] mem_wr_addr;
   logic [ WIDTH-1:0] mem_wr_plain;

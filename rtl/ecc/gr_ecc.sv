@@ -33,8 +33,7 @@ module gr_ecc #(
   typedef logic [KINDS-1:0][PEND_W-1:0] pend_word_t;
 
   // EVENTS
-  // Kind k of a port, in ECC_COUNT order: input cell corrected, uncorrectable,
-  // input pointer corrected, uncorrectable, then the same for the output.
+  // Kinds in ECC_COUNT order
   logic [P-1:0][KINDS-1:0] events;
 
   always_comb begin
@@ -108,9 +107,7 @@ module gr_ecc #(
   end
 
   // COUNTER RAM PIPELINE
-  // Stage 0 reads a port's word and takes its pending counts, stage 1 adds
-  // them and writes the word back. A mapped request takes the slot of the
-  // walker, which otherwise visits every port in turn.
+  // A mapped request takes the walker's slot for its own port.
   logic                    stage0_valid;
   logic       [PORT_W-1:0] stage0_port;
   logic       [PORT_W-1:0] walk_port_q;

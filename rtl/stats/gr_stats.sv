@@ -100,9 +100,8 @@ module gr_stats #(
   end
 
   // COUNTER BANKS
-  // One bank per port and side, each a read-modify-write pipeline taking one
-  // update a cycle. The wrapper returns the word being written to a read of
-  // the same address, which covers back-to-back updates of one counter.
+  // The wrapper returns the word being written to a read of the same
+  // address, which covers back-to-back updates of one counter.
   logic   [P-1:0][SIDES-1:0] bank_init_done;
   count_t [P-1:0][SIDES-1:0] bank_rdata;
   logic   [P-1:0][SIDES-1:0] bank_busy;
@@ -225,8 +224,6 @@ module gr_stats #(
   end
 
   // DISABLE SEQUENCE
-  // A port is masked in the cycle after software clears its enable. One
-  // sequence runs at a time, and later requests wait in queued_q.
   // Every unit raises its busy within two cycles of fl_cmd and gr_core adds a
   // register, so fl_busy is first looked at four cycles after the command.
   localparam int unsigned RISE_CYCLES = 4;
