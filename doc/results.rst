@@ -113,10 +113,13 @@ Every distinct unit of the full build (radix 64) is synthesized once at full
 parameters by ``make synth`` on ASAP7 RVT cells at the slow corner, against a
 2,083 ps clock (480 MHz). Each unit's ports get a fifth of the period for the
 logic outside it. Arrays over 4,096 bits are placed on the ASAP7 macros. The
-synthesis notes in ``syn/`` give the constraints, the memory mapping and how the
-units make up the core. Slack is from static timing with ideal clocks and wires
-estimated by fan-out, before repair by the layout, so it is optimistic for the
-long wires of the scheduler and crossbar.
+synthesis notes in ``syn/`` give the constraints, the memory mapping and how
+the units make up the core. The figures below are for commit ``d899c9c``.
+
+Two slacks are given. The worst slack is from static timing with ideal clocks
+and wires estimated by fan-out, before any repair. The estimate slack is
+synthesis's own estimate of the layout, with the wires, clock tree, buffers and
+sizes that repair will add. A unit that fails both needs a change in the RTL.
 
 .. list-table::
    :header-rows: 1
@@ -124,6 +127,7 @@ long wires of the scheduler and crossbar.
    * - Unit
      - Copies
      - Worst slack (ps)
+     - Estimate slack (ps)
      - Failing endpoints
      - Cells
      - Area (um²)
@@ -133,102 +137,142 @@ long wires of the scheduler and crossbar.
      - Peak memory (MB)
    * - ``in_slice``
      - 64
-     - -465.2
-     - 106
-     - 68,216
-     - 77,770
-     - 15,620
-     - 66
-     - 21
-     - 451
+     - -1,501.5
+     - 71.4
+     - 631
+     - 111,217
+     - 86,028
+     - 19,377
+     - 76
+     - 53
+     - 545
    * - ``out_slice``
      - 64
-     - -289.5
-     - 64
-     - 32,998
-     - 38,513
-     - 8,969
+     - -1,446.3
+     - 0.7
+     - 365
+     - 59,957
+     - 42,293
+     - 11,227
      - 32
-     - 3
-     - 178
+     - 19
+     - 329
    * - ``sched``
      - 1
-     - -2,920.5
-     - 82,425
-     - 18,326,292
-     - 2,134,532
-     - 1,025,933
+     - -4,260.4
+     - -2,540.1
+     - 82,446
+     - 18,003,144
+     - 2,122,166
+     - 1,028,756
      - 0
-     - 323
-     - 9,096
+     - 513
+     - 8,741
    * - ``sched_row``
      - 64
-     - -447.3
-     - 416
-     - 241,648
-     - 29,074
+     - -436.6
+     - -206.6
+     - 687
+     - 245,842
+     - 29,396
      - 15,476
      - 0
-     - 36
-     - 914
+     - 94
+     - 961
    * - ``sched_out``
      - 64
-     - -99.9
-     - 31
-     - 22,363
-     - 2,427
-     - 519
+     - -110.0
+     - 16.2
+     - 103
+     - 21,668
+     - 2,472
+     - 563
      - 0
-     - 8
-     - 203
+     - 10
+     - 212
    * - ``sched_glue``
      - 1
-     - 1,153.1
+     - 1,240.0
+     - 274.1
      - 0
-     - 4,730
-     - 962
-     - 2,253
+     - 4,831
+     - 972
+     - 2,260
      - 0
-     - 16
-     - 1,264
+     - 36
+     - 1,324
    * - ``xbar``
      - 1
      - 794.3
+     - 185.1
      - 0
      - 1,317,472
      - 199,212
      - 107,264
      - 0
-     - 148
-     - 5,837
+     - 178
+     - 5,842
    * - ``xbar_out``
      - 64
      - 720.7
+     - 615.0
      - 0
      - 16,926
      - 2,494
      - 554
      - 0
-     - 3
-     - 241
+     - 5
+     - 239
    * - ``csr``
      - 1
-     - 249.9
+     - 229.7
+     - 247.2
      - 0
-     - 8,766
-     - 1,382
-     - 1,735
+     - 27,466
+     - 4,670
+     - 6,310
      - 0
+     - 4
+     - 183
+   * - ``stats``
      - 1
-     - 112
+     - -164.0
+     - 3.4
+     - 532
+     - 567,773
+     - 82,933
+     - 151,408
+     - 0
+     - 21
+     - 1,328
+   * - ``ecc``
+     - 1
+     - 57.6
+     - 12.7
+     - 0
+     - 24,035
+     - 4,425
+     - 4,748
+     - 4
+     - 3
+     - 192
 
 ``sched`` contains ``sched_row``, ``sched_out`` and ``sched_glue``, and
 ``xbar`` contains ``xbar_out``. The core (``in_slice``, ``out_slice``,
-``sched``, ``xbar`` and ``csr`` with their copies) comes to 26.1 M cells,
-2.71 M flops, 6,272 macros and 9.78 mm² of cell and macro area. The flop count
-is about twice the 1.3 M of the first estimate. Each slice holds about 1,000
-flops of read hold behind the cell RAM macros, route tables in flops (4,460
-per input slice) and a 4,076-flop output FIFO in the egress.
+``sched``, ``xbar``, ``csr``, ``stats`` and ``ecc`` with their copies) comes to
+30.9 M cells, 3.26 M flops, 6,916 macros and 10.6 mm² of cell and macro area.
+The flop count is more than twice the 1.3 M of the first estimate. The slices
+hold 1.96 M of it, among them about 1,050 flops of read hold behind each slice's
+cell RAM macros, 4,502 flops of route tables in each input slice and a
+4,083-flop output FIFO in each egress.
+The statistics counters add 151,000 flops, because each counter RAM is just
+under the 4,096-bit macro limit.
+
+The scheduler fails by both figures, by far. The slices, ``sched_out``,
+``stats`` and ``ecc`` meet the estimate, in ``out_slice`` and ``stats`` by
+under 4 ps, and fail only before repair. There the worst stages are parity
+cells of the SECDED encoders that drive the data pins of every macro row of
+an array, which take over 1 ns before repair buffers them.
 
 The failing paths, worst first within each unit, are below. A group is one
 start register (or port) and one end register, with bit indexes removed.
@@ -244,66 +288,72 @@ start register (or port) and one end register, with bit indexes removed.
      - Logic on the path
    * - ``sched``
      - ``engine_active_q`` (``gr_sched``)
-     - ``issue_q``, ``match_q``, ``accept_pointer_q`` (every ``gr_sched_row``)
-     - -2,920
-     - 3,200
-     - ``order_old`` and ``order_young`` decoded from the engine state in the
-       same cycle, broadcast to all 4,096 crosspoints (nets of 512 to 1,217
-       loads), claim check, accept arbiter over 64 outputs
+     - ``u_class_pick.deficit_q``, ``turn_q`` (every ``gr_sched_out``)
+     - -4,260
+     - 2,944
+     - engine rank and offset decoded in the same cycle, grant arbiters over
+       64 inputs, class pick and deficit update
    * - ``sched``
      - ``engine_active_q`` (``gr_sched``)
-     - ``class_pointer_q``, ``grant_pointer_q``, ``sel_q`` (every
-       ``gr_sched_out``)
-     - -2,819
-     - 2,112
-     - ``engine_rank`` and ``engine_offset`` decoded in the same cycle, class
-       pick, grant arbiter over 64 inputs
+     - ``issue_q``, ``match_q``, ``accept_pointer_q`` (every
+       ``gr_sched_row``)
+     - -3,859
+     - 3,200
+     - ``order_old`` and ``order_young`` decoded in the same cycle and sent to
+       all 4,096 crosspoints (nets of 512 to 1,217 loads), claim check,
+       accept arbiter over 64 outputs. The estimate gives -2,540 ps from
+       ``order_young`` at a row's port to ``issue_q``
    * - ``sched_row``
-     - port ``out_single``
-     - ``issue_q``, ``match_q``, ``accept_pointer_q``
-     - -447
-     - 46
-     - lone-request flag, claim check in each crosspoint, accept arbiter
+     - port ``order_old``
+     - ``issue_q``, ``match_q``, ``accept_pointer_q``, port ``accept_start``
+     - -437
+     - 239
+     - claim check in each crosspoint, accept arbiter (estimate -207 ps)
+   * - ``sched_row``
+     - ``g_xpoint.u_xpoint.accept_vc_q``
+     - ``g_xpoint.u_xpoint.voq_q``
+     - -177
+     - 255
+     - fold of the accepted VC into the request state
    * - ``sched_out``
-     - ports ``req_next``, ``engine_rank``, ``engine_offset``
-     - ``out_single_q``, ``grant_next_q``, ``grant_index_q``
-     - -100
+     - ports ``req_next``, ``engine_rank``, ``fold_first``
+     - ``out_single_q``, ``grant_next_q``, ``u_admit.count_q``
+     - -110
+     - 91
+     - single-request count over 64 inputs, arbiter start from the engine
+       rank, admission counter update
+   * - ``in_slice``
+     - ``u_ibuf.deq2_q``
+     - ``u_head_ram`` write data and bypass
+     - -1,502
      - 27
-     - single-request count over 64 inputs; arbiter start from the engine rank
+     - next pointer from the link RAM, SECDED decode, head write select,
+       SECDED encode to every head RAM row
    * - ``in_slice``
      - ``u_ibuf.link_q``
-     - ``bypass_q`` of the link, announce pointer and head RAM wrappers
-     - -465
-     - 55
-     - ``link_empty`` lookup by VOQ, RAM write address and enable select,
-       same-address compare against the read address from the head RAM
-   * - ``in_slice``
-     - ``u_ibuf.u_announce.stage2_q``
-     - ``port_ptr_q``, ``stage1_q``, ``vc_ptr_q``
-     - -262
-     - 22
-     - in-flight compare over 768 VOQs, eligibility, port and VC round robin
-   * - ``in_slice``
-     - ``u_ingress.hdr_raw_q``
-     - ``returns_q``, ``u_end_fifo.slots_q``
-     - -60
-     - 13
-     - CRC-16 over the 14 header bytes, drop decision, credit return
-       counters
-   * - ``in_slice``
-     - ``u_ibuf.u_credit.rr_pointer_q``
-     - ``outstanding_q``, ``credit_q``, ``free_q``
-     - -47
-     - 16
-     - round-robin grant over the VCs, counter updates
+     - ``u_link_ram``, ``u_tail_ram``, ``u_ann_ptr_ram`` write data and bypass
+     - -1,424
+     - 178
+     - ``link_empty`` lookup by VOQ, RAM write select, SECDED encode to every
+       macro row, same-address compare in the wrapper
    * - ``out_slice``
-     - ``u_obuf.splice_desc_q``
-     - ``u_egress.credit_q``, ``rd_tag_q``, ``last_odd_q``, ``last_lane_q``
-     - -290
-     - 39
-     - head descriptor select in the obuf, credit compare per VC in the
-       egress, VC pick, credit update
+     - ``u_obuf.context_wr_q``
+     - ``u_context_ram`` write data and bypass
+     - -1,446
+     - 22
+     - context write select, SECDED encode to every macro row
+   * - ``out_slice``
+     - ``u_obuf.splice_valid_q``
+     - ``u_queues.u_next_ram`` write data and bypass
+     - -992
+     - 6
+     - splice select, SECDED encode
+   * - ``stats``
+     - ``u_count_ram.bypass_sel_q``
+     - ``u_count_ram`` flop array and bypass
+     - -164
+     - 532
+     - wrapper bypass select, counter add, write back in the same cycle
 
-The crossbar and the register file meet the clock. The input buffer's head RAM
-read address, which comes from the dequeue in the same cycle, is not among the
-failing paths at this port budget.
+The crossbar, the register file and the memory error unit meet the clock by
+both figures.
