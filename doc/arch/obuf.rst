@@ -8,7 +8,9 @@ spliced whole onto the packet queue of its output VC, where the egress finds it
 through ``head[v]`` and reads it cell by cell with ``rd``. A packet with a
 poisoned cell goes to a drop queue instead, and a walker returns its cells to
 the free list. Every cell the scheduler admitted is reported back to it on
-``ob_free``, whether it was read, dropped or flushed.
+``ob_free`` once it is read, dropped or flushed, or once the packet it was
+reserved for is dropped without it. Only cells that an error takes out of use
+are never reported.
 
 The unit also decides ECN marks, keeps the fences of its VC queues after
 uncorrectable pointer errors, flushes the contexts of a disabled input,
@@ -244,17 +246,27 @@ So ``held_count[v]`` equals the scheduler's count less the packets of VC v
 admitted whose first cell has not yet arrived. Both are cleared when the port
 is reinitialized.
 
-``ob_free`` carries three kinds of record. A read, walked or filler cell gives
-a record of count 1 in the cycle after, in step with the free list. Cells that
-never took a cell here, or left use with a fence, are queued per VC and sent
-in cycles without such a record, up to a largest packet per record, lowest VC
-first.
+``ob_free`` carries two kinds of record. A read or walked cell gives a record
+of count 1 in the cycle after, in step with the free list. Cells reserved for
+a packet that never took a cell here (the rest of a flushed packet, or a
+packet completed on a fenced VC) are queued per VC and sent in cycles without
+such a record, up to a largest packet per record, lowest VC first.
 
-A cell that leaves use (fenced, or lost from the free list) is charged to
-admission by withholding one later return of an unfenced VC. That VC's count
-then stays higher by the charge until the port is reinitialized, and the
-scheduler never admits into a cell that is gone. Fenced VCs are skipped
-because the scheduler stops counting them.
+A cell that leaves use is never returned, so it stays in the admission count
+until the port is reinitialized, and the scheduler never admits into a cell
+that is gone:
+
+- cells queued on a VC when it is fenced, and the unread cells of a packet the
+  egress has started, are not reported (filler reads report nothing);
+- cells in reassembly when their VC is fenced, and a cell taken for an arrival
+  whose context word is lost, are withheld from the whole-packet record sent
+  when their packet completes;
+- the cells a drop walker or drop queue error leaves unreached are not
+  reported;
+- a lost free list entry belongs to no VC, so one cell is withheld from the
+  next return of any unfenced VC.
+
+All but the last stay with the VC that held the cells.
 
 ECN
 ---
@@ -330,22 +342,22 @@ an uncorrectable word depends on where it is read.
    * - link RAM, read for an ``rd`` of VC v
      - VC v is fenced, the rest of the packet is filler
    * - link RAM, read by the walker
-     - the rest of that packet leaves use and is reported
+     - the rest of that packet leaves use
    * - context RAM, read for an arrival or the flush walk
      - the VC is fenced, and an arrival's cell leaves use
    * - packet RAMs, front refill of VC queue v
      - VC v is fenced
    * - packet RAMs, front refill of the drop queue
-     - the linked part of the drop queue leaves use and is reported per VC
+     - the linked part of the drop queue leaves use
    * - free FIFO RAM
      - the cell leaves use
    * - any scrubbed RAM, found by the scrubber
      - only counted
 
 A fence of VC v moves every stored cell of VC v (in reassembly and queued) out
-of use at once, empties the VC queue, and queues the returns of its unstarted
-packets. Later cells for VC v are not stored. Each such packet is reported on
-``ob_free`` and dropped (FENCED) when its last cell arrives. ``fence[v]`` holds
+of use at once and empties the VC queue. Later cells for VC v are not stored.
+Each packet that completes on VC v is reported on ``ob_free``, less its cells
+that left use, and dropped (FENCED). ``fence[v]`` holds
 until the port is reinitialized, and a reinitialization in the same cycle as a
 new error wins.
 
@@ -446,21 +458,22 @@ The phases are:
 - one flipped bit in an idle link word, rewritten by the scrubber,
 - flushes of inputs 2 and 0 with several of their packets part way in, while
   the other inputs keep sending,
-- two flipped bits in a free FIFO entry: the cell leaves use and traffic goes
-  on,
+- two flipped bits in a free FIFO entry: the cell leaves use, one later
+  return is withheld, and traffic goes on,
 - reinitialization with cells queued and packets part way in,
 - two flipped bits in the link word of a queued packet's first cell: the VC is
   fenced once the egress has read that cell, the rest of that packet is
   filler, the three packets behind it are dropped, later packets for the VC
-  are dropped, and other VCs' returns carry the charge for the cells out of
-  use,
+  are dropped, and the 13 cells out of use stay in that VC's admission count
+  and in no other,
 - the same with two flipped bits in the packet info word of the first packet
   behind the front, found when the front is refilled,
 - two flipped bits in the context word of a packet part way in: the VC is
   fenced when its next cell arrives, the two queued packets and the packet
   itself are dropped, and eight cells leave use,
 - two flipped bits in the first link of a poisoned packet: the walker frees one
-  cell, and the other three leave use without a fence,
+  cell, and the other three leave use without a fence and stay in the count
+  of the packet's VC,
 - a reinitialization after each of these, which clears the fence, and a fresh
   run,
 - a reset in mid-traffic, followed by a fresh run.

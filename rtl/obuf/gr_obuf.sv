@@ -776,7 +776,7 @@ module gr_obuf #(
   vc_t  release_vc;
   logic release_report;
 
-  assign release_report = rd.valid || walk_step;
+  assign release_report = read_cell || walk_step;
   assign release_vc     = rd.valid ? rd.vc : walk_vc_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -961,7 +961,6 @@ module gr_obuf #(
   count_t [VCS-1:0] reassembly_vc_next;
   count_t [VCS-1:0] queued_vc_next;
   count_t [VCS-1:0] dropping_vc_next;
-  cells_t [VCS-1:0] read_left_after;  // cells of the started packet still counted as queued
   count_t [VCS-1:0] drop_lost;  // linked drop-queue cells lost to a packet RAM error
   count_t           fence_moved;
   count_t           lost_total;
@@ -981,7 +980,6 @@ module gr_obuf #(
           + ((splice_here && to_drop_queue) ? count_t'(splice_desc_q.info.cells) : '0)
           - count_t'(walk_step && (walk_vc_q == vc_t'(v)))
           - ((walk_error && (walk_vc_q == vc_t'(v))) ? count_t'(walk_left_q) : '0);
-      read_left_after[v] = (read_cell && rd_select[v]) ? read_left_next : read_left_q[v];
 
       // What survives an error in the drop queue's packet RAMs: the front,
       // the packet being walked and a splice in this cycle.
@@ -1037,14 +1035,18 @@ module gr_obuf #(
   // held_count[v] is the whole cell count of every packet of VC v whose first
   // cell has arrived, less every cell reported on ob_free. It equals the
   // scheduler's admission count less the packets admitted and not yet arrived.
-  // A cell taken out of use is charged to admission by withholding one later
-  // return of an unfenced VC, so the scheduler never admits into a cell that is
-  // gone. Fenced VCs are skipped because the scheduler stops counting them. The
-  // charge stays until the port is reinitialized.
+  // Cells out of use are never returned, so they stay in the admission count
+  // until the port is reinitialized. A VC's stored cells that leave use with a
+  // fence are withheld from the returns of the packets they belong to, which
+  // are reported whole when they complete. A lost free list entry belongs to no
+  // VC, so it is withheld from the next return of any unfenced VC.
   count_t   [VCS-1:0] held_count;
+  count_t   [VCS-1:0] withhold_vc_q;
   count_t             withhold_q;
   cells_t             report_count;
   cells_t             withheld;
+  cells_t             withheld_vc;
+  vc_t                report_vc;
   wide_t    [VCS-1:0] pending_q;  // cells to report on ob_free outside the release path
   logic     [VCS-1:0] pending_pick;
   wide_t    [VCS-1:0] pending_add;
@@ -1057,17 +1059,11 @@ module gr_obuf #(
     for (int v = 0; v < VCS; v++) begin
       logic splice_here;
       splice_here = splice_valid_q && (splice_vc == vc_t'(v));
-      pending_add[v] = wide_t'(drop_lost[v]);
+      pending_add[v] = '0;
       if (splice_here && splice_fenced) begin
         pending_add[v] = pending_add[v] + wide_t'(splice_total_q);
       end else if (splice_here && splice_flush_q) begin
         pending_add[v] = pending_add[v] + wide_t'(splice_total_q) - wide_t'(splice_desc_q.info.cells);
-      end
-      if (fence_new[v]) begin
-        pending_add[v] = pending_add[v] + wide_t'(queued_vc_next[v]) - wide_t'(read_left_after[v]);
-      end
-      if (walk_error && (walk_vc_q == vc_t'(v))) begin
-        pending_add[v] = pending_add[v] + wide_t'(walk_left_q);
       end
     end
   end
@@ -1092,7 +1088,8 @@ module gr_obuf #(
   end
 
   always_comb begin
-    vc_t report_vc;
+    count_t own;
+    cells_t rest;
     report_count = '0;
     report_vc    = release_report ? release_vc : pending_vc;
     if (release_report) begin
@@ -1100,26 +1097,40 @@ module gr_obuf #(
     end else if (pending_send) begin
       report_count = pending_count;
     end
-    withheld = (withhold_q < count_t'(report_count)) ? cells_t'(withhold_q) : report_count;
-    if (|(fence_q & (VCS'(1) << report_vc))) begin
-      withheld = '0;
+    own = '0;
+    for (int v = 0; v < VCS; v++) begin
+      if (report_vc == vc_t'(v)) begin
+        own = withhold_vc_q[v];
+      end
+    end
+    withheld_vc = (own < count_t'(report_count)) ? cells_t'(own) : report_count;
+    rest        = report_count - withheld_vc;
+    withheld    = withheld_vc;
+    if (!(|(fence_q & (VCS'(1) << report_vc)))) begin
+      withheld = withheld_vc + ((withhold_q < count_t'(rest)) ? cells_t'(withhold_q) : rest);
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      pending_q  <= '0;
-      ob_free_q  <= '0;
+      pending_q <= '0;
+      ob_free_q <= '0;
       held_count <= '0;
+      withhold_vc_q <= '0;
       withhold_q <= '0;
     end else if (reinit_q) begin
-      pending_q  <= '0;
-      ob_free_q  <= '0;
+      pending_q <= '0;
+      ob_free_q <= '0;
       held_count <= '0;
+      withhold_vc_q <= '0;
       withhold_q <= '0;
     end else begin
-      withhold_q <= withhold_q + withhold_add - count_t'(withheld);
+      withhold_q <= withhold_q + count_t'(free_lost) - count_t'(cells_t'(withheld - withheld_vc));
       for (int v = 0; v < VCS; v++) begin
+        withhold_vc_q[v] <= withhold_vc_q[v]
+            + (fence_new[v] ? reassembly_vc_next[v] : '0)
+            + count_t'(take && !store && arrival_select[v])
+            - ((report_vc == vc_t'(v)) ? count_t'(withheld_vc) : '0);
         pending_q[v] <= pending_q[v] + pending_add[v]
             - ((pending_send && pending_pick[v]) ? wide_t'(pending_count) : '0);
         held_count[v] <= held_count[v]
@@ -1128,7 +1139,7 @@ module gr_obuf #(
             - ((ob_free_q.valid && (ob_free_q.vc == vc_t'(v))) ? count_t'(ob_free_q.count) : '0);
       end
       ob_free_q.valid <= (report_count != withheld);
-      ob_free_q.vc    <= release_report ? release_vc : pending_vc;
+      ob_free_q.vc    <= report_vc;
       ob_free_q.count <= report_count - withheld;
     end
   end

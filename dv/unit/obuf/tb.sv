@@ -165,6 +165,7 @@ module tb;
   bit depth_checks;
   bit [VCS-1:0] fenced_model;
   int out_of_use;  // cells lost to errors, whose returns are withheld until a reinitialization
+  int charged_vc;  // VC whose admission count keeps them, -1 for any VC
   int bad_uid;  // packet whose first cell holds an uncorrectable word
   int occupancy;
   int peak_occupancy;
@@ -323,6 +324,7 @@ module tb;
     depth_checks = 1'b1;
     fenced_model = '0;
     out_of_use = 0;
+    charged_vc = -1;
     input_stopped = '0;
     read_enable = '1;
     expected.delete();
@@ -743,6 +745,12 @@ module tb;
     end
     check(unreturned() == out_of_use, $sformatf(
           "%s: %0d admitted cells not returned, %0d out of use", name, unreturned(), out_of_use));
+    if (charged_vc >= 0) begin
+      for (int v = 0; v < VCS; v++) begin
+        check(sched_count[v] == ((v == charged_vc) ? out_of_use : 0), $sformatf(
+              "%s: VC %0d keeps %0d cells in its admission count", name, v, sched_count[v]));
+      end
+    end
     check(drops_seen == drops_expected, $sformatf(
           "%s: %0d drops, model %0d", name, drops_seen, drops_expected));
     for (int c = 0; c < CAUSES; c++) begin
@@ -1098,6 +1106,7 @@ module tb;
     foreach (complete[vc][k]) begin
       out_of_use += complete[vc][k].cells;
     end
+    charged_vc = vc;
     if (source == FENCE_LINK) begin
       pid = dut.head_desc[vc].pid;
       dut.u_link_ram.u_mem.mem[pid][0] = ~dut.u_link_ram.u_mem.mem[pid][0];
@@ -1177,6 +1186,7 @@ module tb;
     open_packet(vc, MAX_CELLS, 2, -1);
     // The two cells in, the five queued, and the cell that meets the error.
     out_of_use = 2 + 3 + 2 + 1;
+    charged_vc = vc;
     dut.u_context_ram.u_mem.mem[vc][1] = ~dut.u_context_ram.u_mem.mem[vc][1];
     dut.u_context_ram.u_mem.mem[vc][5] = ~dut.u_context_ram.u_mem.mem[vc][5];
     input_stopped[0] = 1'b0;
@@ -1212,6 +1222,7 @@ module tb;
     dut.u_link_ram.u_mem.mem[first][1] = ~dut.u_link_ram.u_mem.mem[first][1];
     dut.u_link_ram.u_mem.mem[first][3] = ~dut.u_link_ram.u_mem.mem[first][3];
     out_of_use = 3;
+    charged_vc = vc;
     input_stopped[0] = 1'b0;
     send_pending();
     other_vc_traffic(vc);
