@@ -54,23 +54,27 @@ side, in the order of the table above. The two banks of all ports together
 take one update from every slice in every cycle, which is the worst case of
 every port counting every slot.
 
-Each bank is a two-stage read-modify-write pipeline:
+Each bank is a three-stage read-modify-write pipeline:
 
 - stage 0 reads the word named by the update,
-- stage 1 adds the accumulator value and writes the word back.
+- stage 1 adds the accumulator value to the low 32 bits and registers the
+  sum with its carry,
+- stage 2 adds the carry to the high 32 bits and writes the word back.
 
-The wrapper returns the word being written to a read of the same address in
-the same cycle, which covers two updates of one counter in a row. The banks
-store their words without check bits (``ECC`` = 0), because the adder sits in
-the loop from the RAM output back to its input and the decoder and encoder
-would double that path.
+A 64-bit add in one stage failed the 480 MHz clock of synthesis by 164 ps,
+and split at bit 32 it meets it with 140 ps to spare. A counter is flushed
+once per round of its slice, so a new update never reads a word whose
+write-back is still in the pipeline, which an assertion checks. A register
+read can still meet a write of its word, and the wrapper returns the word
+being written. Statistics are not among the protected memories, so the
+words carry no check bits (``ECC`` = 0).
 
 Every bank is cleared by the wrapper's initialization walk, all banks at
 once, so ``init_done`` rises 21 cycles after reset. Updates before
 ``init_done`` are dropped, and no traffic flows before it.
 
-A counter shows an event within about 25 cycles (one cycle into the
-accumulator, at most 21 to its flush, the slice register and the two bank
+A counter shows an event within 26 cycles (one cycle into the
+accumulator, at most 21 to its flush, the slice register and the three bank
 stages), well inside the 256 cycles of the specification.
 
 Register reads

@@ -118,6 +118,10 @@ module gr_stats #(
       logic                                stage1_valid_q;
       logic    [               ADDR_W-1:0] stage1_addr_q;
       logic    [gr_pkg::GR_STAT_ACC_W-1:0] stage1_value_q;
+      logic                                stage2_valid_q;
+      logic    [               ADDR_W-1:0] stage2_addr_q;
+      logic    [                     32:0] stage2_low_q;
+      logic    [                     31:0] stage2_high_q;
       count_t                              sum;
       /* verilator lint_off UNUSEDSIGNAL */
       logic    [                      1:0] rd_err;
@@ -144,10 +148,30 @@ module gr_stats #(
         end
       end
 
-      assign sum = bank_rdata[p][s] + count_t'(stage1_value_q);
+      // The add is split at bit 32 over two stages, so no 64-bit carry chain
+      // sits between the RAM output and its input. A counter is flushed once
+      // per round, so no update meets its own write-back.
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          stage2_valid_q <= 1'b0;
+          stage2_addr_q  <= '0;
+        end else begin
+          stage2_valid_q <= stage1_valid_q;
+          stage2_addr_q  <= stage1_addr_q;
+        end
+      end
 
-      // The sum is in the loop from RAM output to RAM input, so the word has
-      // no check bits to decode and encode on that path.
+      always_ff @(posedge clk) begin
+        if (stage1_valid_q) begin
+          stage2_low_q  <= {1'b0, bank_rdata[p][s][31:0]} + 33'(stage1_value_q);
+          stage2_high_q <= bank_rdata[p][s][63:32];
+        end
+      end
+
+      assign sum = {stage2_high_q + 32'(stage2_low_q[32]), stage2_low_q[31:0]};
+
+      // Statistics are not among the protected memories, so the words carry
+      // no check bits.
       gr_ram_1r1w #(
           .DEPTH(DEPTH),
           .WIDTH(COUNT_W),
@@ -156,8 +180,8 @@ module gr_stats #(
       ) u_count_ram (
           .clk           (clk),
           .rst_n         (rst_n),
-          .wr_en         (stage1_valid_q),
-          .wr_addr       (stage1_addr_q),
+          .wr_en         (stage2_valid_q),
+          .wr_addr       (stage2_addr_q),
           .wr_data       (sum),
           .rd_en         (rd_en),
           .rd_addr       (rd_addr),
@@ -330,6 +354,19 @@ module gr_stats #(
   a_rsp_once :
   assert property (@(posedge clk) disable iff (!rst_n) reg_rsp.valid |=> !reg_rsp.valid)
   else $error("gr_stats: response longer than one cycle");
+
+  for (genvar p = 0; p < P; p++) begin : g_port_check
+    for (genvar s = 0; s < SIDES; s++) begin : g_side_check
+      a_no_update_hazard :
+      assert property (@(posedge clk) disable iff (!rst_n)
+        g_port[p].g_side[s].upd.valid |->
+          !(g_port[p].g_side[s].stage1_valid_q
+            && (g_port[p].g_side[s].stage1_addr_q == g_port[p].g_side[s].rd_addr))
+          && !(g_port[p].g_side[s].stage2_valid_q
+            && (g_port[p].g_side[s].stage2_addr_q == g_port[p].g_side[s].rd_addr)))
+      else $error("gr_stats: counter updated again before its write-back");
+    end
+  end
 
   a_fl_cmd_once :
   assert property (@(posedge clk) disable iff (!rst_n) fl_cmd.valid |=> !fl_cmd.valid)
