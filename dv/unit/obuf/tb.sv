@@ -1103,7 +1103,7 @@ module tb;
     // Break the link word of the head packet's first cell, or the packet RAM
     // word of the first packet behind the front.
     out_of_use = -1;
-    foreach (complete[vc][k]) begin
+    for (int k = 0; k < complete[vc].size(); k++) begin
       out_of_use += complete[vc][k].cells;
     end
     charged_vc = vc;
