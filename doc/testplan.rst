@@ -276,6 +276,13 @@ Tests
        never delivered, later ones are FENCED, other VOQs deliver, and a
        disable clears the fence. A fenced output VC drops its later
        packets as FENCED while other VCs deliver.
+   * - ``route_rules``
+     - Hop phase 3 in every class, and group entries whose primary, whose
+       alternate, or both name a disabled port, from endpoint inputs in
+       every class.
+     - Phase 3 dropped as PHASE. An adaptive or UGAL packet takes the
+       enabled candidate and is dropped (DISABLED) only when every
+       candidate is disabled.
    * - ``races``
      - A write and a read of one address presented in the same cycle: in
        the first cycle after each of four resets (a table entry, a

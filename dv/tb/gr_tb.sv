@@ -1101,6 +1101,40 @@ module gr_tb #(
     gr_tb_log::check(irq === 1'b0, "irq high with IRQ_STATUS clear");
   endtask
 
+  // Hop phase 3, and adaptive and UGAL choices that must avoid a disabled port
+  task automatic test_route_rules();
+    int off_port;
+    fields_t f;
+    gr_tb_packet p;
+    bring_up(0, 0);
+    off_port = P - 2;
+    write_port(off_port, 1'b0, PORT_ENDPOINT);
+    link_want[off_port] = 0;
+    axil_write(REG_GROUP_TABLE + 4 * (OWN_GROUP + 8), {16'h8000, 8'd1, 8'(off_port)});
+    axil_write(REG_GROUP_TABLE + 4 * (OWN_GROUP + 9), {16'h8000, 8'(off_port), 8'd2});
+    axil_write(REG_GROUP_TABLE + 4 * (OWN_GROUP + 10), {16'h8000, 8'(off_port), 8'(off_port)});
+    swap_tables();
+    wait_cycles(50);
+    for (int source = 0; source < 4; source++) begin
+      for (int cls = 0; cls < 4; cls++) begin
+        int vc;
+        vc = cls * VCS_PER_CLASS + source % VCS_PER_CLASS;
+        f = to_port(1, vc, 64);
+        f.phase = 2'd3;
+        p = make_packet(source, vc, f, 64);
+        p.fault = "phase 3";
+        send(p);
+        for (int g = 8; g <= 10; g++) begin
+          f = to_port(1, vc, 128);
+          f.group = 8'(OWN_GROUP + g);
+          send(make_packet(source, vc, f, 128));
+        end
+      end
+    end
+    drain(20000);
+    check_counters(1);
+  endtask
+
   // Uniform or hotspot traffic; hotspot sends the given share to port 0
   task automatic random_traffic(input int packets_per_port, input int hotspot_percent);
     for (int i = 0; i < packets_per_port; i++) begin
@@ -2785,6 +2819,7 @@ module gr_tb #(
       "disable": test_disable();
       "ecc": test_ecc();
       "races": test_races();
+      "route_rules": test_route_rules();
       default: gr_tb_log::fail($sformatf("unknown test %s", test_name));
     endcase
     finish_run();

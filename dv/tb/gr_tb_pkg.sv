@@ -411,6 +411,8 @@ package gr_tb_pkg;
       logic [31:0] entry;
       logic [31:0] profile;
       int candidates[$];
+      int first_outcome;
+      bit any_enabled;
       bank = versions[version];
       head = p.header();
       dst_group = head[8*0+:8];
@@ -440,6 +442,11 @@ package gr_tb_pkg;
         add_outcome(CAUSE_MISS, -1, version, '0);
         return;
       end
+      if (phase == 3) begin
+        add_outcome(CAUSE_PHASE, -1, version, '0);
+        return;
+      end
+      first_outcome = outcomes.size();
       candidates.push_back(int'(entry[7:0]));
       if (use_group && profile[1:0] != 2'd0 && !profile[2] && entry[15:8] != entry[7:0] &&
           int'(entry[15:8]) < ports)
@@ -453,6 +460,7 @@ package gr_tb_pkg;
         bit seen[256];
         count = int'(bank.ugal_count[8:0]);
         if (count == 0) count = 1;
+        if (count > 256) count = 256;
         foreach (seen[g]) seen[g] = 0;
         for (int i = 0; i < count; i++) begin
           int group;
@@ -465,6 +473,14 @@ package gr_tb_pkg;
           if (int'(via[7:0]) >= ports) add_outcome(CAUSE_MISS, -1, version, '0);
           else add_port(p, head, version, int'(via[7:0]), 1, group, 1);
         end
+      end
+
+      // a disabled candidate is never chosen while another one is enabled
+      any_enabled = 0;
+      for (int i = first_outcome; i < outcomes.size(); i++) if (outcomes[i].cause != CAUSE_DISABLED) any_enabled = 1;
+      if (any_enabled) begin
+        for (int i = outcomes.size() - 1; i >= first_outcome; i--)
+          if (outcomes[i].cause == CAUSE_DISABLED) outcomes.delete(i);
       end
     endfunction
 
