@@ -112,6 +112,12 @@ the largest packet. With a smaller quantum a slot can pass with only the
 refill. The registered flags ``deficit_ok_q`` and ``refill_ok_q`` are all the
 decision reads of the deficits.
 
+The deficits change only in the second cycle of a slot. In the first cycle we
+register the refilled deficit and both the deficit and the refilled deficit
+plus one quantum, so the second cycle only subtracts the packet's length and
+compares. The quanta are registered from ``profile`` (0 becomes 1), and the
+deficit is 19 bits wide so that a deficit plus two quanta fits.
+
 Strict classes leave their deficits untouched. A swap changes the quanta from
 the next refill, and the deficits carry over.
 
@@ -123,7 +129,9 @@ The bucket ``bucket_q`` is a signed count in units of 1/256 byte. It gains
 is capped at 4,096 bytes (and starts there after reset), and loses the
 packet's length plus 20 bytes at a start. A packet may start only while the
 bucket's sign bit is clear. The bucket keeps filling while the port is idle,
-disabled or the link is down.
+disabled or the link is down. The fill and the level above which a fill
+would pass the cap are registered from ``cfg.port_pace``, so the cap compare
+runs beside the add.
 
 Reads and the decision pipeline
 -------------------------------
@@ -193,16 +201,18 @@ Credit release downstream
 Each VC has an idle counter that counts cycles with ``head[v].valid`` low and
 saturates. A VC is ready to release when ``cfg.release_idle`` is not zero, its
 idle count has reached ``cfg.release_idle`` and it holds more than
-``cfg.release_keep`` credits. In the second cycle of each slot, while
-``link_up`` is high, the lowest ready VC gives back the smaller of its excess
-and 16. The record is registered and the counter is lowered on the same
+``cfg.release_keep`` credits (both settings registered in the unit). In the
+first cycle of each slot, while ``link_up`` is high, the lowest ready VC is
+picked with the smaller of its excess and 16. In the second cycle the release
+goes out if ``link_up`` is still high and the VC's head was still empty in the
+first cycle. The record is registered and the counter is lowered on the same
 edge, so a credit return in that cycle adds on top.
 
-Releases use only the second cycle of a slot because a VC that was idle
-through the first cycle cannot have been picked in it. A release and a start
-on one VC never meet. A record whose cycle on ``tx_rls`` finds ``link_up``
-low is suppressed at the port, since the partner voids its counts then
-anyway.
+A VC whose head was empty in the first cycle of a slot cannot have been
+picked for a start, so a release and a take never meet. Between the pick and
+the release only returns can change its count, so the picked count is still
+covered. A record whose cycle on ``tx_rls`` finds ``link_up`` low is
+suppressed at the port, since the partner voids its counts then anyway.
 
 Statistics and drop records
 ---------------------------
@@ -287,7 +297,7 @@ Invariants and assertions
    * - ``a_crd_fields``, ``a_release_fields``
      - credit returns and releases name a VC of this build and 1 to 16
    * - ``a_release_idle``
-     - a release comes from an idle VC that was not picked in the slot
+     - a release is covered by the VC's credits and never meets a take
    * - ``a_start_paced``, ``a_start_enabled``
      - no start with a negative bucket or on a disabled port
    * - ``a_head_size``
@@ -353,15 +363,19 @@ It runs these phases on one seed:
      - Failed
    * - LAYOUT
      - simulator
-     - 4,047,962
+     - 4,044,024
      - 0
    * - LAYOUT
      - Verilator
-     - 4,051,371
+     - 4,045,830
      - 0
    * - FULL
      - simulator
-     - 6,140,417
+     - 6,140,322
+     - 0
+   * - FORMAL (two classes of one VC, quanta 8:4)
+     - simulator
+     - 2,719,316
      - 0
 
 .. list-table::
@@ -397,7 +411,13 @@ the arbiters to the credit counters and missed the 480 MHz clock by about
 65 ps at the slow corner. The counters are now updated a cycle after the
 pick and eligibility reads registered cover bits, so the first cycle of a slot
 holds only the cover mux, the class and VC arbiters and the room check. The
-new unit has not yet been timed by synthesis.
+settings that feed counter updates (release idle and keep, pacing fill,
+quanta) are registered in the unit, the release is picked a cycle before it
+goes out, and the deficit sums are prepared in the first cycle of the slot.
+
+A synthesis run of ``out_slice`` (full build, slow corner, 480 MHz, the
+synthesis flow of ``syn/``) on these sources left no failing endpoint in the
+egress. The failing paths of that run are all in the output buffer.
 
 Decisions on the contract
 -------------------------

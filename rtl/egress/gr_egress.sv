@@ -64,7 +64,7 @@ module gr_egress #(
   localparam int unsigned OUT_COUNT_W = $clog2(OUT_DEPTH + 1);
   localparam int unsigned OPEN_SLOTS = 4;  // packets between start and last beat
   localparam int unsigned OPEN_W = $clog2(OPEN_SLOTS);
-  localparam int unsigned DEFICIT_W = GR_EGRESS_QUANTUM_W + 2;  // signed bytes
+  localparam int unsigned DEFICIT_W = GR_EGRESS_QUANTUM_W + 3;  // signed bytes, two quanta
   localparam int unsigned BUCKET_W = 22;  // signed, 1/256 byte
   localparam int unsigned BUCKET_CAP = 4096 * 256;
   localparam int unsigned FILL_100G = 6667;
@@ -117,20 +117,25 @@ module gr_egress #(
   end
 
   // PORT SETTINGS
-  logic     [1:0] port_type_q;
-  logic           enabled_q;
-  gr_pace_e       pace_q;
-  logic           global_port;
+  // The settings are registered here because they feed the counter updates, which would
+  // otherwise start at the unit's ports.
+  logic [               1:0] port_type_q;
+  logic                      enabled_q;
+  logic [     GR_IDLE_W-1:0] release_idle_q;
+  logic [GR_CRD_COUNT_W-1:0] release_keep_q;
+  logic                      global_port;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      port_type_q <= 2'(GR_PORT_ENDPOINT);
-      enabled_q   <= 1'b0;
-      pace_q      <= GR_PACE_100G;
+      port_type_q    <= 2'(GR_PORT_ENDPOINT);
+      enabled_q      <= 1'b0;
+      release_idle_q <= '0;
+      release_keep_q <= '0;
     end else begin
-      port_type_q <= cfg.port_type[port_index];
-      enabled_q   <= cfg.port_en[port_index];
-      pace_q      <= cfg.port_pace[port_index];
+      port_type_q    <= cfg.port_type[port_index];
+      enabled_q      <= cfg.port_en[port_index];
+      release_idle_q <= cfg.release_idle;
+      release_keep_q <= cfg.release_keep;
     end
   end
 
@@ -301,7 +306,7 @@ module gr_egress #(
 
   logic                       start_q;
   logic                       next_read_q;
-  logic                       refill_q;
+  logic   [      CLASSES-1:0] refill_mask_q;
   logic                       pick_drr_q;
   logic   [CLASS_INDEX_W-1:0] pick_class_q;
   logic   [   VC_INDEX_W-1:0] pick_vc_q;
@@ -313,7 +318,7 @@ module gr_egress #(
     if (!rst_n) begin
       start_q         <= 1'b0;
       next_read_q     <= 1'b0;
-      refill_q        <= 1'b0;
+      refill_mask_q   <= '0;
       pick_drr_q      <= 1'b0;
       pick_class_q    <= '0;
       pick_vc_q       <= '0;
@@ -323,10 +328,10 @@ module gr_egress #(
       vc_pointer_q    <= '0;
       rd_q            <= '0;
     end else begin
-      start_q     <= start;
-      next_read_q <= next_read;
-      refill_q    <= refill;
-      rd_q        <= '0;
+      start_q       <= start;
+      next_read_q   <= next_read;
+      refill_mask_q <= refill ? ~cfg.class_strict : '0;
+      rd_q          <= '0;
       if (start) begin
         pick_drr_q               <= pick_drr;
         pick_class_q             <= pick_class;
@@ -404,14 +409,19 @@ module gr_egress #(
   end
 
   // CREDIT RELEASE
-  // Releases go out in the second cycle of a slot only. A VC that has been idle through
-  // the first cycle cannot have been picked in it, so a release never meets a start.
+  // The VC and count are picked in the first cycle of a slot and the release goes out in
+  // the second, if the VC's head was still empty in the first cycle. Such a VC cannot have
+  // been picked for a start, so a release never meets a take. Only returns can change its
+  // count in between, so the picked count is still covered.
   logic [           VCS-1:0][GR_IDLE_W-1:0] idle_q;
   logic [           VCS-1:0]                release_ready;
   logic                                     release_go;
   logic [    VC_INDEX_W-1:0]                release_vc;
   logic [GR_CRD_COUNT_W-1:0]                release_count;
   logic [      CREDIT_W-1:0]                release_excess;
+  logic                                     release_pick_q;
+  logic [    VC_INDEX_W-1:0]                release_vc_q;
+  logic [GR_CRD_COUNT_W-1:0]                release_count_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -428,8 +438,8 @@ module gr_egress #(
   end
 
   for (genvar vc = 0; vc < VCS; vc++) begin : g_release_ready
-    assign release_ready[vc] = (cfg.release_idle != '0) && (idle_q[vc] >= cfg.release_idle) &&
-        (credit_q[vc] > CREDIT_W'(cfg.release_keep));
+    assign release_ready[vc] = (release_idle_q != '0) && (idle_q[vc] >= release_idle_q) &&
+        (credit_q[vc] > CREDIT_W'(release_keep_q));
   end
 
   always_comb begin
@@ -439,12 +449,24 @@ module gr_egress #(
         release_vc = VC_INDEX_W'(vc);
       end
     end
-    release_excess = credit_q[release_vc] - CREDIT_W'(cfg.release_keep);
+    release_excess = credit_q[release_vc] - CREDIT_W'(release_keep_q);
     release_count  = (release_excess > CREDIT_W'(GR_CRD_MAX)) ? GR_CRD_COUNT_W'(GR_CRD_MAX) :
         GR_CRD_COUNT_W'(release_excess);
   end
 
-  assign release_go = slot_phase_q && link_up && (|release_ready);
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      release_pick_q  <= 1'b0;
+      release_vc_q    <= '0;
+      release_count_q <= '0;
+    end else begin
+      release_pick_q  <= !slot_phase_q && link_up && (|release_ready);
+      release_vc_q    <= release_vc;
+      release_count_q <= release_count;
+    end
+  end
+
+  assign release_go = slot_phase_q && link_up && release_pick_q && (idle_q[release_vc_q] != '0);
 
   // The record is dropped at the port if link_up has fallen since it was decided, because
   // the partner voids the counts on the same edge.
@@ -455,8 +477,8 @@ module gr_egress #(
       rls_q <= '0;
     end else begin
       rls_q.valid <= release_go;
-      rls_q.vc    <= release_go ? GR_VC_W'(release_vc) : '0;
-      rls_q.count <= release_go ? release_count : '0;
+      rls_q.vc    <= release_go ? GR_VC_W'(release_vc_q) : '0;
+      rls_q.count <= release_go ? release_count_q : '0;
     end
   end
 
@@ -476,7 +498,8 @@ module gr_egress #(
         logic [CREDIT_W-1:0] next;
         grant = (tx_crd.valid && (tx_crd.vc == GR_VC_W'(vc))) ? CREDIT_W'(tx_crd.count) : '0;
         take = (start_q && (pick_vc_q == VC_INDEX_W'(vc))) ? CREDIT_W'(start_cells) : '0;
-        give_back = (release_go && (release_vc == VC_INDEX_W'(vc))) ? CREDIT_W'(release_count) : '0;
+        give_back = (release_go && (release_vc_q == VC_INDEX_W'(vc))) ?
+            CREDIT_W'(release_count_q) : '0;
         if (!link_up) begin
           next = '0;
         end else begin
@@ -497,10 +520,42 @@ module gr_egress #(
   // a class that cannot send does not bank rounds.
   deficit_t [CLASSES-1:0] deficit_q;
   deficit_t [CLASSES-1:0] quantum;
+  deficit_t [CLASSES-1:0] double_quantum;
 
-  for (genvar cls = 0; cls < CLASSES; cls++) begin : g_quantum
-    assign quantum[cls] = (profile.egress_quantum[cls] == '0) ? deficit_t'(1) :
-        deficit_t'({1'b0, profile.egress_quantum[cls]});
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      quantum        <= '0;
+      double_quantum <= '0;
+    end else begin
+      for (int cls = 0; cls < CLASSES; cls++) begin
+        quantum[cls] <= (profile.egress_quantum[cls] == '0) ? deficit_t'(1) :
+            deficit_t'({1'b0, profile.egress_quantum[cls]});
+        double_quantum[cls] <= (profile.egress_quantum[cls] == '0) ? deficit_t'(2) :
+            deficit_t'({1'b0, profile.egress_quantum[cls], 1'b0});
+      end
+    end
+  end
+
+  // The refilled deficit and both deficits plus a quantum are registered in the first
+  // cycle of a slot, while the deficits hold still, so the second cycle only subtracts the
+  // packet and compares.
+  deficit_t [CLASSES-1:0] topped_q;
+  deficit_t [CLASSES-1:0] topped_plus_q;
+  deficit_t [CLASSES-1:0] deficit_plus_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      topped_q       <= '0;
+      topped_plus_q  <= '0;
+      deficit_plus_q <= '0;
+    end else begin
+      for (int cls = 0; cls < CLASSES; cls++) begin
+        topped_q[cls] <= (deficit_q[cls] > 0) ? quantum[cls] : deficit_q[cls] + quantum[cls];
+        topped_plus_q[cls] <= (deficit_q[cls] > 0) ? double_quantum[cls] :
+            deficit_q[cls] + double_quantum[cls];
+        deficit_plus_q[cls] <= deficit_q[cls] + quantum[cls];
+      end
+    end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -508,50 +563,60 @@ module gr_egress #(
       deficit_q    <= '0;
       deficit_ok_q <= '1;
       refill_ok_q  <= '1;
-    end else begin
+    end else if (slot_phase_q) begin
       for (int cls = 0; cls < CLASSES; cls++) begin
-        deficit_t topped;
-        deficit_t next;
-        topped = deficit_q[cls] + quantum[cls];
-        if (topped > quantum[cls]) begin
-          topped = quantum[cls];
-        end
-        next = (refill_q && !cfg.class_strict[cls]) ? topped : deficit_q[cls];
-        if (start_q && pick_drr_q && (pick_class_q == CLASS_INDEX_W'(cls))) begin
-          next = next - deficit_t'({1'b0, start_bytes});
-        end
-        deficit_q[cls]    <= next;
-        deficit_ok_q[cls] <= (next >= 0);
-        refill_ok_q[cls]  <= ((next + quantum[cls]) >= 0);
+        deficit_t base;
+        deficit_t base_plus;
+        deficit_t charge;
+        base = refill_mask_q[cls] ? topped_q[cls] : deficit_q[cls];
+        base_plus = refill_mask_q[cls] ? topped_plus_q[cls] : deficit_plus_q[cls];
+        charge    = (start_q && pick_drr_q && (pick_class_q == CLASS_INDEX_W'(cls))) ?
+            deficit_t'({1'b0, start_bytes}) : '0;
+        deficit_q[cls]    <= base - charge;
+        deficit_ok_q[cls] <= (base >= charge);
+        refill_ok_q[cls]  <= (base_plus >= charge);
       end
     end
   end
 
   // PACING
+  // The fill and the level above which a fill would pass the cap are registered, so the
+  // cap compare runs beside the add.
   bucket_t bucket_q;
-  bucket_t fill;
+  bucket_t fill_q;
+  bucket_t fill_limit_q;
   bucket_t charge;
 
-  always_comb begin
-    case (pace_q)
-      GR_PACE_100G: fill = bucket_t'(FILL_100G);
-      GR_PACE_50G:  fill = bucket_t'(FILL_50G);
-      default:      fill = bucket_t'(FILL_25G);
-    endcase
-    charge = start_q ? bucket_t'({{1'b0, start_bytes} + (GR_LEN_W + 1)'(GR_LINE_OVERHEAD), 8'd0}) :
-        '0;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fill_q       <= bucket_t'(FILL_100G);
+      fill_limit_q <= bucket_t'(BUCKET_CAP - FILL_100G);
+    end else begin
+      case (cfg.port_pace[port_index])
+        GR_PACE_100G: begin
+          fill_q       <= bucket_t'(FILL_100G);
+          fill_limit_q <= bucket_t'(BUCKET_CAP - FILL_100G);
+        end
+        GR_PACE_50G: begin
+          fill_q       <= bucket_t'(FILL_50G);
+          fill_limit_q <= bucket_t'(BUCKET_CAP - FILL_50G);
+        end
+        default: begin
+          fill_q       <= bucket_t'(FILL_25G);
+          fill_limit_q <= bucket_t'(BUCKET_CAP - FILL_25G);
+        end
+      endcase
+    end
   end
+
+  assign charge = start_q ?
+      bucket_t'({{1'b0, start_bytes} + (GR_LEN_W + 1)'(GR_LINE_OVERHEAD), 8'd0}) : '0;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       bucket_q <= bucket_t'(BUCKET_CAP);
     end else begin
-      bucket_t topped;
-      topped = bucket_q + fill;
-      if (topped > bucket_t'(BUCKET_CAP)) begin
-        topped = bucket_t'(BUCKET_CAP);
-      end
-      bucket_q <= topped - charge;
+      bucket_q <= ((bucket_q > fill_limit_q) ? bucket_t'(BUCKET_CAP) : bucket_q + fill_q) - charge;
     end
   end
 
@@ -891,7 +956,8 @@ module gr_egress #(
 
   a_release_idle :
   assert property (@(posedge clk) disable iff (!rst_n)
-    release_go |-> (idle_q[release_vc] != '0) && !(start_q && (pick_vc_q == release_vc)))
+    release_go |-> (credit_q[release_vc_q] >= CREDIT_W'(release_count_q)) &&
+        !(start_q && (pick_vc_q == release_vc_q)))
   else $error("gr_egress: credits released from a VC with a packet waiting");
 
   a_head_size :

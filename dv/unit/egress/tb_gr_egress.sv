@@ -181,6 +181,11 @@ module tb_gr_egress;
   longint                       bucket;
   longint                       bucket_last;
   int                           pace_prev;
+  int                           release_idle_reg;
+  bit                           release_picked;
+  int                           release_pick_vc;
+  int                           release_pick_count;
+  int                           release_keep_reg;
   int                           idle_count          [        VCS];
   bit                           expect_rls_valid;
   int                           expect_rls_vc;
@@ -496,6 +501,9 @@ module tb_gr_egress;
     bucket             = BUCKET_CAP;
     bucket_last        = BUCKET_CAP;
     pace_prev          = 0;
+    release_idle_reg   = 0;
+    release_picked     = 1'b0;
+    release_keep_reg   = 0;
     model_phase        = 1'b0;
     enabled_prev       = 1'b0;
     enabled_reg        = 1'b0;
@@ -550,21 +558,30 @@ module tb_gr_egress;
         end
       end
 
-      // Next release, from this cycle's state
+      // Next release: picked from the first cycle of a slot, sent after the second if the
+      // link is up and the VC's head was still empty in the first
       expect_rls_valid = 1'b0;
-      if (model_phase == 1 && link_up && cfg.release_idle != 0) begin
-        for (int vc = VCS - 1; vc >= 0; vc--) begin
-          if (idle_count[vc] >= int'(cfg.release_idle) &&
-              model_credit[vc] > int'(cfg.release_keep)) begin
-            expect_rls_valid = 1'b1;
-            expect_rls_vc    = vc;
-            expect_rls_count = model_credit[vc] - int'(cfg.release_keep);
-            if (expect_rls_count > 16) begin
-              expect_rls_count = 16;
+      if (model_phase == 0) begin
+        release_picked = 1'b0;
+        if (link_up && release_idle_reg != 0) begin
+          for (int vc = VCS - 1; vc >= 0; vc--) begin
+            if (idle_count[vc] >= release_idle_reg && model_credit[vc] > release_keep_reg) begin
+              release_picked = 1'b1;
+              release_pick_vc = vc;
+              release_pick_count = model_credit[vc] - release_keep_reg;
+              if (release_pick_count > 16) begin
+                release_pick_count = 16;
+              end
             end
           end
         end
+      end else if (release_picked && link_up && idle_count[release_pick_vc] != 0) begin
+        expect_rls_valid = 1'b1;
+        expect_rls_vc    = release_pick_vc;
+        expect_rls_count = release_pick_count;
       end
+      release_idle_reg = int'(cfg.release_idle);
+      release_keep_reg = int'(cfg.release_keep);
       for (int vc = 0; vc < VCS; vc++) begin
         idle_count[vc] = head[vc].valid ? 0 : ((idle_count[vc] < 65535) ? idle_count[vc] + 1 : 65535);
       end
@@ -1099,8 +1116,14 @@ module tb_gr_egress;
     begin
       longint total;
       real    share;
-      int     weight[4];
+      real    expected;
+      int     weight     [4];
+      int     weight_sum;
       weight = '{8, 4, 2, 1};
+      weight_sum = 0;
+      for (int cls = 0; cls < CFG.classes; cls++) begin
+        weight_sum += weight[cls%4];
+      end
       cfg.class_strict = '0;
       ready_percent    = 100;
       credit_percent   = 100;
@@ -1113,7 +1136,7 @@ module tb_gr_egress;
         class_bytes[cls] = 0;
       end
       total = 0;
-      while (total < 100 * 15 * MAX_BYTES) begin
+      while (total < 100 * weight_sum * MAX_BYTES) begin
         wait_cycles(100);
         total = 0;
         for (int cls = 0; cls < CFG.classes; cls++) begin
@@ -1122,9 +1145,10 @@ module tb_gr_egress;
       end
       for (int cls = 0; cls < CFG.classes; cls++) begin
         share = real'(class_bytes[cls]) / real'(total);
-        $display("class %0d: share %0.4f, expected %0.4f", cls, share, weight[cls] / 15.0);
-        check(share > 0.97 * weight[cls] / 15.0 && share < 1.03 * weight[cls] / 15.0, $sformatf(
-              "class %0d share %0.4f outside 3 %% of %0d/15", cls, share, weight[cls]));
+        expected = real'(weight[cls%4]) / real'(weight_sum);
+        $display("class %0d: share %0.4f, expected %0.4f", cls, share, expected);
+        check(share > 0.97 * expected && share < 1.03 * expected, $sformatf(
+              "class %0d share %0.4f outside 3 %% of %0.4f", cls, share, expected));
       end
       drain_saturation();
     end
@@ -1240,7 +1264,7 @@ module tb_gr_egress;
       longint count_before;
       int     vc;
       credit_percent = 0;
-      vc             = CFG.vcs_per_class + 1;
+      vc             = 2 * CFG.vcs_per_class - 1;
       wait_cycles(20);
       @(negedge clk);
       link_up = 1'b0;
