@@ -47,8 +47,8 @@ chosen by a define and the test by plusargs.
        a partner VC before it releases credits above its reserve (512, 0
        turns release off)
    * - Memory error injection
-     - the define ``GR_TB_INJECT`` and ``+part=cells`` or
-       ``+part=pointers`` (``ecc``)
+     - the define ``GR_TB_INJECT`` and ``+part=cells``, ``+part=pointers``
+       or ``+part=free`` (``ecc``)
    * - Delivery trace
      - ``+trace``
 
@@ -269,13 +269,16 @@ Tests
        ``pointers``: one bit in an input and an output link word, two bits
        in the input link word of cell 8 of a 16-cell packet, then two bits
        in the output link word of the second of five packets queued on a
-       VC. Scrubbing is off.
+       VC. ``free``: one and two bits in a free-list entry of input 0 and of
+       output 5, found after a first burst wrote the list, then three times
+       the buffer in largest packets. Scrubbing is off.
      - Single errors delivered intact, double errors counted as POISON.
        ``ECC_COUNT`` of the right kind is 1, ``IRQ_STATUS`` bits 16 to 18.
        A fenced input VOQ shows in ``PORT_STATUS``, the packets behind are
        never delivered, later ones are FENCED, other VOQs deliver, and a
        disable clears the fence. A fenced output VC drops its later
-       packets as FENCED while other VCs deliver.
+       packets as FENCED while other VCs deliver. A free-list error is
+       counted as a pointer error, fences nothing and loses no packet.
    * - ``route_rules``
      - Hop phase 3 in every class, and group entries whose primary, whose
        alternate, or both name a disabled port, from endpoint inputs in
@@ -475,4 +478,6 @@ Limits
   a write to ``ECC_COUNT``, cannot be placed in one cycle from the ports and
   are not tested.
 - ``ecc`` turns scrubbing off, so that each error is found by the traffic
-  read, whose queue is known. Errors in free-list entries are not injected.
+  read, whose queue is known. A free-list entry can only be found once the
+  list has written it, and the test cannot see whether the core read it
+  again, so a missing count there may also mean an entry never reused.

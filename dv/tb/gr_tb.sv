@@ -20,6 +20,7 @@ module gr_tb #(
   localparam int MAX_BYTES = CFG.max_pkt_cells * BEAT_BYTES * CELL_BEATS;
   localparam int ADDR_W = 16;
   localparam int IBUF_CELLS = (P == 8 && DATA_W == 128) ? 256 : 1024;
+  localparam int OBUF_CELLS = (P == 8 && DATA_W == 128) ? 256 : 512;
 
   localparam int WATCHDOG_CYCLES = 20000;
   localparam int RESET_MIN_CYCLES = 4;
@@ -2440,6 +2441,8 @@ module gr_tb #(
   localparam int MEM_IN_LINK = 1;
   localparam int MEM_OUT_CELL = 2;
   localparam int MEM_OUT_LINK = 3;
+  localparam int MEM_IN_FREE = 4;
+  localparam int MEM_OUT_FREE = 5;
 
   int inject_request;
   int inject_done[P];
@@ -2449,13 +2452,14 @@ module gr_tb #(
   int inject_address;
   int inject_bits[2];
   logic [127:0] inject_pattern;
+  logic [127:0] inject_mask;
   int found_address;
   int found_count;
 
 `define GR_TB_SERVE(MEM) \
   if (inject_search) begin \
     for (int a = 0; a < $size(MEM); a++) begin \
-      if (MEM[a][127:0] === inject_pattern) begin \
+      if ((128'(MEM[a]) & inject_mask) === inject_pattern) begin \
         found_count++; \
         found_address = a; \
       end \
@@ -2474,7 +2478,9 @@ module gr_tb #(
           MEM_IN_CELL: `GR_TB_SERVE(dut.g_in[p].u_in_slice.u_ibuf.u_cell_ram.u_mem.mem)
           MEM_IN_LINK: `GR_TB_SERVE(dut.g_in[p].u_in_slice.u_ibuf.u_link_ram.u_mem.mem)
           MEM_OUT_CELL: `GR_TB_SERVE(dut.g_out[p].u_out_slice.u_obuf.u_cell_ram.u_mem.mem)
-          default: `GR_TB_SERVE(dut.g_out[p].u_out_slice.u_obuf.u_link_ram.u_mem.mem)
+          MEM_OUT_LINK: `GR_TB_SERVE(dut.g_out[p].u_out_slice.u_obuf.u_link_ram.u_mem.mem)
+          MEM_IN_FREE: `GR_TB_SERVE(dut.g_in[p].u_in_slice.u_ibuf.u_free.u_list_ram.u_mem.mem)
+          default: `GR_TB_SERVE(dut.g_out[p].u_out_slice.u_obuf.u_free.u_fifo_ram.u_mem.mem)
         endcase
       end
     end
@@ -2492,6 +2498,7 @@ module gr_tb #(
     base = cell_index * BEAT_BYTES * CELL_BEATS;
     inject_pattern = '0;
     for (int i = 0; i < 16; i++) inject_pattern[8*i+:8] = packet.bytes[base+i];
+    inject_mask = '1;
     inject_search = 1;
     inject_kind = kind;
     inject_port = port;
@@ -2501,6 +2508,24 @@ module gr_tb #(
     gr_tb_log::check(found_count == 1, $sformatf("cell %0d of %s found %0d times in memory %0d of port %0d", cell_index,
                                                  packet.describe(), found_count, kind, port));
     address = (found_count == 1) ? found_address : -1;
+  endtask
+
+  // The first free-list entry whose buffer address no other entry holds. Address 0 is skipped, because words
+  // the list has never written read 0 after initialization.
+  task automatic find_free(input int kind, input int port, input int cells, output int address);
+    address = -1;
+    for (int value = 1; value < cells && address < 0; value++) begin
+      inject_pattern = 128'(value);
+      inject_mask = 128'(cells - 1);
+      inject_search = 1;
+      inject_kind = kind;
+      inject_port = port;
+      found_count = 0;
+      found_address = -1;
+      serve_inject();
+      if (found_count == 1) address = found_address;
+    end
+    gr_tb_log::check(address >= 0, $sformatf("no free-list entry of memory %0d of port %0d found", kind, port));
   endtask
 
   task automatic flip_bits(input int kind, input int port, input int address, input int first_bit,
@@ -2549,7 +2574,7 @@ module gr_tb #(
 
   task automatic ecc_setup(input int out_port, input int vc);
     set_receivers(0, 8, 16, 32, 32);
-    receivers[out_port].initial_grant[vc] = 0;
+    if (vc >= 0) receivers[out_port].initial_grant[vc] = 0;
     bring_up(0, 0);
     foreach (receivers[p]) receivers[p].err_allowed = 1;
     // Scrubbing is off so that the traffic read, whose queue is known, finds each error.
@@ -2723,11 +2748,46 @@ module gr_tb #(
     check_counters(0);
   endtask
 
+  // Free-list entries of input 0 and output 5, written by a first burst, then enough traffic to use every cell
+  task automatic ecc_free();
+    int address;
+    int unsigned count;
+    logic [31:0] status;
+    for (int side = 0; side < 2; side++) begin
+      for (int double_bit = 0; double_bit < 2; double_bit++) begin
+        ecc_setup(5, -1);
+        for (int i = 0; i < 16; i++) begin
+          if (side == 0) send(make_packet(0, i % VCS, to_port(1 + i % (P - 1), i % VCS, 300), 300));
+          else send(make_packet(i % 5, i % VCS, to_port(5, i % VCS, 300), 300));
+        end
+        drain(20000);
+        if (side == 0) find_free(MEM_IN_FREE, 0, IBUF_CELLS, address);
+        else find_free(MEM_OUT_FREE, 5, OBUF_CELLS, address);
+        flip_bits(side == 0 ? MEM_IN_FREE : MEM_OUT_FREE, side == 0 ? 0 : 5, address, 0, double_bit ? 1 : -1);
+        for (int i = 0; i < 3 * IBUF_CELLS / (MAX_BYTES / (BEAT_BYTES * CELL_BEATS)) / 2; i++) begin
+          int vc;
+          vc = i % VCS;
+          if (side == 0) send(make_packet(0, vc, to_port(1 + i % (P - 1), vc, MAX_BYTES), MAX_BYTES));
+          else send(make_packet(i % 5, vc, to_port(5, vc, MAX_BYTES), MAX_BYTES));
+        end
+        drain(400000);
+        read_ecc(side == 0 ? 0 : 5, (side == 0 ? 2 : 6) + double_bit, count);
+        gr_tb_log::check(count == 1, $sformatf("%s free-list %s error counted %0d times", side == 0 ? "input" : "output",
+                                               double_bit ? "double" : "single", count));
+        check_irq_bits(double_bit ? 32'h2_0000 : 32'h1_0000, "free-list error");
+        axil_read(REG_IRQ_STATUS, status);
+        gr_tb_log::check(status[18] === 1'b0, "a free-list error fenced a queue");
+        check_counters(0);
+      end
+    end
+  endtask
+
   task automatic test_ecc();
     string part;
     if (!$value$plusargs("part=%s", part)) part = "cells";
     if (part == "cells") ecc_cells();
     else if (part == "pointers") ecc_pointers();
+    else if (part == "free") ecc_free();
     else gr_tb_log::fail($sformatf("unknown part %s", part));
   endtask
 `else
