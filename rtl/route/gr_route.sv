@@ -401,23 +401,34 @@ module gr_route #(
   end
 
   // STAGE 2: ADAPTIVE CHOICE
+  // A disabled port reports depth 0 once its buffer is flushed, so the enables are compared
+  // before the depths. The depth decides only when both candidates are enabled or both are not.
   logic [GR_DEPTH_W-1:0] primary_depth;
   logic [GR_DEPTH_W-1:0] alternate_depth;
+  logic                  primary_en;
+  logic                  alternate_en;
+  logic                  alternate_better;
   logic                  use_alternate;
 
-  assign primary_depth   = depth[s2_primary_q];
+  assign primary_depth = depth[s2_primary_q];
   assign alternate_depth = depth[s2_alternate_q];
-  assign use_alternate   = s2_alternate_ok_q && (alternate_depth < primary_depth);
+  assign primary_en = cfg.port_en[s2_primary_q];
+  assign alternate_en = cfg.port_en[s2_alternate_q];
+  assign alternate_better = (primary_en != alternate_en) ? alternate_en :
+      (alternate_depth < primary_depth);
+  assign use_alternate = s2_alternate_ok_q && alternate_better;
 
   // UGAL candidate: the drawn group's primary port and its depth.
   logic                   draw_ok;
   port_t                  draw_port;
   logic  [GR_DEPTH_W-1:0] draw_depth;
+  logic                   draw_en;
 
   assign draw_ok    = draw_rd_data.valid && (32'(draw_rd_data.primary) < CFG.ports) &&
       !s2_draw_local_q;
   assign draw_port = port_t'(draw_rd_data.primary);
   assign draw_depth = depth[draw_port];
+  assign draw_en = cfg.port_en[draw_port];
 
   logic                   s3_valid_q;
   logic                   s3_bank_q;
@@ -434,6 +445,8 @@ module gr_route #(
   port_t                  s3_draw_port_q;
   logic  [GR_DEPTH_W-1:0] s3_min_depth_q;
   logic  [GR_DEPTH_W-1:0] s3_draw_depth_q;
+  logic                   s3_min_en_q;
+  logic                   s3_draw_en_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -460,18 +473,23 @@ module gr_route #(
       s3_draw_port_q   <= draw_port;
       s3_min_depth_q   <= use_alternate ? alternate_depth : primary_depth;
       s3_draw_depth_q  <= draw_depth;
+      s3_min_en_q      <= use_alternate ? alternate_en : primary_en;
+      s3_draw_en_q     <= draw_en;
     end
   end
 
   // STAGE 3: UGAL DECISION AND PORT CHECKS
-  // A miss on the minimal entry leaves no q_min, so such a packet is dropped as a miss.
+  // A miss on the minimal entry leaves no q_min, so such a packet is dropped as a miss. As in
+  // the adaptive choice, an enabled candidate wins over a disabled one before depths count.
   logic                   take_nonmin;
+  logic                   nonmin_better;
   logic  [GR_DEPTH_W+1:0] nonmin_limit;
   port_t                  out_port;
 
   assign nonmin_limit = {1'b0, s3_draw_depth_q, 1'b0} + (GR_DEPTH_W + 2)'(s3_bias_q);
-  assign take_nonmin  = s3_draw_ok_q && s3_hit_q &&
+  assign nonmin_better = (s3_min_en_q != s3_draw_en_q) ? s3_draw_en_q :
       ((GR_DEPTH_W + 2)'(s3_min_depth_q) > nonmin_limit);
+  assign take_nonmin = s3_draw_ok_q && s3_hit_q && nonmin_better;
   assign out_port = take_nonmin ? s3_draw_port_q : s3_port_q;
 
   logic     port_global;
@@ -481,7 +499,7 @@ module gr_route #(
 
   assign port_global   = (cfg.port_type[out_port] == GR_PORT_GLOBAL);
   assign phase_drop    = s3_phase_over_q || (port_global && s3_phase_last_q);
-  assign port_disabled = !cfg.port_en[out_port];
+  assign port_disabled = take_nonmin ? !s3_draw_en_q : !s3_min_en_q;
 
   always_comb begin
     if (!s3_hit_q) begin

@@ -176,8 +176,13 @@ module tb;
       result.cause = GR_DROP_MISS;
       return result;
     end
-    if (adaptive && alt != port && alt < PORTS && depth_now[alt] < depth_now[port]) begin
-      port = alt;
+    // An enabled candidate is taken over a disabled one, whatever the depths.
+    if (adaptive && alt != port && alt < PORTS) begin
+      if (cfg.port_en[alt] && !cfg.port_en[port]) begin
+        port = alt;
+      end else if (cfg.port_en[alt] == cfg.port_en[port] && depth_now[alt] < depth_now[port]) begin
+        port = alt;
+      end
     end
     result.port = port;
     result.drop = port_drop(hdr, port, result.cause);
@@ -190,10 +195,20 @@ module tb;
       for (int i = 0; i < count; i++) begin
         int              group;
         gr_route_entry_t via;
+        logic            usable;
+        logic            deeper;
+        logic            via_wins;
         group = model_table[bank][LIST][i].primary;
-        via   = model_table[bank][0][group];
-        if (group != cfg.own_group && group != hdr.dst_group && via.valid && via.primary < PORTS &&
-            depth_now[port] > 2 * depth_now[via.primary] + model_bias[bank][hdr.cls]) begin
+        via = model_table[bank][0][group];
+        usable = group != cfg.own_group && group != hdr.dst_group && via.valid && via.primary < PORTS;
+        if (usable) begin
+          deeper = depth_now[port] > 2 * depth_now[via.primary] + model_bias[bank][hdr.cls];
+          via_wins = (cfg.port_en[port] == cfg.port_en[via.primary]) ? deeper :
+              cfg.port_en[via.primary];
+        end else begin
+          via_wins = 1'b0;
+        end
+        if (via_wins) begin
           result.allow_nonmin[group] = 1'b1;
           result.nonmin_port[group]  = via.primary;
           result.nonmin_drop[group]  = port_drop(hdr, via.primary, result.nonmin_cause[group]);
@@ -574,9 +589,18 @@ module tb;
       expect_case(hdr, 1'b0, GR_DROP_ERR, 1, "local hop at the last phase");
     end
 
-    hdr = base_hdr;
-    hdr.hop_phase = 2'd3;
-    expect_case(hdr, 1'b1, GR_DROP_PHASE, 0, "hop phase beyond the last");
+    // Hop phase 3 is dropped in every class, on local and global ports, and a miss still wins.
+    for (int c = 0; c < CFG.classes; c++) begin
+      hdr = base_hdr;
+      hdr.cls = 2'(c);
+      hdr.hop_phase = 2'd3;
+      expect_case(hdr, 1'b1, GR_DROP_PHASE, 0, $sformatf("hop phase 3, class %0d", c));
+      hdr.dst_group = 8'd10;
+      expect_case(hdr, 1'b1, GR_DROP_PHASE, 0, $sformatf(
+                  "hop phase 3 to a global port, class %0d", c));
+      hdr.dst_group = 8'd13;
+      expect_case(hdr, 1'b1, GR_DROP_MISS, 0, $sformatf("hop phase 3 with a miss, class %0d", c));
+    end
 
     hdr = base_hdr;
     hdr.dst_group = 8'd11;
@@ -615,6 +639,31 @@ module tb;
     depth[4] = 4'd3;
     hdr.dst_group = 8'd12;
     expect_case(hdr, 1'b0, GR_DROP_ERR, 1, "alternate equal to primary");
+
+    // A disabled candidate is never chosen over an enabled one. A flushed output buffer
+    // reports depth 0, which is what makes the disabled port look best here.
+    hdr = base_hdr;
+    hdr.cls = 2'd1;
+    cfg.port_en[4] = 1'b0;
+    depth[4] = 4'd0;
+    expect_case(hdr, 1'b0, GR_DROP_ERR, 1, "adaptive skips a disabled alternate");
+    cfg.port_en[4] = 1'b1;
+    cfg.port_en[1] = 1'b0;
+    depth[1] = 4'd0;
+    depth[4] = 4'd12;
+    expect_case(hdr, 1'b0, GR_DROP_ERR, 4, "adaptive skips a disabled primary");
+    cfg.port_en[4] = 1'b0;
+    expect_case(hdr, 1'b1, GR_DROP_DISABLED, 0, "adaptive with both candidates disabled");
+    cfg.port_en[4] = 1'b1;
+    hdr.cls = 2'd0;
+    expect_case(hdr, 1'b1, GR_DROP_DISABLED, 0, "deterministic class keeps a disabled primary");
+    if (CFG.classes > 2) begin
+      hdr.cls = 2'd2;
+      expect_case(hdr, 1'b1, GR_DROP_DISABLED, 0, "ordered class keeps a disabled primary");
+    end
+    cfg.port_en[1] = 1'b1;
+    depth[1] = 4'd8;
+    depth[4] = 4'd3;
 
     if (CFG.classes > 2) begin
       hdr = base_hdr;
@@ -801,6 +850,31 @@ module tb;
     commit_shadow();
     ugal_case(hdr, 60, 2, "one usable and one invalid group");
     check(drawn[33] == 0, "an invalid group taken");
+
+    // Disabled candidates: a disabled port reports depth 0, so without the enable check the
+    // packet would go non-minimal into it, or stay on a disabled minimal port.
+    set_list('{30}, 1);
+    commit_shadow();
+    cfg.port_en[VIA_PORT] = 1'b0;
+    depth[VIA_PORT] = 4'd0;
+    ugal_case(hdr, 8, 0, "disabled non-minimal port");
+    cfg.port_en[VIA_PORT] = 1'b1;
+    cfg.port_en[MIN_PORT] = 1'b0;
+    depth[MIN_PORT] = 4'd0;
+    depth[VIA_PORT] = 4'd6;
+    ugal_case(hdr, 8, 1, "disabled minimal port");
+    check(drawn[30] == 8, "the enabled non-minimal port is taken");
+    cfg.port_en[VIA_PORT] = 1'b0;
+    depth[MIN_PORT] = 4'd15;
+    depth[VIA_PORT] = 4'd0;
+    ugal_case(hdr, 8, 1, "both candidates disabled, minimal deeper");
+    phase_case = model_route(hdr, model_active, depth);
+    check(phase_case.nonmin_drop[30] && phase_case.nonmin_cause[30] == GR_DROP_DISABLED,
+          "model drops when every candidate is disabled");
+    cfg.port_en[VIA_PORT] = 1'b1;
+    cfg.port_en[MIN_PORT] = 1'b1;
+    depth[MIN_PORT] = 4'd15;
+    depth[VIA_PORT] = 4'd0;
 
     // Short lists: only the first entries are drawn, and a length of 0 acts as 1.
     set_list('{30, 31, 32, 35}, 0);
