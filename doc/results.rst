@@ -114,7 +114,7 @@ parameters by ``make synth`` on ASAP7 RVT cells at the slow corner, against a
 2,083 ps clock (480 MHz). Each unit's ports get a fifth of the period for the
 logic outside it. Arrays over 4,096 bits are placed on the ASAP7 macros. The
 synthesis notes in ``syn/`` give the constraints, the memory mapping and how
-the units make up the core. The figures below are for commit ``d899c9c``.
+the units make up the core. The figures below are for commit ``9875230``.
 
 Two slacks are given. The worst slack is from static timing with ideal clocks
 and wires estimated by fan-out, before any repair. The estimate slack is
@@ -144,19 +144,19 @@ sizes that repair will add. A unit that fails both needs a change in the RTL.
      - 86,028
      - 19,377
      - 76
-     - 53
+     - 54
      - 545
    * - ``out_slice``
      - 64
-     - -1,446.3
-     - 0.7
-     - 365
-     - 59,957
-     - 42,293
+     - -1,273.1
+     - 34.8
+     - 364
+     - 55,094
+     - 41,750
      - 11,227
      - 32
-     - 19
-     - 329
+     - 14
+     - 285
    * - ``sched``
      - 1
      - -4,260.4
@@ -233,18 +233,18 @@ sizes that repair will add. A unit that fails both needs a change in the RTL.
      - 6,310
      - 0
      - 4
-     - 183
+     - 179
    * - ``stats``
      - 1
-     - -164.0
-     - 3.4
-     - 532
-     - 567,773
-     - 82,933
-     - 151,408
+     - 140.1
+     - 1.1
      - 0
-     - 21
-     - 1,328
+     - 587,072
+     - 86,158
+     - 160,432
+     - 0
+     - 28
+     - 1,273
    * - ``ecc``
      - 1
      - 57.6
@@ -255,24 +255,24 @@ sizes that repair will add. A unit that fails both needs a change in the RTL.
      - 4,748
      - 4
      - 3
-     - 192
+     - 197
 
 ``sched`` contains ``sched_row``, ``sched_out`` and ``sched_glue``, and
 ``xbar`` contains ``xbar_out``. The core (``in_slice``, ``out_slice``,
 ``sched``, ``xbar``, ``csr``, ``stats`` and ``ecc`` with their copies) comes to
-30.9 M cells, 3.26 M flops, 6,916 macros and 10.6 mm² of cell and macro area.
+30.6 M cells, 3.27 M flops, 6,916 macros and 10.6 mm² of cell and macro area.
 The flop count is more than twice the 1.3 M of the first estimate. The slices
 hold 1.96 M of it, among them about 1,050 flops of read hold behind each slice's
 cell RAM macros, 4,502 flops of route tables in each input slice and a
 4,083-flop output FIFO in each egress.
-The statistics counters add 151,000 flops, because each counter RAM is just
+The statistics counters add 160,000 flops, because each counter RAM is just
 under the 4,096-bit macro limit.
 
-The scheduler fails by both figures, by far. The slices, ``sched_out``,
-``stats`` and ``ecc`` meet the estimate, in ``out_slice`` and ``stats`` by
-under 4 ps, and fail only before repair. There the worst stages are parity
-cells of the SECDED encoders that drive the data pins of every macro row of
-an array, which take over 1 ns before repair buffers them.
+The scheduler fails by both figures, by far. The slices and ``sched_out`` meet
+the estimate and fail only before repair, and ``stats`` meets both with 1 ps of
+estimate margin. In the slices the worst stages are parity cells of the SECDED
+encoders that drive the data pins of every macro row of an array, which take
+over 1 ns before repair buffers them.
 
 The failing paths, worst first within each unit, are below. A group is one
 start register (or port) and one end register, with bit indexes removed.
@@ -337,23 +337,24 @@ start register (or port) and one end register, with bit indexes removed.
      - ``link_empty`` lookup by VOQ, RAM write select, SECDED encode to every
        macro row, same-address compare in the wrapper
    * - ``out_slice``
-     - ``u_obuf.context_wr_q``
+     - ``u_obuf.u_context_ram.init_done_q``
      - ``u_context_ram`` write data and bypass
-     - -1,446
-     - 22
-     - context write select, SECDED encode to every macro row
+     - -1,273
+     - 10
+     - wrapper write source select (initialization, write, write-back),
+       SECDED encode to every macro row
    * - ``out_slice``
-     - ``u_obuf.splice_valid_q``
-     - ``u_queues.u_next_ram`` write data and bypass
-     - -992
-     - 6
+     - ``u_obuf.splice_fenced_q``
+     - ``u_queues.u_info_ram`` write data and bypass
+     - -620
+     - 10
      - splice select, SECDED encode
-   * - ``stats``
-     - ``u_count_ram.bypass_sel_q``
-     - ``u_count_ram`` flop array and bypass
-     - -164
-     - 532
-     - wrapper bypass select, counter add, write back in the same cycle
+   * - ``out_slice``
+     - ``u_obuf.u_context_ram`` read
+     - ``withhold_vc_q``
+     - -440
+     - 102
+     - context RAM read, SECDED decode, withhold update
 
-The crossbar, the register file and the memory error unit meet the clock by
-both figures.
+The crossbar, the register file, the statistics unit and the memory error
+unit meet the clock by both figures.
