@@ -488,7 +488,7 @@ The phases are:
    * - ``obuf_r8``
      - R8
      - 1
-     - 10,675,377 passed, 0 failed
+     - 10,675,494 passed, 0 failed
    * - ``obuf_r8``, ``obuf_full``
      - R8, FULL
      - 2 to 13
@@ -496,10 +496,10 @@ The phases are:
    * - ``obuf_full``
      - FULL
      - 1
-     - 17,084,708 passed, 0 failed
+     - 17,084,831 passed, 0 failed
    * - ``obuf_r8_vl`` (Verilator)
      - R8
      - 1
-     - 10,731,420 passed, 0 failed
+     - 10,731,540 passed, 0 failed
 
 Mutants M020 to M024 are killed by ``obuf_r8``.
