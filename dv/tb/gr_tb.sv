@@ -1670,6 +1670,7 @@ module gr_tb #(
     int warmup;
     int hot;
     int inputs;
+    int hot_load;
     int p99[2];
     int offered_p99[2];
     int strict;
@@ -1677,6 +1678,7 @@ module gr_tb #(
     if (!$value$plusargs("window=%d", window)) window = 200000;
     if (!$value$plusargs("warmup=%d", warmup)) warmup = 2000;
     if (!$value$plusargs("iterations=%d", iterations)) iterations = 3;
+    if (!$value$plusargs("hot_load=%d", hot_load)) hot_load = 40;
     hot = P - 1;
     inputs = (P > 32) ? 32 : P - 1;
     bring_up(0, 0);
@@ -1686,8 +1688,11 @@ module gr_tb #(
     if ($value$plusargs("class_strict=%h", strict)) axil_write(REG_CLASS_STRICT, 32'(strict));
 
     // Both runs draw class 0 from the same seed, so they offer the same packets at the same times.
+    // The hotspot inputs offer class 1 at hot_load percent beside class 0, so their own links
+    // are not oversubscribed and the latency, counted from the offer, measures the core.
     for (int run = 0; run < 2; run++) begin
       gr_tb_rand uniform;
+      gr_tb_rand hot_draw;
       gr_tb_packet sent[$];
       gr_tb_packet hotspot[$];
       int latency[$];
@@ -1695,6 +1700,7 @@ module gr_tb #(
       longint first;
       longint last;
       uniform = new(longint'(seed) * 7919 + 17);
+      hot_draw = new(longint'(seed) * 104729 + 29);
       first = cycle + warmup;
       last = first + window;
       while (cycle < last) begin
@@ -1706,7 +1712,11 @@ module gr_tb #(
             if (cycle >= first) sent.push_back(packet);
           end
         end
-        if (run == 1) for (int s = 0; s < inputs; s++) keep_backlog(s, 3, hot, 64, hotspot);
+        if (run == 1) begin
+          for (int s = 0; s < inputs; s++) begin
+            if (offer_now(hot_draw, hot_load)) hotspot.push_back(offer(s, 3, hot, 64));
+          end
+        end
       end
       drain(200000);
       foreach (sent[i]) begin
@@ -1723,15 +1733,71 @@ module gr_tb #(
         int hot_delivered;
         hot_delivered = 0;
         foreach (hotspot[i]) if (hotspot[i].delivered) hot_delivered++;
-        $display("isolation: hotspot of %0d inputs delivered %0d class 1 packets to output %0d", inputs,
-                 hot_delivered, hot);
+        $display("isolation: hotspot of %0d inputs at %0d %% delivered %0d of %0d class 1 packets to output %0d",
+                 inputs, hot_load, hot_delivered, hotspot.size(), hot);
       end
       gr_tb_log::check(latency.size() > 0, "no class 0 packet measured");
     end
-    $display("isolation: ratio %s, limit 1.2", fixed3((p99[0] == 0) ? 0.0 : real'(p99[1]) / real'(p99[0])));
-    gr_tb_log::check(real'(p99[1]) <= 1.2 * real'(p99[0]),
-                     $sformatf("class 0 99th percentile %0d cycles with the hotspot, %0d without, limit 1.2 times",
-                               p99[1], p99[0]));
+    $display("isolation: ratio %s from the offer, limit 1.2 (%s inside the core)",
+             fixed3((offered_p99[0] == 0) ? 0.0 : real'(offered_p99[1]) / real'(offered_p99[0])),
+             fixed3((p99[0] == 0) ? 0.0 : real'(p99[1]) / real'(p99[0])));
+    gr_tb_log::check(real'(offered_p99[1]) <= 1.2 * real'(offered_p99[0]),
+                     $sformatf("class 0 99th percentile from the offer %0d cycles with the hotspot, %0d without, limit 1.2 times",
+                               offered_p99[1], offered_p99[0]));
+    check_counters(1);
+  endtask
+
+  // Every input converges on one output in all four classes at once
+  task automatic test_converge();
+    int window;
+    int hot;
+    longint first;
+    longint last;
+    longint hot_bytes;
+    int served[][];
+    gr_tb_packet sent[$];
+    real rate;
+
+    if (!$value$plusargs("window=%d", window)) window = 40000;
+    if (!$value$plusargs("iterations=%d", iterations)) iterations = 3;
+    hot = P - 1;
+    bring_up(0, 0);
+    set_receivers(0, 8, 16, 32, 32);
+    set_credit_loop(0);
+    set_pacing(1);
+    axil_write(REG_CLASS_STRICT, 32'h0);
+    write_quanta(1, 2048, 1, 2048, 1, 2048, 1, 2048);
+    first = cycle + 2000;
+    last = first + window;
+    while (cycle < last) begin
+      @(posedge clk);
+      for (int s = 0; s < P; s++) begin
+        for (int c = 0; c < 4; c++) keep_backlog(s, c * VCS_PER_CLASS, hot, 64 + 64 * rng.below(4), sent);
+      end
+    end
+    served = new[P];
+    foreach (served[s]) begin
+      served[s] = new[4];
+      foreach (served[s][c]) served[s][c] = 0;
+    end
+    hot_bytes = 0;
+    foreach (sent[i]) begin
+      if (delivered_in(sent[i], first, last)) begin
+        served[sent[i].source][sent[i].wire_vc / VCS_PER_CLASS]++;
+        hot_bytes += sent[i].bytes.size() + LINE_OVERHEAD_BYTES;
+      end
+    end
+    // Output link rate in bytes per cycle at 100 Gb/s and 480 MHz
+    rate = real'(hot_bytes) / real'(window) / (100.0e9 / 8.0 / 480.0e6);
+    $display("converge: %0d inputs in 4 classes on output %0d, %0d cycles, output at %s of 100 Gb/s", P, hot,
+             window, fixed3(rate));
+    for (int s = 0; s < P; s++) begin
+      for (int c = 0; c < 4; c++) begin
+        gr_tb_log::check(served[s][c] > 0, $sformatf("input %0d class %0d delivered nothing in the window", s, c));
+      end
+    end
+    gr_tb_log::check(rate >= 0.95, $sformatf("output ran at %s of its line rate under convergence", fixed3(rate)));
+    drain(400000);
     check_counters(1);
   endtask
 
@@ -2869,6 +2935,7 @@ module gr_tb #(
       "throughput": test_throughput();
       "fairness": test_fairness();
       "isolation": test_isolation();
+      "converge": test_converge();
       "pacing": test_pacing();
       "ecn": test_ecn();
       "fill_slot": test_fill_slot();
