@@ -114,7 +114,7 @@ parameters by ``make synth`` on ASAP7 RVT cells at the slow corner, against a
 2,083 ps clock (480 MHz). Each unit's ports get a fifth of the period for the
 logic outside it. Arrays over 4,096 bits are placed on the ASAP7 macros. The
 synthesis notes in ``syn/`` give the constraints, the memory mapping and how
-the units make up the core. The figures below are for commit ``9875230``.
+the units make up the core. The figures below are for commit ``699b21e``.
 
 Two slacks are given. The worst slack is from static timing with ideal clocks
 and wires estimated by fan-out, before any repair. The estimate slack is
@@ -137,26 +137,26 @@ sizes that repair will add. A unit that fails both needs a change in the RTL.
      - Peak memory (MB)
    * - ``in_slice``
      - 64
-     - -1,501.5
-     - 71.4
-     - 631
-     - 111,217
-     - 86,028
-     - 19,377
+     - -1,602.2
+     - 40.4
+     - 731
+     - 110,657
+     - 86,045
+     - 19,379
      - 76
-     - 54
-     - 545
+     - 46
+     - 547
    * - ``out_slice``
      - 64
-     - -1,273.1
-     - 34.8
-     - 364
-     - 55,094
-     - 41,750
-     - 11,227
+     - -1,585.5
+     - 70.5
+     - 195
+     - 56,031
+     - 41,914
+     - 11,562
      - 32
      - 14
-     - 285
+     - 309
    * - ``sched``
      - 1
      - -4,260.4
@@ -260,9 +260,9 @@ sizes that repair will add. A unit that fails both needs a change in the RTL.
 ``sched`` contains ``sched_row``, ``sched_out`` and ``sched_glue``, and
 ``xbar`` contains ``xbar_out``. The core (``in_slice``, ``out_slice``,
 ``sched``, ``xbar``, ``csr``, ``stats`` and ``ecc`` with their copies) comes to
-30.6 M cells, 3.27 M flops, 6,916 macros and 10.6 mm² of cell and macro area.
+30.6 M cells, 3.29 M flops, 6,916 macros and 10.6 mm² of cell and macro area.
 The flop count is more than twice the 1.3 M of the first estimate. The slices
-hold 1.96 M of it, among them about 1,050 flops of read hold behind each slice's
+hold 1.98 M of it, among them about 1,050 flops of read hold behind each slice's
 cell RAM macros, 4,502 flops of route tables in each input slice and a
 4,083-flop output FIFO in each egress.
 The statistics counters add 160,000 flops, because each counter RAM is just
@@ -323,38 +323,38 @@ start register (or port) and one end register, with bit indexes removed.
      - single-request count over 64 inputs, arbiter start from the engine
        rank, admission counter update
    * - ``in_slice``
-     - ``u_ibuf.deq2_q``
-     - ``u_head_ram`` write data and bypass
-     - -1,502
-     - 27
-     - next pointer from the link RAM, SECDED decode, head write select,
-       SECDED encode to every head RAM row
-   * - ``in_slice``
      - ``u_ibuf.link_q``
-     - ``u_link_ram``, ``u_tail_ram``, ``u_ann_ptr_ram`` write data and bypass
-     - -1,424
-     - 178
+     - ``u_link_ram``, ``u_tail_ram``, ``u_ann_ptr_ram`` write data, bypass
+       and write-back
+     - -1,602
+     - 235
      - ``link_empty`` lookup by VOQ, RAM write select, SECDED encode to every
        macro row, same-address compare in the wrapper
+   * - ``in_slice``
+     - ``u_link_ram`` read
+     - ``u_head_ram`` write data and bypass
+     - -740
+     - 135
+     - next pointer from the link RAM, SECDED decode, head write select,
+       SECDED encode to every head RAM row
    * - ``out_slice``
-     - ``u_obuf.u_context_ram.init_done_q``
+     - ``u_obuf.context_wr_q``
      - ``u_context_ram`` write data and bypass
-     - -1,273
-     - 10
-     - wrapper write source select (initialization, write, write-back),
-       SECDED encode to every macro row
+     - -1,586
+     - 16
+     - context write select, SECDED encode to every macro row
    * - ``out_slice``
-     - ``u_obuf.splice_fenced_q``
-     - ``u_queues.u_info_ram`` write data and bypass
-     - -620
-     - 10
+     - ``u_obuf.splice_valid_q``
+     - ``u_queues.u_next_ram``, ``u_info_ram`` write data and bypass
+     - -1,006
+     - 26
      - splice select, SECDED encode
    * - ``out_slice``
-     - ``u_obuf.u_context_ram`` read
-     - ``withhold_vc_q``
-     - -440
-     - 102
-     - context RAM read, SECDED decode, withhold update
+     - ``u_obuf.u_link_ram.init_done_q``
+     - ``u_link_ram`` bypass
+     - -619
+     - 1
+     - wrapper write source select, same-address compare
 
 The crossbar, the register file, the statistics unit and the memory error
 unit meet the clock by both figures.
