@@ -1633,6 +1633,7 @@ module gr_tb #(
 
     weight = '{8, 4, 2, 1};
     axil_write(REG_CLASS_STRICT, 32'h0);
+    foreach (partners[p]) partners[p].strict_classes = 4'h0;
     write_quanta(8, 2048, 4, 1024, 2, 512, 1, 256);
     first = cycle + warmup;
     last = first + window;
@@ -1685,7 +1686,10 @@ module gr_tb #(
     set_receivers(0, 8, 16, 32, 32);
     set_credit_loop(0);
     set_pacing(1);
-    if ($value$plusargs("class_strict=%h", strict)) axil_write(REG_CLASS_STRICT, 32'(strict));
+    if ($value$plusargs("class_strict=%h", strict)) begin
+      axil_write(REG_CLASS_STRICT, 32'(strict));
+      foreach (partners[p]) partners[p].strict_classes = 4'(strict);
+    end
 
     // Both runs draw class 0 from the same seed, so they offer the same packets at the same times.
     // The hotspot inputs offer class 1 at hot_load percent beside class 0, so their own links
@@ -1766,6 +1770,7 @@ module gr_tb #(
     set_credit_loop(0);
     set_pacing(1);
     axil_write(REG_CLASS_STRICT, 32'h0);
+    foreach (partners[p]) partners[p].strict_classes = 4'h0;
     write_quanta(1, 2048, 1, 2048, 1, 2048, 1, 2048);
     first = cycle + 2000;
     last = first + window;

@@ -901,6 +901,7 @@ package gr_tb_pkg;
     int sent_cells;
     bit paced;                 // packet starts held to the line rate
     int pace_budget;
+    bit [3:0] strict_classes;  // served first, as the sending switch's egress does
 
     gr_tb_packet current;
     int beat;
@@ -963,6 +964,7 @@ package gr_tb_pkg;
       sent_cells = 0;
       paced = 0;
       pace_budget = 0;
+      strict_classes = 4'b0001;
     endfunction
 
     // Credit state is void while the link is down
@@ -1138,10 +1140,12 @@ package gr_tb_pkg;
 
       if (current == null) begin
         if (gap_percent != 0 && rng.chance(gap_percent)) return;
-        for (int i = 0; i < VCS; i++) begin
+        // Strict classes first, then every VC in turn
+        for (int i = 0; i < 2 * VCS; i++) begin
           int v;
           gr_tb_packet head;
           v = (rr + i) % VCS;
+          if (i < VCS && !strict_classes[v / VCS_PER_CLASS]) continue;
           if (queue[v].size() == 0) continue;
           head = queue[v][0];
           if (head.force_overrun) begin
