@@ -114,7 +114,8 @@ module gr_sched_class_pick #(
   // Classes from the turn pointer up to the accepted class had no requests at the pick.
   always_comb begin
     logic in_range;
-    in_range = 1'b0;
+    in_range    = 1'b0;
+    passed_over = '0;
     for (int lap = 0; lap < 2; lap++) begin
       for (int c = 0; c < C; c++) begin
         if (CLW'(c) == turn_q) begin
