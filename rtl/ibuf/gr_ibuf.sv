@@ -26,11 +26,12 @@ module gr_ibuf #(
     output cell_beat_t                                          xb_out,
     output logic                                                init_done,
     /* verilator lint_off UNUSEDSIGNAL */
+    // Only the scrub and credit fields of the configuration are read here.
     input  csr_cfg_t                                            cfg,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  crd_t                                                crd_release,
     input  logic       [CFG.ports-1:0][gr_pkg::gr_vcs(CFG)-1:0] ob_fence,
     input  fl_cmd_t                                             fl_cmd,
-    /* verilator lint_on UNUSEDSIGNAL */
     output logic                                                fl_busy,
     output drop_t                                               drop,
     output st_pkt_t                                             rx_pkt,
@@ -64,6 +65,7 @@ module gr_ibuf #(
   typedef logic [VC_IDX_W-1:0] vc_index_t;
   typedef logic [VC_W-1:0] vc_num_t;
   typedef logic [PORTS-1:0][VCS-1:0] voq_flags_t;  // one bit per VOQ, by port and VC
+  typedef logic [$clog2(CFG.ann_depth+1)-1:0] ann_count_t;
 
   // Dequeued cell as the credit module sees it, with the arrival VC from the head word
   typedef struct packed {logic [VC_W-1:0] in_vc;} cell_tag_t;
@@ -76,10 +78,12 @@ module gr_ibuf #(
     logic [GR_LEN_W-1:0]   bytes;
     logic                  nonmin;
     logic [GR_GROUP_W-1:0] inter_group;
+    addr_t                 last;
   } desc_t;
 
-  // VOQ head: the cell, whether it ends its packet, its arrival VC and the first
-  // cell of its packet, which a flush must free when the packet has started
+  // VOQ head: the cell, whether it ends its packet, its position there, its arrival
+  // VC and the first cell of its packet, which a flush must free when the packet
+  // has started
   typedef struct packed {
     addr_t           addr;
     logic            last;
@@ -139,91 +143,109 @@ module gr_ibuf #(
   assign slot_start = !phase_q;
 
   // RAM PORTS
-  logic        cell_enable;
-  logic        cell_write;
-  addr_t       cell_addr;
-  cell_data_t  cell_wdata;
-  cell_data_t  cell_ram_rdata;
-  cell_word_t  cell_rdata;
+  logic              cell_enable;
+  logic              cell_write;
+  addr_t             cell_addr;
+  cell_data_t        cell_wdata;
+  cell_data_t        cell_ram_rdata;
+  cell_word_t        cell_rdata;
 
-  logic        head_wr_en;
-  head_index_t head_wr_addr;
-  head_t       head_wr_data;
-  logic        head_rd_en;
-  head_index_t head_rd_addr;
-  head_t       head_rd_data;
+  logic              head_wr_en;
+  head_index_t       head_wr_addr;
+  head_t             head_wr_data;
+  logic              head_rd_en;
+  head_index_t       head_rd_addr;
+  head_t             head_rd_data;
 
-  logic        tail_wr_en;
-  voq_t        tail_wr_addr;
-  addr_t       tail_wr_data;
-  logic        tail_rd_en;
-  voq_t        tail_rd_addr;
-  addr_t       tail_rd_data;
+  logic              tail_wr_en;
+  voq_t              tail_wr_addr;
+  addr_t             tail_wr_data;
+  logic              tail_rd_en;
+  voq_t              tail_rd_addr;
+  addr_t             tail_rd_data;
 
-  logic        link_wr_en;
-  addr_t       link_wr_addr;
-  link_word_t  link_wr_data;
-  logic        link_rd_en;
-  addr_t       link_rd_addr;
-  link_word_t  link_rd_data;
+  logic              link_wr_en;
+  addr_t             link_wr_addr;
+  link_word_t        link_wr_data;
+  logic              link_rd_en;
+  addr_t             link_rd_addr;
+  link_word_t        link_rd_data;
 
-  logic        desc_wr_en;
-  addr_t       desc_wr_addr;
-  desc_t       desc_wr_data;
-  logic        desc_rd_en;
-  addr_t       desc_rd_addr;
-  desc_t       desc_rd_data;
+  logic              desc_wr_en;
+  addr_t             desc_wr_addr;
+  desc_t             desc_wr_data;
+  logic              desc_rd_en;
+  addr_t             desc_rd_addr;
+  desc_t             desc_rd_data;
+
+  // Read errors, {uncorrectable, corrected}, and scrubber state
+  logic        [1:0] cell_err;
+  logic        [1:0] head_err;
+  logic        [1:0] head_scrub_err;
+  logic              head_hold;
+  logic              head_ready;
+  logic        [1:0] tail_err;
+  logic        [1:0] tail_scrub_err;
+  logic              tail_hold;
+  logic              tail_ready;
+  logic        [1:0] link_err;
+  logic        [1:0] link_scrub_err;
+  logic              link_hold;
+  logic              link_ready;
+  logic        [1:0] desc_err;
 
   // Requests from the announce pipeline
-  logic        ann_tail_rd_en;
-  voq_t        ann_tail_rd_addr;
-  logic        ann_link_rd_en;
-  addr_t       ann_link_rd_addr;
+  logic              ann_tail_rd_en;
+  voq_t              ann_tail_rd_addr;
+  logic              ann_link_rd_en;
+  addr_t             ann_link_rd_addr;
 
   // Flush and fences
-  logic        flush_busy;
-  logic        reinit;
-  logic        discard;
-  logic        own_command;
-  logic        flush_mask_valid;
-  port_index_t flush_mask_port;
-  logic        mask_valid;
-  port_index_t mask_port;
-  logic        flush_pick_hold;
-  logic        flush_tail_slot;
-  logic        flush_tail_rd_en;
-  logic        flush_head_rd_en;
-  logic        flush_link_rd_en;
-  addr_t       flush_link_rd_addr;
-  voq_t        flush_voq;
-  vc_index_t   flush_vc;
-  logic        flush_voq_busy;
-  logic        flush_clear;
-  logic        flush_drop_valid;
-  vc_num_t     flush_drop_in_vc;
-  logic        drain_done;
-  voq_flags_t  voq_fence_q;
-  voq_flags_t  voq_filler_q;
-  logic        tail_hold_q;
-  logic        ann_fence_valid;
-  port_index_t ann_fence_port;
-  vc_index_t   ann_fence_vc;
-  logic        ann_ptr_corr;
-  logic        ann_ptr_uncorr;
-  logic        ann_ptr_ready;
+  logic              flush_busy;
+  logic              reinit;
+  logic              discard;
+  logic              own_command;
+  logic              flush_mask_valid;
+  port_index_t       flush_mask_port;
+  logic              mask_valid;
+  port_index_t       mask_port;
+  logic              flush_pick_hold;
+  logic              flush_tail_slot;
+  logic              flush_tail_rd_en;
+  logic              flush_head_rd_en;
+  logic              flush_link_rd_en;
+  addr_t             flush_link_rd_addr;
+  voq_t              flush_voq;
+  vc_index_t         flush_vc;
+  logic              flush_voq_busy;
+  logic              flush_clear;
+  logic              flush_drop_valid;
+  vc_num_t           flush_drop_in_vc;
+  logic              drain_done;
+  voq_flags_t        voq_fence_q;
+  voq_flags_t        voq_filler_q;
+  logic              tail_hold_q;
+  logic              ann_fence_valid;
+  port_index_t       ann_fence_port;
+  vc_index_t         ann_fence_vc;
+  logic              ann_ptr_corr;
+  logic              ann_ptr_uncorr;
+  logic              ann_ptr_ready;
 
   // Uncorrectable pointer and cell words, each in the cycle its read data arrives. The
   // link read by the last cell of a VOQ is not used, so a lost word there is only counted.
-  logic        head_lost;
-  logic        link_lost_deq;
-  logic        link_lost_ann;
-  logic        link_lost_flush;
-  logic        tail_lost_ann;
-  logic        tail_lost_link;
-  logic        cell_lost;
-  logic        desc_lost;
-  logic        filler_set;
-  head_index_t filler_index;
+  logic              head_lost;
+  logic              link_lost_deq;
+  logic              link_lost_ann;
+  logic              link_lost_flush;
+  logic              tail_lost_ann;
+  logic              tail_lost_link;
+  logic              cell_lost;
+  logic              desc_lost;
+  logic              filler_set;
+  head_index_t       filler_index;
+  ann_count_t        filler_announced;
+  logic              filler_read;
 
   // A command for another output masks that output's VOQs from its own cycle on, so
   // nothing for them is linked or announced after the scheduler has cleared them.
@@ -427,6 +449,7 @@ module gr_ibuf #(
         link_q.desc.bytes       <= rec_head.bytes;
         link_q.desc.nonmin      <= rec_head.nonmin;
         link_q.desc.inter_group <= rec_head.inter_group;
+        link_q.desc.last        <= rec_target.last_addr;
       end
     end
   end
@@ -448,7 +471,7 @@ module gr_ibuf #(
   deq_stage_t deq2_q;
   head_t      deq2_head_q;
   /* verilator lint_off UNUSEDSIGNAL */
-  // Stage 3 copies whole stage words. Its VOQ index and arrival VC are not needed.
+  // Stage 3 copies whole stage words. Not all of the head word is needed there.
   deq_stage_t deq3_q;
   head_t      deq3_head_q;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -504,39 +527,122 @@ module gr_ibuf #(
   assign defer_valid = deq2_q.valid && !deq2_q.filler && deq2_head_q.last && !deq_first;
 
   // FILLER
-  // After a lost link the rest of the packet is sent as filler, so its length is
-  // kept. Filler after a lost head, or past the end of that packet, goes out as
-  // one-cell packets.
+  // After a link lost in the middle of a packet, the rest of the packet and the
+  // packets announced behind it are sent as filler with their own lengths. The
+  // descriptor gives the broken packet's length and last cell, and the link word of
+  // each packet's last cell gives the next packet's. These words are read one after
+  // the other as soon as the previous one is back, so each length is known two
+  // cycles before the first filler cell of its packet can be staged. One VOQ is
+  // tracked at a time. Other filler, and filler whose lengths could not be read,
+  // goes out as one-cell packets.
+  localparam int unsigned MORE_W = $clog2(CFG.ann_depth + 1);
+
   typedef struct packed {
-    logic        valid;
-    head_index_t head_index;
-    cells_t      cells;
-    cells_t      left;
+    logic              valid;
+    head_index_t       head_index;
+    cells_t            cells;        // packet being sent
+    cells_t            left;         // its cells still to come
+    logic [MORE_W-1:0] more;         // announced packets behind, lengths not read yet
+    logic              read_due;     // read the link word at read_addr
+    addr_t             read_addr;
+    logic              next_valid;   // the packet behind it
+    cells_t            next_cells;
+    logic              after_valid;  // and the one behind that
+    cells_t            after_cells;
   } filler_track_t;
 
   filler_track_t filler_track_q;
-  logic          filler_tracked;
+  filler_track_t filler_track_d;
+  logic          filler_match;
+  logic          filler_in_packet;
+  logic          filler_next;
   logic          filler_first;
   logic          filler_last;
+  cells_t        filler_cells;
+  logic          filler_free;
+  logic          filler_read_q;
 
-  assign filler_tracked = filler_track_q.valid && (filler_track_q.left != '0)
-      && (filler_track_q.head_index == deq3_q.head_index);
-  assign filler_first = !filler_tracked;
-  assign filler_last = !filler_tracked || (filler_track_q.left == cells_t'(1));
+  assign filler_match = filler_track_q.valid && (filler_track_q.head_index == deq3_q.head_index);
+  assign filler_in_packet = filler_match && (filler_track_q.left != '0);
+  assign filler_next = filler_match && (filler_track_q.left == '0) && filler_track_q.next_valid;
+  assign filler_first = !filler_in_packet;
+
+  always_comb begin
+    filler_last  = 1'b1;
+    filler_cells = cells_t'(1);
+    if (filler_in_packet) begin
+      filler_last  = (filler_track_q.left == cells_t'(1));
+      filler_cells = filler_track_q.cells;
+    end else if (filler_next) begin
+      filler_last  = (filler_track_q.next_cells == cells_t'(1));
+      filler_cells = filler_track_q.next_cells;
+    end
+  end
+
+  // A new VOQ is tracked only once the last one has no filler left to send.
+  assign filler_free = !filler_track_q.valid || ((filler_track_q.left == '0)
+      && !filler_track_q.next_valid && (filler_track_q.more == '0) && !filler_read_q);
+
+  // The link read takes the first cycle of a slot ahead of the announce pipeline.
+  assign filler_read = slot_start && filler_track_q.valid && filler_track_q.read_due;
+
+  always_comb begin
+    filler_track_d = filler_track_q;
+    if (filler_read) begin
+      filler_track_d.read_due = 1'b0;
+    end
+
+    // Packet boundaries as filler is staged
+    if (deq3_q.valid && deq3_q.filler && filler_in_packet) begin
+      filler_track_d.left = filler_track_q.left - 1'b1;
+    end else if (deq3_q.valid && deq3_q.filler && filler_next) begin
+      filler_track_d.cells       = filler_track_q.next_cells;
+      filler_track_d.left        = filler_track_q.next_cells - 1'b1;
+      filler_track_d.next_valid  = filler_track_q.after_valid;
+      filler_track_d.next_cells  = filler_track_q.after_cells;
+      filler_track_d.after_valid = 1'b0;
+    end
+
+    // Length read back. A lost word ends the reads.
+    if (filler_read_q) begin
+      if (link_err[1]) begin
+        filler_track_d.more = '0;
+      end else begin
+        filler_track_d.more      = filler_track_q.more - 1'b1;
+        filler_track_d.read_due  = (filler_track_q.more != MORE_W'(1));
+        filler_track_d.read_addr = link_rd_data.pkt_last;
+        if (!filler_track_d.next_valid) begin
+          filler_track_d.next_valid = 1'b1;
+          filler_track_d.next_cells = link_rd_data.pkt_cells;
+        end else begin
+          filler_track_d.after_valid = 1'b1;
+          filler_track_d.after_cells = link_rd_data.pkt_cells;
+        end
+      end
+    end
+
+    if (deq3_q.valid && deq3_link_lost_q && !deq3_head_q.last && filler_free) begin
+      filler_track_d            = '0;
+      filler_track_d.valid      = 1'b1;
+      filler_track_d.head_index = deq3_q.head_index;
+      filler_track_d.cells      = desc_rd_data.cells;
+      filler_track_d.left       = desc_rd_data.cells - deq3_head_q.index - 1'b1;
+      filler_track_d.more       = MORE_W'(filler_announced - 1'b1);
+      filler_track_d.read_due   = (filler_announced > ann_count_t'(1));
+      filler_track_d.read_addr  = desc_rd_data.last;
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       filler_track_q <= '0;
+      filler_read_q  <= 1'b0;
     end else if (reinit) begin
       filler_track_q <= '0;
-    end else if (deq3_q.valid && deq3_link_lost_q && !deq3_head_q.last
-                 && !(filler_tracked && !filler_last)) begin
-      filler_track_q.valid      <= 1'b1;
-      filler_track_q.head_index <= deq3_q.head_index;
-      filler_track_q.cells      <= desc_rd_data.cells;
-      filler_track_q.left       <= desc_rd_data.cells - deq3_head_q.index - 1'b1;
-    end else if (deq3_q.valid && deq3_q.filler && filler_tracked) begin
-      filler_track_q.left <= filler_track_q.left - 1'b1;
+      filler_read_q  <= 1'b0;
+    end else begin
+      filler_track_q <= filler_track_d;
+      filler_read_q  <= filler_read;
     end
   end
 
@@ -572,7 +678,7 @@ module gr_ibuf #(
       out_q.vc     <= deq3_q.vc;
       if (deq3_q.filler) begin
         out_q.desc       <= '0;
-        out_q.desc.cells <= filler_tracked ? filler_track_q.cells : cells_t'(1);
+        out_q.desc.cells <= filler_cells;
       end
     end
   end
@@ -691,6 +797,10 @@ module gr_ibuf #(
       link_rd_en   = 1'b1;
       link_rd_addr = flush_link_rd_addr;
     end
+    if (filler_read) begin
+      link_rd_en   = 1'b1;
+      link_rd_addr = filler_track_q.read_addr;
+    end
     if (deq1_q.valid && !deq1_filler) begin
       link_rd_en   = 1'b1;
       link_rd_addr = head_rd_data.addr;
@@ -707,21 +817,6 @@ module gr_ibuf #(
   // The dequeue reads the head RAM in the first cycle of a slot and the link RAM in
   // the second, at a fixed latency, so their scrubbers run only in the other cycle.
   // The tail RAM's readers can wait, so its scrubber holds them when it must.
-  logic [1:0] cell_err;
-  logic [1:0] head_err;
-  logic [1:0] head_scrub_err;
-  logic       head_hold;
-  logic       head_ready;
-  logic [1:0] tail_err;
-  logic [1:0] tail_scrub_err;
-  logic       tail_hold;
-  logic       tail_ready;
-  logic [1:0] link_err;
-  logic [1:0] link_scrub_err;
-  logic       link_hold;
-  logic       link_ready;
-  logic [1:0] desc_err;
-
   gr_ram_sp #(
       .DEPTH(CFG.ibuf_cells),
       .WIDTH(CELL_BITS)
@@ -865,6 +960,9 @@ module gr_ibuf #(
       .clear_valid    (flush_clear),
       .clear_voq      (flush_voq),
       .tail_hold      (tail_hold_q),
+      .link_taken     (filler_read),
+      .count_voq      (deq3_q.voq),
+      .count          (filler_announced),
       .tail_lost      (tail_lost_ann),
       .link_lost      (link_lost_ann),
       .fence_valid    (ann_fence_valid),
@@ -949,7 +1047,7 @@ module gr_ibuf #(
       .drop_in_vc     (flush_drop_in_vc),
       .tail_ok        (!tail_hold_q),
       .head_ok        (1'b1),
-      .link_ok        (!link_gap),
+      .link_ok        (!link_gap && !filler_read),
       .scrub_en       (cfg.scrub_enable),
       .scrub_interval (cfg.scrub_interval),
       .mem_corr       (free_mem_corr),
@@ -1230,6 +1328,17 @@ module gr_ibuf #(
   a_drain_disabled :
   assert property (@(posedge clk) disable iff (!rst_n) drain_valid |-> !crd_enable)
   else $error("gr_ibuf: reinit cells handed back while credits are enabled");
+
+  a_one_link_read :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (2'(ann_link_rd_en) + 2'(flush_link_rd_en) + 2'(filler_read) + 2'(deq1_q.valid && !deq1_filler))
+      <= 2'd1)
+  else $error("gr_ibuf: two reads of the link RAM in one cycle");
+
+  a_filler_length :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    filler_track_q.valid |-> (filler_track_q.left < filler_track_q.cells))
+  else $error("gr_ibuf: filler count past its packet");
 
   a_one_drop :
   assert property (@(posedge clk) disable iff (!rst_n) !(own_drop && flush_drop_valid))

@@ -8,55 +8,58 @@ module gr_ibuf_announce #(
     localparam int unsigned PORT_W = gr_pkg::gr_port_w(CFG),
     localparam int unsigned VCS = gr_pkg::gr_vcs(CFG)
 ) (
-    input  logic                                      clk,
-    input  logic                                      rst_n,
-    input  logic                                      slot_start,
+    input logic clk,
+    input logic rst_n,
+    input logic slot_start,
     // Flush and fences
-    input  logic                                      reinit,
-    input  logic                                      block,            // no announce loaded
-    input  logic                                      mask_valid,       // no announce for this port
-    input  logic [               PORT_W-1:0]          mask_port,
-    input  logic                                      pick_hold,
-    input  logic [            CFG.ports-1:0][VCS-1:0] fence,
-    input  logic [                VOQ_W-1:0]          query_voq,
-    output logic                                      query_busy,
-    input  logic                                      clear_valid,      // VOQ emptied by a flush
-    input  logic [                VOQ_W-1:0]          clear_voq,
+    input logic reinit,
+    input logic block,  // no announce loaded
+    input logic mask_valid,  // no announce for this port
+    input logic [PORT_W-1:0] mask_port,
+    input logic pick_hold,
+    input logic [CFG.ports-1:0][VCS-1:0] fence,
+    input logic [VOQ_W-1:0] query_voq,
+    output logic query_busy,
+    input logic clear_valid,  // VOQ emptied by a flush
+    input logic [VOQ_W-1:0] clear_voq,
     // Pointer errors: a VOQ whose pointers were lost is fenced
-    input  logic                                      tail_hold,        // no tail read this cycle
-    input  logic                                      tail_lost,        // tail read for stage 1
-    input  logic                                      link_lost,        // link read for stage 2
-    output logic                                      fence_valid,
-    output logic [               PORT_W-1:0]          fence_port,
-    output logic [gr_pkg::gr_clog2(VCS)-1:0]          fence_vc,
-    input  logic                                      scrub_en,
-    input  logic [   gr_pkg::GR_SCRUB_W-1:0]          scrub_interval,
-    output logic                                      ptr_corr,
-    output logic                                      ptr_uncorr,
-    output logic                                      ptr_ready,
+    input logic tail_hold,  // no tail read this cycle
+    input logic link_taken,  // no link read this cycle
+    input logic [VOQ_W-1:0] count_voq,
+    output logic [$clog2(CFG.ann_depth+1)-1:0] count,  // announced packets
+    input logic tail_lost,  // tail read for stage 1
+    input logic link_lost,  // link read for stage 2
+    output logic fence_valid,
+    output logic [PORT_W-1:0] fence_port,
+    output logic [gr_pkg::gr_clog2(VCS)-1:0] fence_vc,
+    input logic scrub_en,
+    input logic [gr_pkg::GR_SCRUB_W-1:0] scrub_interval,
+    output logic ptr_corr,
+    output logic ptr_uncorr,
+    output logic ptr_ready,
     // Packet linked, second cycle of a slot
-    input  logic                                      link_valid,
-    input  logic [                VOQ_W-1:0]          link_voq,
-    input  logic [              CELLS_W-1:0]          link_cells,
-    input  logic [               ADDR_W-1:0]          link_last,
-    output logic                                      link_empty,
+    input logic link_valid,
+    input logic [VOQ_W-1:0] link_voq,
+    input logic [CELLS_W-1:0] link_cells,
+    input logic [ADDR_W-1:0] link_last,
+    output logic link_empty,
     // Head cell read for a dequeue, second cycle of a slot
-    input  logic                                      deq_valid,
-    input  logic [                VOQ_W-1:0]          deq_voq,
-    input  logic                                      deq_last,
+    input logic deq_valid,
+    input logic [VOQ_W-1:0] deq_voq,
+    input logic deq_last,
     // Same dequeue one cycle later: does the VOQ hold more cells
-    input  logic [                VOQ_W-1:0]          remain_voq,
-    input  logic                                      remain_last,
-    output logic                                      remain,
+    input logic [VOQ_W-1:0] remain_voq,
+    input logic remain_last,
+    output logic remain,
     // Reads of the shared pointer RAMs
-    output logic                                      tail_rd_en,
-    output logic [                VOQ_W-1:0]          tail_rd_addr,
-    input  logic [               ADDR_W-1:0]          tail_rd_data,
-    output logic                                      link_rd_en,
-    output logic [               ADDR_W-1:0]          link_rd_addr,
-    input  logic [              CELLS_W-1:0]          link_next_cells,
-    input  logic [               ADDR_W-1:0]          link_next_last,
-    output ann_t                                      ann
+    output logic tail_rd_en,
+    output logic [VOQ_W-1:0] tail_rd_addr,
+    input logic [ADDR_W-1:0] tail_rd_data,
+    output logic link_rd_en,
+    output logic [ADDR_W-1:0] link_rd_addr,
+    input logic [CELLS_W-1:0] link_next_cells,
+    input logic [ADDR_W-1:0] link_next_last,
+    output ann_t ann
 );
 
   import gr_pkg::*;
@@ -293,7 +296,7 @@ module gr_ibuf_announce #(
   // A pick whose VOQ was fenced or masked on the way is dropped here. The VOQ's
   // pending state no longer matters then.
   assign stage2_live = stage2_q.valid && !fence[stage2_q.port][stage2_q.vc]
-      && !(mask_valid && (stage2_q.port == mask_port)) && !read_lost;
+      && !(mask_valid && (stage2_q.port == mask_port)) && !read_lost && !link_taken;
   assign link_masked = mask_valid && (link_voq_port == mask_port);
 
   // The tail was read in the same cycle as any link's tail write, so a packet linked
@@ -406,6 +409,7 @@ module gr_ibuf_announce #(
   // still sees the cell being dequeued and appends behind it.
   assign link_empty = !pending_q[link_voq] && (announced_q[link_voq] == '0);
   assign query_busy = pending_q[query_voq] || (announced_q[query_voq] != '0);
+  assign count      = announced_q[count_voq];
   assign remain     = !remain_last || pending_q[remain_voq] || (announced_q[remain_voq] != '0);
 
   // ASSERTIONS

@@ -633,10 +633,10 @@ module tb;
           cell_uncorr_expected++;
           item.poison = 1'b1;
         end
-        if (packet.break_at >= 0 && packet.dequeued > packet.break_at) begin
+        if ((packet.break_at >= 0 && packet.dequeued > packet.break_at)
+            || (packet.break_at < 0 && voq_fenced[voq])) begin
           // Filler: no RAM read, the cell stays out of use
           item.poison      = 1'b1;
-          item.first       = 1'b0;
           item.bytes       = 0;
           item.nonmin      = 1'b0;
           item.inter_group = 0;
@@ -982,9 +982,11 @@ module tb;
       generate_on = 1'b1;
       port_off[port] = 1'b1;
       force_port = -1;
-      if (current != null) begin
+      if (current != null && current.presented != 0) begin
         current.drop = 1'b1;
         finish_current(cycle);
+      end else begin
+        current = null;
       end
     end
     run_cycles(GR_DRAIN_CYCLES);
@@ -1211,13 +1213,24 @@ module tb;
       return;
     end
     voq = voq_of(target.port, target.vc);
+    // Two short packets behind it, announced before the error
+    for (int index = 0; index < 2; index++) begin
+      force_port  = port;
+      force_vc    = target.vc;
+      force_cells = 1 + index * 2;
+      wait_cycles = 0;
+      while ((force_port >= 0 || current != null) && wait_cycles < 2000) begin
+        run_cycles(1);
+        wait_cycles++;
+      end
+    end
     wait_cycles = 0;
-    while ((announced[voq].size() == 0 || announced[voq][0] != target) && wait_cycles < 4000) begin
+    while (announced[voq].size() < 3 && wait_cycles < 4000) begin
       run_cycles(1);
       wait_cycles++;
     end
-    check(announced[voq].size() == 1 && announced[voq][0] == target,
-          "pointer_error: long packet announced alone");
+    check(announced[voq].size() == 3 && announced[voq][0] == target,
+          "pointer_error: long packet announced with two behind it");
     deq_off[port] = 1'b0;
     wait_cycles   = 0;
     while (target.dequeued < 1 + MAX_CELLS / 4 && wait_cycles < 4000) begin
@@ -1239,6 +1252,7 @@ module tb;
       wait_cycles++;
     end
     run_cycles(GR_DEQ_LAT + 4);
+    check(announced[voq].size() == 0, "pointer_error: announced packets all sent");
     check(fenced === 1'b1 && voq_fenced[voq], "pointer_error: VOQ fenced");
     check(ecc_seen[1][GR_MEM_PTR] != 0, "pointer_error: lost link word reported");
     cover_hits[COVER_FILLER] += (target.dequeued == target.cells && target.break_at >= 0);
