@@ -7,7 +7,9 @@ is linked into its virtual output queue (VOQ) only when its record arrives
 from the ingress without a drop, so a VOQ only ever holds whole packets. Each
 linked packet is announced to the scheduler once, and the scheduler then
 dequeues the head cell of a VOQ at the start of a slot. The buffer also owns
-the credit policy towards the link partner.
+the credit policy towards the link partner, reports its drops and queued
+packets for the statistics, flushes its VOQs when a port is disabled, and
+turns memory errors into poisoned cells and fenced VOQs.
 
 The unit is split into four modules:
 
@@ -23,8 +25,8 @@ The unit is split into four modules:
      - per-VOQ packet state, the announce pick and pipeline, the announce
        pointer RAM
    * - ``gr_ibuf_free``
-     - bump allocator, free list FIFO RAM, arrival log and the release of
-       dropped packets
+     - bump allocator, free list FIFO RAM, arrival log, the release of
+       dropped packets, the flush walk and the own-port reinit
    * - ``gr_ibuf_credit``
      - per arrival VC occupancy and outstanding credits, the grant policy
 
@@ -49,7 +51,10 @@ Ports
      - credits are granted while high and voided while low
    * - ``crd_grant``
      - out
-     - at most one grant per slot, in phase 1, with a count from 1 to 16
+     - grants from the credit module, a count from 1 to 16
+   * - ``crd_release``
+     - in
+     - credits given back by the sender, to the credit module
    * - ``ib_cell``
      - in
      - one cell per slot in either phase, each against one credit
@@ -68,15 +73,42 @@ Ports
      - beat 0 five cycles after ``deq``, beat 1 one cycle later
    * - ``init_done``
      - out
-     - high from the first cycle after reset
+     - high once every pointer RAM is initialized
+   * - ``cfg``
+     - in
+     - ``scrub_enable`` and ``scrub_interval`` for the pointer RAMs, the
+       alpha codes for the credit module
+   * - ``ob_fence``
+     - in
+     - fenced output VCs, per output port and VC
+   * - ``fl_cmd``, ``fl_busy``
+     - in, out
+     - flush command and busy, see Flush
+   * - ``drop``
+     - out
+     - one record per packet dropped here (FENCED or FLUSH) with its class
+   * - ``rx_pkt``
+     - out
+     - one record per packet linked into a VOQ, class and header length
+   * - ``ecc``
+     - out
+     - corrected and uncorrectable errors per cycle, cell and pointer kind
+   * - ``fenced``
+     - out
+     - high while any VOQ is fenced
 
-No RAM word is read before it is written, so there is no initialization
-walk. ``init_done`` rises one cycle after reset.
+The pointer RAM wrappers write every word with valid check bits after reset,
+so the scrubber never reads an unwritten word. The largest of them has 1,024
+words at full size, and ``init_done`` rises in the 1,024th cycle after reset.
+The cell and descriptor RAMs are not initialized, because no word of them is
+read before it is written.
 
 Memories
 --------
 
-All RAMs use the shared wrappers. Sizes are given for the full build.
+All RAMs use the shared wrappers with SECDED. Sizes are given for the full
+build, as data bits plus the check bits the wrapper adds. The pointer RAMs are
+scrubbed (see Memory errors).
 
 .. list-table::
    :header-rows: 1
@@ -85,36 +117,44 @@ All RAMs use the shared wrappers. Sizes are given for the full build.
      - Words x bits
      - Word
    * - cell (single port)
-     - 1,024 x 1,040
-     - cell data, first, last, arrival VC, first cell address
+     - 1,024 x (1,024 + 12)
+     - cell data
    * - head
-     - 768 x 11
-     - head cell address, head cell ends its packet
+     - 1,024 x (30 + 7)
+     - head cell address, whether it ends its packet, its position in the
+       packet, its arrival VC and the first cell of its packet, indexed by
+       ``{port, vc}``
    * - tail
-     - 768 x 10
+     - 768 x (10 + 5)
      - last cell address of the VOQ
    * - link
-     - 1,024 x 26
-     - next cell, next cell ends its packet, and where one packet meets the
-       next, that packet's cell count and last cell
+     - 1,024 x (30 + 7)
+     - next cell, whether it ends its packet, its arrival VC, and where one
+       packet meets the next, that packet's cell count and last cell
    * - descriptor
-     - 1,024 x 26
-     - cell count, byte count, non-minimal flag, intermediate group, indexed
-       by the first cell address
+     - 1,024 x (36 + 7)
+     - cell count, byte count, non-minimal flag, intermediate group, last
+       cell, indexed by the first cell address
    * - announce pointer
-     - 768 x 15
+     - 768 x (15 + 6)
      - cell count and last cell of the oldest unannounced packet
    * - free list
-     - 1,024 x 10
+     - 1,024 x (10 + 5)
      - free cell addresses (FIFO)
    * - arrival log
-     - 128 x 10
+     - 128 x (10 + 5)
      - cell addresses in arrival order (FIFO)
 
-Per VOQ we keep two fields in flops, 2,304 in all at full size:
-``pending`` (the VOQ has linked packets not yet announced) and ``announced``
-(packets announced and not fully dequeued, 0 to 3). Both are reset, so the
-state of every VOQ is defined without touching a RAM.
+The first and last flags and the arrival VC of a dequeued cell come from the
+head word, not from the cell RAM, so an error in a cell word can only spoil
+its data. The head RAM has 16 words per port, of which 12 are used, so that a
+dequeue addresses it with ``{port, vc}`` directly.
+
+Per VOQ we keep four fields in flops, 3,840 in all at full size:
+``pending`` (the VOQ has linked packets not yet announced), ``announced``
+(packets announced and not fully dequeued, 0 to 3), ``fence`` and ``filler``
+(see Memory errors). All are reset, so the state of every VOQ is defined
+without touching a RAM.
 
 Port use per cycle
 ~~~~~~~~~~~~~~~~~~
@@ -133,12 +173,14 @@ those of the pipelines below (D for dequeue, K for link, A for announce).
      - read for dequeue (D1)
    * - head
      - read for dequeue (D0), write by dequeue (D2)
-     - write by a link into an empty VOQ (K1)
+     - write by a link into an empty VOQ (K1), read by the flush walk,
+       scrub read
    * - tail
-     - read for a link (K0)
+     - read for a link (K0) or by the flush walk
      - read for announce (A1), write by a link (K1)
    * - link
-     - read for announce (A2), write of the cell chain
+     - read for announce (A2), by the flush walk or by the filler tracker,
+       write of the cell chain, scrub read
      - read for dequeue (D1), write by a link into a non-empty VOQ (K1)
    * - descriptor
      - read for dequeue (D2)
@@ -149,14 +191,12 @@ those of the pipelines below (D for dequeue, K for link, A for announce).
        announce depth (K1)
    * - free list
      - write of a dequeued cell (D2) or a dropped cell
-     - write of a deferred first cell or a dropped cell
+     - write of a deferred first cell, a dropped cell or a flushed cell
    * - arrival log
      - write of the arriving cell, read by the drop walk
      - read by the drop walk
 
-The free list is also read in any cycle to refill its prefetched head. Head
-reads in phase 1, tail writes in phase 0 and descriptor reads in phase 1 are
-free for the pointer scrubber and queue flush, which are not built yet.
+The free list is also read in any cycle to refill its prefetched head.
 
 Enqueue
 -------
@@ -189,6 +229,17 @@ Records are taken in phase 0, one per slot:
 A dropped packet is not linked. Its log entries go to a drop job queue
 (32 entries) and are walked back to the free list, one per cycle in which the
 free list write port is idle. A linked packet skips its entries in the log.
+
+K0 also drops a packet the ingress passed, when its output VC is fenced in
+``ob_fence``, its own VOQ is fenced, or its output is being flushed. Its
+cells are freed like those of any dropped packet, and a ``drop`` record
+(FENCED, or FLUSH for the flush) is sent in the next cycle with the class of
+its arrival VC, which the ingress has checked against the header class. Every
+linked packet gives an ``rx_pkt`` record one cycle after K1, with its class
+and the header length. K0 looks the fences up in flops indexed by the record's
+port and VC, so a fence raised while a record waits takes effect for it. A
+packet linked before its output VC is fenced stays in the VOQ. The scheduler
+grants it without a room check and the obuf drops it.
 
 Announce
 --------
@@ -241,12 +292,14 @@ next slot.
 Dequeue
 -------
 
-- D0 (phase 0): the head RAM is read at the VOQ named by ``deq``.
+- D0 (phase 0): the head RAM is read at ``{deq.port, deq.vc}``.
 - D1 (phase 1): the cell and its link are read. If the head cell ends its
   packet, the VOQ's ``announced`` count drops.
 - D2 (phase 0): the new head (the link) is written unless the VOQ is now
-  empty. The descriptor of the cell's packet is read and the cell is freed.
-- D3 (phase 1): the cell, its tag and descriptor are staged.
+  empty. The descriptor of the cell's packet is read at the first cell address
+  from the head word, and the cell is freed.
+- D3 (phase 1): the cell, its flags from the head word and its descriptor
+  are staged.
 - D4 (phase 0): beat 0 is loaded into the output register.
 - D5 (phase 1): beat 0 at ``xb_out``.
 - D6 (phase 0): beat 1 at ``xb_out``.
@@ -262,18 +315,145 @@ the later cells, the first cell of a multi-cell packet is not freed when it
 leaves. It is freed in the phase 1 after the packet's last cell leaves, so a
 packet holds one extra cell of buffer for that time.
 
+A dequeue of a VOQ in filler mode (see Memory errors) reads no cell, link or
+descriptor word and frees nothing. It sends a poisoned cell of the VOQ's
+output VC at the same latency.
+
+Flush
+-----
+
+``fl_cmd`` is taken in any cycle. ``fl_busy`` is high from the next cycle
+until the flush is done.
+
+For another output ``p`` we flush the 12 VOQs of ``p``:
+
+#. From the cycle of the command, records for ``p`` are dropped at K0
+   (FLUSH), and nothing for ``p`` is loaded into ``ann``, so the scheduler,
+   which clears its state for ``p`` at the command, never hears of a packet
+   of ``p`` again. The announce pick is held for the whole flush, which frees
+   the first cycle of every slot on the link RAM. Direct announcements of
+   other VOQs go on.
+#. After 8 cycles, in which links and announce stages begun before the
+   command finish, the VOQs are taken in VC order. The announce state and
+   the fences of each are cleared. An empty or fenced VOQ is skipped.
+#. Otherwise its tail is read in a phase 0 in which no record is taken, and
+   its head in the next phase 1. If the head cell is not the first of its
+   packet (the scheduler stopped part way), the packet's first cell, which
+   holds the descriptor, is freed first.
+#. The list is walked at one cell per slot: the link is read in phase 0 and
+   the cell is freed in phase 1, in a cycle in which no other free list push
+   is due. A ``drop`` record (FLUSH) is sent at each cell that ends a packet.
+   The walk stops at the tail.
+
+The flushed cells reach the credit module as freed cells, so their credits
+are granted again. A flush of an output with nothing queued takes 21 cycles,
+and each queued cell adds one slot.
+
+For the own port we reinitialize. A one-cycle reinit pulse resets the bump
+allocator, the free list and arrival log pointers, the announce state and
+pipeline, the fences and filler state, the packets in assembly and the
+accounting counters. The record, closed-packet and drop job queues are then
+popped empty. The credit module is not told of the discarded cells as freed
+cells. Instead its per-VC occupancy is handed back one cell per cycle from a
+copy of the occupancy per arrival VC kept here, which takes as many cycles as
+cells were held. This happens while ``crd_enable`` is low (the port is
+disabled), so no credit is granted for them. RAM contents are left as they
+are, because the VOQ state in flops says every VOQ is empty.
+
+Memory errors
+-------------
+
+Every RAM wrapper corrects a single-bit error and reports it, and reports a
+double-bit error as uncorrectable, in the cycle its read data arrives. We OR
+the reports into ``ecc`` by kind. The cell and descriptor RAMs are of the cell
+kind, the others of the pointer kind. The effect of an uncorrectable word
+depends on where it was read:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Word lost
+     - Read by
+     - Effect
+   * - cell
+     - dequeue (D1)
+     - the cell is sent poisoned
+   * - descriptor
+     - dequeue (D2)
+     - the cell is sent poisoned
+   * - head
+     - dequeue (D0)
+     - fence and filler, this cell is already filler
+   * - link
+     - dequeue (D1), when the VOQ holds more cells
+     - fence and filler from the next cell on, the head is not written
+   * - link
+     - announce (A2)
+     - fence, the successor is not written to the announce pointer
+   * - tail or announce pointer
+     - announce (A1)
+     - fence, the pick is dropped
+   * - tail
+     - link into a non-empty VOQ (K0)
+     - fence and filler, the link word is not written
+   * - free list
+     - refill of the prefetched head
+     - the entry is dropped and the next one read, the cell counts as fenced
+   * - arrival log
+     - drop walk
+     - the cell is not freed and counts as fenced
+   * - head or link
+     - flush walk
+     - the walk of that VOQ stops there
+   * - any pointer RAM
+     - scrubber
+     - counted only, the word is found again when traffic reads it
+
+A link word read by the last cell of a VOQ is not used, so a lost word there
+is counted and has no other effect. This matters because a freed cell's link
+word is stale until the cell is linked again.
+
+A fenced VOQ is masked in the announce pick and takes no new packets: K0
+drops them (FENCED). Packets already announced stay with the scheduler, which
+dequeues their cells. In filler mode these dequeues read no RAM and send a
+poisoned cell each, which the obuf frees as POISON. A fence raised from the
+announce side alone leaves the VOQ readable, so its announced packets still
+leave from RAM.
+
+Filler keeps packet boundaries, so the obuf frees and counts each packet once.
+For a link lost in the middle of a packet, the head word gives the cell's
+position in its packet and the descriptor the packet's cell count and last
+cell. One tracker counts down the rest of that packet. For each packet
+announced behind it (the tracker takes the count from the announce state), it
+reads the link word of the previous packet's last cell, where the link wrote
+the next packet's cell count and last cell. That read takes the first cycle of
+a slot ahead of the announce pipeline, whose pick in A2 is then dropped and
+made again. It comes at least one slot before that packet's first filler cell
+is staged. Filler after a lost head or tail, filler of a second VOQ while the
+tracker is busy, and filler whose lengths could not be read are sent as
+one-cell packets.
+
+The head RAM is read by the dequeue in every phase 0 and the link RAM in
+every phase 1, at a fixed latency, so neither can wait for a scrub read. Their
+scrubbers are enabled only in the other phase, where the scrubber takes the
+cycles our reads leave free. That is every phase 1 on the head RAM except a
+flush read. On the link RAM the announce pick is skipped once when phase-0
+link reads have run for about ``scrub_interval`` cycles, which frees a phase 0
+two cycles later. The tail, announce pointer, free list and arrival log RAMs
+honour ``scrub_hold``: a record waits a slot, an announce pick in A1 is
+dropped and picked again, and the free list refill and drop walk wait a cycle.
+
 Credits and accounting
 ----------------------
 
-Each arrival VC has an occupancy (cells in assembly or queued) and an
-outstanding credit count. The room of a VC is its reserve (``vc_reserve``)
-less both, registered in phase 1. In phase 0, while ``crd_enable`` is high,
-the round robin over VCs with room grants the smaller of the room, 16 and the
-unreserved free cells. A credit is consumed when the cell is presented, and
-every outstanding credit is voided in a cycle with ``crd_enable`` low. The
-dynamic threshold on the shared pool will be added to the room computation.
+The credit module (``gr_ibuf_credit``) keeps the occupancy and outstanding
+credits of each arrival VC and decides the grants. Its policy is described in
+the ingress note, section "Input buffer credit policy". It sees every
+presented cell, every cell freed after a dequeue, and every dropped, deferred
+or flushed cell freed.
 
-The buffer keeps four explicit counters:
+The free and outstanding credit counts come from the credit module. The
+buffer keeps these counters itself:
 
 .. list-table::
    :header-rows: 1
@@ -281,29 +461,46 @@ The buffer keeps four explicit counters:
    * - Counter
      - Rises on
      - Falls on
-   * - free
-     - a freed cell, voided credits
-     - a grant
-   * - outstanding credits
-     - a grant
-     - a presented cell, ``crd_enable`` low
    * - in assembly
      - a presented cell
-     - a link (by the packet's cells), a dropped cell freed
+     - a link (by the packet's cells), a dropped cell freed or lost
    * - queued
      - a link
-     - a dequeued cell freed, a deferred first cell freed
+     - a dequeued cell freed, a deferred first cell freed, a flushed cell
+       freed
+   * - fenced
+     - a free list or arrival log entry lost
+     - reinit
+   * - lost
+     - a free list entry lost (the cell is still free for the credit module)
+     - reinit
+   * - discarded
+     - reinit, by the cells held
+     - a cell handed back to the credit module after a reinit
+   * - held, per arrival VC
+     - a presented cell of the VC
+     - a cell of the VC freed or handed back
+
+Cells left in a fenced VOQ stay in the queued count until the reinit. The
+flush walk cannot reach them, and counting them apart would need a cell count
+per VOQ, which we do not keep.
 
 Invariants
 ----------
 
 These hold in every cycle and are concurrent assertions in the RTL:
 
-- Free + queued + in assembly + outstanding credits = ``ibuf_cells``.
-- The cells in the bump region, the free list and its prefetched head equal
-  free plus outstanding credits plus a cell in the holding register.
-- The per-VC occupancies add up to queued plus in assembly.
-- No VC holds more than its reserve in occupancy plus outstanding credits.
+- Free - lost + queued + in assembly + outstanding credits + fenced +
+  discarded = ``ibuf_cells``.
+- The cells in the bump region, the free list and its prefetched head, plus
+  lost, equal free plus outstanding credits plus a cell in the holding
+  register plus discarded.
+- The credit module's occupancy equals queued + in assembly + fenced - lost
+  + discarded, and equals the sum of the held counts.
+- Discarded cells are handed back only while ``crd_enable`` is low.
+- At most one ``drop`` record per cycle, and no traffic while a reinit runs
+  or before ``init_done``.
+- The scrubbers of the head and link RAMs never hold their reads.
 - A dequeue names a VOQ with an announced cell, and an announcement never
   takes a VOQ past ``ann_depth``.
 - A direct announcement never falls in the cycle in which the pipeline loads
@@ -317,21 +514,29 @@ Decisions on the contract
 
 - The first cell of a multi-cell packet is freed after the last one, as
   described under Dequeue.
-- Credit grants are issued at most once per slot, within the contract's
-  limit of once per cycle. Announcements can come in both cycles of a slot,
-  a direct one in phase 0 and a pipelined one in phase 1.
+- Announcements can come in both cycles of a slot, a direct one in phase 0
+  and a pipelined one in phase 1.
 - A record may overtake its packet's last cell while that cell waits for its
   write slot. The record then waits.
 - A dropped cell returns to the free list after the record, so it stays in
   the occupancy of its VC until then.
+- An announcement already loaded into ``ann`` in the cycle of a flush
+  command for its output is seen by the scheduler in that cycle. We rely on
+  the scheduler clearing its state after taking it.
+- A flush of a fenced VOQ clears its fence and its state, but leaves its cells
+  out of use until the own port is reinitialized.
 
 Timing notes
 ------------
 
-- The head RAM address in D0 is computed from ``deq`` in the same cycle
-  (port x VCs + VC, a constant multiply). This saves the cycle that makes the
-  single-VOQ loop fit one cell per slot. If it does not close, the
-  scheduler can send the VOQ index a cycle early.
+- The head RAM is indexed by ``{port, vc}``, so the D0 read address and
+  enable are the scheduler's issue register, with one two-input multiplexer
+  for the flush read and no arithmetic. Registering them in the ibuf would
+  cost a cycle. The cell read must stay in phase 1, where no cell write is
+  due, and the next dequeue of the same VOQ in the next slot needs the new head
+  by its D0, so that cycle cannot be recovered and ``GR_DEQ_LAT`` would become
+  6. If the wire from the scheduler alone does not close, the scheduler can
+  send the VOQ a cycle early.
 - The direct announce selects ``pending`` and ``announced`` at the link's VOQ,
   as ``link_empty`` already does in K1, and feeds ``ann`` and the announce
   counters. A synthesis estimate of ``gr_ibuf_announce`` alone at FULL, slow
@@ -349,22 +554,47 @@ usable credits, with a random return trip, and drops its credits when
 ``crd_enable`` falls. Packets of 1 to 16 cells go to random VOQs, with
 drops, drops part way and ``crd_enable`` falls in mid-traffic. A scheduler
 model dequeues only announced cells, from a random VOQ each slot. The
-testbench checks every grant against the reserve, the announce order, cell
-counts and depth per VOQ, every dequeued cell's data and sideband in VOQ
-order at ``GR_DEQ_LAT``, the outstanding credit total and the accounting
-sum in every cycle, and an empty, fully returned buffer at the end of each
-test. Eleven corner cases are counted from the RTL and each must occur
-(among them a link and a dequeue of one VOQ in one cycle, a VOQ refilled
-right after it empties, a repeated pick of one VOQ, drops part way and the
-drop walk).
+testbench checks every grant against the reserve and the pool, the announce
+order, cell counts and depth per VOQ, every dequeued cell's data and sideband
+in VOQ order at ``GR_DEQ_LAT``, every ``drop`` and ``rx_pkt`` record against
+the packets the model dropped or linked, the cell error counts on ``ecc``, the
+outstanding credit total and the accounting sum in every cycle, and at the end
+of each test an empty buffer, every cell on the free list, at least the
+reserve granted to every VC, and nothing fenced or flushing. Eighteen corner
+cases are counted from the RTL and each must occur (among them a link and a
+dequeue of one VOQ in one cycle, a VOQ refilled right after it empties, a
+repeated pick of one VOQ, drops part way, the drop walk, a flush that meets a
+started packet, a record dropped because its output is being flushed, a
+reinit with cells queued and in assembly, and a packet finished as filler).
 
-The tests are random traffic, a reset in mid-traffic followed by traffic
-from the first cycle after reset, a stalled scheduler that holds one VOQ at
-the announce depth, contention on three VOQs with long packets, and two rate
-tests with one-cell packets offered every slot (one VOQ, and four
-VOQs in rotation) that must deliver at least 0.99 cells per slot without a
-credit stall. The rate tests need a reserve of 16 cells to cover the credit
-return trip, so they are not run at the formal size.
+The tests are:
+
+- random traffic, a reset in mid-traffic followed by traffic after
+  ``init_done``, a stalled scheduler that holds one VOQ at the announce depth,
+  and contention on three VOQs with long packets;
+- fenced outputs: six output VCs in use are fenced at a time, changed six
+  times while no record is on its way, and every packet for them is expected
+  as a FENCED drop;
+- cell errors, with scrubbing on: 200 times a queued cell is found by its data
+  in the cell RAM and one or two bits of its stored word are flipped, and
+  every third time one bit of its link word. A single flip must leave the data
+  intact, a double flip must poison that cell alone, the cell error counts must
+  match exactly, and link flips must be corrected without a lost word;
+- a pointer error: a 16-cell packet alone in its VOQ is dequeued part way, the
+  link word of its next cell gets a double flip, and the rest of the packet
+  must come out as filler (poisoned, last flag on the 16th cell). The VOQ must
+  be fenced, three later packets for it dropped as FENCED, and a reinit must
+  clear the fence and return every stranded cell;
+- output flushes: four times an output is masked in the scheduler model while
+  one of its packets is part way out, records for it are held back over the
+  command, and every packet in its VOQs or arriving during the flush is
+  expected as a FLUSH drop, with traffic to the other outputs going on;
+- own reinit, three times, with the link down, cells queued, in assembly and
+  in flight, after which every cell must be free and the traffic must resume;
+- two rate tests with one-cell packets offered every slot (one VOQ, and four
+  VOQs in rotation) that must deliver at least 0.99 cells per slot without a
+  credit stall. The rate tests need a reserve of 16 cells to cover the credit
+  return trip, so they are not run at the formal size.
 
 .. list-table::
    :header-rows: 1
@@ -374,52 +604,53 @@ return trip, so they are not run at the formal size.
      - Seeds
      - Passed checks per seed
      - Failed
-   * - R8
+   * - R8 (``ibuf_r8``)
      - the simulator
      - 1, 2, 5
-     - about 807,000
-     - 0
-   * - R16
-     - the simulator
-     - 3
-     - 810,193
+     - about 1,630,000
      - 0
    * - LAYOUT
      - the simulator
      - 2, 7
-     - about 805,000
+     - about 1,540,000
      - 0
-   * - FULL
+   * - FULL, 20,000 random cycles (``ibuf_full``)
      - the simulator
      - 1
-     - 813,365
+     - 995,608
      - 0
    * - FORMAL (no rate tests)
      - the simulator
      - 4
-     - 563,202
+     - 1,409,580
      - 0
-   * - R8, LAYOUT, FORMAL (20,000 random cycles)
+   * - R8, LAYOUT, FORMAL, 20,000 random cycles
      - the simulator
      - 10 to 29
      - 60 runs
      - 0
-   * - R8, LAYOUT, FULL
-     - Verilator, random initial values
-     - 1, 2, 3
-     - about 810,000
+   * - LAYOUT (``ibuf_layout_vl``)
+     - Verilator
+     - 1
+     - 1,521,761
      - 0
 
 The single-VOQ and four-VOQ rate tests measured 1.000 cells per slot in every
-run. Verilator line coverage of one R8 run reaches every statement of the
-unit except three. The grant limits by 16 and by the free count cannot bind
-while only the reserve is granted, and the free list never runs empty behind
-a consumed prefetch because the reserves stay far below the buffer size.
+run. In the R8 run of seed 1 the cell error test flipped 145 cell words and
+51 link words. The 73 corrected and 72 uncorrectable cell words were each
+reported once, as expected. The link words gave 96 corrections, counting
+scrub reads, and no lost word.
 
-Not built yet
--------------
+Limitations
+-----------
 
-- The dynamic shared threshold above the VC reserve.
-- ECC on the RAMs, poisoned filler cells and VOQ fencing.
-- Port flush and the pointer scrubber.
-- Statistics outputs.
+- A free list entry that cannot be corrected takes its cell out of use, but
+  the credit module still counts the cell as free, because it has no input to
+  take a free cell out of its count. The accounting assertions carry the
+  difference as ``lost``. Near a full buffer a grant could then count on a
+  cell that no longer exists.
+- Cells left in a fenced VOQ stay in the queued count, and a flush does not
+  walk a fenced VOQ. Both return at the next reinit of the own port.
+- Filler lengths are tracked for one VOQ at a time and only after a lost
+  link. The other cases send one-cell filler packets, which the obuf counts
+  one drop each.
