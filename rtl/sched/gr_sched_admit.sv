@@ -40,29 +40,22 @@ module gr_sched_admit #(
 
   // COUNTERS
   // Occupied in the obuf plus reserved for admitted packets not yet arrived. A fenced VC
-  // reserves nothing, and the obuf may still return cells it reserved before the fence, so
-  // its count stops at zero. A flush clears every count and wins over a same-cycle change.
+  // keeps counting, because the obuf returns every cell it frees there. A flush clears every
+  // count and wins over a same-cycle change.
   logic [V-1:0][OCW-1:0] count_q;
   logic [V-1:0][OCW-1:0] count_d;
 
   always_comb begin
     for (int v = 0; v < V; v++) begin
       logic [OCW+1:0] next;
-      logic [OCW+1:0] freed;
-      next  = (OCW + 2)'(count_q[v]);
-      freed = '0;
+      next = (OCW + 2)'(count_q[v]);
       for (int e = 0; e < NE; e++) begin
-        if (reserve_valid[e] && (reserve_vc[e] == VIW'(v)) && !fence[v]) begin
+        if (reserve_valid[e] && (reserve_vc[e] == VIW'(v))) begin
           next = next + (OCW + 2)'(reserve_cells[e]);
         end
       end
       if (free_valid && (free_vc == VIW'(v))) begin
-        freed = (OCW + 2)'(free_cells);
-      end
-      if (fence[v] && (freed > next)) begin
-        next = '0;
-      end else begin
-        next = next - freed;
+        next = next - (OCW + 2)'(free_cells);
       end
       count_d[v] = clear ? '0 : OCW'(next);
     end
@@ -100,16 +93,15 @@ module gr_sched_admit #(
   end
 
   // RANKED ROOM
-  // Rank r needs room for r largest packets beyond what the VC reserve still holds. Any use
-  // of the shared pool must also stay under the class's dynamic threshold, compared as
-  // 8 * s < SF << code so that alpha = 2 ** (code - 3) needs no multiply.
+  // Rank r needs room for r largest packets. Whatever the VC reserve cannot hold comes from
+  // the shared pool, which must cover it, and the VC's shared use with it must stay within
+  // the class's dynamic threshold, compared as 8 * (s + need) <= SF << code so that
+  // alpha = 2 ** (code - 3) needs no multiply. A fenced VC has room at every rank.
   logic [V-1:0][RANKS-1:0] room_d;
-  logic [V-1:0]            under_threshold;
 
   always_comb begin
     for (int v = 0; v < V; v++) begin
       logic [gr_pkg::GR_ALPHA_W-1:0] code;
-      logic [              WIDE+7:0] scaled_used;
       logic [              WIDE+7:0] scaled_free;
       code = '0;
       for (int c = 0; c < C; c++) begin
@@ -117,15 +109,16 @@ module gr_sched_admit #(
           code = alpha[c];
         end
       end
-      scaled_used        = (WIDE + 8)'(shared_part[v]) << 3;
-      scaled_free        = (WIDE + 8)'(shared_free) << code;
-      under_threshold[v] = scaled_used < scaled_free;
+      scaled_free = (WIDE + 8)'(shared_free) << code;
       for (int r = 1; r <= RANKS; r++) begin
         logic [WIDE-1:0] want;
         logic [WIDE-1:0] need;
+        logic [WIDE+7:0] scaled_use;
         want = WIDE'(r * MAX_PKT);
         need = (want > reserve_free[v]) ? want - reserve_free[v] : '0;
-        room_d[v][r-1] = fence[v] || ((need <= shared_free) && ((need == '0) || under_threshold[v]));
+        scaled_use = ((WIDE + 8)'(shared_part[v]) + (WIDE + 8)'(need)) << 3;
+        room_d[v][r-1] = fence[v] || (need == '0) ||
+            ((need <= shared_free) && (scaled_use <= scaled_free));
       end
     end
   end
@@ -139,6 +132,7 @@ module gr_sched_admit #(
   end
 
   // ASSERTIONS
+  // A fenced VC is admitted without room, so the bounds hold only while no VC is fenced.
   logic [WIDE-1:0] total;
 
   always_comb begin
@@ -148,15 +142,16 @@ module gr_sched_admit #(
     end
   end
 
-  assert property (@(posedge clk) disable iff (!rst_n) total <= WIDE'(CAPACITY))
+  assert property (@(posedge clk) disable iff (!rst_n) (fence == '0) |-> total <= WIDE'(CAPACITY))
   else $error("admission count above obuf capacity");
 
-  assert property (@(posedge clk) disable iff (!rst_n) shared_used <= WIDE'(SHARED))
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (fence == '0) |-> shared_used <= WIDE'(SHARED))
   else $error("shared parts above the shared pool");
 
   for (genvar v = 0; v < V; v++) begin : g_assert_free
     assert property (@(posedge clk) disable iff (!rst_n)
-        (free_valid && (free_vc == VIW'(v)) && !fence[v] && !clear) |->
+        (free_valid && (free_vc == VIW'(v)) && !clear) |->
         (WIDE'(free_cells) <= WIDE'(count_q[v])))
     else $error("obuf freed more cells than were admitted");
   end

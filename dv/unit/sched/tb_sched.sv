@@ -151,7 +151,6 @@ module tb;
   bit phase;
   longint disabled_at[P];
   bit quiet_port[P];  // no new packets from or to the port
-  bit unreserved[P][P][V][$];  // per announced packet: admitted to a fenced VC
 
   function automatic int vc_class(int vc);
     return vc / VPC;
@@ -165,7 +164,6 @@ module tb;
           backlog[i][o][v].delete();
           announced[i][o][v].delete();
           announce_time[i][o][v].delete();
-          unreserved[i][o][v].delete();
           head_done[i][o][v]     = 0;
           waiting_since[i][o][v] = -1;
           wait_origin[i][o][v]   = -1;
@@ -297,7 +295,9 @@ module tb;
     if (need <= 0) begin
       return 1'b1;
     end
-    return (need <= shared_free) && (8 * shared_part < (shared_free << int'(cfg.obuf_alpha[vc_class(
+    // alpha = 2 ** (code - 3)
+    return (need <= shared_free) &&
+        (8 * (shared_part + need) <= (shared_free << int'(cfg.obuf_alpha[vc_class(
         v
     )])));
   endfunction
@@ -347,6 +347,9 @@ module tb;
     int shared;
     total  = 0;
     shared = 0;
+    if (ob_fence[o] != '0) begin
+      return;
+    end
     for (int v = 0; v < V; v++) begin
       total += occupancy[o][v];
       if (occupancy[o][v] > R) begin
@@ -439,11 +442,8 @@ module tb;
       if (latency_seen < 0) begin
         latency_seen = cycle - announce_time[i][o][v][0];
       end
-      unreserved[i][o][v][0] = ob_fence[o][v];
-      if (!ob_fence[o][v]) begin
-        occupancy[o][v] += size;
-        check_admission(o);
-      end
+      occupancy[o][v] += size;
+      check_admission(o);
     end
     cells_dequeued++;
     pair_cells[i][o]++;
@@ -458,18 +458,13 @@ module tb;
     late[i][o][v]          = 1'b0;
     if (head_done[i][o][v] == size) begin
       free_t record;
-      bit    dropped;
       void'(announced[i][o][v].pop_front());
       void'(announce_time[i][o][v].pop_front());
-      dropped            = unreserved[i][o][v].pop_front();
       head_done[i][o][v] = 0;
       record.vc          = v;
       record.cells       = size;
       record.ready       = cycle + GR_DEQ_LAT + GR_XBAR_LAT + 2 + $urandom_range(free_delay_max);
-      // The obuf drops a packet of a fenced VC and returns nothing it did not reserve
-      if (!dropped) begin
-        free_queue[o].push_back(record);
-      end
+      free_queue[o].push_back(record);
       if (announced[i][o][v].size() == 0) begin
         waiting_since[i][o][v] = -1;
       end
@@ -497,7 +492,6 @@ module tb;
           size = backlog[i][o][v].pop_front();
           announced[i][o][v].push_back(size);
           announce_time[i][o][v].push_back(cycle + 1);
-          unreserved[i][o][v].push_back(1'b0);
           if (waiting_since[i][o][v] < 0) begin
             waiting_since[i][o][v] = cycle + 1;
           end
@@ -515,7 +509,9 @@ module tb;
     // Return freed cells in pieces, one record per output per cycle
     for (int o = 0; o < P; o++) begin
       for (int k = 0; k < free_queue[o].size(); k++) begin
-        if ((free_queue[o][k].ready <= cycle) && !free_hold[o][free_queue[o][k].vc]) begin
+        // The obuf drops the packets of a fenced VC queue, whatever the egress does
+        if ((free_queue[o][k].ready <= cycle) &&
+            (!free_hold[o][free_queue[o][k].vc] || ob_fence[o][free_queue[o][k].vc])) begin
           int piece;
           piece              = $urandom_range(free_queue[o][k].cells, 1);
           free_next[o].valid = 1'b1;
@@ -964,11 +960,10 @@ module tb;
     end_test();
   endtask
 
-  // Packets wait for a full output VC. Once the VC is fenced they leave without room, and
-  // nothing more is reserved for it.
+  // Packets wait for a full output VC. Once the VC is fenced they leave without room, the
+  // obuf drops and returns them, and the admission count balances exactly.
   task automatic test_fence(int iterations);
     longint served_before_fence;
-    int     expected;
     start_test($sformatf("fenced output VC I=%0d", iterations), iterations);
     free_hold[0][0] = 1'b1;
     for (int i = 0; i < P; i++) begin
@@ -983,10 +978,9 @@ module tb;
     ob_fence[0][0] = 1'b1;
     repeat (P * (CAPACITY / (M * P) + 2) * M * 4 + 400) @(posedge clk);
     verdict("fenced VC drains without room", pending_cells() == 0);
-    expected = occupancy[0][0];
-    verdict("no reservation for the fenced VC", int'(u_dut.adm_count[0][0]) == expected);
-    $display("test %s: %0d cells left after the fence, held count %0d, admission count %0d",
-             test_name, cells_dequeued - served_before_fence, expected, u_dut.adm_count[0][0]);
+    $display("test %s: %0d cells left after the fence", test_name,
+             cells_dequeued - served_before_fence);
+    check_counts_idle();
     free_hold[0][0] = 1'b0;
     drain(CAPACITY * 40);
     check_counts_idle();
@@ -1062,7 +1056,7 @@ module tb;
           continue;
         end
         for (int v = 0; v < V; v++) begin
-          if ((head_done[i][o][v] != 0) && (o != port) && !unreserved[i][o][v][0]) begin
+          if ((head_done[i][o][v] != 0) && (o != port)) begin
             free_t record;
             record.vc    = v;
             record.cells = announced[i][o][v][0];
@@ -1076,7 +1070,6 @@ module tb;
           backlog[i][o][v].delete();
           announced[i][o][v].delete();
           announce_time[i][o][v].delete();
-          unreserved[i][o][v].delete();
           head_done[i][o][v]     = 0;
           waiting_since[i][o][v] = -1;
         end
