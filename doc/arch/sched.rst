@@ -244,9 +244,9 @@ packet ``M = CFG.max_pkt_cells`` and shared pool ``S = C - VCS * R``:
 
 * the shared part of VC ``v`` is ``s = max(0, u - R)`` and the free shared pool
   is ``SF = S - sum(s)``;
-* room at rank ``r`` needs ``need = max(0, r * M - (R - min(u, R)))`` with
-  ``need <= SF``, and if ``need > 0`` also ``8 * s < SF << code``, where
-  ``code`` is ``cfg.obuf_alpha`` of the VC's class (alpha = 2 ** (code - 3)).
+* room at rank ``r`` needs ``need = max(0, r * M - (R - min(u, R)))`` to be 0,
+  or ``need <= SF`` and ``8 * (s + need) <= SF << code``, where ``code`` is
+  ``cfg.obuf_alpha`` of the VC's class (alpha = 2 ** (code - 3)).
 
 A packet therefore uses its VC's reserve first, and the shared pool only under
 the class's dynamic threshold. Room is registered for ranks 1 to
@@ -263,9 +263,10 @@ room for two largest packets while continuations went on, and a VOQ could wait
 for room far longer than the arbiters explain.
 
 A fenced output VC (``ob_fence``) has room at every rank, so its waiting
-packets are granted without a room check and leave their VOQs, and nothing is
-reserved for it. The obuf can still return cells it reserved before the
-fence, so the count of a fenced VC stops at zero.
+packets are granted without a room check and leave their VOQs. Its count goes
+on as for any VC, and the obuf returns every cell it frees there, so the count
+balances exactly. The capacity and shared-pool assertions hold only while no
+VC of the output is fenced.
 
 ``adm_count[p][v]`` in ``gr_sched`` is the count ``u`` of output ``p`` and VC
 ``v``, for the top-level check against the obufs' ``held_count``:
@@ -276,11 +277,9 @@ fence, so the count of a fenced VC stops at zero.
    * - Event
      - Effect on ``adm_count``
    * - accept of a packet's first cell in cycle ``t`` (accept cycle)
-     - the packet's cell count is added, visible from ``t + 2``, unless the
-       VC is fenced in ``t + 1``
+     - the packet's cell count is added, visible from ``t + 2``
    * - ``ob_free`` record at the scheduler input in cycle ``t``
-     - its count is subtracted, visible from ``t + 1`` (a fenced VC stops at
-       zero)
+     - its count is subtracted, visible from ``t + 1``
    * - ``fl_cmd`` for port ``p`` in cycle ``t``
      - every count of output ``p`` is zero from ``t + 2``, and a record in
        ``t + 1`` is lost
@@ -362,9 +361,9 @@ and a model obuf written from the rules above. The model ibuf links packets of
 1 to ``M`` cells, announces one packet per input per cycle while fewer than
 ``ann_depth`` packets of the VOQ are announced and not fully dequeued, and
 binds each ``deq`` to the head cell of the named VOQ. The model obuf charges a
-packet's cells when its first cell is dequeued, unless its VC is fenced, and
-returns them on ``ob_free`` in random pieces after a random delay. Every cycle
-it checks:
+packet's cells when its first cell is dequeued and returns them on ``ob_free``
+in random pieces after a random delay, for a fenced VC also while the test
+holds the VC's returns. Every cycle it checks:
 
 * every ``deq`` falls in the first cycle of a slot, every output is taken at
   most once, and a masked port takes part only in matches that issue within
@@ -409,8 +408,8 @@ made, ``adm_count`` must equal the model obuf's counts.
      - four saturated classes with quanta 8:4:2:1 at one output, each cell
        share within 3 % of its weight, I = 1 and 3
    * - fenced output VC
-     - packets waiting for a full VC leave once it is fenced, and its
-       admission count does not grow, I = 1 and 3
+     - packets waiting for a full VC leave once it is fenced, the model obuf
+       returns them, and the admission counts balance, I = 1 and 3
    * - port disable and flush
      - random traffic while one port is masked and flushed: ``fl_busy``
        within two cycles, counts of the output cleared, clean traffic after
@@ -451,8 +450,8 @@ Seed 2 gives the same counts. The class shares came out at 0.5333, 0.2667,
 0.1333 and 0.0667 at both iteration counts. At one iteration the longest wait
 was 95 cells of the output with quanta 1 (``N`` is 96) and 239 with quanta
 4:3:2:1 (``N`` is 240 for class 3) at every seed from 1 to 7, so the bound in
-accepts is reached and not passed. The longest waits in slots were 146 to 202
-with quanta 1 and 310 to 421 with 4:3:2:1, well inside ``W``.
+accepts is reached and not passed. The longest waits in slots were 136 to 200
+with quanta 1 and 275 to 408 with 4:3:2:1, well inside ``W``.
 
 The random tests also print the share of linked cells that left while traffic
 ran. The share stays below 100 % by the few cells in flight at the end, so it
@@ -466,7 +465,7 @@ is only a rough throughput figure (R8, seed 1).
      - I = 2
      - I = 3
    * - mixed sizes, 60 %, class 0 strict
-     - 91.4 %
+     - 91.5 %
      - 99.3 %
      - 99.4 %
    * - one cell, 95 %, round robin
@@ -474,8 +473,8 @@ is only a rough throughput figure (R8, seed 1).
      -
      - 97.5 %
    * - mixed sizes, 95 %, round robin
-     - 67.4 %
-     - 86.9 %
+     - 67.2 %
+     - 87.4 %
      - 92.4 %
 
 The pipeline model (``dv/model/gr_sched_pipe.m``, one class, two ports, two
