@@ -76,6 +76,13 @@ The alternate is unusable when it equals the primary or is not a port of this
 build. Ordered classes are always deterministic. The profile, the UGAL bias and
 the list length are read from ``shadow[bank]`` of the bank the packet latched.
 
+The enables (``cfg.port_en``) of the two candidates are compared before their
+depths. When exactly one of them is enabled, that one is taken whatever the
+depths say. The depths decide only when both are enabled, or both are disabled,
+in which case the packet is dropped below. This matters after a port disable,
+because the flushed output buffer of the disabled port reports depth 0 and would
+otherwise win every comparison.
+
 The output VC is ``cls * vcs_per_class + hop_phase``. The response reports a
 drop with the first cause that applies, in this order:
 
@@ -88,15 +95,19 @@ drop with the first cause that applies, in this order:
      - table entry invalid, or the primary port is not a port of this build
    * - ``GR_DROP_PHASE``
      - the chosen port is global and ``hop_phase`` is the last phase, or
-       ``hop_phase`` is past the last phase, or the class is not in the build
+       ``hop_phase`` is past the last phase (phase 3 in every build), or the
+       class is not in the build
    * - ``GR_DROP_DISABLED``
-     - ``cfg.port_en`` of the chosen port is clear
+     - ``cfg.port_en`` of the chosen port is clear, which happens only when
+       every candidate of the packet is disabled
 
 The last phase is ``GR_MAX_HOP_PHASE`` (2) when there are three VCs per class.
 With fewer VCs per class it is ``vcs_per_class - 1``, so the output VC always
-exists. ``rsp.nonmin`` and ``rsp.inter_group`` are the values the egress writes
-into the header (``inter_group`` passes through unchanged unless UGAL sends the
-packet through a drawn group). When ``rsp.drop`` is set, ``rsp.port`` is zero
+exists. A header at phase 3 is therefore always dropped, and the VC formed for it
+(VC 6 for class 1, VC 12 for class 3) is never used. ``rsp.nonmin`` and
+``rsp.inter_group`` are the values the egress writes into the header
+(``inter_group`` passes through unchanged unless UGAL sends the packet through a
+drawn group). When ``rsp.drop`` is set, ``rsp.port`` is zero
 for a miss and the other fields are still driven.
 
 UGAL
@@ -120,7 +131,10 @@ of the class routes as adaptive minimal.
 - The choice. ``q_min`` is the depth of the port adaptive minimal mode chose and
   ``q_nonmin`` the depth of ``g``'s primary port. The packet goes non-minimal
   when the draw is usable, the minimal entry hit, and
-  ``q_min > 2 * q_nonmin + bias``. It then leaves with ``rsp.nonmin`` set,
+  ``q_min > 2 * q_nonmin + bias``. As in the adaptive choice, the enables come
+  first: a usable draw whose port is enabled is taken when the minimal port is
+  disabled, and a draw whose port is disabled is refused when the minimal port
+  is enabled. A non-minimal packet leaves with ``rsp.nonmin`` set,
   ``rsp.inter_group = g`` and ``g``'s primary port, and the phase and disable
   checks above apply to that port.
 
@@ -147,16 +161,17 @@ Pipeline
        alternate against the port count, and read the draw RAM at
        ``{latched bank, g}``.
    * - 2
-     - Read ``depth`` of the primary, the alternate and ``g``'s port, make the
-       adaptive choice and register ``q_min`` and ``q_nonmin``.
+     - Read ``depth`` and ``cfg.port_en`` of the primary, the alternate and
+       ``g``'s port, make the adaptive choice and register ``q_min``,
+       ``q_nonmin`` and the enables of both UGAL candidates.
    * - 3
-     - Compare for UGAL, pick the output port, read its type and enable and
-       form the cause.
+     - Compare for UGAL, pick the output port, read its type and form the cause.
    * - 4
      - ``rsp`` valid from its register.
 
-``depth`` is sampled in cycle 2. Reading all four RAMs in cycle 0 keeps the
-table choice off the address path, at the cost of spare reads per lookup. The
+``depth`` and the enables are sampled in cycle 2, so the choice and the DISABLED
+check of one packet see the same enables. Reading all four RAMs in cycle 0 keeps
+the table choice off the address path, at the cost of spare reads per lookup. The
 latency is unchanged from the deterministic and adaptive unit, so the idle
 latency of the core is not affected.
 
@@ -270,9 +285,13 @@ a full read-back after it, swaps in the cycle of a request and between requests
 while older requests are still in the pipeline (with every group entry different
 between the banks), every route outcome and cause, the clearing of ``nonmin`` at
 the intermediate group, the adaptive choice with its tie rule, ordered classes,
-a random mix of requests, writes, reads, profile, bias, list length and
-configuration changes and swaps, and a reset with requests in flight followed by
-a table read in the first cycle after it. Each response is also checked for a
+hop phase 3 in every class on a local and a global port and behind a miss (MISS
+wins), a disabled alternate and a disabled primary given depth 0 as a flushed
+buffer reports it, both candidates disabled (DISABLED), a disabled primary in a
+deterministic and an ordered class (DISABLED), a random mix of requests, writes,
+reads, profile, bias, list length and configuration changes and swaps, and a
+reset with requests in flight followed by a table read in the first cycle after
+it. Each response is also checked for a
 constant latency of at most four cycles.
 
 The UGAL cases use steady depths, so each case has one allowed outcome:
@@ -288,6 +307,9 @@ The UGAL cases use steady depths, so each case has one allowed outcome:
 - an ordered UGAL class, a deterministic class, a packet from a local port, a
   flagged packet and a packet for our own group (none decided);
 - a non-minimal global hop at the last hop phase (PHASE) and one phase earlier;
+- a disabled non-minimal port at depth 0 beside a deep minimal port (minimal), a
+  disabled minimal port at depth 0 beside a deeper non-minimal port
+  (non-minimal), and both disabled (dropped, DISABLED);
 - twelve swaps back to back during UGAL traffic, the banks alternating between
   a variant that goes non-minimal through one group with bias 1 and one that
   stays minimal with bias 13 and a different list and table, so a packet that
@@ -307,25 +329,25 @@ The UGAL cases use steady depths, so each case has one allowed outcome:
      - FULL
      - 1, 2, 3
      - simulator
-     - 24,019 to 24,126
+     - 24,475 to 24,561
      - 0
    * - ``route_layout``
      - LAYOUT
      - 1, 2, 3
      - simulator
-     - 24,055 to 24,232
+     - 24,529 to 24,639
      - 0
    * - ``route_full_vl``
      - FULL
      - 1
      - Verilator
-     - 23,919
+     - 24,390
      - 0
    * - (outside the list)
      - FORMAL
      - 1
      - simulator
-     - 17,444
+     - 17,477
      - 0
 
 The FORMAL build has two classes, so the directed UGAL cases are skipped there
@@ -337,6 +359,11 @@ endpoint-port condition were caught. Reading the draw RAM in the active bank
 instead of the latched one, and dropping the destination-group test, are
 equivalent faults. The active bank equals the latched bank in cycle 1, and the
 destination group never qualifies, as noted above.
+
+The unit before the disabled-port rule fails the new adaptive and UGAL cases
+with a disabled candidate (it chose the disabled port at depth 0), and passes
+the phase 3 cases, which it already dropped. The top-level test
+``top_route_rules`` fails on that unit and passes on this one.
 
 Line coverage of the seed 1 run, measured with Verilator, reaches every line of
 ``gr_route.sv`` outside functions. The only lines counted as never run are inside
