@@ -129,8 +129,9 @@ scrubbed (see Memory errors).
      - last cell address of the VOQ
    * - link
      - 1,024 x (30 + 7)
-     - next cell, whether it ends its packet, its arrival VC, and where one
-       packet meets the next, that packet's cell count and last cell
+     - next cell in the low bits, whether it ends its packet, its arrival VC,
+       and where one packet meets the next, that packet's cell count and last
+       cell
    * - descriptor
      - 1,024 x (36 + 7)
      - cell count, byte count, non-minimal flag, intermediate group, last

@@ -92,13 +92,14 @@ module gr_ibuf #(
     addr_t           first;
   } head_t;
 
-  // Link word. The packet fields are written only where one packet meets the next.
+  // Link word, with the next cell address in the low bits. The packet fields are
+  // written only where one packet meets the next.
   typedef struct packed {
-    addr_t           next;
-    logic            next_last;
-    logic [VC_W-1:0] next_in_vc;
-    cells_t          pkt_cells;
     addr_t           pkt_last;
+    cells_t          pkt_cells;
+    logic [VC_W-1:0] next_in_vc;
+    logic            next_last;
+    addr_t           next;
   } link_word_t;
 
   // Packet whose cells are all written, waiting for its record
