@@ -1781,9 +1781,9 @@ module gr_tb #(
       end
     end
     served = new[P];
-    foreach (served[s]) begin
+    for (int s = 0; s < P; s++) begin
       served[s] = new[4];
-      foreach (served[s][c]) served[s][c] = 0;
+      for (int c = 0; c < 4; c++) served[s][c] = 0;
     end
     hot_bytes = 0;
     foreach (sent[i]) begin
