@@ -243,8 +243,6 @@ module gr_ibuf #(
   logic              tail_lost_link;
   logic              cell_lost;
   logic              desc_lost;
-  logic              filler_set;
-  head_index_t       filler_index;
   ann_count_t        filler_announced;
   logic              filler_read;
 
@@ -484,8 +482,10 @@ module gr_ibuf #(
   logic       defer_valid;
   logic       deq_first;
 
-  // A filler flag set by the dequeue two cycles earlier is seen here through the bypass.
-  assign deq1_filler = deq1_q.filler || head_lost;
+  // The VOQ's filler flag is looked up from the registered dequeue. A flag set by the
+  // dequeue of the previous slot is already in place by then.
+  assign deq1_filler = deq1_q.valid && (head_lost
+      || voq_filler_q[deq1_q.head_index[HEAD_W-1:VC_IDX_W]][deq1_q.head_index[VC_IDX_W-1:0]]);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -498,10 +498,6 @@ module gr_ibuf #(
       deq3_link_lost_q <= 1'b0;
     end else begin
       deq1_q.valid <= deq.valid;
-      deq1_q.filler     <= voq_filler_q[deq.port][deq.vc[VC_IDX_W-1:0]]
-          || (filler_set && (filler_index == head_index_of(
-          deq.port, deq.vc[VC_IDX_W-1:0]
-      )));
       deq1_q.voq <= voq_of(deq.port, deq.vc[VC_IDX_W-1:0]);
       deq1_q.head_index <= head_index_of(deq.port, deq.vc[VC_IDX_W-1:0]);
       deq1_q.vc <= deq.vc;
@@ -1206,7 +1202,7 @@ module gr_ibuf #(
     end
   end
 
-  assign head_lost       = deq1_q.valid && !deq1_q.filler && head_err[1];
+  assign head_lost       = deq1_q.valid && head_err[1];
   assign link_lost_deq   = deq2_q.valid && !deq2_q.filler && deq_remain && link_err[1];
   assign link_lost_ann   = link_read_ann_q && link_err[1];
   assign link_lost_flush = link_read_flush_q && link_err[1];
@@ -1214,8 +1210,6 @@ module gr_ibuf #(
   assign tail_lost_link  = tail_read_link_q && link_q.valid && !link_empty && tail_err[1];
   assign cell_lost       = deq2_q.valid && !deq2_q.filler && cell_err[1];
   assign desc_lost       = deq3_q.valid && !deq3_q.filler && desc_err[1];
-  assign filler_set      = link_lost_deq;
-  assign filler_index    = deq2_q.head_index;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
