@@ -538,6 +538,10 @@ Timing notes
   by its D0, so that cycle cannot be recovered and ``GR_DEQ_LAT`` would become
   6. If the wire from the scheduler alone does not close, the scheduler can
   send the VOQ a cycle early.
+- The fence and filler flags are read through 768-to-1 multiplexers: at K0
+  from the record queue's head, and in D1 from the registered dequeue, where
+  the filler flag gates the cell and link read enables. The flag lookup was
+  kept off the cycle in which ``deq`` arrives.
 - The direct announce selects ``pending`` and ``announced`` at the link's VOQ,
   as ``link_empty`` already does in K1, and feeds ``ann`` and the announce
   counters. A synthesis estimate of ``gr_ibuf_announce`` alone at FULL, slow
