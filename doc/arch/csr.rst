@@ -9,9 +9,15 @@ route table and list accesses to the route units, and accesses of the
 command flips the route tables and the shadowed registers together at one slot
 boundary.
 
-The drop counters sit in their own module (``gr_csr_drop``). No RAM is used.
-Every register is a flop, and ``cfg``, ``shadow`` and ``profile`` are driven
-straight from register flops.
+The unit is split in three modules. ``gr_csr`` holds the AXI4-Lite channels,
+the address decode, the configuration and shadowed registers, the swap and the
+forwarding to the route, error and statistics units. ``gr_csr_events`` collects
+what the rest of the core reports: it holds ``IRQ_STATUS``, ``IRQ_ENABLE`` and
+the port status, drives ``irq``, and instantiates the drop counters
+(``gr_csr_drop``). ``gr_csr`` writes ``IRQ_ENABLE`` and clears ``IRQ_STATUS``
+through it, and reads the event registers, ``DROP_COUNT`` and ``PORT_STATUS``
+from it at the read address. No RAM is used. Every register is a flop, and
+``cfg``, ``shadow`` and ``profile`` are driven straight from register flops.
 
 Register map
 ------------
@@ -32,9 +38,13 @@ it as follows:
   list length of 0, which acts as 1, is turned into 1 by the unit that uses
   it.
 - ``PORT_STATUS.ready`` is rebuilt here from the software enable,
-  ``disable_busy`` and ``init_done``, as the ingress forms ``port_ready`` from
-  the gated enable. The other bits are ``disable_busy``, ``disable_flushed``,
-  ``ib_fenced`` and ``ob_fence`` of the port, each registered once.
+  ``disable_busy`` and ``init_done``, because the register file has no
+  ``port_ready`` input. It follows the same rule as ``port_ready`` but one
+  cycle earlier. The ingress forms ``port_ready`` from the enable gated by the
+  statistics unit, which adds a register, so the bit changes one cycle ahead of
+  ``port_ready`` when the enable is written and when a disable sequence ends.
+  The other bits are ``disable_busy``, ``disable_flushed``, ``ib_fenced`` and
+  ``ob_fence`` of the port, each registered once.
 
 Responses
 ---------
@@ -162,8 +172,16 @@ of one port can arrive in the same cycle. The counters add up to
    * - e + 4
      - DROP_COUNT and IRQ_STATUS updated at the end of this cycle
 
-No stage holds more than an eight-input popcount, an eight-input adder tree
-or one 32-bit add.
+No stage holds more than an eight-input popcount or an eight-input adder tree.
+
+Each counter is kept as a low part one bit wider than the cycle total (10 bits
+in the full build, 7 in R8) and a high part. The low part adds the total, and
+its carry is registered and added to the high part in the next cycle.
+``DROP_COUNT`` reads the high part plus the registered carry, so it is the exact
+sum in every cycle, and the increment of the high part is off the path of the
+low add. A plain 32-bit add met or missed the clock in synthesis by some 50 ps
+depending on unrelated logic around it, and the split takes the counters off
+the worst paths.
 
 Interrupt
 ---------
@@ -219,7 +237,14 @@ Invariants and assertions
      - a unit answers only while an access of its window is outstanding
    * - ``a_cause_range``, ``a_valid_known``
      - drop records carry a known valid and a cause below 14
-   * - ``a_ctrl_known``
+   * - ``a_count_step``
+     - each count equals its value a cycle earlier plus that cycle's total
+   * - ``a_irq_status_mask``
+     - no ``IRQ_STATUS`` bit outside 0 to 13 and 16 to 19 is ever set
+   * - ``a_irq_event_kept``
+     - every event is set in ``IRQ_STATUS`` at the end of its cycle, whatever
+       the clear in that cycle
+   * - ``a_ctrl_known``, ``a_events_known``
      - control inputs are never unknown after reset
 
 Verification
@@ -307,10 +332,19 @@ logic (profile bank, fence event, a drop source, the strobe rule of the
 forwarded write, the hold of a forwarded read, the STATS index decode, the
 ready bit and a reset value) were each caught by ``csr_r8``.
 
+The check counts did not change when the event collection moved to
+``gr_csr_events`` and the counters were split. Six single-line faults in that
+work were each caught by ``csr_r8``: the busy term of the ready bit, the order
+of an event and a clear, the ``DROP_COUNT`` index, the rise test of a fence, the
+register index of a merged write, and the carry into the high part of a
+counter. Leaving the pending carry out of the counter read is caught by
+``a_count_step`` only, because no read lands in the one cycle where it matters.
+
 Line coverage of the seed 1 run, measured with Verilator, reaches every line of
-``gr_csr.sv`` and ``gr_csr_drop.sv`` outside functions. The only lines counted
-as never run are inside functions, which Verilator inlines without counting,
-and the unreachable default of a case.
+``gr_csr.sv``, ``gr_csr_events.sv`` and ``gr_csr_drop.sv`` outside functions.
+The only lines counted as never run are inside functions, which Verilator
+inlines without counting, and the unreachable default of a case.
 
 Synthesis of the FULL build at the slow corner meets the 2,083 ps clock with
-230 ps of slack (27,466 cells, 6,310 of them flops).
+543 ps of slack (27,445 cells, 6,324 of them flops). The worst path runs from
+the held read address to the shadow registers.

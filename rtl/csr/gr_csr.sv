@@ -53,23 +53,13 @@ module gr_csr #(
   localparam int unsigned CLASSES = CFG.classes;
   localparam int unsigned CLASS_W = gr_clog2(CLASSES);
   localparam int unsigned PORT_W = gr_port_w(CFG);
-  localparam int unsigned VCS = gr_vcs(CFG);
   localparam int unsigned CAUSES = GR_DROP_CAUSES;
-  localparam int unsigned DROP_SOURCES = 4;  // ingress, ibuf, obuf, egress
   localparam int unsigned INDEX_W = GR_TABLE_INDEX_W;
   localparam int unsigned WORD_W = GR_AXIL_ADDR_W - 2;
   localparam int unsigned SWAP_GUARD = 2;  // cycles after rt_swap before rt_swap_busy is trusted
   localparam int unsigned GUARD_W = $clog2(SWAP_GUARD + 1);
   localparam logic [1:0] RESP_OKAY = 2'b00;
   localparam logic [1:0] RESP_SLVERR = 2'b10;
-
-  // INTERRUPT BITS
-  localparam int unsigned IRQ_W = 20;
-  localparam int unsigned IRQ_ECC_CORR = 16;
-  localparam int unsigned IRQ_ECC_UNCORR = 17;
-  localparam int unsigned IRQ_FENCE = 18;
-  localparam int unsigned IRQ_DISABLE = 19;
-  localparam logic [IRQ_W-1:0] IRQ_MASK = IRQ_W'((1 << CAUSES) - 1) | IRQ_W'(32'hF_0000);
 
   // REGISTER MAP
   localparam logic [15:0] ADDR_ID = 16'h0000;
@@ -304,23 +294,17 @@ module gr_csr #(
   assign swap_busy = swap_pending_q || rt_swap_q || (swap_guard_q != '0) || rt_swap_busy;
 
   // REGISTERS
-  csr_cfg_t                          cfg_q;
-  csr_shadow_t [       1:0]          shadow_q;
-  csr_shadow_t                       profile_q;
-  logic        [       1:0]          iterations_q;  // as written, 0 kept
-  logic        [     P-1:0][    1:0] pace_q;  // as written, 3 kept
-  logic        [ IRQ_W-1:0]          irq_status_q;
-  logic        [ IRQ_W-1:0]          irq_enable_q;
-  logic        [ IRQ_W-1:0]          irq_event;
-  logic        [CAUSES-1:0]          cause_seen;
-  logic        [CAUSES-1:0][   31:0] drop_count;
+  csr_cfg_t                 cfg_q;
+  csr_shadow_t [  1:0]      shadow_q;
+  csr_shadow_t              profile_q;
+  logic        [  1:0]      iterations_q;  // as written, 0 kept
+  logic        [P-1:0][1:0] pace_q;  // as written, 3 kept
 
-  // PORT STATUS
-  logic        [     P-1:0]          port_ready_q;
-  logic        [     P-1:0]          port_busy_q;
-  logic        [     P-1:0]          port_flushed_q;
-  logic        [     P-1:0]          ib_fenced_q;
-  logic        [     P-1:0][VCS-1:0] ob_fence_q;
+  // EVENT REGISTERS
+  logic        [ 31:0]      irq_status;
+  logic        [ 31:0]      irq_enable;
+  logic        [ 31:0]      drop_word;
+  logic        [ 31:0]      port_word;
 
   // HANDSHAKES
   // Nothing is accepted while in reset; every channel is ready in the first cycle after.
@@ -421,75 +405,80 @@ module gr_csr #(
   assign read_go  = ar_held_q && (read_state_q == READ_IDLE) && !read_hold;
   assign read_rsp = (ar_addr_q.sel == SEL_STATS) ? stats_rsp : ecc_rsp;
 
+  if (CLASS_W > PORT_W) begin : g_bad_classes
+    $error("gr_csr: the class index is wider than the port index");
+  end
+
+  // Present value of a register, for reads and for merging the strobes of a write.
+  // DROP_COUNT and PORT_STATUS follow the read address, which is harmless because both are
+  // read-only.
+  function automatic logic [31:0] register_value(reg_sel_e sel, logic [PORT_W-1:0] index);
+    logic [       31:0] value;
+    logic [CLASS_W-1:0] cls;
+    value = '0;
+    cls   = index[CLASS_W-1:0];
+    unique case (sel)
+      SEL_ID:            value = ID_VALUE;
+      SEL_BUILD: begin
+        value[7:0]   = 8'(CFG.ports);
+        value[11:8]  = 4'(CFG.classes);
+        value[15:12] = 4'(CFG.vcs_per_class);
+        value[31:16] = 16'(CFG.beat_bits);
+      end
+      SEL_STATUS:        value[2:0] = {swap_busy, active_bank_q, init_done};
+      SEL_CTRL:          value[1:0] = iterations_q;
+      SEL_IDENTITY: begin
+        value[7:0]  = cfg_q.own_group;
+        value[13:8] = cfg_q.own_switch;
+      end
+      SEL_SWAP:          value = '0;
+      SEL_CLASS_STRICT:  value[CLASSES-1:0] = cfg_q.class_strict;
+      SEL_RELEASE: begin
+        value[15:0]  = cfg_q.release_idle;
+        value[20:16] = cfg_q.release_keep;
+      end
+      SEL_IRQ_STATUS:    value = irq_status;
+      SEL_IRQ_ENABLE:    value = irq_enable;
+      SEL_ECC_CTRL: begin
+        value[0]     = cfg_q.scrub_enable;
+        value[31:16] = cfg_q.scrub_interval;
+      end
+      SEL_DROP_COUNT:    value = drop_word;
+      SEL_CLASS_PROFILE: begin
+        value[2:0] = shadow_q[!active_bank_q].class_profile[cls];
+        value[7:4] = shadow_q[!active_bank_q].ugal_bias[cls];
+      end
+      SEL_CLASS_QUANTUM: begin
+        value[7:0]   = shadow_q[!active_bank_q].sched_quantum[cls];
+        value[31:16] = shadow_q[!active_bank_q].egress_quantum[cls];
+      end
+      SEL_THRESHOLD: begin
+        value[2:0]  = cfg_q.ibuf_alpha[cls];
+        value[10:8] = cfg_q.obuf_alpha[cls];
+      end
+      SEL_ECN_THRESHOLD: value[GR_ECN_W-1:0] = cfg_q.ecn_threshold[cls];
+      SEL_UGAL_COUNT:    value[GR_UGAL_COUNT_W-1:0] = shadow_q[!active_bank_q].ugal_count;
+      SEL_PORT_CTRL: begin
+        value[0]   = cfg_q.port_en[index];
+        value[2:1] = cfg_q.port_type[index];
+        value[5:4] = pace_q[index];
+      end
+      SEL_PORT_STATUS:   value = port_word;
+      default:           value = '0;
+    endcase
+    return value;
+  endfunction
+
   logic [31:0] read_value;
   logic        read_error;
 
+  // The function reads the registers directly, so it is called from always_comb, which is
+  // sensitive to them, rather than from a continuous assignment, which would not be.
   always_comb begin
-    read_value = '0;
-    read_error = 1'b0;
-    unique case (ar_addr_q.sel)
-      SEL_ID: read_value = ID_VALUE;
-      SEL_BUILD: begin
-        read_value[7:0]   = 8'(CFG.ports);
-        read_value[11:8]  = 4'(CFG.classes);
-        read_value[15:12] = 4'(CFG.vcs_per_class);
-        read_value[31:16] = 16'(CFG.beat_bits);
-      end
-      SEL_STATUS: read_value[2:0] = {swap_busy, active_bank_q, init_done};
-      SEL_CTRL: read_value[1:0] = iterations_q;
-      SEL_IDENTITY: begin
-        read_value[7:0]  = cfg_q.own_group;
-        read_value[13:8] = cfg_q.own_switch;
-      end
-      SEL_SWAP: read_value = '0;
-      SEL_CLASS_STRICT: read_value[CLASSES-1:0] = cfg_q.class_strict;
-      SEL_RELEASE: begin
-        read_value[15:0]  = cfg_q.release_idle;
-        read_value[20:16] = cfg_q.release_keep;
-      end
-      SEL_IRQ_STATUS: read_value[IRQ_W-1:0] = irq_status_q;
-      SEL_IRQ_ENABLE: read_value[IRQ_W-1:0] = irq_enable_q;
-      SEL_ECC_CTRL: begin
-        read_value[0]     = cfg_q.scrub_enable;
-        read_value[31:16] = cfg_q.scrub_interval;
-      end
-      SEL_DROP_COUNT: begin
-        for (int cause = 0; cause < CAUSES; cause++) begin
-          if (ar_addr_q.index == INDEX_W'(cause)) begin
-            read_value = drop_count[cause];
-          end
-        end
-      end
-      SEL_CLASS_PROFILE: begin
-        read_value[2:0] = shadow_q[!active_bank_q].class_profile[ar_addr_q.index[CLASS_W-1:0]];
-        read_value[7:4] = shadow_q[!active_bank_q].ugal_bias[ar_addr_q.index[CLASS_W-1:0]];
-      end
-      SEL_CLASS_QUANTUM: begin
-        read_value[7:0]   = shadow_q[!active_bank_q].sched_quantum[ar_addr_q.index[CLASS_W-1:0]];
-        read_value[31:16] = shadow_q[!active_bank_q].egress_quantum[ar_addr_q.index[CLASS_W-1:0]];
-      end
-      SEL_THRESHOLD: begin
-        read_value[2:0]  = cfg_q.ibuf_alpha[ar_addr_q.index[CLASS_W-1:0]];
-        read_value[10:8] = cfg_q.obuf_alpha[ar_addr_q.index[CLASS_W-1:0]];
-      end
-      SEL_ECN_THRESHOLD:
-      read_value[GR_ECN_W-1:0] = cfg_q.ecn_threshold[ar_addr_q.index[CLASS_W-1:0]];
-      SEL_UGAL_COUNT: read_value[GR_UGAL_COUNT_W-1:0] = shadow_q[!active_bank_q].ugal_count;
-      SEL_PORT_CTRL: begin
-        read_value[0]   = cfg_q.port_en[ar_addr_q.index[PORT_W-1:0]];
-        read_value[2:1] = cfg_q.port_type[ar_addr_q.index[PORT_W-1:0]];
-        read_value[5:4] = pace_q[ar_addr_q.index[PORT_W-1:0]];
-      end
-      SEL_PORT_STATUS: begin
-        read_value[0]       = port_ready_q[ar_addr_q.index[PORT_W-1:0]];
-        read_value[1]       = port_busy_q[ar_addr_q.index[PORT_W-1:0]];
-        read_value[2]       = port_flushed_q[ar_addr_q.index[PORT_W-1:0]];
-        read_value[3]       = ib_fenced_q[ar_addr_q.index[PORT_W-1:0]];
-        read_value[16+:VCS] = ob_fence_q[ar_addr_q.index[PORT_W-1:0]];
-      end
-      default: read_error = 1'b1;
-    endcase
+    read_value = register_value(ar_addr_q.sel, ar_addr_q.index[PORT_W-1:0]);
   end
+
+  assign read_error = (ar_addr_q.sel == SEL_NONE);
 
   logic [31:0] table_value;
 
@@ -702,48 +691,9 @@ module gr_csr #(
   assign profile = profile_q;
 
   // CONFIGURATION REGISTERS
-  logic [31:0] write_current;
-
   always_comb begin
-    write_current = '0;
-    unique case (aw_addr_q.sel)
-      SEL_CTRL:          write_current[1:0] = iterations_q;
-      SEL_IDENTITY: begin
-        write_current[7:0]  = cfg_q.own_group;
-        write_current[13:8] = cfg_q.own_switch;
-      end
-      SEL_CLASS_STRICT:  write_current[CLASSES-1:0] = cfg_q.class_strict;
-      SEL_RELEASE: begin
-        write_current[15:0]  = cfg_q.release_idle;
-        write_current[20:16] = cfg_q.release_keep;
-      end
-      SEL_IRQ_ENABLE:    write_current[IRQ_W-1:0] = irq_enable_q;
-      SEL_ECC_CTRL: begin
-        write_current[0]     = cfg_q.scrub_enable;
-        write_current[31:16] = cfg_q.scrub_interval;
-      end
-      SEL_CLASS_PROFILE: begin
-        write_current[2:0] = shadow_q[!active_bank_q].class_profile[write_class];
-        write_current[7:4] = shadow_q[!active_bank_q].ugal_bias[write_class];
-      end
-      SEL_CLASS_QUANTUM: begin
-        write_current[7:0]   = shadow_q[!active_bank_q].sched_quantum[write_class];
-        write_current[31:16] = shadow_q[!active_bank_q].egress_quantum[write_class];
-      end
-      SEL_THRESHOLD: begin
-        write_current[2:0]  = cfg_q.ibuf_alpha[write_class];
-        write_current[10:8] = cfg_q.obuf_alpha[write_class];
-      end
-      SEL_ECN_THRESHOLD: write_current[GR_ECN_W-1:0] = cfg_q.ecn_threshold[write_class];
-      SEL_UGAL_COUNT:    write_current[GR_UGAL_COUNT_W-1:0] = shadow_q[!active_bank_q].ugal_count;
-      SEL_PORT_CTRL: begin
-        write_current[0]   = cfg_q.port_en[aw_addr_q.index[PORT_W-1:0]];
-        write_current[2:1] = cfg_q.port_type[aw_addr_q.index[PORT_W-1:0]];
-        write_current[5:4] = pace_q[aw_addr_q.index[PORT_W-1:0]];
-      end
-      default:           write_current = '0;
-    endcase
-    write_data = merge_bytes(write_current, w_data_q, w_strb_q);
+    write_data =
+        merge_bytes(register_value(aw_addr_q.sel, aw_addr_q.index[PORT_W-1:0]), w_data_q, w_strb_q);
   end
 
   // Pacing codes 2 and 3 both select 25 Gb/s; the register keeps the code as written.
@@ -767,7 +717,6 @@ module gr_csr #(
       end
       iterations_q <= 2'd1;
       pace_q       <= '0;
-      irq_enable_q <= '0;
     end else if (write_go) begin
       unique case (aw_addr_q.sel)
         SEL_CTRL: begin
@@ -783,7 +732,6 @@ module gr_csr #(
           cfg_q.release_idle <= write_data[15:0];
           cfg_q.release_keep <= write_data[20:16];
         end
-        SEL_IRQ_ENABLE:    irq_enable_q <= write_data[IRQ_W-1:0] & IRQ_MASK;
         SEL_ECC_CTRL: begin
           cfg_q.scrub_enable   <= write_data[0];
           cfg_q.scrub_interval <= write_data[31:16];
@@ -806,93 +754,45 @@ module gr_csr #(
 
   assign cfg = cfg_q;
 
-  // PORT STATUS
-  // The ready bit is rebuilt from the enable, the disable sequence and initialization, as
-  // the ingress forms port_ready from the gated enable.
-  logic [P-1:0] fence_rise_q;
-  logic         fence_event;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      port_ready_q   <= '0;
-      port_busy_q    <= '0;
-      port_flushed_q <= '0;
-      ib_fenced_q    <= '0;
-      ob_fence_q     <= '0;
-      fence_rise_q   <= '0;
-    end else begin
-      port_ready_q   <= cfg_q.port_en & ~disable_busy & {P{init_done}};
-      port_busy_q    <= disable_busy;
-      port_flushed_q <= disable_flushed;
-      ib_fenced_q    <= ib_fenced;
-      ob_fence_q     <= ob_fence;
-      for (int port = 0; port < P; port++) begin
-        fence_rise_q[port] <= (ib_fenced[port] && !ib_fenced_q[port]) ||
-            ((ob_fence[port] & ~ob_fence_q[port]) != '0);
-      end
-    end
-  end
-
-  assign fence_event = (fence_rise_q != '0);
-
-  // DROP COUNTERS
-  drop_t [DROP_SOURCES*P-1:0] drop_records;
-
-  assign drop_records = {eg_drop, ob_drop, ib_drop, drop};
-
-  gr_csr_drop #(
-      .CFG    (CFG),
-      .drop_t (drop_t),
-      .RECORDS(DROP_SOURCES * P)
-  ) u_drop (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .drop      (drop_records),
-      .cause_seen(cause_seen),
-      .count     (drop_count)
-  );
-
-  // INTERRUPT
-  // A new event wins over a clear of the same bit in the same cycle.
-  logic             ecc_corr_q;
-  logic             ecc_uncorr_q;
-  logic             disable_done_q;
-  logic [IRQ_W-1:0] irq_clear;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      ecc_corr_q     <= 1'b0;
-      ecc_uncorr_q   <= 1'b0;
-      disable_done_q <= 1'b0;
-    end else begin
-      ecc_corr_q     <= ecc_corr;
-      ecc_uncorr_q   <= ecc_uncorr;
-      disable_done_q <= disable_done;
-    end
-  end
+  // EVENTS
+  logic [31:0] irq_clear;
 
   always_comb begin
-    irq_event                 = '0;
-    irq_event[CAUSES-1:0]     = cause_seen;
-    irq_event[IRQ_ECC_CORR]   = ecc_corr_q;
-    irq_event[IRQ_ECC_UNCORR] = ecc_uncorr_q;
-    irq_event[IRQ_FENCE]      = fence_event;
-    irq_event[IRQ_DISABLE]    = disable_done_q;
-  end
-
-  assign irq_clear = (write_go && (aw_addr_q.sel == SEL_IRQ_STATUS)) ?
-      IRQ_W'(w_data_q & {{8{w_strb_q[3]}}, {8{w_strb_q[2]}}, {8{w_strb_q[1]}}, {8{w_strb_q[0]}}}) :
-      '0;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      irq_status_q <= '0;
-    end else begin
-      irq_status_q <= (irq_status_q & ~irq_clear) | irq_event;
+    irq_clear = '0;
+    if (write_go && (aw_addr_q.sel == SEL_IRQ_STATUS)) begin
+      irq_clear = merge_bytes('0, w_data_q, w_strb_q);
     end
   end
 
-  assign irq = |(irq_status_q & irq_enable_q);
+  gr_csr_events #(
+      .CFG   (CFG),
+      .drop_t(drop_t)
+  ) u_events (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .drop           (drop),
+      .ib_drop        (ib_drop),
+      .ob_drop        (ob_drop),
+      .eg_drop        (eg_drop),
+      .port_en        (cfg_q.port_en),
+      .init_done      (init_done),
+      .ib_fenced      (ib_fenced),
+      .ob_fence       (ob_fence),
+      .disable_busy   (disable_busy),
+      .disable_flushed(disable_flushed),
+      .disable_done   (disable_done),
+      .ecc_corr       (ecc_corr),
+      .ecc_uncorr     (ecc_uncorr),
+      .enable_write   (write_go && (aw_addr_q.sel == SEL_IRQ_ENABLE)),
+      .enable_data    (write_data),
+      .status_clear   (irq_clear),
+      .read_index     (ar_addr_q.index),
+      .irq_status     (irq_status),
+      .irq_enable     (irq_enable),
+      .drop_word      (drop_word),
+      .port_word      (port_word),
+      .irq            (irq)
+  );
 
   // ASSERTIONS
   a_b_hold :
@@ -977,10 +877,7 @@ module gr_csr #(
         init_done,
         rt_rd_rsp.valid,
         ecc_rsp.valid,
-        stats_rsp.valid,
-        ecc_corr,
-        ecc_uncorr,
-        disable_done
+        stats_rsp.valid
       }
   ))
   else $error("gr_csr: unknown control input");

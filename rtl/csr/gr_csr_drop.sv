@@ -105,12 +105,33 @@ module gr_csr_drop #(
   end
 
   // ACCUMULATE
+  // Each counter is a low part that adds the cycle's total and a high part that takes the
+  // carry out of it one cycle later, so the low add and the high increment sit in different
+  // cycles. The count is read as the high part plus the pending carry, which gives the exact
+  // sum in every cycle. A plain 32-bit add here met or missed the clock by some 50 ps
+  // depending on unrelated logic beside it.
+  localparam int unsigned LOW_W = TOTAL_W + 1;  // a total always fits, so one carry at most
+  localparam int unsigned HIGH_W = 32 - LOW_W;
+
+  logic [CAUSES-1:0][ LOW_W-1:0] low_q;
+  logic [CAUSES-1:0]             carry_q;
+  logic [CAUSES-1:0][HIGH_W-1:0] high_q;
+  logic [CAUSES-1:0][HIGH_W-1:0] high;  // high_q with the pending carry added
+
+  for (genvar cause = 0; cause < CAUSES; cause++) begin : g_count
+    assign high[cause]  = high_q[cause] + HIGH_W'(carry_q[cause]);
+    assign count[cause] = {high[cause], low_q[cause]};
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      count <= '0;
+      low_q   <= '0;
+      carry_q <= '0;
+      high_q  <= '0;
     end else begin
       for (int cause = 0; cause < CAUSES; cause++) begin
-        count[cause] <= count[cause] + 32'(total_q[cause]);
+        {carry_q[cause], low_q[cause]} <= {1'b0, low_q[cause]} + (LOW_W + 1)'(total_q[cause]);
+        high_q[cause] <= high[cause];
       end
     end
   end
@@ -120,6 +141,14 @@ module gr_csr_drop #(
   end
 
   // ASSERTIONS
+  for (genvar cause = 0; cause < CAUSES; cause++) begin : g_count_check
+    a_count_step :
+    assert property (@(posedge clk) disable iff (!rst_n) count[cause] == $past(
+        count[cause] + 32'(total_q[cause])
+    ))
+    else $error("gr_csr_drop: count of cause %0d is not the sum of its totals", cause);
+  end
+
   for (genvar record = 0; record < RECORDS; record++) begin : g_check
     a_cause_range :
     assert property (@(posedge clk) disable iff (!rst_n)
