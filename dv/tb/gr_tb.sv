@@ -1722,6 +1722,9 @@ module gr_tb #(
           end
         end
       end
+      // The hotspot offers far more than its output takes. What still waits at the
+      // partners never entered the core, and is withdrawn so the drain ends.
+      if (run == 1) for (int s = 0; s < inputs; s++) partners[s].queue[3].delete();
       drain(200000);
       foreach (sent[i]) begin
         if (sent[i].delivered) begin
@@ -1737,7 +1740,7 @@ module gr_tb #(
         int hot_delivered;
         hot_delivered = 0;
         foreach (hotspot[i]) if (hotspot[i].delivered) hot_delivered++;
-        $display("isolation: hotspot of %0d inputs at %0d %% delivered %0d of %0d class 1 packets to output %0d",
+        $display("isolation: hotspot of %0d inputs at %0d %% delivered %0d of %0d class 1 packets offered to output %0d",
                  inputs, hot_load, hot_delivered, hotspot.size(), hot);
       end
       gr_tb_log::check(latency.size() > 0, "no class 0 packet measured");
