@@ -935,7 +935,7 @@ module gr_ibuf #(
     end
   end
 
-  assign link_gap = cfg.scrub_enable
+  assign link_gap = cfg.scrub_enable && (link_busy_q != '0)
       && (({1'b0, link_busy_q} + (GR_SCRUB_W + 1)'(4)) >= {1'b0, cfg.scrub_interval});
 
   // ANNOUNCE

@@ -226,6 +226,8 @@ module tb;
     COVER_REINIT_QUEUED,
     COVER_REINIT_ASSEMBLY,
     COVER_FILLER,
+    COVER_LINK_GAP,
+    COVER_TAIL_HOLD,
     COVER_COUNT
   } cover_e;
 
@@ -866,22 +868,31 @@ module tb;
       if (u_dut.u_free.flush_valid) begin
         cover_hits[COVER_FLUSH_WALK]++;
       end
+      if (u_dut.link_gap && u_dut.slot_start) begin
+        cover_hits[COVER_LINK_GAP]++;
+      end
+      if (u_dut.tail_hold_q) begin
+        cover_hits[COVER_TAIL_HOLD]++;
+      end
     end
   end
 
   // One-cell packets offered every slot, with records sent without delay
+  // With the scrubbers on: the link RAM's gap must not cost the rate.
   task automatic run_rate_tests();
     start("single_voq_rate");
-    record_delay    = 0;
-    record_hold_pct = 0;
-    load_pct        = 100;
-    drop_pct        = 0;
-    deq_pct         = 100;
-    max_cells       = 1;
-    fixed_voq       = 1'b1;
-    fixed_in_vc     = 0;
-    generate_on     = 1'b1;
-    enable_gap      = 0;
+    cfg.scrub_enable   = 1'b1;
+    cfg.scrub_interval = 16'd40;
+    record_delay       = 0;
+    record_hold_pct    = 0;
+    load_pct           = 100;
+    drop_pct           = 0;
+    deq_pct            = 100;
+    max_cells          = 1;
+    fixed_voq          = 1'b1;
+    fixed_in_vc        = 0;
+    generate_on        = 1'b1;
+    enable_gap         = 0;
     run_cycles(400);
     begin
       longint base;
@@ -901,6 +912,8 @@ module tb;
 
     // Four VOQs in rotation, one-cell packets every slot in and out
     start("rotating_voq_rate");
+    cfg.scrub_enable   = 1'b1;
+    cfg.scrub_interval = 16'd40;
     fixed_voq   = 1'b0;
     rotate_voq  = 1'b1;
     voq_span    = 4;
@@ -1131,7 +1144,7 @@ module tb;
     int flips;
     start("cell_errors");
     cfg.scrub_enable   = 1'b1;
-    cfg.scrub_interval = 16'd40;
+    cfg.scrub_interval = 16'd2;
     load_pct           = 70;
     drop_pct           = 10;
     cut_pct            = 40;
@@ -1187,7 +1200,7 @@ module tb;
     packet_c target;
     start("pointer_error");
     cfg.scrub_enable   = 1'b1;
-    cfg.scrub_interval = 16'd40;
+    cfg.scrub_interval = 16'd2;
     load_pct           = 50;
     drop_pct           = 0;
     deq_pct            = 60;
