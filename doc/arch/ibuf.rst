@@ -565,12 +565,13 @@ in VOQ order at ``GR_DEQ_LAT``, every ``drop`` and ``rx_pkt`` record against
 the packets the model dropped or linked, the cell error counts on ``ecc``, the
 outstanding credit total and the accounting sum in every cycle, and at the end
 of each test an empty buffer, every cell on the free list, at least the
-reserve granted to every VC, and nothing fenced or flushing. Eighteen corner
+reserve granted to every VC, and nothing fenced or flushing. Twenty corner
 cases are counted from the RTL and each must occur (among them a link and a
 dequeue of one VOQ in one cycle, a VOQ refilled right after it empties, a
 repeated pick of one VOQ, drops part way, the drop walk, a flush that meets a
 started packet, a record dropped because its output is being flushed, a
-reinit with cells queued and in assembly, and a packet finished as filler).
+reinit with cells queued and in assembly, a packet finished as filler, a link
+RAM scrub gap and a scrub hold on the tail RAM).
 
 The tests are:
 
@@ -580,16 +581,18 @@ The tests are:
 - fenced outputs: six output VCs in use are fenced at a time, changed six
   times while no record is on its way, and every packet for them is expected
   as a FENCED drop;
-- cell errors, with scrubbing on: 200 times a queued cell is found by its data
+- cell errors, with scrubbing at an interval of 2 cycles: 200 times a queued cell is found by its data
   in the cell RAM and one or two bits of its stored word are flipped, and
   every third time one bit of its link word. A single flip must leave the data
   intact, a double flip must poison that cell alone, the cell error counts must
   match exactly, and link flips must be corrected without a lost word;
-- a pointer error: a 16-cell packet alone in its VOQ is dequeued part way, the
-  link word of its next cell gets a double flip, and the rest of the packet
-  must come out as filler (poisoned, last flag on the 16th cell). The VOQ must
-  be fenced, three later packets for it dropped as FENCED, and a reinit must
-  clear the fence and return every stranded cell;
+- a pointer error, with the same scrubbing: a 16-cell packet with a 1-cell
+  and a 3-cell packet announced behind it in its VOQ is dequeued part way, the
+  link word of its next cell gets a double flip, and the rest of the packet and
+  both packets behind it must come out as filler with their own boundaries
+  (poisoned, first and last flags, cell counts). The VOQ must be fenced, three
+  later packets for it dropped as FENCED, and a reinit must clear the fence and
+  return every stranded cell;
 - output flushes: four times an output is masked in the scheduler model while
   one of its packets is part way out, records for it are held back over the
   command, and every packet in its VOQs or arriving during the flush is
@@ -597,8 +600,8 @@ The tests are:
 - own reinit, three times, with the link down, cells queued, in assembly and
   in flight, after which every cell must be free and the traffic must resume;
 - two rate tests with one-cell packets offered every slot (one VOQ, and four
-  VOQs in rotation) that must deliver at least 0.99 cells per slot without a
-  credit stall. The rate tests need a reserve of 16 cells to cover the credit
+  VOQs in rotation) and the scrubbers on at an interval of 40 cycles, which
+  must deliver at least 0.99 cells per slot without a credit stall. The rate tests need a reserve of 16 cells to cover the credit
   return trip, so they are not run at the formal size.
 
 .. list-table::
@@ -612,22 +615,22 @@ The tests are:
    * - R8 (``ibuf_r8``)
      - the simulator
      - 1, 2, 5
-     - about 1,630,000
+     - about 1,635,000
      - 0
    * - LAYOUT
      - the simulator
      - 2, 7
-     - about 1,540,000
+     - about 1,537,000
      - 0
    * - FULL, 20,000 random cycles (``ibuf_full``)
      - the simulator
      - 1
-     - 995,608
+     - 987,825
      - 0
-   * - FORMAL (no rate tests)
+   * - FORMAL, no rate tests (``ibuf_formal``)
      - the simulator
-     - 4
-     - 1,409,580
+     - 1, 4
+     - about 1,386,000
      - 0
    * - R8, LAYOUT, FORMAL, 20,000 random cycles
      - the simulator
@@ -637,13 +640,13 @@ The tests are:
    * - LAYOUT (``ibuf_layout_vl``)
      - Verilator
      - 1
-     - 1,521,761
+     - 1,516,366
      - 0
 
 The single-VOQ and four-VOQ rate tests measured 1.000 cells per slot in every
-run. In the R8 run of seed 1 the cell error test flipped 145 cell words and
-51 link words. The 73 corrected and 72 uncorrectable cell words were each
-reported once, as expected. The link words gave 96 corrections, counting
+run. In the R8 run of seed 1 the cell error test flipped 144 cell words and
+48 link words. The 72 corrected and 72 uncorrectable cell words were each
+reported once, as expected. The link words gave 91 corrections, counting
 scrub reads, and no lost word.
 
 Limitations
