@@ -521,9 +521,10 @@ Decisions on the contract
   write slot. The record then waits.
 - A dropped cell returns to the free list after the record, so it stays in
   the occupancy of its VC until then.
-- An announcement already loaded into ``ann`` in the cycle of a flush
-  command for its output is seen by the scheduler in that cycle. We rely on
-  the scheduler clearing its state after taking it.
+- An announcement already on ``ann`` in the cycle of a flush command for its
+  output is taken by the scheduler, which clears its state for the output in
+  the next cycle. Nothing for the output is loaded into ``ann`` from the
+  command's cycle on.
 - A flush of a fenced VOQ clears its fence and its state, but leaves its cells
   out of use until the own port is reinitialized.
 
