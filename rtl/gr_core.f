@@ -26,6 +26,10 @@ rtl/xbar/gr_xbar_out.sv
 rtl/xbar/gr_xbar.sv
 rtl/obuf/gr_obuf_free.sv
 rtl/obuf/gr_obuf_queues.sv
+rtl/obuf/gr_obuf_context.sv
+rtl/obuf/gr_obuf_walk.sv
+rtl/obuf/gr_obuf_read.sv
+rtl/obuf/gr_obuf_account.sv
 rtl/obuf/gr_obuf.sv
 rtl/egress/gr_egress.sv
 rtl/csr/gr_csr_drop.sv

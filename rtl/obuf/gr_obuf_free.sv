@@ -14,6 +14,7 @@ module gr_obuf_free #(
     input  logic [            ADDR_W-1:0] release_addr,
     input  logic                          clear,
     output logic [           COUNT_W-1:0] free_count,
+    output logic [gr_pkg::GR_DEPTH_W-1:0] depth,
     output logic                          lost,            // a FIFO entry was uncorrectable
     input  logic                          scrub_en,
     input  logic [gr_pkg::GR_SCRUB_W-1:0] scrub_interval,
@@ -24,6 +25,10 @@ module gr_obuf_free #(
 
   typedef logic [ADDR_W-1:0] addr_t;
   typedef logic [COUNT_W-1:0] count_t;
+
+  if (CELLS != (1 << ADDR_W)) begin : g_cells_check
+    $fatal(1, "gr_obuf_free: obuf_cells must be a power of two for the depth shift");
+  end
 
   function automatic addr_t next_addr(addr_t addr);
     return (addr == addr_t'(CELLS - 1)) ? '0 : addr + 1'b1;
@@ -170,6 +175,29 @@ module gr_obuf_free #(
   assign alloc_valid = alloc_valid_q;
   assign alloc_addr  = alloc_addr_q;
   assign free_count  = free_count_q;
+
+  // DEPTH
+  // Occupancy times 16 over the buffer size, saturated at 15.
+  localparam int unsigned SCALED_W = COUNT_W + gr_pkg::GR_DEPTH_W;
+
+  count_t                          occupancy;
+  logic   [          SCALED_W-1:0] scaled;
+  logic   [gr_pkg::GR_DEPTH_W-1:0] depth_q;
+
+  assign occupancy = count_t'(CELLS) - free_count_q;
+  assign scaled    = (SCALED_W'(occupancy) << gr_pkg::GR_DEPTH_W) >> ADDR_W;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      depth_q <= '0;
+    end else if (scaled > SCALED_W'((1 << gr_pkg::GR_DEPTH_W) - 1)) begin
+      depth_q <= '1;
+    end else begin
+      depth_q <= scaled[gr_pkg::GR_DEPTH_W-1:0];
+    end
+  end
+
+  assign depth = depth_q;
 
   // ASSERTIONS
   a_take_valid :

@@ -7,5 +7,9 @@ rtl/common/gr_ram_1r1w.sv
 rtl/common/gr_rr_arb.sv
 rtl/obuf/gr_obuf_free.sv
 rtl/obuf/gr_obuf_queues.sv
+rtl/obuf/gr_obuf_context.sv
+rtl/obuf/gr_obuf_walk.sv
+rtl/obuf/gr_obuf_read.sv
+rtl/obuf/gr_obuf_account.sv
 rtl/obuf/gr_obuf.sv
 dv/unit/obuf/tb.sv

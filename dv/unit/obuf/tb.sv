@@ -1150,8 +1150,8 @@ module tb;
   // Reassembly context word read back from the stored word, data in the low bits.
   function automatic int context_head(int src, int vc);
     localparam int unsigned ADDR_W = $clog2(CELLS);
-    logic [$bits(dut.u_context_ram.u_mem.mem[0])-1:0] word;
-    word = dut.u_context_ram.u_mem.mem[src*VCS+vc];
+    logic [$bits(dut.u_context.u_context_ram.u_mem.mem[0])-1:0] word;
+    word = dut.u_context.u_context_ram.u_mem.mem[src*VCS+vc];
     return int'(word[2*ADDR_W-1:ADDR_W]);
   endfunction
 
@@ -1187,8 +1187,8 @@ module tb;
     // The two cells in, the five queued, and the cell that meets the error.
     out_of_use = 2 + 3 + 2 + 1;
     charged_vc = vc;
-    dut.u_context_ram.u_mem.mem[vc][1] = ~dut.u_context_ram.u_mem.mem[vc][1];
-    dut.u_context_ram.u_mem.mem[vc][5] = ~dut.u_context_ram.u_mem.mem[vc][5];
+    dut.u_context.u_context_ram.u_mem.mem[vc][1] = ~dut.u_context.u_context_ram.u_mem.mem[vc][1];
+    dut.u_context.u_context_ram.u_mem.mem[vc][5] = ~dut.u_context.u_context_ram.u_mem.mem[vc][5];
     input_stopped[0] = 1'b0;
     waited = 0;
     while ((fence[vc] !== 1'b1) && (waited < 400)) begin
@@ -1240,8 +1240,8 @@ module tb;
     out_of_use = 1;
     depth_checks = 1'b0;
     run_phase("free list error", 300, 0, 50, 0, 1, 60, FLOWS);
-    check(dut.fenced_q == 1 && dut.free_count == CELLS - 1, $sformatf(
-          "free list error: %0d cells out of use, %0d free", dut.fenced_q, dut.free_count));
+    check(dut.out_of_use == 1 && dut.free_count == CELLS - 1, $sformatf(
+          "free list error: %0d cells out of use, %0d free", dut.out_of_use, dut.free_count));
     check(ecc_uncorr_seen[gr_pkg::GR_MEM_PTR] >= 1, "free list error: not reported");
     depth_checks = 1'b1;
   endtask
