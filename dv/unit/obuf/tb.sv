@@ -1231,6 +1231,75 @@ module tb;
     check(ecc_uncorr_seen[gr_pkg::GR_MEM_PTR] >= 1, "drop walker error: not reported");
   endtask
 
+  // Takes an open packet of input 0 out of the model as its input is flushed.
+  task automatic forget_open(int vc, bit returned);
+    packet_t pkt;
+    pkt = open_pkt[vc];
+    pending[vc].delete();
+    if (returned) begin
+      drop_expect[gr_pkg::GR_DROP_FLUSH]++;
+      occupancy += pkt.cells - open_next[vc];
+      stored_vc[vc] += pkt.cells - open_next[vc];
+    end
+    open[vc] = 1'b0;
+    open_count--;
+  endtask
+
+  // Two flipped bits in the first link of a packet part way in from a flushed
+  // input stop the drop walker after one cell. The three cells behind it leave
+  // use, and the two cells that never arrived are still returned.
+  task automatic flush_walker_error_directed(int vc);
+    int first;
+    clear_phase_counts();
+    set_knobs(0, 0, 0, 0, 0);
+    depth_checks = 1'b0;
+    model_checks = 1'b0;
+    open_packet(vc, 6, 4, -1);
+    first = context_head(0, vc);
+    dut.u_link_ram.u_mem.mem[first][2] = ~dut.u_link_ram.u_mem.mem[first][2];
+    dut.u_link_ram.u_mem.mem[first][4] = ~dut.u_link_ram.u_mem.mem[first][4];
+    out_of_use = 3;
+    charged_vc = vc;
+    forget_open(vc, 1'b1);
+    flush_port(0, 1'b0);
+    input_stopped[0] = 1'b0;
+    other_vc_traffic(vc);
+    drain($sformatf("flush through a broken link on VC %0d", vc));
+    check(fence === '0, "flush link error: a VC was fenced");
+    check(ecc_uncorr_seen[gr_pkg::GR_MEM_PTR] >= 1, "flush link error: not reported");
+  endtask
+
+  // Two flipped bits in the context word of a packet part way in from a
+  // flushed input fence its VC. The packet's cell count is lost with the word,
+  // so all six cells reserved for it stay in the VC's admission count. With
+  // lost_context_traffic, other inputs then send whole packets on the fenced
+  // VC, which must be returned in full.
+  task automatic flush_context_error_directed(int vc);
+    clear_phase_counts();
+    set_knobs(0, 0, 0, 0, 0);
+    depth_checks = 1'b0;
+    model_checks = 1'b0;
+    open_packet(vc, 6, 2, -1);
+    dut.u_context.u_context_ram.u_mem.mem[vc][1] = ~dut.u_context.u_context_ram.u_mem.mem[vc][1];
+    dut.u_context.u_context_ram.u_mem.mem[vc][5] = ~dut.u_context.u_context_ram.u_mem.mem[vc][5];
+    out_of_use = 6;
+    charged_vc = vc;
+    forget_open(vc, 1'b0);
+    flush_port(0, 1'b0);
+    input_stopped[0] = 1'b0;
+    check(fence === VCS'(1) << vc, $sformatf("flush context error: fence %b", fence));
+    fenced_model[vc] = 1'b1;
+    if ($test$plusargs("lost_context_traffic")) begin
+      for (int src = 2; src < 5; src++) begin
+        pending[src*VCS+vc].push_back(make_packet(src, vc, 3, 1'b0));
+      end
+      send_pending();
+    end
+    other_vc_traffic(vc);
+    drain($sformatf("flush through a lost context on VC %0d", vc));
+    check(ecc_uncorr_seen[gr_pkg::GR_MEM_PTR] >= 1, "flush context error: not reported");
+  endtask
+
   task automatic free_error_directed();
     int entry;
     check(dut.u_free.fifo_count_q != 0, "free list error: FIFO empty");
@@ -1318,6 +1387,10 @@ module tb;
     reinit_directed("reinit after a context fence");
     walker_error_directed(10);
     reinit_directed("reinit after a drop walker error");
+    flush_walker_error_directed(6);
+    reinit_directed("reinit after a flush through a broken link");
+    flush_context_error_directed(3);
+    reinit_directed("reinit after a flush through a lost context");
     run_phase("after reinit", 600, 10, 20, 10, 2, 60, FLOWS);
 
     // Reset in mid-traffic, then run again from a clean state.
