@@ -169,8 +169,10 @@ arrived against them. A cell with no credit is an overrun. Every cell that had
 a credit but was not presented (a header failure, a framing overflow, or the rest
 of a packet after an overrun) returns its credit to the partner on ``rx_crd`` in
 a cycle with no grant to forward. The input buffer never sees such cells, so
-without the return the credit would be lost for good. Returns for one VC are
-sent together, up to 16 at a time, and count as sent credits.
+without the return the credit would be lost for good. Such a cell is added to
+the pending returns a cycle after its decision, which keeps the header checks
+off the return counters. Returns for one VC are sent together, up to 16 at a
+time, and count as sent credits.
 
 A release on ``rx_rls`` is applied to the VC's count after the same cycle's
 arrival. A release that names more credits than that is cut down to them, and
@@ -316,7 +318,11 @@ the full build, 64 in the layout build).
   after the event is below the reserve, or when its shared use is below alpha
   times the free shared space (alpha from ``cfg.ibuf_alpha`` of its class,
   ``2 ** (code - 3)``). A VC with an arrival and a departure in one cycle is
-  judged twice, the second time with the first credit counted.
+  judged twice, the second time with the first credit counted. The events are
+  registered and judged in the next cycle against the counts they have
+  already changed, which keeps the late event inputs off the owed counters.
+  The sum of held, outstanding and owed is kept as a register of its own,
+  and both grants of a cycle are judged in parallel.
 - A release from the sender lowers its outstanding count and is not an event.
 - While ``crd_enable`` is low nothing is earned, and outstanding and owed
   credits are voided.
@@ -330,11 +336,11 @@ updates. Owed counts only grow between the pick and the grant while
 was high in both cycles. A grant that meets the fall of ``crd_enable`` is not shown,
 since it is voided with the rest.
 
-The free shared space is computed from the registered counts and registered
-once more, so it is a cycle old. Up to three grants can be decided per cycle
-(one arrival and two departures), so shared grants stop while fewer than six
-shared cells are free. This keeps the pool from ever going below zero, which
-an assertion checks.
+The shared use of each VC is registered, and the free shared space is summed
+from those registers and registered again, so it is two cycles old. Up to
+three grants can be decided per cycle (one arrival and two departures), so
+shared grants stop while fewer than nine shared cells are free. This keeps the
+pool from ever going below zero, which an assertion checks.
 
 The free count reported to the input buffer includes the owed credits, and
 the credit count is what the sender holds, so the buffer's own accounting
@@ -361,6 +367,13 @@ asserts its own form of it: free + held + owed + outstanding = capacity.
    * - ``a_take_has_credit``, ``a_release_held``, ``a_recycle_held``
      - every cell uses a credit and every freed cell was held
 
+A synthesis run of ``in_slice`` (full build, slow corner, 480 MHz) on these
+sources left one failing path in the module, 10 ps from ``used_q`` to
+``owed_q``. The same run shows the ingress's header checks 35 to 97 ps short
+into the packet end queue and cell count, which was already so before the
+credit release, and the release from ``rx_rls`` 32 ps short into the
+outstanding counters at the port budget of a fifth of the period.
+
 The unit test (``dv/unit/ingress/tb_ibuf_credit.sv``) plays a sender 128
 cycles from the buffer in each direction, so the credit round trip is 256
 cycles, and a buffer that holds each cell for 40 cycles. Its own accounting of
@@ -380,11 +393,11 @@ rate again.
    * - Build
      - Result (seed 1)
    * - FULL, simulator
-     - 1.000 cells per slot before and after the link drop, VC 4 at 410
-       credits outstanding and 20 cells held under load, 845,271 checks
+     - 1.000 cells per slot before and after the link drop, VC 4 at 411
+       credits outstanding and 20 cells held under load, 838,635 checks
        passed, 0 failed
    * - FULL, Verilator
-     - 845,271 checks passed, 0 failed
+     - 838,635 checks passed, 0 failed
    * - LAYOUT, simulator
      - line rate not checked, because a 64-cell pool cannot cover the round
-       trip; 471,225 checks passed, 0 failed
+       trip; 470,361 checks passed, 0 failed

@@ -35,13 +35,13 @@ module gr_ibuf_credit #(
   localparam logic [COUNT_W-1:0] RESERVE = COUNT_W'(CFG.vc_reserve);
   localparam logic [COUNT_W-1:0] POOL = COUNT_W'(CFG.ibuf_cells - VCS * CFG.vc_reserve);
   localparam logic [COUNT_W-1:0] CRD_MAX = COUNT_W'(GR_CRD_MAX);
-  // Shared grants need this many free shared cells in the registered count, which is one
-  // cycle old. Up to three grants a cycle in that cycle and the current one can never
-  // take the pool below zero.
-  localparam logic [COUNT_W-1:0] SHARED_MARGIN = COUNT_W'(6);
+  // Shared grants need this many free shared cells in the registered count, which is two
+  // cycles old. Up to three grants a cycle in those two cycles and the current one can
+  // never take the pool below zero.
+  localparam logic [COUNT_W-1:0] SHARED_MARGIN = COUNT_W'(9);
   localparam int unsigned SCALED_W = COUNT_W + 8;  // alpha scaled by 8, codes up to 7
 
-  if (CFG.ibuf_cells < VCS * CFG.vc_reserve + 6) begin : g_pool_check
+  if (CFG.ibuf_cells < VCS * CFG.vc_reserve + 9) begin : g_pool_check
     $error("gr_ibuf_credit: the shared pool is smaller than its grant margin");
   end
 
@@ -49,10 +49,10 @@ module gr_ibuf_credit #(
   logic [     VCS-1:0][COUNT_W-1:0] occupied_q;  // cells held
   logic [     VCS-1:0][COUNT_W-1:0] outstanding_q;  // credits at the sender
   logic [     VCS-1:0][COUNT_W-1:0] owed_q;  // credits decided, not yet sent
+  logic [     VCS-1:0][COUNT_W-1:0] used_q;  // the three above, kept as one count
   logic [ COUNT_W-1:0]              free_q;
   logic [ COUNT_W-1:0]              credit_q;  // outstanding plus owed, all VCs
   logic [ COUNT_W-1:0]              occupied_total_q;
-  logic [ COUNT_W-1:0]              shared_free_q;
   logic                             enable_seen_q;
   logic [VC_IDX_W-1:0]              rr_pointer_q;
 
@@ -82,38 +82,61 @@ module gr_ibuf_credit #(
   // cells, credits and owed credits stay within the reserve, and otherwise while its
   // shared use is below alpha times the free shared space. A rise of crd_enable tops
   // every VC up to its reserve.
-  logic [VCS-1:0][COUNT_W-1:0] earned;
+  logic [        VCS-1:0][ COUNT_W-1:0] earned;
 
-  function automatic logic shared_room(logic [COUNT_W-1:0] used, logic [2:0] code,
-                                       logic [COUNT_W-1:0] shared_free);
+  // The limit per class (free shared space scaled by alpha and by 8) is registered with
+  // the free space, so a decision is two compares.
+  logic [CFG.classes-1:0][SCALED_W-1:0] limit_q;
+  logic                                 shared_open_q;
+
+  function automatic logic shared_room(logic [COUNT_W-1:0] used, logic [SCALED_W-1:0] limit);
     logic [SCALED_W-1:0] use_scaled;
-    logic [SCALED_W-1:0] limit_scaled;
-    use_scaled   = SCALED_W'(used - RESERVE) << 3;
-    limit_scaled = SCALED_W'(shared_free) << code;
-    return (used < RESERVE) || ((shared_free >= SHARED_MARGIN) && (use_scaled < limit_scaled));
+    use_scaled = SCALED_W'(used - RESERVE) << 3;
+    return (used < RESERVE) || (shared_open_q && (use_scaled < limit));
   endfunction
+
+  // The events are registered and judged a cycle later against the counts they have
+  // already changed, which keeps the late event inputs off the owed counters.
+  logic [VCS-1:0] taken_q;
+  logic [VCS-1:0] departed_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      taken_q    <= '0;
+      departed_q <= '0;
+    end else begin
+      taken_q    <= taken;
+      departed_q <= departed;
+    end
+  end
+
+  // Both grants of a cycle are judged in parallel, the second at one more used cell, and
+  // the used count after them is picked from precomputed sums.
+  logic [VCS-1:0][COUNT_W-1:0] used_earned;
 
   for (genvar vc = 0; vc < VCS; vc++) begin : g_earn
     logic [COUNT_W-1:0] used;
-    logic [        2:0] code;
+    logic               room;
+    logic               room_next;
     logic               first_grant;
     logic               second_grant;
 
-    assign code = cfg.ibuf_alpha[vc/CFG.vcs_per_class];
-    assign used = occupied_q[vc] + outstanding_q[vc] + owed_q[vc] - COUNT_W'(departed[vc]) -
-        given_back[vc];
-    assign first_grant = (taken[vc] || departed[vc]) && shared_room(used, code, shared_free_q);
-    assign second_grant = taken[vc] && departed[vc] && shared_room(
-        used + COUNT_W'(first_grant), code, shared_free_q
-    );
+    assign used = used_q[vc];
+    assign room = shared_room(used, limit_q[vc/CFG.vcs_per_class]);
+    assign room_next = shared_room(used + 1'b1, limit_q[vc/CFG.vcs_per_class]);
+    assign first_grant = (taken_q[vc] || departed_q[vc]) && room;
+    assign second_grant = taken_q[vc] && departed_q[vc] && room && room_next;
 
     always_comb begin
       if (!crd_enable) begin
-        earned[vc] = '0;
+        earned[vc]      = '0;
+        used_earned[vc] = used;
       end else if (link_rise) begin
-        earned[vc] = (used < RESERVE) ? RESERVE - used : '0;
+        earned[vc]      = (used < RESERVE) ? RESERVE - used : '0;
+        used_earned[vc] = (used < RESERVE) ? RESERVE : used;
       end else begin
-        earned[vc] = COUNT_W'(first_grant) + COUNT_W'(second_grant);
+        earned[vc]      = COUNT_W'(first_grant) + COUNT_W'(second_grant);
+        used_earned[vc] = second_grant ? used + COUNT_W'(2) : (first_grant ? used + 1'b1 : used);
       end
     end
   end
@@ -205,6 +228,7 @@ module gr_ibuf_credit #(
       occupied_q    <= '0;
       outstanding_q <= '0;
       owed_q        <= '0;
+      used_q        <= '0;
       enable_seen_q <= 1'b0;
     end else begin
       enable_seen_q <= crd_enable;
@@ -213,7 +237,9 @@ module gr_ibuf_credit #(
         if (!crd_enable) begin
           outstanding_q[vc] <= '0;
           owed_q[vc]        <= '0;
+          used_q[vc]        <= occupied_q[vc] + COUNT_W'(taken[vc]) - COUNT_W'(departed[vc]);
         end else begin
+          used_q[vc] <= used_earned[vc] - (COUNT_W'(departed[vc]) + given_back[vc]);
           outstanding_q[vc] <= outstanding_q[vc] - COUNT_W'(taken[vc]) - given_back[vc] +
               (granted[vc] ? grant_count : '0);
           owed_q[vc] <= owed_q[vc] + earned[vc] - (granted[vc] ? grant_count : '0);
@@ -228,20 +254,32 @@ module gr_ibuf_credit #(
   logic [COUNT_W-1:0] returned_cells;
   logic [COUNT_W-1:0] earned_cells;
   logic [COUNT_W-1:0] shared_used;
+  logic [VCS-1:0][COUNT_W-1:0] shared_use_q;
 
   always_comb begin
     returned_cells = '0;
     earned_cells   = '0;
     shared_used    = '0;
     for (int vc = 0; vc < VCS; vc++) begin
-      logic [COUNT_W-1:0] used;
-      used           = occupied_q[vc] + outstanding_q[vc] + owed_q[vc];
       returned_cells = returned_cells + given_back[vc];
       earned_cells   = earned_cells + earned[vc];
-      shared_used    = shared_used + ((used > RESERVE) ? used - RESERVE : '0);
+      shared_used    = shared_used + shared_use_q[vc];
     end
   end
 
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      shared_use_q <= '0;
+    end else begin
+      for (int vc = 0; vc < VCS; vc++) begin
+        shared_use_q[vc] <= (used_q[vc] > RESERVE) ? used_q[vc] - RESERVE : '0;
+      end
+    end
+  end
+
+  logic [COUNT_W-1:0] shared_free;
+
+  assign shared_free    = (shared_used > POOL) ? '0 : POOL - shared_used;
   assign departed_cells = COUNT_W'(release_valid) + COUNT_W'(recycle_valid);
   assign voided_cells   = crd_enable ? '0 : credit_q - COUNT_W'(take_valid);
 
@@ -250,12 +288,16 @@ module gr_ibuf_credit #(
       free_q           <= COUNT_W'(CFG.ibuf_cells);
       credit_q         <= '0;
       occupied_total_q <= '0;
-      shared_free_q    <= POOL;
+      shared_open_q    <= 1'b1;
+      limit_q          <= '0;
     end else begin
       free_q <= free_q + departed_cells + voided_cells + returned_cells - earned_cells;
       credit_q <= crd_enable ? credit_q - COUNT_W'(take_valid) - returned_cells + earned_cells : '0;
       occupied_total_q <= occupied_total_q + COUNT_W'(take_valid) - departed_cells;
-      shared_free_q <= (shared_used > POOL) ? '0 : POOL - shared_used;
+      shared_open_q <= (shared_free >= SHARED_MARGIN);
+      for (int cls = 0; cls < CFG.classes; cls++) begin
+        limit_q[cls] <= SCALED_W'(shared_free) << cfg.ibuf_alpha[cls];
+      end
     end
   end
 
@@ -350,6 +392,13 @@ module gr_ibuf_credit #(
   a_occupied_sum :
   assert property (@(posedge clk) disable iff (!rst_n) occupied_sum == occupied_total_q)
   else $error("gr_ibuf_credit: occupancy disagrees with its total");
+
+  for (genvar vc = 0; vc < VCS; vc++) begin : g_used_check
+    a_used_sum :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      used_q[vc] == occupied_q[vc] + outstanding_q[vc] + owed_q[vc])
+    else $error("gr_ibuf_credit: used count of VC %0d disagrees with its parts", vc);
+  end
 
   a_pool :
   assert property (@(posedge clk) disable iff (!rst_n) shared_used <= POOL)

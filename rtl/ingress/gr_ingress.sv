@@ -478,6 +478,21 @@ module gr_ingress #(
     end
   end
 
+  // A credited cell that is not presented is added to the returns a cycle later, which
+  // keeps the header checks off the return counters.
+  logic lost_q;
+  vc_t  lost_vc_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lost_q    <= 1'b0;
+      lost_vc_q <= '0;
+    end else begin
+      lost_q    <= enable_q && consume && !present;
+      lost_vc_q <= in_vc_q;
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       outstanding_q <= '0;
@@ -491,8 +506,7 @@ module gr_ingress #(
             ((emit && (32'(emit_vc) == v)) ? CRD_W'(emit_count) : '0) -
             CRD_W'(consume && (32'(in_vc_q) == v)) -
             ((release_ok && (32'(rx_rls.vc) == v)) ? CRD_W'(release_count) : '0);
-        returns_q[v] <= returns_q[v] +
-            CRD_W'(consume && !present && (32'(in_vc_q) == v)) -
+        returns_q[v] <= returns_q[v] + CRD_W'(lost_q && (32'(lost_vc_q) == v)) -
             ((!grant_fwd && return_any && (32'(return_vc) == v)) ? CRD_W'(return_count) : '0);
       end
     end

@@ -19,7 +19,7 @@ module tb_ibuf_credit;
   localparam int HALF_TRIP = 128;  // grant to sender, and cell to buffer
   localparam int STAY = 40;  // cycles a cell spends in the buffer
   localparam int BUSY_VC = 4;
-  localparam int GRANT_SLACK = GR_CRD_MAX + 6;  // one merged record plus the grant margin
+  localparam int GRANT_SLACK = GR_CRD_MAX + 6;  // one merged record and a few cells
 
   `GR_TYPEDEF_ALL(CFG)
 
