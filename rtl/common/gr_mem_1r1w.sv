@@ -2,6 +2,9 @@
 module gr_mem_1r1w #(
     parameter  int unsigned DEPTH  = 64,
     parameter  int unsigned WIDTH  = 32,
+    /* verilator lint_off UNUSEDPARAM */
+    parameter  bit          HOLD   = 1'b1,
+    /* verilator lint_on UNUSEDPARAM */
     localparam int unsigned ADDR_W = (DEPTH <= 1) ? 1 : $clog2(DEPTH)
 ) (
     input  logic              clk,
@@ -33,9 +36,7 @@ module gr_mem_1r1w #(
     logic [COLUMNS*TILE_WIDTH-1:0] tile_wdata;
     logic [COLUMNS*TILE_WIDTH-1:0] tile_rdata   [ROWS];
     logic [             WIDTH-1:0] read_word;
-    logic                          read_q;
     logic [              ROWS-1:0] row_hot_q;
-    logic [             WIDTH-1:0] hold_q;
 
     // Address split
     always_comb begin
@@ -94,18 +95,12 @@ module gr_mem_1r1w #(
       end
     end
 
-    // Read hold
-    // The macro output is only good in the cycle after a read, so the last
-    // word read is held here, as the flop array holds it. read_q has no reset
-    // because rd_data is undefined until the first read in both forms.
     always_ff @(posedge clk) begin
-      read_q <= rd_en;
       if (rd_en) begin
         for (int r = 0; r < ROWS; r++) begin
           row_hot_q[r] <= (rd_row == ROW_W'(r));
         end
       end
-      hold_q <= rd_data;
     end
 
     // The row is kept one-hot, so the select needs no decode after the
@@ -117,7 +112,24 @@ module gr_mem_1r1w #(
       end
     end
 
-    assign rd_data = read_q ? read_word : hold_q;
+    // Read hold
+    // The macro output is only good in the cycle after a read, so with HOLD
+    // the last word read is held here, as the flop array holds it. read_q has
+    // no reset because rd_data is undefined until the first read in both
+    // forms. Without HOLD the word is good only in the cycle after the read.
+    if (HOLD) begin : g_hold
+      logic             read_q;
+      logic [WIDTH-1:0] hold_q;
+
+      always_ff @(posedge clk) begin
+        read_q <= rd_en;
+        hold_q <= rd_data;
+      end
+
+      assign rd_data = read_q ? read_word : hold_q;
+    end else begin : g_no_hold
+      assign rd_data = read_word;
+    end
   end else begin : g_flops
     logic [WIDTH-1:0] mem[DEPTH];
 

@@ -38,30 +38,53 @@ module gr_ram_1r1w #(
 
   localparam int unsigned HAMMING_W = hamming_bits(WIDTH);
   localparam int unsigned WORD_W = ECC ? WIDTH + HAMMING_W + 1 : WIDTH;
-  localparam int unsigned TOP_W = $clog2(HAMMING_W + 1);
+  localparam int unsigned LAST_POSITION = WIDTH + HAMMING_W;
+  localparam bit WRAPPER_HOLD = SCRUB && ECC;
 
   typedef logic [HAMMING_W-1:0][WIDTH-1:0] mask_t;
+  typedef logic [WIDTH-1:0][HAMMING_W-1:0] position_t;
 
-  function automatic mask_t parity_masks();
+  function automatic position_t data_positions();
     int unsigned position;
-    mask_t masks;
-    for (int unsigned j = 0; j < HAMMING_W; j++) begin
-      masks[j] = '0;
-    end
+    position_t   positions;
     position = 2;
     for (int unsigned i = 0; i < WIDTH; i++) begin
       position++;
       while ((position & (position - 1)) == 0) begin
         position++;
       end
-      for (int unsigned j = 0; j < HAMMING_W; j++) begin
-        masks[j][i] = position[j];
+      positions[i] = HAMMING_W'(position);
+    end
+    return positions;
+  endfunction
+
+  localparam position_t POSITIONS = data_positions();
+
+  function automatic mask_t parity_masks();
+    mask_t masks;
+    for (int unsigned j = 0; j < HAMMING_W; j++) begin
+      for (int unsigned i = 0; i < WIDTH; i++) begin
+        masks[j][i] = POSITIONS[i][j];
       end
     end
     return masks;
   endfunction
 
   localparam mask_t MASKS = parity_masks();
+
+  // A data bit enters the word parity once directly and once through every
+  // Hamming bit that covers it, so the parity bit is taken straight from the
+  // data bits whose position has an even number of ones. This keeps it off
+  // the Hamming trees.
+  function automatic logic [WIDTH-1:0] word_parity_mask();
+    logic [WIDTH-1:0] mask;
+    for (int unsigned i = 0; i < WIDTH; i++) begin
+      mask[i] = !(^POSITIONS[i]);
+    end
+    return mask;
+  endfunction
+
+  localparam logic [WIDTH-1:0] WORD_PARITY_MASK = word_parity_mask();
 
   function automatic logic [HAMMING_W-1:0] hamming(logic [WIDTH-1:0] data);
     for (int unsigned j = 0; j < HAMMING_W; j++) begin
@@ -70,12 +93,10 @@ module gr_ram_1r1w #(
   endfunction
 
   function automatic logic [WORD_W-1:0] encode(logic [WIDTH-1:0] data);
-    logic [HAMMING_W-1:0] check;
     if (!ECC) begin
       return WORD_W'(data);
     end
-    check = hamming(data);
-    return WORD_W'({^{check, data}, check, data});
+    return WORD_W'({^(data & WORD_PARITY_MASK), hamming(data), data});
   endfunction
 
   // CONTROL STATE
@@ -86,33 +107,29 @@ module gr_ram_1r1w #(
   logic              scrub_check_q;
   logic [ADDR_W-1:0] scrub_addr_q;
   logic              writeback_valid_q;
-  logic              writeback_go;
   logic [ADDR_W-1:0] writeback_addr_q;
-  logic [ WIDTH-1:0] writeback_data_q;
+  logic [WORD_W-1:0] writeback_word_q;
 
   // WRITE PORT
-  // Walk first, owner next, write-back last
+  // Each source is encoded before the select, and the owner's wr_en picks
+  // last because it arrives late. The walk writes encoded zero, which is all
+  // zeros, and the write-back word is encoded when it is captured.
+  logic              idle_wr_en;
+  logic [ADDR_W-1:0] idle_wr_addr;
+  logic [WORD_W-1:0] idle_wr_data;
+  logic [WORD_W-1:0] owner_word;
   logic              mem_wr_en;
   logic [ADDR_W-1:0] mem_wr_addr;
-  logic [ WIDTH-1:0] mem_wr_plain;
   logic [WORD_W-1:0] mem_wr_data;
 
-  assign writeback_go = writeback_valid_q && !wr_en && !init_active;
+  assign idle_wr_en   = init_active || writeback_valid_q;
+  assign idle_wr_addr = init_active ? init_addr_q : writeback_addr_q;
+  assign idle_wr_data = init_active ? '0 : writeback_word_q;
+  assign owner_word   = encode(wr_data);
 
-  always_comb begin
-    mem_wr_en    = init_active || wr_en || writeback_go;
-    mem_wr_addr  = wr_addr;
-    mem_wr_plain = wr_data;
-    if (init_active) begin
-      mem_wr_addr  = init_addr_q;
-      mem_wr_plain = '0;
-    end else if (!wr_en) begin
-      mem_wr_addr  = writeback_addr_q;
-      mem_wr_plain = writeback_data_q;
-    end
-  end
-
-  assign mem_wr_data = encode(mem_wr_plain);
+  assign mem_wr_en    = wr_en || idle_wr_en;
+  assign mem_wr_addr  = wr_en ? wr_addr : idle_wr_addr;
+  assign mem_wr_data  = wr_en ? owner_word : idle_wr_data;
 
   // READ PORT
   logic              mem_rd_en;
@@ -123,9 +140,12 @@ module gr_ram_1r1w #(
   assign mem_rd_addr = rd_en ? rd_addr : scrub_addr_q;
 
   // STORAGE
+  // A scrubbed RAM holds the owner's word after the decoder, so its array
+  // keeps no copy of the last word read.
   gr_mem_1r1w #(
       .DEPTH(DEPTH),
-      .WIDTH(WORD_W)
+      .WIDTH(WORD_W),
+      .HOLD (!WRAPPER_HOLD)
   ) u_mem (
       .clk    (clk),
       .wr_en  (mem_wr_en),
@@ -138,10 +158,16 @@ module gr_ram_1r1w #(
 
   // WRITE-FIRST BYPASS
   // The macros leave a same-address read and write undefined, so the wrapper
-  // returns the word being written, whichever source wrote it.
+  // returns the word being written, whichever source wrote it. The address
+  // compare only steers bypass_sel_q, so it stays off the encoder path.
   logic [WORD_W-1:0] bypass_q;
   logic              bypass_sel_q;
   logic              read_q;
+  logic              owner_hit;
+  logic              idle_hit;
+
+  assign owner_hit = wr_en && (wr_addr == rd_addr);
+  assign idle_hit  = idle_wr_en && (idle_wr_addr == rd_addr);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -150,13 +176,16 @@ module gr_ram_1r1w #(
     end else begin
       read_q <= rd_en;
       if (rd_en) begin
-        bypass_sel_q <= mem_wr_en && (mem_wr_addr == rd_addr);
+        bypass_sel_q <= wr_en ? owner_hit : idle_hit;
       end
     end
   end
 
+  // With the word held after the decoder, bypass_q is needed only in the
+  // cycle after the read, so it loads every cycle and keeps rd_en off its
+  // input.
   always_ff @(posedge clk) begin
-    if (rd_en && mem_wr_en && (mem_wr_addr == rd_addr)) begin
+    if (rd_en || WRAPPER_HOLD) begin
       bypass_q <= mem_wr_data;
     end
   end
@@ -166,6 +195,9 @@ module gr_ram_1r1w #(
   // when the owner does not, so the two never need it in the same cycle.
   logic [WORD_W-1:0] word;
   logic [ WIDTH-1:0] corrected;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [WORD_W-1:0] word_flip;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic              error_corr;
   logic              error_uncorr;
 
@@ -174,33 +206,32 @@ module gr_ram_1r1w #(
   if (ECC) begin : g_decode
     logic [HAMMING_W-1:0] syndrome;
     logic                 parity_error;
-    logic [    TOP_W-1:0] top_bit;
-    logic [HAMMING_W-1:0] index;
-    logic                 data_error;
     logic                 in_range;
-    logic [    WIDTH-1:0] flip;
+    logic [    WIDTH-1:0] data_flip;
+    logic [HAMMING_W-1:0] check_flip;
 
     assign syndrome     = hamming(word[WIDTH-1:0]) ^ word[WIDTH+:HAMMING_W];
     assign parity_error = ^word;
 
-    // Syndrome to data bit
-    always_comb begin
-      top_bit = '0;
-      for (int unsigned j = 0; j < HAMMING_W; j++) begin
-        if (syndrome[j]) begin
-          top_bit = TOP_W'(j);
-        end
-      end
-      index      = syndrome - HAMMING_W'(top_bit) - HAMMING_W'(2);
-      data_error = (syndrome & (syndrome - 1'b1)) != '0;
-      in_range   = 32'(index) < WIDTH;
-      flip       = (parity_error && data_error && in_range) ? (WIDTH'(1) << index) : '0;
+    // Syndrome to flipped bit
+    // Every position up to LAST_POSITION holds a data or check bit, so one
+    // compare tells a single error from a multiple one.
+    assign in_range     = 32'(syndrome) <= LAST_POSITION;
+
+    for (genvar i = 0; i < WIDTH; i++) begin : g_data_flip
+      assign data_flip[i] = parity_error && (syndrome == POSITIONS[i]);
     end
 
-    assign corrected    = word[WIDTH-1:0] ^ flip;
-    assign error_corr   = parity_error && (!data_error || in_range);
-    assign error_uncorr = parity_error ? (data_error && !in_range) : (syndrome != '0);
+    for (genvar j = 0; j < HAMMING_W; j++) begin : g_check_flip
+      assign check_flip[j] = parity_error && (syndrome == HAMMING_W'(1 << j));
+    end
+
+    assign word_flip    = {parity_error && (syndrome == '0), check_flip, data_flip};
+    assign corrected    = word[WIDTH-1:0] ^ data_flip;
+    assign error_corr   = parity_error && in_range;
+    assign error_uncorr = parity_error ? !in_range : (syndrome != '0);
   end else begin : g_plain
+    assign word_flip    = '0;
     assign corrected    = word;
     assign error_corr   = 1'b0;
     assign error_uncorr = 1'b0;
@@ -210,8 +241,10 @@ module gr_ram_1r1w #(
 
   // OWNER READ DATA
   // A scrub read replaces the array output, so a scrubbed RAM holds the
-  // owner's last word in flops to keep rd_data steady between reads.
-  if (SCRUB && ECC) begin : g_hold
+  // owner's last word in flops to keep rd_data steady between reads. The
+  // tail RAM of the input buffer writes its read word as a link address
+  // several cycles after the read.
+  if (WRAPPER_HOLD) begin : g_hold
     logic [WIDTH-1:0] hold_q;
 
     always_ff @(posedge clk) begin
@@ -255,6 +288,7 @@ module gr_ram_1r1w #(
     logic               scrub_collide_q;
     logic [ ADDR_W-1:0] scrub_check_addr_q;
     logic               check_writeback;
+    logic               writeback_go;
     logic [COUNT_W-1:0] blocked_q;
     logic [COUNT_W-1:0] limit;
     logic               hold_q;
@@ -299,10 +333,14 @@ module gr_ram_1r1w #(
 
     assign scrub_err = (scrub_check_q && !scrub_collide_q) ? {error_uncorr, error_corr} : 2'b00;
 
+    assign writeback_go = writeback_valid_q && !wr_en && !init_active;
+
     assign check_writeback = scrub_check_q && !scrub_collide_q && error_corr
         && !(wr_en && (wr_addr == scrub_check_addr_q));
 
     // Write-back
+    // The stored word with its one bad bit flipped back is already a valid
+    // code word, so it needs no encoder.
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         writeback_valid_q <= 1'b0;
@@ -316,7 +354,7 @@ module gr_ram_1r1w #(
     always_ff @(posedge clk) begin
       if (check_writeback) begin
         writeback_addr_q <= scrub_check_addr_q;
-        writeback_data_q <= corrected;
+        writeback_word_q <= word ^ word_flip;
       end
     end
   end else begin : g_no_scrub
@@ -327,7 +365,7 @@ module gr_ram_1r1w #(
     assign scrub_addr_q      = '0;
     assign writeback_valid_q = 1'b0;
     assign writeback_addr_q  = '0;
-    assign writeback_data_q  = '0;
+    assign writeback_word_q  = '0;
   end
 
   // ASSERTIONS
@@ -358,6 +396,12 @@ module gr_ram_1r1w #(
   a_hold_kept :
   assert property (@(posedge clk) disable iff (!rst_n) scrub_hold |=> !rd_en)
   else $error("gr_ram_1r1w: read in the cycle after scrub_hold");
+
+  a_array_read :
+  assert property (@(posedge clk) disable iff (!rst_n) (read_q || scrub_check_q) |-> $past(
+      mem_rd_en
+  ))
+  else $error("gr_ram_1r1w: array word taken outside the cycle after its read");
 
   a_status_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(

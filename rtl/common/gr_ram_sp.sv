@@ -28,29 +28,52 @@ module gr_ram_sp #(
 
   localparam int unsigned HAMMING_W = hamming_bits(WIDTH);
   localparam int unsigned WORD_W = ECC ? WIDTH + HAMMING_W + 1 : WIDTH;
+  localparam int unsigned LAST_POSITION = WIDTH + HAMMING_W;
 
   typedef logic [HAMMING_W-1:0][WIDTH-1:0] mask_t;
+  typedef logic [WIDTH-1:0][HAMMING_W-1:0] position_t;
 
-  function automatic mask_t parity_masks();
+  function automatic position_t data_positions();
     int unsigned position;
-    mask_t masks;
-    for (int unsigned j = 0; j < HAMMING_W; j++) begin
-      masks[j] = '0;
-    end
+    position_t   positions;
     position = 2;
     for (int unsigned i = 0; i < WIDTH; i++) begin
       position++;
       while ((position & (position - 1)) == 0) begin
         position++;
       end
-      for (int unsigned j = 0; j < HAMMING_W; j++) begin
-        masks[j][i] = position[j];
+      positions[i] = HAMMING_W'(position);
+    end
+    return positions;
+  endfunction
+
+  localparam position_t POSITIONS = data_positions();
+
+  function automatic mask_t parity_masks();
+    mask_t masks;
+    for (int unsigned j = 0; j < HAMMING_W; j++) begin
+      for (int unsigned i = 0; i < WIDTH; i++) begin
+        masks[j][i] = POSITIONS[i][j];
       end
     end
     return masks;
   endfunction
 
   localparam mask_t MASKS = parity_masks();
+
+  // A data bit enters the word parity once directly and once through every
+  // Hamming bit that covers it, so the parity bit is taken straight from the
+  // data bits whose position has an even number of ones. This keeps it off
+  // the Hamming trees.
+  function automatic logic [WIDTH-1:0] word_parity_mask();
+    logic [WIDTH-1:0] mask;
+    for (int unsigned i = 0; i < WIDTH; i++) begin
+      mask[i] = !(^POSITIONS[i]);
+    end
+    return mask;
+  endfunction
+
+  localparam logic [WIDTH-1:0] WORD_PARITY_MASK = word_parity_mask();
 
   function automatic logic [HAMMING_W-1:0] hamming(logic [WIDTH-1:0] data);
     for (int unsigned j = 0; j < HAMMING_W; j++) begin
@@ -63,10 +86,7 @@ module gr_ram_sp #(
   logic [WORD_W-1:0] mem_rdata;
 
   if (ECC) begin : g_encode
-    logic [HAMMING_W-1:0] write_hamming;
-
-    assign write_hamming = hamming(wdata);
-    assign mem_wdata = {^{write_hamming, wdata}, write_hamming, wdata};
+    assign mem_wdata = {^(wdata & WORD_PARITY_MASK), hamming(wdata), wdata};
   end else begin : g_plain_write
     assign mem_wdata = wdata;
   end
@@ -98,36 +118,28 @@ module gr_ram_sp #(
   end
 
   if (ECC) begin : g_decode
-    logic [              WIDTH-1:0] data;
-    logic [          HAMMING_W-1:0] syndrome;
-    logic                           parity_error;
-    logic [$clog2(HAMMING_W+1)-1:0] top_bit;
-    logic [          HAMMING_W-1:0] index;
-    logic                           data_error;
-    logic                           correctable;
-    logic [              WIDTH-1:0] flip;
+    logic [    WIDTH-1:0] data;
+    logic [HAMMING_W-1:0] syndrome;
+    logic                 parity_error;
+    logic                 in_range;
+    logic [    WIDTH-1:0] flip;
 
-    assign data = mem_rdata[WIDTH-1:0];
-    assign syndrome = hamming(data) ^ mem_rdata[WIDTH+:HAMMING_W];
+    assign data         = mem_rdata[WIDTH-1:0];
+    assign syndrome     = hamming(data) ^ mem_rdata[WIDTH+:HAMMING_W];
     assign parity_error = ^mem_rdata;
 
     // Syndrome to data bit
-    always_comb begin
-      top_bit = '0;
-      for (int unsigned j = 0; j < HAMMING_W; j++) begin
-        if (syndrome[j]) begin
-          top_bit = $bits(top_bit)'(j);
-        end
-      end
-      index       = syndrome - HAMMING_W'(top_bit) - HAMMING_W'(2);
-      data_error  = (syndrome & (syndrome - 1'b1)) != '0;
-      correctable = !data_error || (32'(index) < WIDTH);
-      flip        = (parity_error && data_error && correctable) ? (WIDTH'(1) << index) : '0;
+    // Every position up to LAST_POSITION holds a data or check bit, so one
+    // compare tells a single error from a multiple one.
+    assign in_range     = 32'(syndrome) <= LAST_POSITION;
+
+    for (genvar i = 0; i < WIDTH; i++) begin : g_flip
+      assign flip[i] = parity_error && (syndrome == POSITIONS[i]);
     end
 
     assign rdata = data ^ flip;
-    assign rd_err = read_q ? {(parity_error && !correctable) || (!parity_error && (syndrome != '0)),
-                              parity_error && correctable} : 2'b00;
+    assign rd_err = read_q ? {parity_error ? !in_range : (syndrome != '0), parity_error && in_range}
+                           : 2'b00;
   end else begin : g_plain_read
     assign rdata  = mem_rdata;
     assign rd_err = 2'b00;

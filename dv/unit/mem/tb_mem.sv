@@ -1,7 +1,7 @@
 // Storage arrays on macro tiles and on flops, each against its reference.
 module tb_mem;
 
-  localparam int unsigned CHECKS = 9;
+  localparam int unsigned CHECKS = 10;
 
   logic clk = 1'b0;
   logic [CHECKS-1:0] done;
@@ -86,6 +86,17 @@ module tb_mem;
       .done(done[6]),
       .passed(passed[6]),
       .failed(failed[6])
+  );
+  // Two tile rows and two columns without the read hold
+  tb_mem_1r1w_check #(
+      .DEPTH(256),
+      .WIDTH(70),
+      .HOLD (1'b0)
+  ) u_rf_no_hold (
+      .clk(clk),
+      .done(done[9]),
+      .passed(passed[9]),
+      .failed(failed[9])
   );
   tb_mem_1r1w_check #(
       .DEPTH(16),

@@ -2,6 +2,7 @@
 module tb_mem_1r1w_check #(
     parameter int unsigned DEPTH  = 64,
     parameter int unsigned WIDTH  = 32,
+    parameter bit          HOLD   = 1'b1,
     parameter int unsigned CYCLES = 4000
 ) (
     input  logic clk,
@@ -11,6 +12,11 @@ module tb_mem_1r1w_check #(
 );
 
   localparam int unsigned ADDR_W = (DEPTH <= 1) ? 1 : $clog2(DEPTH);
+`ifdef GR_ASAP7_MACROS
+  localparam bit MACRO = DEPTH * WIDTH > 4096;
+`else
+  localparam bit MACRO = 1'b0;
+`endif
 
   logic              wr_en;
   logic [ADDR_W-1:0] wr_addr;
@@ -21,7 +27,8 @@ module tb_mem_1r1w_check #(
 
   gr_mem_1r1w #(
       .DEPTH(DEPTH),
-      .WIDTH(WIDTH)
+      .WIDTH(WIDTH),
+      .HOLD (HOLD)
   ) u_dut (
       .clk    (clk),
       .wr_en  (wr_en),
@@ -61,6 +68,7 @@ module tb_mem_1r1w_check #(
   // STIMULUS
   // A read of the word written in the same cycle is undefined on the macros,
   // so it must read X there. The flop array gives the old word instead.
+  // Without HOLD a tiled array keeps no word past the cycle after the read.
   initial begin
     done             = 1'b0;
     passed           = 0;
@@ -103,10 +111,10 @@ module tb_mem_1r1w_check #(
       if (rd_en) begin
         expected         = ref_mem[rd_addr];
         expected_known   = ref_written[rd_addr];
-        expected_unknown = wr_en && (wr_addr == rd_addr) && (DEPTH * WIDTH > 4096);
-`ifndef GR_ASAP7_MACROS
+        expected_unknown = wr_en && (wr_addr == rd_addr) && MACRO;
+      end else if (MACRO && !HOLD) begin
+        expected_known   = 1'b0;
         expected_unknown = 1'b0;
-`endif
       end
       if (wr_en) begin
         ref_mem[wr_addr]     = wr_data;

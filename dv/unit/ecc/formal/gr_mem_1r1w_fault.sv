@@ -2,6 +2,9 @@
 module gr_mem_1r1w #(
     parameter  int unsigned DEPTH  = 64,
     parameter  int unsigned WIDTH  = 32,
+    /* verilator lint_off UNUSEDPARAM */
+    parameter  bit          HOLD   = 1'b1,
+    /* verilator lint_on UNUSEDPARAM */
     localparam int unsigned ADDR_W = (DEPTH <= 1) ? 1 : $clog2(DEPTH)
 ) (
     input  logic              clk,
