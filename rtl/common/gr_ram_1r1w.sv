@@ -285,6 +285,7 @@ module gr_ram_1r1w #(
     localparam int unsigned COUNT_W = gr_pkg::GR_SCRUB_W;
 
     logic               scrub_want;
+    logic               scrub_hit;
     logic               scrub_collide_q;
     logic [ ADDR_W-1:0] scrub_check_addr_q;
     logic               check_writeback;
@@ -315,6 +316,9 @@ module gr_ram_1r1w #(
     end
 
     // Read and check
+    assign scrub_hit = wr_en ? (wr_addr == scrub_addr_q)
+        : (idle_wr_en && (idle_wr_addr == scrub_addr_q));
+
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         scrub_addr_q       <= '0;
@@ -325,7 +329,7 @@ module gr_ram_1r1w #(
         scrub_check_q <= scrub_read;
         if (scrub_read) begin
           scrub_check_addr_q <= scrub_addr_q;
-          scrub_collide_q    <= mem_wr_en && (mem_wr_addr == scrub_addr_q);
+          scrub_collide_q    <= scrub_hit;
           scrub_addr_q       <= (32'(scrub_addr_q) == DEPTH - 1) ? '0 : scrub_addr_q + 1'b1;
         end
       end
