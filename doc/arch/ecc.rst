@@ -21,6 +21,15 @@ For ``WIDTH`` data bits we use ``r`` Hamming bits, the smallest ``r`` with
 of two, and Hamming bit ``j`` is the parity of the data bits whose position
 has bit ``j`` set. The stored word is ``{parity, hamming[r-1:0], data}``.
 
+The encoder takes the parity bit straight from the data bits whose position
+has an even number of ones. That is the parity of the whole word, because a
+data bit enters it once directly and once for every Hamming bit that covers
+it. Each check bit is then one flat XOR of data bits, and no check bit waits
+for another. The decoder compares the syndrome with each data position to
+find the bit to flip. Every position up to ``WIDTH + r`` holds a data or check
+bit, so a single compare against that bound tells a correctable word from an
+uncorrectable one.
+
 .. list-table::
    :header-rows: 1
 
@@ -52,6 +61,48 @@ has bit ``j`` set. The stored word is ``{parity, hamming[r-1:0], data}``.
 ``rd_err`` is high for one cycle, the cycle after the read, while ``rdata``
 holds the word until the next read. A cell word of the full build carries 12
 check bits.
+
+Write port
+----------
+
+``gr_ram_1r1w`` has three writers: the owner, the initialization walk and the
+scrubber's write-back. Each is encoded on its own before the select, and the
+owner's ``wr_en`` drives only the last level of the select, because it comes
+late from the owner's logic. The walk writes encoded zero, which is all zeros,
+and the write-back word is a whole code word held in a register (see
+Scrubber). The only encoder on a write path is therefore the one on
+``wr_data``. An owner write during the walk would win over the walk, and an
+assertion forbids it.
+
+Read hold
+---------
+
+The macros give a defined output only in the cycle after a read, but several
+owners take the read data later than that. For example, the output buffer
+sends beat 1 of a cell from the cell RAM output two cycles after the read, and
+the input buffer writes a word of its tail RAM as a link address some cycles
+after reading it. With the read data of both wrappers forced to X outside the
+cycle after each read, ``obuf_r8``, ``ibuf_r8`` and ``top_smoke`` failed, and
+``ibuf_r8`` failed with only the 1R1W wrapper forced. The last word read is
+therefore still held in flops:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Wrapper
+     - Where the word is held
+   * - ``gr_ram_sp``
+     - in ``gr_mem_sp``, before the decoder
+   * - ``gr_ram_1r1w`` without the scrubber
+     - in ``gr_mem_1r1w``, before the decoder
+   * - ``gr_ram_1r1w`` with the scrubber
+     - in the wrapper, after the decoder (``HOLD`` of ``gr_mem_1r1w`` is 0)
+
+A scrubbed wrapper must hold the corrected word anyway, because a scrub read
+replaces the array output. Its storage module keeps no second copy, and an
+assertion checks that the wrapper takes the array word only in the cycle
+after a read. An owner that takes the read data only in that cycle would let
+the other two forms drop their hold as well.
 
 Wrapper ports
 -------------
@@ -108,8 +159,10 @@ Scrubber
 With ``SCRUB`` set and ``scrub_en`` high, the scrubber walks the addresses in
 order. It reads a word in a cycle where the owner does not read, checks it in
 the next cycle and reports the result on ``scrub_err``. An idle RAM is swept
-once every 2 ``DEPTH`` cycles. A corrected word is re-encoded and written back
-when the write port is free. Two races are handled:
+once every 2 ``DEPTH`` cycles. A corrected word is written back
+when the write port is free. The write-back word is the stored word with its
+one bad bit flipped back, which is already a valid code word, so it needs no
+encoder. Two races are handled:
 
 - A scrub read that meets a write to the same address (owner or write-back)
   is discarded, because the macros leave that read undefined.
@@ -123,8 +176,7 @@ When the owner reads in every cycle, the scrubber counts the owner reads that
 took a cycle it wanted. Once the count reaches ``scrub_interval`` it raises
 ``scrub_hold`` for one cycle, and the owner must leave the read port free in
 the next cycle. An owner that never reads in two cycles in a row never sees
-``scrub_hold``. A scrubbed wrapper keeps the owner's last read word in flops,
-because a scrub read replaces the array output.
+``scrub_hold``.
 
 Same-address bypass
 -------------------
@@ -132,6 +184,9 @@ Same-address bypass
 A read of the address being written in the same cycle returns the written
 word. The bypass keeps the encoded word of whichever source wrote (owner,
 walk or write-back) and decodes it like an array word, so it reports no error.
+The address compare only sets ``bypass_sel_q``, and ``bypass_q`` loads the
+encoded write word on every read (on every cycle in a scrubbed wrapper), so
+the compare is not in front of the encoder.
 
 Error counters
 --------------
@@ -187,6 +242,10 @@ Verification
        module is replaced by one that flips the bits named by the read
        address. Run it with ``sby -f secded.sby`` in its folder. Wider words
        did not finish within ten minutes.
+   * - ``mem_macros``, ``mem_flops``
+     - the storage modules on macro tiles and on flops against a reference
+       array, including a tiled 1R1W array without the read hold, which is
+       checked only in the cycle after each read
    * - ``ecc_count_r8``, ``ecc_count_full``, ``ecc_count_formal_vl``
      - counts against a model at low rates and at every event every cycle,
        reads and clears back to back, a clear meeting an event, saturation,
