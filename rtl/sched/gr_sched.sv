@@ -76,60 +76,10 @@ module gr_sched #(
   logic [NE-1:0]             engine_first_q;
   logic [NE-1:0][LEFT_W-1:0] engine_left_q;
   logic [NE-1:0]             engine_issue;
-  logic [NE-1:0][   RKW-1:0] engine_rank;
-  logic [NE-1:0][    PW-1:0] engine_offset;
-  logic [NE-1:0][    EW-1:0] order_young;
-  logic [NE-1:0][    EW-1:0] order_old;
 
   always_comb begin
     for (int e = 0; e < NE; e++) begin
       engine_issue[e] = accept_phase && engine_active_q[e] && (engine_left_q[e] == LEFT_W'(1));
-    end
-  end
-
-  always_comb begin
-    int active_count;
-    int young_position[NE];
-    int old_position  [NE];
-    active_count = 0;
-    for (int e = 0; e < NE; e++) begin
-      if (engine_active_q[e]) begin
-        active_count++;
-      end
-    end
-    for (int e = 0; e < NE; e++) begin
-      int younger;
-      int older;
-      int idle_before;
-      younger     = 0;
-      older       = 0;
-      idle_before = 0;
-      for (int other = 0; other < NE; other++) begin
-        if (engine_active_q[other] && (engine_left_q[other] > engine_left_q[e])) begin
-          younger++;
-        end
-        if (engine_active_q[other] && (engine_left_q[other] < engine_left_q[e])) begin
-          older++;
-        end
-        if (!engine_active_q[other] && (other < e)) begin
-          idle_before++;
-        end
-      end
-      engine_rank[e]   = RKW'(younger);
-      engine_offset[e] = '0;
-      for (int rank = 1; rank < NE; rank++) begin
-        if (younger == rank) begin
-          engine_offset[e] = PW'((rank * P) / NE);
-        end
-      end
-      young_position[e] = engine_active_q[e] ? younger : active_count + idle_before;
-      old_position[e]   = engine_active_q[e] ? older : active_count + idle_before;
-    end
-    order_young = '0;
-    order_old   = '0;
-    for (int e = 0; e < NE; e++) begin
-      order_young[young_position[e]] = EW'(e);
-      order_old[old_position[e]]     = EW'(e);
     end
   end
 
@@ -181,6 +131,65 @@ module gr_sched #(
       engine_active_q <= engine_active_d;
       engine_first_q  <= engine_first_d;
       engine_left_q   <= engine_left_d;
+    end
+  end
+
+  // ENGINE DECODES
+  // Rank, start offset and claim order depend only on the engine state, so they are decoded
+  // from its next value here and registered inside every row and column. The grant and
+  // accept cycles then start from local flops instead of one decode that drives all 4,096
+  // crosspoints.
+  logic [NE-1:0]          engine_issue_next;
+  logic [NE-1:0][RKW-1:0] engine_rank_next;
+  logic [NE-1:0][ PW-1:0] engine_offset_next;
+  logic [NE-1:0][ EW-1:0] order_young_next;
+  logic [NE-1:0][ EW-1:0] order_old_next;
+
+  always_comb begin
+    int active_count;
+    int young_position[NE];
+    int old_position  [NE];
+    active_count = 0;
+    for (int e = 0; e < NE; e++) begin
+      engine_issue_next[e] = !accept_phase && engine_active_d[e] &&
+          (engine_left_d[e] == LEFT_W'(1));
+      if (engine_active_d[e]) begin
+        active_count++;
+      end
+    end
+    for (int e = 0; e < NE; e++) begin
+      int younger;
+      int older;
+      int idle_before;
+      younger     = 0;
+      older       = 0;
+      idle_before = 0;
+      for (int other = 0; other < NE; other++) begin
+        if (engine_active_d[other] && (engine_left_d[other] > engine_left_d[e])) begin
+          younger++;
+        end
+        if (engine_active_d[other] && (engine_left_d[other] < engine_left_d[e])) begin
+          older++;
+        end
+        if (!engine_active_d[other] && (other < e)) begin
+          idle_before++;
+        end
+      end
+      engine_rank_next[e]   = RKW'(younger);
+      engine_offset_next[e] = '0;
+      for (int rank = 1; rank < NE; rank++) begin
+        if (younger == rank) begin
+          engine_offset_next[e] = PW'((rank * P) / NE);
+        end
+      end
+      young_position[e] = engine_active_d[e] ? younger : active_count + idle_before;
+      old_position[e]   = engine_active_d[e] ? older : active_count + idle_before;
+    end
+    order_young_next = '0;
+    order_old_next   = '0;
+    for (int e = 0; e < NE; e++) begin
+      order_young_next[young_position[e]] = EW'(e);
+      order_old_next[old_position[e]]     = EW'(e);
     end
   end
 
@@ -276,42 +285,42 @@ module gr_sched #(
     gr_sched_row #(
         .CFG(CFG)
     ) u_row (
-        .clk          (clk),
-        .rst_n        (rst_n),
-        .accept_phase (accept_phase),
-        .in_enable    (cfg.port_en[in]),
-        .out_enable   (cfg.port_en),
-        .class_strict (cfg.class_strict),
-        .flush_in     (flush_port[in]),
-        .flush_out    (flush_port),
-        .ann_valid    (ann[in].valid),
-        .ann_port     (ann[in].port),
-        .ann_vc       (VIW'(ann[in].vc)),
-        .ann_cells    (ann[in].cells),
-        .room_first   (room_first),
-        .req_next     (row_req_next[in]),
-        .req          (row_req[in]),
-        .req_first    (row_req_first[in]),
-        .req_vc       (row_req_vc[in]),
-        .out_single   (out_single),
-        .engine_first (engine_first_q),
-        .engine_issue (engine_issue),
-        .engine_offset(engine_offset),
-        .order_young  (order_young),
-        .order_old    (order_old),
-        .in_matched   (row_in_matched[in]),
-        .grant        (row_grant[in]),
-        .grant_class  (grant_class),
-        .grant_room   (grant_room),
-        .accept       (row_accept[in]),
-        .accept_start (row_accept_start[in]),
-        .fold_valid   (row_fold_valid[in]),
-        .fold_first   (row_fold_first[in]),
-        .fold_cells   (row_fold_cells[in]),
-        .fold_vc      (row_fold_vc[in]),
-        .deq_valid    (deq_valid[in]),
-        .deq_port     (deq_port[in]),
-        .deq_vc       (deq_vc[in])
+        .clk               (clk),
+        .rst_n             (rst_n),
+        .accept_phase      (accept_phase),
+        .in_enable         (cfg.port_en[in]),
+        .out_enable        (cfg.port_en),
+        .class_strict      (cfg.class_strict),
+        .flush_in          (flush_port[in]),
+        .flush_out         (flush_port),
+        .ann_valid         (ann[in].valid),
+        .ann_port          (ann[in].port),
+        .ann_vc            (VIW'(ann[in].vc)),
+        .ann_cells         (ann[in].cells),
+        .room_first        (room_first),
+        .req_next          (row_req_next[in]),
+        .req               (row_req[in]),
+        .req_first         (row_req_first[in]),
+        .req_vc            (row_req_vc[in]),
+        .out_single        (out_single),
+        .engine_first_next (engine_first_d),
+        .engine_issue_next (engine_issue_next),
+        .engine_offset_next(engine_offset_next),
+        .order_young_next  (order_young_next),
+        .order_old_next    (order_old_next),
+        .in_matched        (row_in_matched[in]),
+        .grant             (row_grant[in]),
+        .grant_class       (grant_class),
+        .grant_room        (grant_room),
+        .accept            (row_accept[in]),
+        .accept_start      (row_accept_start[in]),
+        .fold_valid        (row_fold_valid[in]),
+        .fold_first        (row_fold_first[in]),
+        .fold_cells        (row_fold_cells[in]),
+        .fold_vc           (row_fold_vc[in]),
+        .deq_valid         (deq_valid[in]),
+        .deq_port          (deq_port[in]),
+        .deq_vc            (deq_vc[in])
     );
 
     assign deq[in] = '{valid: deq_valid[in], port: deq_port[in], vc: VCW'(deq_vc[in])};
@@ -332,43 +341,43 @@ module gr_sched #(
     gr_sched_out #(
         .CFG(CFG)
     ) u_out (
-        .clk          (clk),
-        .rst_n        (rst_n),
-        .accept_phase (accept_phase),
-        .in_enable    (cfg.port_en),
-        .out_enable   (cfg.port_en[out]),
-        .class_strict (cfg.class_strict),
-        .alpha        (cfg.obuf_alpha),
-        .quantum      (profile.sched_quantum),
-        .fence        (ob_fence[out]),
-        .flush        (flush_port[out]),
-        .req_next     (col_req_next[out]),
-        .req          (col_req[out]),
-        .req_first    (col_req_first[out]),
-        .req_vc       (col_req_vc[out]),
-        .room_first   (room_first[out]),
-        .out_single   (out_single[out]),
-        .engine_active(engine_active_q),
-        .engine_first (engine_first_q),
-        .engine_issue (engine_issue),
-        .engine_rank  (engine_rank),
-        .engine_offset(engine_offset),
-        .in_matched   (in_matched),
-        .grant        (col_grant[out]),
-        .grant_class  (grant_class[out]),
-        .grant_room   (grant_room[out]),
-        .accept       (col_accept[out]),
-        .accept_start (col_accept_start[out]),
-        .fold_valid   (col_fold_valid[out]),
-        .fold_first   (col_fold_first[out]),
-        .fold_cells   (col_fold_cells[out]),
-        .fold_vc      (col_fold_vc[out]),
-        .free_valid   (ob_free[out].valid),
-        .free_vc      (VIW'(ob_free[out].vc)),
-        .free_cells   (ob_free[out].count),
-        .count        (adm_count[out]),
-        .sel_valid    (sel_valid[out]),
-        .sel_src      (sel_src[out])
+        .clk               (clk),
+        .rst_n             (rst_n),
+        .accept_phase      (accept_phase),
+        .in_enable         (cfg.port_en),
+        .out_enable        (cfg.port_en[out]),
+        .class_strict      (cfg.class_strict),
+        .alpha             (cfg.obuf_alpha),
+        .quantum           (profile.sched_quantum),
+        .fence             (ob_fence[out]),
+        .flush             (flush_port[out]),
+        .req_next          (col_req_next[out]),
+        .req               (col_req[out]),
+        .req_first         (col_req_first[out]),
+        .req_vc            (col_req_vc[out]),
+        .room_first        (room_first[out]),
+        .out_single        (out_single[out]),
+        .engine_active_next(engine_active_d),
+        .engine_first_next (engine_first_d),
+        .engine_issue_next (engine_issue_next),
+        .engine_rank_next  (engine_rank_next),
+        .engine_offset_next(engine_offset_next),
+        .in_matched        (in_matched),
+        .grant             (col_grant[out]),
+        .grant_class       (grant_class[out]),
+        .grant_room        (grant_room[out]),
+        .accept            (col_accept[out]),
+        .accept_start      (col_accept_start[out]),
+        .fold_valid        (col_fold_valid[out]),
+        .fold_first        (col_fold_first[out]),
+        .fold_cells        (col_fold_cells[out]),
+        .fold_vc           (col_fold_vc[out]),
+        .free_valid        (ob_free[out].valid),
+        .free_vc           (VIW'(ob_free[out].vc)),
+        .free_cells        (ob_free[out].count),
+        .count             (adm_count[out]),
+        .sel_valid         (sel_valid[out]),
+        .sel_src           (sel_src[out])
     );
 
     assign sel_now[out] = '{valid: sel_valid[out], src: sel_src[out]};

@@ -45,19 +45,40 @@ module gr_sched_admit #(
   logic [V-1:0][OCW-1:0] count_q;
   logic [V-1:0][OCW-1:0] count_d;
 
+  // The free is taken from the count beside the reserves, which arrive late from the fold.
+  // The reserves of one cycle are added to the low bits only, and the carry out selects
+  // between the high bits as they are and plus one, both formed early. The result is the
+  // same modulo 2 ** OCW.
+  localparam int unsigned SUM_W = (CW + $clog2(NE + 1) < OCW) ? CW + $clog2(NE + 1) : OCW;
+
   always_comb begin
     for (int v = 0; v < V; v++) begin
-      logic [OCW+1:0] next;
-      next = (OCW + 2)'(count_q[v]);
+      logic [OCW-1:0]            base;
+      logic [OCW-1:0]            base_up;
+      logic [ NE-1:0][SUM_W-1:0] term;
+      logic [SUM_W:0]            low;
+      base = count_q[v];
+      if (free_valid && (free_vc == VIW'(v))) begin
+        base = base - OCW'(free_cells);
+      end
+      base_up = base + (OCW'(1) << SUM_W);
       for (int e = 0; e < NE; e++) begin
+        term[e] = '0;
         if (reserve_valid[e] && (reserve_vc[e] == VIW'(v))) begin
-          next = next + (OCW + 2)'(reserve_cells[e]);
+          term[e] = SUM_W'(reserve_cells[e]);
         end
       end
-      if (free_valid && (free_vc == VIW'(v))) begin
-        next = next - (OCW + 2)'(free_cells);
+      for (int step = 1; step < NE; step = step * 2) begin
+        for (int k = 0; k + step < NE; k = k + 2 * step) begin
+          term[k] = term[k] + term[k+step];
+        end
       end
-      count_d[v] = clear ? '0 : OCW'(next);
+      low                   = (SUM_W + 1)'(base[SUM_W-1:0]) + (SUM_W + 1)'(term[0]);
+      count_d[v]            = low[SUM_W] ? base_up : base;
+      count_d[v][SUM_W-1:0] = low[SUM_W-1:0];
+      if (clear) begin
+        count_d[v] = '0;
+      end
     end
   end
 
@@ -75,7 +96,6 @@ module gr_sched_admit #(
   logic [   V-1:0][WIDE-1:0] reserve_free;
   logic [   V-1:0][WIDE-1:0] shared_part;
   logic [WIDE-1:0]           shared_used;
-  logic [WIDE-1:0]           shared_free;
 
   always_comb begin
     shared_used = '0;
@@ -89,36 +109,49 @@ module gr_sched_admit #(
       end
       shared_used = shared_used + shared_part[v];
     end
-    shared_free = (shared_used >= WIDE'(SHARED)) ? '0 : WIDE'(SHARED) - shared_used;
   end
 
   // RANKED ROOM
   // Rank r needs room for r largest packets. Whatever the VC reserve cannot hold comes from
   // the shared pool, which must cover it, and the VC's shared use with it must stay within
-  // the class's dynamic threshold, compared as 8 * (s + need) <= SF << code so that
+  // the class's dynamic threshold, 8 * (s + need) <= SF << code, so that
   // alpha = 2 ** (code - 3) needs no multiply. A fenced VC has room at every rank.
+  //
+  // The sum of the shared parts is the slow term. Both rules are turned into limits on it,
+  // used <= S - need and used <= S - ceil(8 * (s + need) / 2 ** code), which are formed
+  // from each VC's own count and the alpha beside the sum. Where the free pool would be 0
+  // the limits give the same answer, because need is then 0 or the rule fails either way.
+  localparam int unsigned LIMIT_W = WIDE + 5;
+
   logic [V-1:0][RANKS-1:0] room_d;
 
   always_comb begin
     for (int v = 0; v < V; v++) begin
       logic [gr_pkg::GR_ALPHA_W-1:0] code;
-      logic [              WIDE+7:0] scaled_free;
       code = '0;
       for (int c = 0; c < C; c++) begin
         if (v / VPC == c) begin
           code = alpha[c];
         end
       end
-      scaled_free = (WIDE + 8)'(shared_free) << code;
       for (int r = 1; r <= RANKS; r++) begin
-        logic [WIDE-1:0] want;
-        logic [WIDE-1:0] need;
-        logic [WIDE+7:0] scaled_use;
+        logic [   WIDE-1:0] want;
+        logic [   WIDE-1:0] need;
+        logic [LIMIT_W-1:0] pool_limit;
+        logic [LIMIT_W-1:0] scaled_use;
+        logic               round_up;
+        logic [LIMIT_W-1:0] threshold_limit;
+        logic               pool_ok;
+        logic               threshold_ok;
         want = WIDE'(r * MAX_PKT);
         need = (want > reserve_free[v]) ? want - reserve_free[v] : '0;
-        scaled_use = ((WIDE + 8)'(shared_part[v]) + (WIDE + 8)'(need)) << 3;
-        room_d[v][r-1] = fence[v] || (need == '0) ||
-            ((need <= shared_free) && (scaled_use <= scaled_free));
+        pool_limit = LIMIT_W'(SHARED) - LIMIT_W'(need);
+        scaled_use = (LIMIT_W'(shared_part[v]) + LIMIT_W'(need)) << 3;
+        round_up = (scaled_use & ~({LIMIT_W{1'b1}} << code)) != '0;
+        threshold_limit = LIMIT_W'(SHARED) - LIMIT_W'(round_up) - (scaled_use >> code);
+        pool_ok = !pool_limit[LIMIT_W-1] && (LIMIT_W'(shared_used) <= pool_limit);
+        threshold_ok = !threshold_limit[LIMIT_W-1] && (LIMIT_W'(shared_used) <= threshold_limit);
+        room_d[v][r-1] = fence[v] || (need == '0) || (pool_ok && threshold_ok);
       end
     end
   end

@@ -63,11 +63,43 @@ module gr_sched_class_pick #(
     end
   end
 
+  // ACCEPT RESULT REGISTER
+  // The accepts arrive at the end of the accept cycle, too late for the deficit arithmetic.
+  // They are registered, and the turn and deficits are updated in the grant cycle that
+  // follows. The pick of that cycle reads the turn as updated, so it sees what it would
+  // have seen had the update been made at once. The strict flags and quanta of the accept
+  // cycle are kept with them, because a profile swap at the slot boundary must not reach
+  // the accepts of the slot before.
+  logic     [CLW-1:0] pending_class;
+  logic     [ NW-1:0] pending_count;
+  logic               pending_first;
+  logic     [  C-1:0] pending_strict;
+  deficit_t           pending_refill [C];
+  logic     [CLW-1:0] turn_now;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pending_class  <= '0;
+      pending_count  <= '0;
+      pending_first  <= 1'b0;
+      pending_strict <= '0;
+      for (int c = 0; c < C; c++) begin
+        pending_refill[c] <= deficit_t'(1);
+      end
+    end else begin
+      pending_class  <= accept_class;
+      pending_count  <= accept_count;
+      pending_first  <= accept_first;
+      pending_strict <= strict;
+      pending_refill <= refill;
+    end
+  end
+
   gr_rr_arb #(
       .N(C)
   ) u_arb (
       .request     (summary & ~strict),
-      .pointer     (turn_q),
+      .pointer     (turn_now),
       .valid       (shared_valid),
       .grant       (shared_grant),
       .index       (shared_pick),
@@ -84,8 +116,6 @@ module gr_sched_class_pick #(
   assign pick = strict_valid ? strict_pick : shared_pick;
 
   // CHARGE PER ACCEPT COUNT
-  // The accepts arrive late in the accept cycle, so the charged deficit is prepared for
-  // every possible count from registered values and only selected by the count.
   deficit_t           charged_by  [NE+1];
   logic     [   NE:0] spent_by;
   deficit_t           charged;
@@ -96,19 +126,19 @@ module gr_sched_class_pick #(
   always_comb begin
     for (int n = 0; n <= NE; n++) begin
       logic signed [DW:0] wide;
-      wide = (DW + 1)'(deficit_q[accept_class]) - (DW + 1)'(n);
+      wide = (DW + 1)'(deficit_q[pending_class]) - (DW + 1)'(n);
       charged_by[n] = (wide < FLOOR_WIDE) ? DEFICIT_FLOOR : deficit_t'(wide);
       spent_by[n] = (charged_by[n] <= 0);
     end
     charged = charged_by[0];
     spent   = spent_by[0];
     for (int n = 1; n <= NE; n++) begin
-      if (accept_count == NW'(n)) begin
+      if (pending_count == NW'(n)) begin
         charged = charged_by[n];
         spent   = spent_by[n];
       end
     end
-    after_class = (accept_class == CLW'(C - 1)) ? '0 : accept_class + 1'b1;
+    after_class = (pending_class == CLW'(C - 1)) ? '0 : pending_class + 1'b1;
   end
 
   // Classes from the turn pointer up to the accepted class had no requests at the pick.
@@ -121,7 +151,7 @@ module gr_sched_class_pick #(
         if (CLW'(c) == turn_q) begin
           in_range = 1'b1;
         end
-        if (CLW'(c) == accept_class) begin
+        if (CLW'(c) == pending_class) begin
           in_range = 1'b0;
         end
         if (lap == 1) begin
@@ -143,23 +173,25 @@ module gr_sched_class_pick #(
   always_comb begin
     turn_d    = turn_q;
     deficit_d = deficit_q;
-    if ((accept_count != '0) && !strict[accept_class]) begin
-      deficit_d[accept_class] = charged;
-      if (accept_first) begin
+    if ((pending_count != '0) && !pending_strict[pending_class]) begin
+      deficit_d[pending_class] = charged;
+      if (pending_first) begin
         for (int c = 0; c < C; c++) begin
           if (passed_over[c]) begin
-            deficit_d[c] = refill[c];
+            deficit_d[c] = pending_refill[c];
           end
         end
         if (spent) begin
-          deficit_d[accept_class] = charged + refill[accept_class];
-          turn_d                  = after_class;
+          deficit_d[pending_class] = charged + pending_refill[pending_class];
+          turn_d                   = after_class;
         end else begin
-          turn_d = accept_class;
+          turn_d = pending_class;
         end
       end
     end
   end
+
+  assign turn_now = turn_d;
 
   // The first turn of each class after reset is one cell, because the quanta are not known
   // at reset.

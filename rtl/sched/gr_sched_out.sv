@@ -36,11 +36,11 @@ module gr_sched_out #(
     output logic                         out_single,  // exactly one request at this output
 
     // ENGINES
-    input logic [NE-1:0]          engine_active,
-    input logic [NE-1:0]          engine_first,
-    input logic [NE-1:0]          engine_issue,
-    input logic [NE-1:0][RKW-1:0] engine_rank,    // 0 for the youngest engine
-    input logic [NE-1:0][ PW-1:0] engine_offset,  // arbiter start past the pointers
+    input logic [NE-1:0]          engine_active_next,  // next value of the engine state decodes
+    input logic [NE-1:0]          engine_first_next,
+    input logic [NE-1:0]          engine_issue_next,
+    input logic [NE-1:0][RKW-1:0] engine_rank_next,    // 0 for the youngest engine
+    input logic [NE-1:0][ PW-1:0] engine_offset_next,  // arbiter start past the pointers
     input logic [NE-1:0][  P-1:0] in_matched,
 
     // GRANT AND ACCEPT
@@ -71,6 +71,29 @@ module gr_sched_out #(
     logic          valid;
     logic [PW-1:0] src;
   } match_t;
+
+  // ENGINE STATE COPIES
+  logic [NE-1:0]          engine_active;
+  logic [NE-1:0]          engine_first;
+  logic [NE-1:0]          engine_issue;
+  logic [NE-1:0][RKW-1:0] engine_rank;
+  logic [NE-1:0][ PW-1:0] engine_offset;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      engine_active <= '0;
+      engine_first  <= '0;
+      engine_issue  <= '0;
+      engine_rank   <= '0;
+      engine_offset <= '0;
+    end else begin
+      engine_active <= engine_active_next;
+      engine_first  <= engine_first_next;
+      engine_issue  <= engine_issue_next;
+      engine_rank   <= engine_rank_next;
+      engine_offset <= engine_offset_next;
+    end
+  end
 
   // ADMISSION
   logic [ V-1:0][RANKS-1:0] room;
@@ -125,17 +148,24 @@ module gr_sched_out #(
   logic         req_seen;
   logic         req_many;
 
+  // The single-request flag is reduced as a tree, pairs first.
   always_comb begin
+    logic [P*C-1:0] seen;
+    logic [P*C-1:0] many;
     summary_d = '0;
-    req_seen  = 1'b0;
-    req_many  = 1'b0;
     for (int in = 0; in < P; in++) begin
-      for (int c = 0; c < C; c++) begin
-        summary_d[c] = summary_d[c] || req_next[in][c];
-        req_many     = req_many || (req_seen && req_next[in][c]);
-        req_seen     = req_seen || req_next[in][c];
+      summary_d = summary_d | req_next[in];
+    end
+    seen = req_next;
+    many = '0;
+    for (int step = 1; step < P * C; step = step * 2) begin
+      for (int k = 0; k + step < P * C; k = k + 2 * step) begin
+        many[k] = many[k] || many[k+step] || (seen[k] && seen[k+step]);
+        seen[k] = seen[k] || seen[k+step];
       end
     end
+    req_seen = seen[0];
+    req_many = many[0];
   end
 
   always_ff @(posedge clk or negedge rst_n) begin

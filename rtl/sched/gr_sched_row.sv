@@ -38,11 +38,11 @@ module gr_sched_row #(
     input  logic [P-1:0]                 out_single,
 
     // ENGINES
-    input  logic [NE-1:0]         engine_first,   // the engine in its first iteration
-    input  logic [NE-1:0]         engine_issue,
-    input  logic [NE-1:0][PW-1:0] engine_offset,
-    input  logic [NE-1:0][EW-1:0] order_young,
-    input  logic [NE-1:0][EW-1:0] order_old,
+    input  logic [NE-1:0]         engine_first_next,   // next value of the engine state decodes
+    input  logic [NE-1:0]         engine_issue_next,
+    input  logic [NE-1:0][PW-1:0] engine_offset_next,
+    input  logic [NE-1:0][EW-1:0] order_young_next,
+    input  logic [NE-1:0][EW-1:0] order_old_next,
     output logic [NE-1:0]         in_matched,
 
     // GRANT AND ACCEPT
@@ -70,6 +70,42 @@ module gr_sched_row #(
     logic [VIW-1:0] vc;
   } match_t;
 
+  // ENGINE STATE COPIES
+  // Each row keeps its own copy of the engine decodes, with the claim order as one-hot
+  // engine selects per claim priority.
+  logic [NE-1:0]         engine_first;
+  logic [NE-1:0]         engine_issue;
+  logic [NE-1:0][PW-1:0] engine_offset;
+  logic [NE-1:0][NE-1:0] order_young;  // [priority][engine]
+  logic [NE-1:0][NE-1:0] order_old;
+  logic [NE-1:0][NE-1:0] order_young_d;
+  logic [NE-1:0][NE-1:0] order_old_d;
+
+  always_comb begin
+    for (int p = 0; p < NE; p++) begin
+      for (int e = 0; e < NE; e++) begin
+        order_young_d[p][e] = (order_young_next[p] == EW'(e));
+        order_old_d[p][e]   = (order_old_next[p] == EW'(e));
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      engine_first  <= '0;
+      engine_issue  <= '0;
+      engine_offset <= '0;
+      order_young   <= '0;
+      order_old     <= '0;
+    end else begin
+      engine_first  <= engine_first_next;
+      engine_issue  <= engine_issue_next;
+      engine_offset <= engine_offset_next;
+      order_young   <= order_young_d;
+      order_old     <= order_old_d;
+    end
+  end
+
   // CROSSPOINTS
   logic [NE-1:0][ P-1:0]          claim_ok;
   logic [ P-1:0][NE-1:0][VIW-1:0] claim_vc;
@@ -78,6 +114,7 @@ module gr_sched_row #(
   logic [ P-1:0][NE-1:0]          grant_xp;
   logic [ P-1:0][NE-1:0]          accept_xp;
   logic                           in_single_q;
+  logic [ P-1:0]                  lone_q;
 
   for (genvar out = 0; out < P; out++) begin : g_xpoint
     for (genvar e = 0; e < NE; e++) begin : g_engine
@@ -108,7 +145,7 @@ module gr_sched_row #(
         .grant_room  (grant_room[out]),
         .order_young (order_young),
         .order_old   (order_old),
-        .lone        (in_single_q && out_single[out]),
+        .lone        (lone_q[out]),
         .claim_ok    (claim_ok_xp[out]),
         .claim_first (claim_first_xp[out]),
         .claim_vc    (claim_vc[out]),
@@ -127,13 +164,20 @@ module gr_sched_row #(
 
   assign req_flat = req_next;
 
+  // Reduced as a tree, pairs first, to keep the 256 request bits a few gates deep.
   always_comb begin
-    req_seen = 1'b0;
-    req_many = 1'b0;
-    for (int k = 0; k < P * C; k++) begin
-      req_many = req_many || (req_seen && req_flat[k]);
-      req_seen = req_seen || req_flat[k];
+    logic [P*C-1:0] seen;
+    logic [P*C-1:0] many;
+    seen = req_flat;
+    many = '0;
+    for (int step = 1; step < P * C; step = step * 2) begin
+      for (int k = 0; k + step < P * C; k = k + 2 * step) begin
+        many[k] = many[k] || many[k+step] || (seen[k] && seen[k+step]);
+        seen[k] = seen[k] || seen[k+step];
+      end
     end
+    req_seen = seen[0];
+    req_many = many[0];
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -141,6 +185,16 @@ module gr_sched_row #(
       in_single_q <= 1'b0;
     end else if (accept_phase) begin
       in_single_q <= req_seen && !req_many;
+    end
+  end
+
+  // Both single flags load at the end of an accept cycle and hold for the next slot, so
+  // their product is registered in the grant cycle, ahead of the claim check that reads it.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lone_q <= '0;
+    end else begin
+      lone_q <= in_single_q ? out_single : '0;
     end
   end
 
@@ -185,7 +239,15 @@ module gr_sched_row #(
       end
     end
 
-    assign start = wrap_port(accept_pointer_q, engine_offset[e]);
+    // The pointer moves only at the end of an accept cycle, so the start is formed in the
+    // grant cycle before it and registered.
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        start <= '0;
+      end else begin
+        start <= wrap_port(accept_pointer_q, engine_offset[e]);
+      end
+    end
 
     gr_rr_arb #(
         .N(P)
@@ -214,12 +276,18 @@ module gr_sched_row #(
     assign accept_index[e] = strict_valid ? strict_index : all_index;
     assign accept_next[e]  = strict_valid ? strict_next : all_next;
 
+    // The VC is picked by the one-hot accept, not by the encoded index.
     always_comb begin
+      logic [VIW-1:0] vc;
+      vc = '0;
+      for (int out = 0; out < P; out++) begin
+        vc = vc | (accept[e][out] ? claim_vc[out][e] : '0);
+      end
       match_next[e] = match_q[e];
       if (accept_valid[e]) begin
         match_next[e].valid = 1'b1;
         match_next[e].port  = accept_index[e];
-        match_next[e].vc    = claim_vc[accept_index[e]][e];
+        match_next[e].vc    = vc;
       end
     end
 

@@ -9,7 +9,6 @@ module gr_sched_xpoint #(
     localparam int unsigned VIW = gr_pkg::gr_clog2(V),
     localparam int unsigned CLW = gr_pkg::gr_clog2(C),
     localparam int unsigned VPW = gr_pkg::gr_clog2(VPC),
-    localparam int unsigned EW = gr_pkg::gr_clog2(NE),
     localparam int unsigned CW = gr_pkg::gr_cells_w(CFG)
 ) (
     input logic         clk,
@@ -37,8 +36,8 @@ module gr_sched_xpoint #(
     input  logic [NE-1:0]          grant,
     input  logic [NE-1:0][CLW-1:0] grant_class,
     input  logic [NE-1:0][  V-1:0] grant_room,
-    input  logic [NE-1:0][ EW-1:0] order_young,  // engine at each claim priority
-    input  logic [NE-1:0][ EW-1:0] order_old,
+    input  logic [NE-1:0][ NE-1:0] order_young,  // one-hot engine at each claim priority
+    input  logic [NE-1:0][ NE-1:0] order_old,
     input  logic                   lone,
     output logic [NE-1:0]          claim_ok,
     output logic [NE-1:0]          claim_first,  // the claim may start a packet
@@ -107,6 +106,23 @@ module gr_sched_xpoint #(
     end
   end
 
+  // STATE AFTER EACH TAKE COUNT
+  // Every count is formed from the registered state, and the accepted VCs only select one,
+  // so the accepts of the last cycle are not in series with the takes.
+  voq_t [V-1:0][NE:0] taken;
+  logic [V-1:0][NE:0] taken_lost;
+
+  always_comb begin
+    for (int v = 0; v < V; v++) begin
+      taken[v][0]      = voq_q[v];
+      taken_lost[v][0] = 1'b0;
+      for (int k = 1; k <= NE; k++) begin
+        taken[v][k]      = take_one(taken[v][k-1]);
+        taken_lost[v][k] = taken_lost[v][k-1] || (taken[v][k-1].cells[0] == '0);
+      end
+    end
+  end
+
   // FOLD
   // Engines that took the same VOQ get its cells in engine order. The order does not change
   // the set of cells taken, only which engine reports which packet to admission.
@@ -120,10 +136,10 @@ module gr_sched_xpoint #(
           ahead++;
         end
       end
-      position = voq_q[accept_vc_q[e]];
-      for (int k = 0; k < NE - 1; k++) begin
-        if (k < ahead) begin
-          position = take_one(position);
+      position = taken[accept_vc_q[e]][0];
+      for (int k = 1; k < NE; k++) begin
+        if (k == ahead) begin
+          position = taken[accept_vc_q[e]][k];
         end
       end
       fold_valid[e] = accept_q[e];
@@ -141,12 +157,12 @@ module gr_sched_xpoint #(
     for (int v = 0; v < V; v++) begin
       voq_t state;
       logic placed;
-      state        = voq_q[v];
+      state        = taken[v][0];
       take_lost[v] = 1'b0;
-      for (int k = 0; k < NE; k++) begin
-        if (TAKE_W'(k) < takes[v]) begin
-          take_lost[v] = take_lost[v] || (state.cells[0] == '0);
-          state        = take_one(state);
+      for (int k = 1; k <= NE; k++) begin
+        if (TAKE_W'(k) == takes[v]) begin
+          state        = taken[v][k];
+          take_lost[v] = taken_lost[v][k];
         end
       end
       placed = 1'b0;
@@ -194,6 +210,25 @@ module gr_sched_xpoint #(
   logic [C-1:0]            cand_first;
   logic [C-1:0][  VIW-1:0] cand_vc;
   logic [C-1:0][CNT_W-1:0] cand_count;
+  logic [V-1:0][CNT_W-1:0] voq_count;
+
+  // Unscheduled cells per VOQ, saturated at every step
+  always_comb begin
+    for (int v = 0; v < V; v++) begin
+      logic [CNT_W:0] total;
+      total = '0;
+      for (int d = 0; d < D; d++) begin
+        logic [CNT_W:0] part;
+        part  = (voq_q[v].cells[d] >= CW'(CNT_SAT)) ? (CNT_W + 1)'(CNT_SAT) :
+            (CNT_W + 1)'(voq_q[v].cells[d]);
+        total = total + part;
+        if (total >= (CNT_W + 1)'(CNT_SAT)) begin
+          total = (CNT_W + 1)'(CNT_SAT);
+        end
+      end
+      voq_count[v] = CNT_W'(total);
+    end
+  end
 
   always_comb begin
     for (int c = 0; c < C; c++) begin
@@ -202,25 +237,20 @@ module gr_sched_xpoint #(
       cand_vc[c]    = VIW'(c * VPC);
       cand_count[c] = '0;
       for (int step = VPC - 1; step >= 0; step--) begin
-        int j;
-        int v;
+        int   j;
+        int   v;
         logic ready;
-        logic [CW+1:0] total;
         j = int'(vc_pointer_q[c]) + step;
         if (j >= VPC) begin
           j = j - VPC;
         end
         v = c * VPC + j;
         ready = port_ok && (voq_q[v].cells[0] != '0) && (voq_q[v].started || room_first[v]);
-        total = '0;
         if (ready) begin
-          for (int d = 0; d < D; d++) begin
-            total = total + (CW + 2)'(voq_q[v].cells[d]);
-          end
           cand_valid[c] = 1'b1;
           cand_first[c] = !voq_q[v].started;
           cand_vc[c]    = VIW'(v);
-          cand_count[c] = (total >= (CW + 2)'(CNT_SAT)) ? CNT_SAT : CNT_W'(total);
+          cand_count[c] = voq_count[v];
         end
       end
     end
@@ -267,41 +297,71 @@ module gr_sched_xpoint #(
 
   always_comb begin
     for (int c = 0; c < C; c++) begin
-      voq_t position;
       logic first_seen;
-      position   = voq_q[req_vc_q[c]];
       first_seen = 1'b0;
       for (int k = 0; k < NE; k++) begin
+        voq_t position;
+        position        = taken[req_vc_q[c]][k];
         first_seen      = first_seen || ((position.cells[0] != '0) && !position.started);
         exists[c][k]    = (position.cells[0] != '0);
         any_first[c][k] = first_seen;
-        position        = take_one(position);
       end
     end
   end
 
+  // Every engine's claim is judged for every class and position before the grant's class
+  // is known, with the room read at each class's candidate VC. Claims of different classes
+  // take from different VOQs, so each class is then walked on its own in priority order,
+  // through one-hot engine selects that are registered and settle before the grants.
+  logic [NE-1:0][ C-1:0][NE-1:0] class_ok;  // [engine][class][position]
+  logic [NE-1:0][ C-1:0]         class_grant;
+  logic [NE-1:0][NE-1:0]         order;  // [priority][engine]
+
   always_comb begin
-    int next_position[C];
-    for (int c = 0; c < C; c++) begin
-      next_position[c] = 0;
-    end
-    claim_ok    = '0;
-    claim_first = '0;
     for (int e = 0; e < NE; e++) begin
       claim_vc[e] = req_vc_q[grant_class[e]];
+      for (int c = 0; c < C; c++) begin
+        logic room;
+        room = grant_room[e][req_vc_q[c]];
+        class_grant[e][c] = grant[e] && (grant_class[e] == CLW'(c));
+        for (int k = 0; k < NE; k++) begin
+          class_ok[e][c][k] = exists[c][k] && (!any_first[c][k] || room);
+        end
+      end
     end
-    for (int p = 0; p < NE; p++) begin
-      logic [EW-1:0] engine;
-      logic [CLW-1:0] cls;
-      int slot;
-      engine = lone ? order_old[p] : order_young[p];
-      cls    = grant_class[engine];
-      slot   = next_position[cls];
-      if (grant[engine] && (slot < NE)) begin
-        if (exists[cls][slot] && (!any_first[cls][slot] || grant_room[engine][req_vc_q[cls]])) begin
-          claim_ok[engine]    = 1'b1;
-          claim_first[engine] = any_first[cls][slot];
-          next_position[cls] = slot + 1;
+  end
+
+  assign order = lone ? order_old : order_young;
+
+  always_comb begin
+    claim_ok    = '0;
+    claim_first = '0;
+    for (int c = 0; c < C; c++) begin
+      logic [NE-1:0] position;  // one-hot cell of the next claim of this class
+      position = NE'(1);
+      for (int p = 0; p < NE; p++) begin
+        logic          granted;
+        logic [NE-1:0] ok_at;
+        logic          valid;
+        logic          first;
+        granted = 1'b0;
+        ok_at   = '0;
+        for (int e = 0; e < NE; e++) begin
+          if (order[p][e]) begin
+            granted = granted | class_grant[e][c];
+            ok_at   = ok_at | class_ok[e][c];
+          end
+        end
+        valid = granted && |(ok_at & position);
+        first = valid && |(any_first[c] & position);
+        for (int e = 0; e < NE; e++) begin
+          if (order[p][e]) begin
+            claim_ok[e]    = claim_ok[e] | valid;
+            claim_first[e] = claim_first[e] | first;
+          end
+        end
+        if (valid) begin
+          position = position << 1;
         end
       end
     end
