@@ -117,6 +117,10 @@ module gr_egress #(
   end
 
   // PORT SETTINGS
+  // Keep values below a largest packet are raised to one, because a VC released below it
+  // could never start such a packet and nothing would arrive to earn credits back.
+  localparam logic [GR_CRD_COUNT_W-1:0] KEEP_MIN = GR_CRD_COUNT_W'(CFG.max_pkt_cells);
+
   // The settings are registered here because they feed the counter updates, which would
   // otherwise start at the unit's ports.
   logic [               1:0] port_type_q;
@@ -130,12 +134,12 @@ module gr_egress #(
       port_type_q    <= 2'(GR_PORT_ENDPOINT);
       enabled_q      <= 1'b0;
       release_idle_q <= '0;
-      release_keep_q <= '0;
+      release_keep_q <= KEEP_MIN;
     end else begin
       port_type_q    <= cfg.port_type[port_index];
       enabled_q      <= cfg.port_en[port_index];
       release_idle_q <= cfg.release_idle;
-      release_keep_q <= cfg.release_keep;
+      release_keep_q <= (cfg.release_keep < KEEP_MIN) ? KEEP_MIN : cfg.release_keep;
     end
   end
 
@@ -851,8 +855,8 @@ module gr_egress #(
 
   // PACKET RECORDS
   // Every packet is reported once, when its last beat leaves the FIFO, whether it was sent
-  // or drained by a disable. A packet ended with err by a link loss alone has no cause
-  // at this port and is not counted.
+  // or drained by a disable. A packet sent with err because the link fell is dropped at
+  // this port as LINK.
   logic                  pop_first_q;
   logic [  GR_LEN_W-1:0] pop_bytes_q;
   logic [  GR_LEN_W-1:0] pop_length;
@@ -887,10 +891,11 @@ module gr_egress #(
             tx_pkt.cls   <= pop_class;
             tx_pkt.bytes <= pop_length;
           end
-          if (out_entry.poison || !pop_sent) begin
+          if (out_entry.poison || !pop_sent || out_entry.beat.err) begin
             drop.valid <= 1'b1;
-            drop.cause <= out_entry.poison ? GR_DROP_POISON : GR_DROP_FLUSH;
-            drop.cls   <= pop_class;
+            drop.cause <= out_entry.poison ? GR_DROP_POISON :
+                (pop_sent ? GR_DROP_LINK : GR_DROP_FLUSH);
+            drop.cls <= pop_class;
           end
         end
       end

@@ -19,6 +19,8 @@ module tb_gr_egress;
   localparam int MAX_BYTES = gr_max_pkt_bytes(CFG);
   localparam int PORT = CFG.ports - 1;
   localparam int CREDIT_CAP = 48;  // cells the partner may have granted and not seen used
+  localparam int KEEP_MIN = 16;  // release keep floor, a largest packet
+  localparam int KEEP_SMALL[2] = '{0, 8};
   localparam longint BUCKET_CAP = 4096 * 256;  // pacing bucket in 1/256 byte
   localparam real CYCLE_NS = 1.0 / 0.48;
   localparam int LATENCY_LIMIT = 6;  // eligible to first tx beat, from the architecture budget
@@ -204,7 +206,6 @@ module tb_gr_egress;
   longint                       starts;
   longint                       sent_records;
   longint                       drop_records;
-  longint                       link_err_only;
   longint                       drained_drops;
   longint                       stall_cycles        [CFG.classes];
   longint                       released_total;
@@ -365,12 +366,10 @@ module tb_gr_egress;
       expect_pkt_valid = 1'b1;
       expect_pkt_cls   = pkt.vc / CFG.vcs_per_class;
       expect_pkt_bytes = pkt.bytes;
-    end else if (pkt.poison_cell >= 0) begin
-      expect_drop_valid = 1'b1;
-      expect_drop_cause = GR_DROP_POISON;
-      expect_drop_cls   = pkt.vc / CFG.vcs_per_class;
     end else begin
-      link_err_only++;
+      expect_drop_valid = 1'b1;
+      expect_drop_cause = (pkt.poison_cell >= 0) ? GR_DROP_POISON : GR_DROP_LINK;
+      expect_drop_cls   = pkt.vc / CFG.vcs_per_class;
     end
   endfunction
 
@@ -503,7 +502,7 @@ module tb_gr_egress;
     pace_prev          = 0;
     release_idle_reg   = 0;
     release_picked     = 1'b0;
-    release_keep_reg   = 0;
+    release_keep_reg   = KEEP_MIN;
     model_phase        = 1'b0;
     enabled_prev       = 1'b0;
     enabled_reg        = 1'b0;
@@ -552,6 +551,8 @@ module tb_gr_egress;
       end
       if (tx_rls.valid && tx_rls.vc < VCS) begin
         model_credit[tx_rls.vc] -= int'(tx_rls.count);
+        check(model_credit[tx_rls.vc] >= KEEP_MIN, $sformatf(
+              "release left VC %0d with %0d credits", tx_rls.vc, model_credit[tx_rls.vc]));
         released_total += int'(tx_rls.count);
         if (!link_up) begin
           released_while_down++;
@@ -581,7 +582,7 @@ module tb_gr_egress;
         expect_rls_count = release_pick_count;
       end
       release_idle_reg = int'(cfg.release_idle);
-      release_keep_reg = int'(cfg.release_keep);
+      release_keep_reg = (int'(cfg.release_keep) < KEEP_MIN) ? KEEP_MIN : int'(cfg.release_keep);
       for (int vc = 0; vc < VCS; vc++) begin
         idle_count[vc] = head[vc].valid ? 0 : ((idle_count[vc] < 65535) ? idle_count[vc] + 1 : 65535);
       end
@@ -908,16 +909,10 @@ module tb_gr_egress;
     credit_cap      = CREDIT_CAP;
   endtask
 
-  // Every started packet ends in exactly one record, or in an err caused by the link.
+  // Every started packet ends in exactly one record.
   task automatic check_accounting(string phase);
-    check(starts == sent_records + drop_records + link_err_only, $sformatf(
-          "%s: %0d started, %0d sent, %0d dropped, %0d lost to the link",
-          phase,
-          starts,
-          sent_records,
-          drop_records,
-          link_err_only
-          ));
+    check(starts == sent_records + drop_records, $sformatf(
+          "%s: %0d started, %0d sent, %0d dropped", phase, starts, sent_records, drop_records));
   endtask
 
   task automatic drain_saturation();
@@ -1229,18 +1224,34 @@ module tb_gr_egress;
     $display("phase: credit release");
     begin
       longint count_before;
-      @(negedge clk);
-      cfg.release_idle = 16'd64;
-      cfg.release_keep = 5'd4;
-      vc_limit         = VCS / 2;
-      count_before     = released_total;
-      run_traffic(200, 3000);
-      credit_percent = 0;
-      wait_cycles(400);
-      check(released_total > count_before, "no credits released by idle VCs");
-      for (int vc = 0; vc < VCS; vc++) begin
-        check(model_credit[vc] <= 4, $sformatf(
-              "VC %0d holds %0d credits after idling", vc, model_credit[vc]));
+      // Keep values below a largest packet act as one
+      foreach (KEEP_SMALL[index]) begin
+        int kept;
+        @(negedge clk);
+        cfg.release_idle = 16'd64;
+        cfg.release_keep = 5'(KEEP_SMALL[index]);
+        vc_limit         = VCS / 2;
+        credit_percent   = 40;
+        count_before     = released_total;
+        run_traffic(200, 3000);
+        credit_percent = 0;
+        wait_cycles(400);
+        check(released_total > count_before, $sformatf(
+              "keep %0d: no credits released by idle VCs", KEEP_SMALL[index]));
+        kept = 0;
+        for (int vc = 0; vc < VCS; vc++) begin
+          check(model_credit[vc] <= KEEP_MIN, $sformatf(
+                "keep %0d: VC %0d holds %0d credits after idling",
+                KEEP_SMALL[index],
+                vc,
+                model_credit[vc]
+                ));
+          if (model_credit[vc] == KEEP_MIN) begin
+            kept++;
+          end
+        end
+        check(kept > 0, $sformatf(
+              "keep %0d: no VC was left at %0d credits", KEEP_SMALL[index], KEEP_MIN));
       end
       credit_percent = 100;
       wait_cycles(50);
