@@ -14,6 +14,9 @@ rtl/route/gr_route.sv
 rtl/ibuf/gr_ibuf_credit.sv
 rtl/ibuf/gr_ibuf_free.sv
 rtl/ibuf/gr_ibuf_announce.sv
+rtl/ibuf/gr_ibuf_enq.sv
+rtl/ibuf/gr_ibuf_account.sv
+rtl/ibuf/gr_ibuf_deq.sv
 rtl/ibuf/gr_ibuf.sv
 rtl/sched/gr_sched_xpoint.sv
 rtl/sched/gr_sched_row.sv

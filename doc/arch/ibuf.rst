@@ -11,7 +11,7 @@ the credit policy towards the link partner, reports its drops and queued
 packets for the statistics, flushes its VOQs when a port is disabled, and
 turns memory errors into poisoned cells and fenced VOQs.
 
-The unit is split into four modules:
+The unit is split into seven modules:
 
 .. list-table::
    :header-rows: 1
@@ -19,8 +19,16 @@ The unit is split into four modules:
    * - Module
      - Contents
    * - ``gr_ibuf``
-     - cell arrival, packet assembly, packet records, linking, dequeue and
-       crossbar output, the cell, head, tail, link and descriptor RAMs
+     - the cell, head, tail, link and descriptor RAMs and their port schedule,
+       fences, memory error reports, drop and packet records
+   * - ``gr_ibuf_enq``
+     - cell arrival, packet assembly, packet records, link-time drops and the
+       link register
+   * - ``gr_ibuf_deq``
+     - dequeue pipeline, filler and crossbar output
+   * - ``gr_ibuf_account``
+     - held cells per arrival VC, the reinit hand-back, the accounting counters
+       and cells out of use
    * - ``gr_ibuf_announce``
      - per-VOQ packet state, the announce pick and pipeline, the announce
        pointer RAM
@@ -76,8 +84,8 @@ Ports
      - high once every pointer RAM is initialized
    * - ``cfg``
      - in
-     - ``scrub_enable`` and ``scrub_interval`` for the pointer RAMs, the
-       alpha codes for the credit module
+     - ``scrub_enable`` and ``scrub_interval`` for the pointer RAMs,
+       ``port_en`` for link-time drops, the alpha codes for the credit module
    * - ``ob_fence``
      - in
      - fenced output VCs, per output port and VC
@@ -86,7 +94,8 @@ Ports
      - flush command and busy, see Flush
    * - ``drop``
      - out
-     - one record per packet dropped here (FENCED or FLUSH) with its class
+     - one record per packet dropped here (FENCED, FLUSH or DISABLED) with its
+       class
    * - ``rx_pkt``
      - out
      - one record per packet linked into a VOQ, class and header length
@@ -232,10 +241,12 @@ A dropped packet is not linked. Its log entries go to a drop job queue
 free list write port is idle. A linked packet skips its entries in the log.
 
 K0 also drops a packet the ingress passed, when its output VC is fenced in
-``ob_fence``, its own VOQ is fenced, or its output is being flushed. Its
-cells are freed like those of any dropped packet, and a ``drop`` record
-(FENCED, or FLUSH for the flush) is sent in the next cycle with the class of
-its arrival VC, which the ingress has checked against the header class. Every
+``ob_fence``, its own VOQ is fenced, its output is being flushed, or its
+output is disabled (``cfg.port_en`` low). Its cells are freed like those of
+any dropped packet, and a ``drop`` record is sent in the next cycle with the
+class of its arrival VC, which the ingress has checked against the header
+class. The cause is FLUSH while the output is being flushed, DISABLED for a
+disabled output otherwise, and FENCED for a fence. Every
 linked packet gives an ``rx_pkt`` record one cycle after K1, with its class
 and the header length. K0 looks the fences up in flops indexed by the record's
 port and VC, so a fence raised while a record waits takes effect for it. A
@@ -345,6 +356,11 @@ For another output ``p`` we flush the 12 VOQs of ``p``:
    the cell is freed in phase 1, in a cycle in which no other free list push
    is due. A ``drop`` record (FLUSH) is sent at each cell that ends a packet.
    The walk stops at the tail.
+
+A packet routed to ``p`` before it was disabled can come from a slow sender
+and have its record taken after the flush has ended. K0 drops it as DISABLED
+for as long as ``cfg.port_en`` of ``p`` is low, so nothing is queued for a
+disabled output after its flush.
 
 The flushed cells reach the credit module as freed cells, so their credits
 are granted again. A flush of an output with nothing queued takes 21 cycles,
@@ -486,6 +502,36 @@ Cells left in a fenced VOQ stay in the queued count until the reinit. The
 flush walk cannot reach them, and counting them apart would need a cell count
 per VOQ, which we do not keep.
 
+Cells out of use
+~~~~~~~~~~~~~~~~
+
+A cell that can no longer be freed should leave the held count of its arrival
+VC, so that the VC keeps its reserve for every other output. ``gr_ibuf_account``
+registers these events for the credit module. Both are valid for one cycle,
+the cycle after the error is seen, and must be subtracted in that cycle.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Width
+     - Meaning
+   * - ``out_of_use_held``
+     - VCs x ``COUNT_W``
+     - cells that leave each arrival VC's held count: every cell of a packet
+       linked behind a lost tail, and a dropped cell lost with its arrival log
+       entry
+   * - ``out_of_use_free``
+     - 1
+     - one free cell lost with its free list entry, which leaves the free count
+
+The credit module has no input for them yet, so they are not connected and the
+accounting above still carries these cells in ``fenced`` and ``lost``. Once
+they are taken, ``held`` per VC must drop with them. The cells already queued
+in a VOQ when it is fenced are not covered, because their arrival VCs are only
+known through the lost pointers. That needs a cell count per VOQ and arrival
+VC.
+
 Invariants
 ----------
 
@@ -566,12 +612,12 @@ in VOQ order at ``GR_DEQ_LAT``, every ``drop`` and ``rx_pkt`` record against
 the packets the model dropped or linked, the cell error counts on ``ecc``, the
 outstanding credit total and the accounting sum in every cycle, and at the end
 of each test an empty buffer, every cell on the free list, at least the
-reserve granted to every VC, and nothing fenced or flushing. Twenty corner
+reserve granted to every VC, and nothing fenced or flushing. Twenty-one corner
 cases are counted from the RTL and each must occur (among them a link and a
 dequeue of one VOQ in one cycle, a VOQ refilled right after it empties, a
 repeated pick of one VOQ, drops part way, the drop walk, a flush that meets a
-started packet, a record dropped because its output is being flushed, a
-reinit with cells queued and in assembly, a packet finished as filler, a link
+started packet, a record dropped because its output is being flushed, one
+dropped because its output is disabled, a reinit with cells queued and in assembly, a packet finished as filler, a link
 RAM scrub gap and a scrub hold on the tail RAM).
 
 The tests are:
@@ -597,7 +643,10 @@ The tests are:
 - output flushes: four times an output is masked in the scheduler model while
   one of its packets is part way out, records for it are held back over the
   command, and every packet in its VOQs or arriving during the flush is
-  expected as a FLUSH drop, with traffic to the other outputs going on;
+  expected as a FLUSH drop, with traffic to the other outputs going on. The
+  output's ``port_en`` is cleared at the command, and after the flush one
+  more packet is sent to it, whose record comes after the flush has ended and
+  which is expected as a DISABLED drop;
 - own reinit, three times, with the link down, cells queued, in assembly and
   in flight, after which every cell must be free and the traffic must resume;
 - two rate tests with one-cell packets offered every slot (one VOQ, and four
@@ -655,7 +704,7 @@ Limitations
 
 - A free list entry that cannot be corrected takes its cell out of use, but
   the credit module still counts the cell as free, because it has no input to
-  take a free cell out of its count. The accounting assertions carry the
+  take a free cell out of its count (see Cells out of use). The accounting assertions carry the
   difference as ``lost``. Near a full buffer a grant could then count on a
   cell that no longer exists.
 - Cells left in a fenced VOQ stay in the queued count, and a flush does not

@@ -26,7 +26,7 @@ module gr_ibuf #(
     output cell_beat_t                                          xb_out,
     output logic                                                init_done,
     /* verilator lint_off UNUSEDSIGNAL */
-    // Only the scrub and credit fields of the configuration are read here.
+    // Only the scrub, port enable and credit fields of the configuration are read here.
     input  csr_cfg_t                                            cfg,
     /* verilator lint_on UNUSEDSIGNAL */
     input  crd_t                                                crd_release,
@@ -48,13 +48,10 @@ module gr_ibuf #(
   localparam int unsigned ADDR_W = gr_ibuf_addr_w(CFG);
   localparam int unsigned COUNT_W = gr_ibuf_count_w(CFG);
   localparam int unsigned CELLS_W = gr_cells_w(CFG);
-  localparam int unsigned BEAT_BITS = CFG.beat_bits;
   localparam int unsigned CELL_BITS = gr_cell_bits(CFG);
   localparam int unsigned VC_W = GR_VC_W;
   localparam int unsigned PORTS = CFG.ports;
   localparam int unsigned HEAD_W = PORT_W + VC_IDX_W;
-  localparam int unsigned REC_DEPTH = 8;
-  localparam int unsigned CLOSED_DEPTH = 8;
 
   typedef logic [ADDR_W-1:0] addr_t;
   typedef logic [VOQ_W-1:0] voq_t;
@@ -101,18 +98,6 @@ module gr_ibuf #(
     logic            next_last;
     addr_t           next;
   } link_word_t;
-
-  // Packet whose cells are all written, waiting for its record
-  typedef struct packed {
-    addr_t           first_addr;
-    addr_t           last_addr;
-    cells_t          cells;
-    logic [VC_W-1:0] in_vc;
-  } closed_t;
-
-  function automatic voq_t voq_of(logic [PORT_W-1:0] port, logic [VC_IDX_W-1:0] vc);
-    return voq_t'(port) * voq_t'(VCS) + voq_t'(vc);
-  endfunction
 
   // The head RAM is indexed by port and VC side by side, so a dequeue addresses
   // it without arithmetic.
@@ -241,10 +226,28 @@ module gr_ibuf #(
   logic              link_lost_flush;
   logic              tail_lost_ann;
   logic              tail_lost_link;
-  logic              cell_lost;
-  logic              desc_lost;
   ann_count_t        filler_announced;
   logic              filler_read;
+  addr_t             filler_read_addr;
+
+  // Dequeue stages seen by the shared RAMs, the announce state and the free list
+  logic              deq1_valid;
+  logic              deq1_read;
+  voq_t              deq1_voq;
+  head_index_t       deq1_head_index;
+  logic              deq2_valid;
+  voq_t              deq2_voq;
+  head_index_t       deq2_head_index;
+  addr_t             deq2_addr;
+  addr_t             deq2_first;
+  logic              deq2_last;
+  vc_num_t           deq2_in_vc;
+  voq_t              deq3_voq;
+  logic              deq_remain;
+  logic              deq_head_wr_en;
+  head_t             deq_head_wr_data;
+  logic              release_valid;
+  logic              defer_valid;
 
   // A command for another output masks that output's VOQs from its own cycle on, so
   // nothing for them is linked or announced after the scheduler has cleared them.
@@ -252,470 +255,145 @@ module gr_ibuf #(
   assign mask_valid  = flush_mask_valid || (fl_cmd.valid && !own_command);
   assign mask_port   = flush_mask_valid ? flush_mask_port : fl_cmd.port;
 
-  // CELL ARRIVAL
-  // Every cell is registered and written at the next slot start. With one cell
-  // per slot the register is free again by then.
-  typedef struct packed {
-    logic                 first;
-    logic                 last;
-    logic [VC_W-1:0]      in_vc;
-    logic [CELL_BITS-1:0] data;
-  } held_cell_t;
-
-  logic       hold_valid_q;
-  held_cell_t hold_cell_q;
-  logic       write_go;
-  logic       alloc_valid;
-  addr_t      alloc_addr;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      hold_valid_q <= 1'b0;
-    end else if (reinit) begin
-      hold_valid_q <= 1'b0;
-    end else if (ib_cell.valid) begin
-      hold_valid_q <= 1'b1;
-    end else if (write_go) begin
-      hold_valid_q <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (ib_cell.valid) begin
-      hold_cell_q.first <= ib_cell.first;
-      hold_cell_q.last  <= ib_cell.last;
-      hold_cell_q.in_vc <= ib_cell.in_vc;
-      hold_cell_q.data  <= ib_cell.data;
-    end
-  end
-
-  assign write_go = slot_start && hold_valid_q;
-
-  // PACKET ASSEMBLY
-  logic                                 open_q;
-  logic                                 complete_q;
-  addr_t                                asm_first_q;
-  addr_t                                asm_last_q;
-  cells_t                               asm_cells_q;
-  logic    [                  VC_W-1:0] asm_in_vc_q;
-  logic                                 take_open;
-  logic                                 rec_go;
-  logic                                 closed_push;
-  closed_t                              closed_current;
-  closed_t                              closed_head;
-  logic                                 closed_empty;
-  logic                                 closed_full;
-  /* verilator lint_off UNUSEDSIGNAL */
-  // Occupancy outputs of the two packet queues are not needed here.
-  logic    [$clog2(CLOSED_DEPTH+1)-1:0] closed_count;
-  logic    [   $clog2(REC_DEPTH+1)-1:0] rec_count;
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  assign closed_current = '{
-          first_addr: asm_first_q,
-          last_addr: asm_last_q,
-          cells: asm_cells_q,
-          in_vc: asm_in_vc_q
-      };
-
-  // A packet dropped part way has no last cell. It is closed by the next first cell
-  // or taken directly by its record.
-  assign closed_push = ((write_go && hold_cell_q.first && open_q && !take_open)
-      || (!slot_start && complete_q)) && !reinit;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      open_q      <= 1'b0;
-      complete_q  <= 1'b0;
-      asm_first_q <= '0;
-      asm_last_q  <= '0;
-      asm_cells_q <= '0;
-      asm_in_vc_q <= '0;
-    end else if (reinit) begin
-      open_q     <= 1'b0;
-      complete_q <= 1'b0;
-    end else begin
-      if (!slot_start && complete_q) begin
-        open_q     <= 1'b0;
-        complete_q <= 1'b0;
-      end else if (write_go) begin
-        open_q     <= 1'b1;
-        complete_q <= hold_cell_q.last;
-        asm_last_q <= alloc_addr;
-        if (hold_cell_q.first) begin
-          asm_first_q <= alloc_addr;
-          asm_cells_q <= cells_t'(1);
-          asm_in_vc_q <= hold_cell_q.in_vc;
-        end else begin
-          asm_cells_q <= asm_cells_q + 1'b1;
-        end
-      end else if (take_open) begin
-        open_q <= 1'b0;
-      end
-    end
-  end
-
-  gr_fifo #(
-      .T    (closed_t),
-      .DEPTH(CLOSED_DEPTH)
-  ) u_closed_fifo (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .push     (closed_push),
-      .push_data(closed_current),
-      .pop      ((rec_go || discard) && !closed_empty),
-      .pop_data (closed_head),
-      .empty    (closed_empty),
-      .full     (closed_full),
-      .count    (closed_count)
-  );
-
-  // PACKET RECORDS
-  logic    rec_empty;
-  logic    rec_full;
-  ib_pkt_t rec_head;
-  closed_t rec_target;
-  voq_t    rec_voq;
-
-  gr_fifo #(
-      .T    (ib_pkt_t),
-      .DEPTH(REC_DEPTH)
-  ) u_rec_fifo (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .push     (ib_pkt.valid),
-      .push_data(ib_pkt),
-      .pop      (rec_go || (discard && !rec_empty)),
-      .pop_data (rec_head),
-      .empty    (rec_empty),
-      .full     (rec_full),
-      .count    (rec_count)
-  );
-
-  // One record per slot, in the first cycle, so the link lands in the second. A
-  // record may overtake its last cell while that cell is still held, so an open
-  // packet is only taken when no cell is held.
-  // Records wait while a flush reads a tail in the same cycle, and are discarded
-  // after a reinit.
-  assign rec_go = slot_start && !rec_empty && (!closed_empty || (open_q && !hold_valid_q))
-      && !flush_tail_slot && !reinit && !discard && !tail_hold_q;
-  assign take_open = rec_go && closed_empty;
-  assign rec_target = closed_empty ? closed_current : closed_head;
-  assign rec_voq = voq_of(rec_head.port, rec_head.vc[VC_IDX_W-1:0]);
-
-  // LINK-TIME DROPS
-  // A packet for a fenced output VC or a fenced VOQ is dropped instead of
-  // linked, and so is one for the output being flushed.
-  logic             rec_fenced;
-  logic             rec_flushed;
+  // ENQUEUE
+  logic             hold_valid;
+  logic             write_go;
+  logic             write_first;
+  logic             write_last;
+  vc_num_t          write_in_vc;
+  cell_data_t       write_data;
+  addr_t            write_prev;
+  logic             alloc_valid;
+  addr_t            alloc_addr;
+  logic             rec_go;
+  logic             rec_read;
+  voq_t             rec_voq;
   logic             rec_drop;
+  cells_t           rec_cells;
+  vc_num_t          rec_in_vc;
   logic             own_drop;
   gr_pkg::gr_drop_e own_drop_cause;
+  logic             enq_idle;
+  logic             link_valid;
+  voq_t             link_voq;
+  head_index_t      link_head_index;
+  vc_num_t          link_in_vc;
+  addr_t            link_first;
+  addr_t            link_last;
+  desc_t            link_desc;
+  logic             link_empty;
 
-  assign rec_fenced = ob_fence[rec_head.port][rec_head.vc[VC_IDX_W-1:0]]
-      || voq_fence_q[rec_head.port][rec_head.vc[VC_IDX_W-1:0]];
-  assign rec_flushed = mask_valid && (rec_head.port == mask_port);
-  assign rec_drop = rec_head.drop || rec_fenced || rec_flushed;
-  assign own_drop = rec_go && !rec_head.drop && (rec_fenced || rec_flushed);
-  assign own_drop_cause = rec_flushed ? GR_DROP_FLUSH : GR_DROP_FENCED;
+  gr_ibuf_enq #(
+      .CFG      (CFG),
+      .ib_cell_t(ib_cell_t),
+      .ib_pkt_t (ib_pkt_t),
+      .desc_t   (desc_t)
+  ) u_enq (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .slot_start     (slot_start),
+      .reinit         (reinit),
+      .discard        (discard),
+      .ib_cell        (ib_cell),
+      .ib_pkt         (ib_pkt),
+      .port_en        (cfg.port_en),
+      .ob_fence       (ob_fence),
+      .voq_fence      (voq_fence_q),
+      .mask_valid     (mask_valid),
+      .mask_port      (mask_port),
+      .own_command    (own_command),
+      .rec_wait       (flush_tail_slot || tail_hold_q),
+      .alloc_valid    (alloc_valid),
+      .alloc_addr     (alloc_addr),
+      .hold_valid     (hold_valid),
+      .write_go       (write_go),
+      .write_first    (write_first),
+      .write_last     (write_last),
+      .write_in_vc    (write_in_vc),
+      .write_data     (write_data),
+      .write_prev     (write_prev),
+      .rec_go         (rec_go),
+      .rec_read       (rec_read),
+      .rec_voq        (rec_voq),
+      .rec_drop       (rec_drop),
+      .rec_cells      (rec_cells),
+      .rec_in_vc      (rec_in_vc),
+      .own_drop       (own_drop),
+      .own_drop_cause (own_drop_cause),
+      .idle           (enq_idle),
+      .link_valid     (link_valid),
+      .link_voq       (link_voq),
+      .link_head_index(link_head_index),
+      .link_in_vc     (link_in_vc),
+      .link_first     (link_first),
+      .link_last      (link_last),
+      .link_desc      (link_desc)
+  );
 
-  // LINK INTO VOQ
-  typedef struct packed {
-    logic            valid;
-    voq_t            voq;
-    head_index_t     head_index;
-    logic [VC_W-1:0] in_vc;
-    addr_t           first_addr;
-    addr_t           last_addr;
-    desc_t           desc;
-  } link_t;
+  // DEQUEUE
+  gr_ibuf_deq #(
+      .CFG        (CFG),
+      .deq_t      (deq_t),
+      .cell_beat_t(cell_beat_t),
+      .head_t     (head_t),
+      .link_word_t(link_word_t),
+      .desc_t     (desc_t)
+  ) u_deq (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .slot_start      (slot_start),
+      .reinit          (reinit),
+      .port_index      (port_index),
+      .deq             (deq),
+      .voq_filler      (voq_filler_q),
+      .deq1_valid      (deq1_valid),
+      .deq1_read       (deq1_read),
+      .deq1_voq        (deq1_voq),
+      .deq1_head_index (deq1_head_index),
+      .head_lost       (head_lost),
+      .deq2_valid      (deq2_valid),
+      .deq2_voq        (deq2_voq),
+      .deq2_head_index (deq2_head_index),
+      .deq2_addr       (deq2_addr),
+      .deq2_first      (deq2_first),
+      .deq2_last       (deq2_last),
+      .deq2_in_vc      (deq2_in_vc),
+      .remain          (deq_remain),
+      .link_lost       (link_lost_deq),
+      .release_valid   (release_valid),
+      .defer_valid     (defer_valid),
+      .head_wr_en      (deq_head_wr_en),
+      .head_wr_data    (deq_head_wr_data),
+      .desc_rd_en      (desc_rd_en),
+      .desc_rd_addr    (desc_rd_addr),
+      .deq3_voq        (deq3_voq),
+      .filler_announced(filler_announced),
+      .filler_read     (filler_read),
+      .filler_read_addr(filler_read_addr),
+      .head_rd_data    (head_rd_data),
+      .head_uncorr     (head_err[1]),
+      .cell_rd_data    (cell_ram_rdata),
+      .cell_uncorr     (cell_err[1]),
+      .link_rd_data    (link_rd_data),
+      .link_uncorr     (link_err[1]),
+      .desc_rd_data    (desc_rd_data),
+      .desc_uncorr     (desc_err[1]),
+      .xb_out          (xb_out)
+  );
 
-  link_t link_q;
-  logic  link_empty;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      link_q <= '0;
-    end else begin
-      link_q.valid <= rec_go && !rec_drop && !own_command;
-      if (rec_go) begin
-        link_q.voq              <= rec_voq;
-        link_q.head_index       <= head_index_of(rec_head.port, rec_head.vc[VC_IDX_W-1:0]);
-        link_q.in_vc            <= rec_target.in_vc;
-        link_q.first_addr       <= rec_target.first_addr;
-        link_q.last_addr        <= rec_target.last_addr;
-        link_q.desc.cells       <= rec_target.cells;
-        link_q.desc.bytes       <= rec_head.bytes;
-        link_q.desc.nonmin      <= rec_head.nonmin;
-        link_q.desc.inter_group <= rec_head.inter_group;
-        link_q.desc.last        <= rec_target.last_addr;
-      end
-    end
-  end
-
-  // DEQUEUE PIPELINE
-  // Cycle 0 reads the head, 1 reads the cell and its link and counts a finished
-  // packet, 2 writes the new head and reads the descriptor, 3 stages the cell,
-  // 4 loads beat 0, which is at xb_out in cycle 5. A dequeue of a VOQ whose pointers
-  // were lost reads no RAM and sends a poisoned filler cell.
-  typedef struct packed {
-    logic            valid;
-    logic            filler;
-    voq_t            voq;
-    head_index_t     head_index;
-    logic [VC_W-1:0] vc;
-  } deq_stage_t;
-
-  deq_stage_t deq1_q;
-  deq_stage_t deq2_q;
-  head_t      deq2_head_q;
-  /* verilator lint_off UNUSEDSIGNAL */
-  // Stage 3 copies whole stage words. Not all of the head word is needed there.
-  deq_stage_t deq3_q;
-  head_t      deq3_head_q;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic       deq3_poison_q;
-  logic       deq3_link_lost_q;
-  logic       deq1_filler;
-  logic       deq_remain;
-  logic       release_valid;
-  logic       defer_valid;
-  logic       deq_first;
-
-  // The VOQ's filler flag is looked up from the registered dequeue. A flag set by the
-  // dequeue of the previous slot is already in place by then.
-  assign deq1_filler = deq1_q.valid && (head_lost
-      || voq_filler_q[deq1_q.head_index[HEAD_W-1:VC_IDX_W]][deq1_q.head_index[VC_IDX_W-1:0]]);
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      deq1_q           <= '0;
-      deq2_q           <= '0;
-      deq3_q           <= '0;
-      deq2_head_q      <= '0;
-      deq3_head_q      <= '0;
-      deq3_poison_q    <= 1'b0;
-      deq3_link_lost_q <= 1'b0;
-    end else begin
-      deq1_q.valid <= deq.valid;
-      deq1_q.voq <= voq_of(deq.port, deq.vc[VC_IDX_W-1:0]);
-      deq1_q.head_index <= head_index_of(deq.port, deq.vc[VC_IDX_W-1:0]);
-      deq1_q.vc <= deq.vc;
-      deq2_q <= deq1_q;
-      deq2_q.filler <= deq1_filler;
-      deq3_q <= deq2_q;
-      deq3_poison_q <= cell_lost;
-      deq3_link_lost_q <= link_lost_deq;
-      if (deq1_q.valid) begin
-        deq2_head_q <= head_rd_data;
-      end
-      if (deq2_q.valid) begin
-        deq3_head_q <= deq2_head_q;
-      end
-    end
-  end
-
-  // The cell tag comes from the head word, so a cell word that cannot be corrected
-  // only spoils the data. The first cell of a packet holds the descriptor, so it is
-  // freed one cycle after the last cell of the packet.
-  assign deq_first = (deq2_head_q.addr == deq2_head_q.first);
-  assign cell_rdata.tag.in_vc = deq2_head_q.in_vc;
-  assign release_valid = deq2_q.valid && !deq2_q.filler && (!deq_first || deq2_head_q.last);
-  assign defer_valid = deq2_q.valid && !deq2_q.filler && deq2_head_q.last && !deq_first;
-
-  // FILLER
-  // After a link lost in the middle of a packet, the rest of the packet and the
-  // packets announced behind it are sent as filler with their own lengths. The
-  // descriptor gives the broken packet's length and last cell, and the link word of
-  // each packet's last cell gives the next packet's. These words are read one after
-  // the other as soon as the previous one is back, so each length is known two
-  // cycles before the first filler cell of its packet can be staged. One VOQ is
-  // tracked at a time. Other filler, and filler whose lengths could not be read,
-  // goes out as one-cell packets.
-  localparam int unsigned MORE_W = $clog2(CFG.ann_depth + 1);
-
-  typedef struct packed {
-    logic              valid;
-    head_index_t       head_index;
-    cells_t            cells;        // packet being sent
-    cells_t            left;         // its cells still to come
-    logic [MORE_W-1:0] more;         // announced packets behind, lengths not read yet
-    logic              read_due;     // read the link word at read_addr
-    addr_t             read_addr;
-    logic              next_valid;   // the packet behind it
-    cells_t            next_cells;
-    logic              after_valid;  // and the one behind that
-    cells_t            after_cells;
-  } filler_track_t;
-
-  filler_track_t filler_track_q;
-  filler_track_t filler_track_d;
-  logic          filler_match;
-  logic          filler_in_packet;
-  logic          filler_next;
-  logic          filler_first;
-  logic          filler_last;
-  cells_t        filler_cells;
-  logic          filler_free;
-  logic          filler_read_q;
-
-  assign filler_match = filler_track_q.valid && (filler_track_q.head_index == deq3_q.head_index);
-  assign filler_in_packet = filler_match && (filler_track_q.left != '0);
-  assign filler_next = filler_match && (filler_track_q.left == '0) && filler_track_q.next_valid;
-  assign filler_first = !filler_in_packet;
-
-  always_comb begin
-    filler_last  = 1'b1;
-    filler_cells = cells_t'(1);
-    if (filler_in_packet) begin
-      filler_last  = (filler_track_q.left == cells_t'(1));
-      filler_cells = filler_track_q.cells;
-    end else if (filler_next) begin
-      filler_last  = (filler_track_q.next_cells == cells_t'(1));
-      filler_cells = filler_track_q.next_cells;
-    end
-  end
-
-  // A new VOQ is tracked only once the last one has no filler left to send.
-  assign filler_free = !filler_track_q.valid || ((filler_track_q.left == '0)
-      && !filler_track_q.next_valid && (filler_track_q.more == '0) && !filler_read_q);
-
-  // The link read takes the first cycle of a slot ahead of the announce pipeline.
-  assign filler_read = slot_start && filler_track_q.valid && filler_track_q.read_due;
-
-  always_comb begin
-    filler_track_d = filler_track_q;
-    if (filler_read) begin
-      filler_track_d.read_due = 1'b0;
-    end
-
-    // Packet boundaries as filler is staged
-    if (deq3_q.valid && deq3_q.filler && filler_in_packet) begin
-      filler_track_d.left = filler_track_q.left - 1'b1;
-    end else if (deq3_q.valid && deq3_q.filler && filler_next) begin
-      filler_track_d.cells       = filler_track_q.next_cells;
-      filler_track_d.left        = filler_track_q.next_cells - 1'b1;
-      filler_track_d.next_valid  = filler_track_q.after_valid;
-      filler_track_d.next_cells  = filler_track_q.after_cells;
-      filler_track_d.after_valid = 1'b0;
-    end
-
-    // Length read back. A lost word ends the reads.
-    if (filler_read_q) begin
-      if (link_err[1]) begin
-        filler_track_d.more = '0;
-      end else begin
-        filler_track_d.more      = filler_track_q.more - 1'b1;
-        filler_track_d.read_due  = (filler_track_q.more != MORE_W'(1));
-        filler_track_d.read_addr = link_rd_data.pkt_last;
-        if (!filler_track_d.next_valid) begin
-          filler_track_d.next_valid = 1'b1;
-          filler_track_d.next_cells = link_rd_data.pkt_cells;
-        end else begin
-          filler_track_d.after_valid = 1'b1;
-          filler_track_d.after_cells = link_rd_data.pkt_cells;
-        end
-      end
-    end
-
-    if (deq3_q.valid && deq3_link_lost_q && !deq3_head_q.last && filler_free) begin
-      filler_track_d            = '0;
-      filler_track_d.valid      = 1'b1;
-      filler_track_d.head_index = deq3_q.head_index;
-      filler_track_d.cells      = desc_rd_data.cells;
-      filler_track_d.left       = desc_rd_data.cells - deq3_head_q.index - 1'b1;
-      filler_track_d.more       = MORE_W'(filler_announced - 1'b1);
-      filler_track_d.read_due   = (filler_announced > ann_count_t'(1));
-      filler_track_d.read_addr  = desc_rd_data.last;
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      filler_track_q <= '0;
-      filler_read_q  <= 1'b0;
-    end else if (reinit) begin
-      filler_track_q <= '0;
-      filler_read_q  <= 1'b0;
-    end else begin
-      filler_track_q <= filler_track_d;
-      filler_read_q  <= filler_read;
-    end
-  end
-
-  // CROSSBAR OUTPUT
-  typedef struct packed {
-    logic [CELL_BITS-1:0] data;
-    logic                 first;
-    logic                 last;
-    logic                 poison;
-    desc_t                desc;
-    logic [VC_W-1:0]      vc;
-  } out_stage_t;
-
-  out_stage_t out_q;
-  logic       out_valid_q;
-  cell_beat_t xb_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      out_valid_q <= 1'b0;
-    end else begin
-      out_valid_q <= deq3_q.valid;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (deq3_q.valid) begin
-      out_q.data   <= cell_ram_rdata;
-      out_q.first  <= deq3_q.filler ? filler_first : (deq3_head_q.addr == deq3_head_q.first);
-      out_q.last   <= deq3_q.filler ? filler_last : deq3_head_q.last;
-      out_q.poison <= deq3_q.filler || deq3_poison_q || desc_lost;
-      out_q.desc   <= desc_rd_data;
-      out_q.vc     <= deq3_q.vc;
-      if (deq3_q.filler) begin
-        out_q.desc       <= '0;
-        out_q.desc.cells <= filler_cells;
-      end
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      xb_q <= '0;
-    end else if (slot_start) begin
-      xb_q.valid          <= out_valid_q;
-      xb_q.beat           <= 1'b0;
-      xb_q.data           <= out_q.data[0+:BEAT_BITS];
-      xb_q.sb.first       <= out_q.first;
-      xb_q.sb.last        <= out_q.last;
-      xb_q.sb.pkt_cells   <= out_q.desc.cells;
-      xb_q.sb.pkt_bytes   <= out_q.desc.bytes;
-      xb_q.sb.vc          <= out_q.vc;
-      xb_q.sb.src         <= port_index;
-      xb_q.sb.nonmin      <= out_q.desc.nonmin;
-      xb_q.sb.inter_group <= out_q.desc.inter_group;
-      xb_q.sb.mark        <= 1'b0;
-      xb_q.sb.poison      <= out_q.poison;
-    end else begin
-      xb_q.valid <= xb_q.valid && !xb_q.beat;
-      xb_q.beat  <= 1'b1;
-      xb_q.data  <= out_q.data[BEAT_BITS+:BEAT_BITS];
-    end
-  end
-
-  assign xb_out = xb_q;
+  // The credit module takes the arrival VC of a dequeued cell from its head word.
+  assign cell_rdata.tag.in_vc = deq2_in_vc;
 
   // RAM PORT SCHEDULE
   always_comb begin
     cell_enable = 1'b0;
     cell_write  = 1'b0;
     cell_addr   = alloc_addr;
-    cell_wdata  = hold_cell_q.data;
+    cell_wdata  = write_data;
     if (write_go) begin
       cell_enable = 1'b1;
       cell_write  = 1'b1;
-    end else if (deq1_q.valid && !deq1_filler) begin
+    end else if (deq1_read) begin
       cell_enable = 1'b1;
       cell_addr   = head_rd_data.addr;
     end
@@ -725,38 +403,30 @@ module gr_ibuf #(
     head_rd_en = deq.valid || flush_head_rd_en;
     head_rd_addr = flush_head_rd_en ? head_index_of(flush_mask_port, flush_vc) :
         head_index_of(deq.port, deq.vc[VC_IDX_W-1:0]);
-    head_wr_en = 1'b0;
-    head_wr_addr = deq2_q.head_index;
-    head_wr_data = '{
-        addr: link_rd_data.next,
-        last: link_rd_data.next_last,
-        index: deq2_head_q.last ? '0 : deq2_head_q.index + 1'b1,
-        in_vc: link_rd_data.next_in_vc,
-        first: deq2_head_q.last ? link_rd_data.next : deq2_head_q.first
-    };
-    if (deq2_q.valid && !deq2_q.filler && deq_remain && !link_lost_deq) begin
+    head_wr_en = deq_head_wr_en;
+    head_wr_addr = deq2_head_index;
+    head_wr_data = deq_head_wr_data;
+    if (!deq_head_wr_en && link_valid && link_empty) begin
       head_wr_en = 1'b1;
-    end else if (link_q.valid && link_empty) begin
-      head_wr_en = 1'b1;
-      head_wr_addr = link_q.head_index;
+      head_wr_addr = link_head_index;
       head_wr_data = '{
-          addr: link_q.first_addr,
-          last: (link_q.desc.cells == cells_t'(1)),
+          addr: link_first,
+          last: (link_desc.cells == cells_t'(1)),
           index: '0,
-          in_vc: link_q.in_vc,
-          first: link_q.first_addr
+          in_vc: link_in_vc,
+          first: link_first
       };
     end
   end
 
-  assign tail_wr_en   = link_q.valid;
-  assign tail_wr_addr = link_q.voq;
-  assign tail_wr_data = link_q.last_addr;
+  assign tail_wr_en   = link_valid;
+  assign tail_wr_addr = link_voq;
+  assign tail_wr_data = link_last;
 
   always_comb begin
     tail_rd_en   = ann_tail_rd_en;
     tail_rd_addr = ann_tail_rd_addr;
-    if (rec_go && !rec_head.drop) begin
+    if (rec_read) begin
       tail_rd_en   = 1'b1;
       tail_rd_addr = rec_voq;
     end else if (flush_tail_rd_en) begin
@@ -767,25 +437,25 @@ module gr_ibuf #(
 
   always_comb begin
     link_wr_en = 1'b0;
-    link_wr_addr = asm_last_q;
+    link_wr_addr = write_prev;
     link_wr_data = '{
         next: alloc_addr,
-        next_last: hold_cell_q.last,
-        next_in_vc: hold_cell_q.in_vc,
+        next_last: write_last,
+        next_in_vc: write_in_vc,
         pkt_cells: '0,
         pkt_last: '0
     };
-    if (write_go && !hold_cell_q.first) begin
+    if (write_go && !write_first) begin
       link_wr_en = 1'b1;
-    end else if (link_q.valid && !link_empty && !tail_lost_link) begin
+    end else if (link_valid && !link_empty && !tail_lost_link) begin
       link_wr_en = 1'b1;
       link_wr_addr = tail_rd_data;
       link_wr_data = '{
-          next: link_q.first_addr,
-          next_last: (link_q.desc.cells == cells_t'(1)),
-          next_in_vc: link_q.in_vc,
-          pkt_cells: link_q.desc.cells,
-          pkt_last: link_q.last_addr
+          next: link_first,
+          next_last: (link_desc.cells == cells_t'(1)),
+          next_in_vc: link_in_vc,
+          pkt_cells: link_desc.cells,
+          pkt_last: link_last
       };
     end
     link_rd_en   = ann_link_rd_en;
@@ -796,19 +466,17 @@ module gr_ibuf #(
     end
     if (filler_read) begin
       link_rd_en   = 1'b1;
-      link_rd_addr = filler_track_q.read_addr;
+      link_rd_addr = filler_read_addr;
     end
-    if (deq1_q.valid && !deq1_filler) begin
+    if (deq1_read) begin
       link_rd_en   = 1'b1;
       link_rd_addr = head_rd_data.addr;
     end
   end
 
-  assign desc_wr_en   = link_q.valid;
-  assign desc_wr_addr = link_q.first_addr;
-  assign desc_wr_data = link_q.desc;
-  assign desc_rd_en   = deq2_q.valid && !deq2_q.filler;
-  assign desc_rd_addr = deq2_head_q.first;
+  assign desc_wr_en   = link_valid;
+  assign desc_wr_addr = link_first;
+  assign desc_wr_data = link_desc;
 
   // RAMS
   // The dequeue reads the head RAM in the first cycle of a slot and the link RAM in
@@ -958,7 +626,7 @@ module gr_ibuf #(
       .clear_voq      (flush_voq),
       .tail_hold      (tail_hold_q),
       .link_taken     (filler_read),
-      .count_voq      (deq3_q.voq),
+      .count_voq      (deq3_voq),
       .count          (filler_announced),
       .tail_lost      (tail_lost_ann),
       .link_lost      (link_lost_ann),
@@ -970,16 +638,16 @@ module gr_ibuf #(
       .ptr_corr       (ann_ptr_corr),
       .ptr_uncorr     (ann_ptr_uncorr),
       .ptr_ready      (ann_ptr_ready),
-      .link_valid     (link_q.valid),
-      .link_voq       (link_q.voq),
-      .link_cells     (link_q.desc.cells),
-      .link_last      (link_q.last_addr),
+      .link_valid     (link_valid),
+      .link_voq       (link_voq),
+      .link_cells     (link_desc.cells),
+      .link_last      (link_last),
       .link_empty     (link_empty),
-      .deq_valid      (deq1_q.valid && !deq1_filler),
-      .deq_voq        (deq1_q.voq),
+      .deq_valid      (deq1_read),
+      .deq_voq        (deq1_voq),
       .deq_last       (head_rd_data.last),
-      .remain_voq     (deq2_q.voq),
-      .remain_last    (deq2_head_q.last),
+      .remain_voq     (deq2_voq),
+      .remain_last    (deq2_last),
       .remain         (deq_remain),
       .tail_rd_en     (ann_tail_rd_en),
       .tail_rd_addr   (ann_tail_rd_addr),
@@ -996,6 +664,7 @@ module gr_ibuf #(
   logic [        1:0] free_mem_uncorr;
   logic               lost_free;
   logic               lost_dropped;
+  logic [   VC_W-1:0] lost_dropped_in_vc;
   logic               free_rams_ready;
   logic               recycle_valid;
   logic               recycle_dropped;
@@ -1051,61 +720,27 @@ module gr_ibuf #(
       .mem_uncorr     (free_mem_uncorr),
       .lost_free      (lost_free),
       .lost_dropped   (lost_dropped),
+      .lost_dropped_vc(lost_dropped_in_vc),
       .rams_ready     (free_rams_ready),
       .alloc_valid    (alloc_valid),
       .alloc_addr     (alloc_addr),
       .alloc_take     (write_go),
       .pkt_valid      (rec_go),
       .pkt_drop       (rec_drop),
-      .pkt_cells      (rec_target.cells),
-      .pkt_in_vc      (rec_target.in_vc),
-      .deq_ahead      (deq1_q.valid),
+      .pkt_cells      (rec_cells),
+      .pkt_in_vc      (rec_in_vc),
+      .deq_ahead      (deq1_valid),
       .release_valid  (release_valid),
-      .release_addr   (deq2_head_q.addr),
+      .release_addr   (deq2_addr),
       .defer_valid    (defer_valid),
-      .defer_addr     (deq2_head_q.first),
-      .defer_in_vc    (deq2_head_q.in_vc),
+      .defer_addr     (deq2_first),
+      .defer_in_vc    (deq2_in_vc),
       .recycle_valid  (free_recycle_valid),
       .recycle_dropped(recycle_dropped),
       .recycle_in_vc  (free_recycle_in_vc),
       .free_cells     (free_cells)
   );
 
-
-  // HELD CELLS PER ARRIVAL VC
-  // The credit module counts every cell held per arrival VC. After a reinit the
-  // discarded cells are handed back to it one per cycle, while credits are disabled,
-  // so its counts return to an empty buffer without a grant.
-  logic [ VCS-1:0][COUNT_W-1:0] held_q;
-  logic                         drain_valid;
-  logic [VC_W-1:0]              drain_vc;
-
-  always_comb begin
-    drain_valid = 1'b0;
-    drain_vc    = '0;
-    for (int vc = VCS - 1; vc >= 0; vc--) begin
-      if (held_q[vc] != '0) begin
-        drain_valid = discard && !reinit;
-        drain_vc    = VC_W'(vc);
-      end
-    end
-  end
-
-  assign recycle_valid = free_recycle_valid || drain_valid;
-  assign recycle_in_vc = drain_valid ? drain_vc : free_recycle_in_vc;
-  assign drain_done    = (held_q == '0) && rec_empty && closed_empty;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      held_q <= '0;
-    end else begin
-      for (int vc = 0; vc < VCS; vc++) begin
-        held_q[vc] <= held_q[vc] + COUNT_W'(ib_cell.valid && (ib_cell.in_vc == VC_W'(vc)))
-            - COUNT_W'(release_valid && (deq2_head_q.in_vc == VC_W'(vc)))
-            - COUNT_W'(recycle_valid && (recycle_in_vc == VC_W'(vc)));
-      end
-    end
-  end
 
   // CREDITS
   logic [COUNT_W-1:0] free_count;
@@ -1136,50 +771,46 @@ module gr_ibuf #(
   );
 
   // ACCOUNTING
-  // Cells left in a fenced VOQ stay in the queued count. Fenced counts cells whose
-  // address was lost, and discarded the cells of a reinit not yet handed back. A
-  // free cell lost with its list entry is still free for the credit module, so it
-  // is counted once more in lost.
-  logic [COUNT_W-1:0] queued_q;
-  logic [COUNT_W-1:0] assembly_q;
-  logic [COUNT_W-1:0] fenced_q;
-  logic [COUNT_W-1:0] lost_q;
-  logic [COUNT_W-1:0] discarded_q;
-  logic [COUNT_W-1:0] linked_cells;
-  logic [COUNT_W-1:0] held_total;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Cells out of use, for the credit module once it has an input to take them.
+  logic [VCS-1:0][COUNT_W-1:0] out_of_use_held;
+  logic                        out_of_use_free;
+  /* verilator lint_on UNUSEDSIGNAL */
 
-  assign linked_cells = link_q.valid ? COUNT_W'(link_q.desc.cells) : '0;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      queued_q    <= '0;
-      assembly_q  <= '0;
-      fenced_q    <= '0;
-      lost_q      <= '0;
-      discarded_q <= '0;
-    end else if (reinit) begin
-      queued_q    <= '0;
-      assembly_q  <= '0;
-      fenced_q    <= '0;
-      lost_q      <= '0;
-      discarded_q <= queued_q + assembly_q + fenced_q - lost_q;
-    end else begin
-      queued_q <= queued_q + linked_cells - COUNT_W'(release_valid)
-          - COUNT_W'(free_recycle_valid && !recycle_dropped);
-      assembly_q <= assembly_q + COUNT_W'(ib_cell.valid) - linked_cells
-          - COUNT_W'(free_recycle_valid && recycle_dropped) - COUNT_W'(lost_dropped);
-      fenced_q <= fenced_q + COUNT_W'(lost_free) + COUNT_W'(lost_dropped);
-      lost_q <= lost_q + COUNT_W'(lost_free);
-      discarded_q <= discarded_q - COUNT_W'(drain_valid);
-    end
-  end
-
-  always_comb begin
-    held_total = '0;
-    for (int vc = 0; vc < VCS; vc++) begin
-      held_total = held_total + held_q[vc];
-    end
-  end
+  gr_ibuf_account #(
+      .CFG(CFG)
+  ) u_account (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .reinit              (reinit),
+      .discard             (discard),
+      .enq_idle            (enq_idle),
+      .crd_enable          (crd_enable),
+      .take_valid          (ib_cell.valid),
+      .take_in_vc          (ib_cell.in_vc),
+      .release_valid       (release_valid),
+      .release_in_vc       (deq2_in_vc),
+      .link_valid          (link_valid),
+      .link_cells          (link_desc.cells),
+      .link_in_vc          (link_in_vc),
+      .link_lost           (tail_lost_link),
+      .free_recycle_valid  (free_recycle_valid),
+      .free_recycle_dropped(recycle_dropped),
+      .free_recycle_in_vc  (free_recycle_in_vc),
+      .lost_free           (lost_free),
+      .lost_dropped        (lost_dropped),
+      .lost_dropped_in_vc  (lost_dropped_in_vc),
+      .recycle_valid       (recycle_valid),
+      .recycle_in_vc       (recycle_in_vc),
+      .drain_done          (drain_done),
+      .held_out            (out_of_use_held),
+      .free_out            (out_of_use_free),
+      .free_count          (free_count),
+      .credit_count        (credit_count),
+      .occupied_count      (occupied_count),
+      .free_cells          (free_cells),
+      .hold_valid          (hold_valid)
+  );
 
   // MEMORY ERRORS
   // Owner of each pointer RAM read, to tell whose data an error belongs to
@@ -1198,18 +829,14 @@ module gr_ibuf #(
       link_read_ann_q   <= ann_link_rd_en;
       link_read_flush_q <= flush_link_rd_en;
       tail_read_ann_q   <= ann_tail_rd_en;
-      tail_read_link_q  <= rec_go && !rec_head.drop;
+      tail_read_link_q  <= rec_read;
     end
   end
 
-  assign head_lost       = deq1_q.valid && head_err[1];
-  assign link_lost_deq   = deq2_q.valid && !deq2_q.filler && deq_remain && link_err[1];
   assign link_lost_ann   = link_read_ann_q && link_err[1];
   assign link_lost_flush = link_read_flush_q && link_err[1];
   assign tail_lost_ann   = tail_read_ann_q && tail_err[1];
-  assign tail_lost_link  = tail_read_link_q && link_q.valid && !link_empty && tail_err[1];
-  assign cell_lost       = deq2_q.valid && !deq2_q.filler && cell_err[1];
-  assign desc_lost       = deq3_q.valid && !deq3_q.filler && desc_err[1];
+  assign tail_lost_link  = tail_read_link_q && link_valid && !link_empty && tail_err[1];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -1245,16 +872,16 @@ module gr_ibuf #(
         voq_filler_q <= '0;
       end else begin
         if (head_lost) begin
-          voq_fence_q[deq1_q.head_index[HEAD_W-1:VC_IDX_W]][deq1_q.head_index[VC_IDX_W-1:0]]  <= 1'b1;
-          voq_filler_q[deq1_q.head_index[HEAD_W-1:VC_IDX_W]][deq1_q.head_index[VC_IDX_W-1:0]] <= 1'b1;
+          voq_fence_q[deq1_head_index[HEAD_W-1:VC_IDX_W]][deq1_head_index[VC_IDX_W-1:0]]  <= 1'b1;
+          voq_filler_q[deq1_head_index[HEAD_W-1:VC_IDX_W]][deq1_head_index[VC_IDX_W-1:0]] <= 1'b1;
         end
         if (link_lost_deq) begin
-          voq_fence_q[deq2_q.head_index[HEAD_W-1:VC_IDX_W]][deq2_q.head_index[VC_IDX_W-1:0]]  <= 1'b1;
-          voq_filler_q[deq2_q.head_index[HEAD_W-1:VC_IDX_W]][deq2_q.head_index[VC_IDX_W-1:0]] <= 1'b1;
+          voq_fence_q[deq2_head_index[HEAD_W-1:VC_IDX_W]][deq2_head_index[VC_IDX_W-1:0]]  <= 1'b1;
+          voq_filler_q[deq2_head_index[HEAD_W-1:VC_IDX_W]][deq2_head_index[VC_IDX_W-1:0]] <= 1'b1;
         end
         if (tail_lost_link) begin
-          voq_fence_q[link_q.head_index[HEAD_W-1:VC_IDX_W]][link_q.head_index[VC_IDX_W-1:0]]  <= 1'b1;
-          voq_filler_q[link_q.head_index[HEAD_W-1:VC_IDX_W]][link_q.head_index[VC_IDX_W-1:0]] <= 1'b1;
+          voq_fence_q[link_head_index[HEAD_W-1:VC_IDX_W]][link_head_index[VC_IDX_W-1:0]]  <= 1'b1;
+          voq_filler_q[link_head_index[HEAD_W-1:VC_IDX_W]][link_head_index[VC_IDX_W-1:0]] <= 1'b1;
         end
         if (ann_fence_valid) begin
           voq_fence_q[ann_fence_port][ann_fence_vc] <= 1'b1;
@@ -1279,32 +906,14 @@ module gr_ibuf #(
     end else begin
       drop.valid   <= own_drop || flush_drop_valid;
       drop.cause   <= own_drop ? own_drop_cause : GR_DROP_FLUSH;
-      drop.cls     <= class_of(own_drop ? rec_target.in_vc : flush_drop_in_vc);
-      rx_pkt.valid <= link_q.valid;
-      rx_pkt.cls   <= class_of(link_q.in_vc);
-      rx_pkt.bytes <= link_q.desc.bytes;
+      drop.cls     <= class_of(own_drop ? rec_in_vc : flush_drop_in_vc);
+      rx_pkt.valid <= link_valid;
+      rx_pkt.cls   <= class_of(link_in_vc);
+      rx_pkt.bytes <= link_desc.bytes;
     end
   end
 
   assign fl_busy = flush_busy;
-
-  // ASSERTIONS
-  a_capacity :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    (free_count - lost_q + queued_q + assembly_q + credit_count + fenced_q + discarded_q)
-      == COUNT_W'(CFG.ibuf_cells))
-  else $error("gr_ibuf: free + queued + assembly + credits + fenced differs from capacity");
-
-  // A held cell has used its credit but not yet its address.
-  a_free_list :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    (free_cells + lost_q) == (free_count + credit_count + COUNT_W'(hold_valid_q) + discarded_q))
-  else $error("gr_ibuf: free list disagrees with free and promised cells");
-
-  a_occupancy :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    occupied_count == (queued_q + assembly_q + fenced_q - lost_q + discarded_q))
-  else $error("gr_ibuf: per-VC occupancy disagrees with queued and assembly cells");
 
   // The head and link RAMs are scrubbed only in cycles their dequeue reads leave free.
   a_no_scrub_hold :
@@ -1316,24 +925,11 @@ module gr_ibuf #(
     !init_done |-> !ib_cell.valid && !ib_pkt.valid && !deq.valid)
   else $error("gr_ibuf: traffic before init_done");
 
-  a_held :
-  assert property (@(posedge clk) disable iff (!rst_n) held_total == occupied_count)
-  else $error("gr_ibuf: held cells per VC disagree with the credit module");
-
-  a_drain_disabled :
-  assert property (@(posedge clk) disable iff (!rst_n) drain_valid |-> !crd_enable)
-  else $error("gr_ibuf: reinit cells handed back while credits are enabled");
-
   a_one_link_read :
   assert property (@(posedge clk) disable iff (!rst_n)
-    (2'(ann_link_rd_en) + 2'(flush_link_rd_en) + 2'(filler_read) + 2'(deq1_q.valid && !deq1_filler))
+    (2'(ann_link_rd_en) + 2'(flush_link_rd_en) + 2'(filler_read) + 2'(deq1_read))
       <= 2'd1)
   else $error("gr_ibuf: two reads of the link RAM in one cycle");
-
-  a_filler_length :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    filler_track_q.valid |-> (filler_track_q.left < filler_track_q.cells))
-  else $error("gr_ibuf: filler count past its packet");
 
   a_one_drop :
   assert property (@(posedge clk) disable iff (!rst_n) !(own_drop && flush_drop_valid))
@@ -1341,48 +937,8 @@ module gr_ibuf #(
 
   a_quiet_reinit :
   assert property (@(posedge clk) disable iff (!rst_n)
-    discard |-> !deq.valid && !ib_cell.valid && !deq1_q.valid && !deq2_q.valid)
+    discard |-> !deq.valid && !ib_cell.valid && !deq1_valid && !deq2_valid)
   else $error("gr_ibuf: traffic during a reinit");
-
-  a_one_cell_per_slot :
-  assert property (@(posedge clk) disable iff (!rst_n) ib_cell.valid |-> !hold_valid_q || write_go)
-  else $error("gr_ibuf: two cells in one slot");
-
-  a_alloc :
-  assert property (@(posedge clk) disable iff (!rst_n) write_go |-> alloc_valid)
-  else $error("gr_ibuf: cell arrived with no free cell");
-
-  a_continuation_open :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    (write_go && !hold_cell_q.first) |-> open_q && !take_open)
-  else $error("gr_ibuf: continuation cell without an open packet");
-
-  a_open_record_drops :
-  assert property (@(posedge clk) disable iff (!rst_n) take_open |-> rec_head.drop)
-  else $error("gr_ibuf: record for an unfinished packet without drop");
-
-  a_record_cells :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    (rec_go && !rec_head.drop) |-> (rec_head.cells == rec_target.cells))
-  else $error("gr_ibuf: record cell count differs from the cells written");
-
-  a_record_in_vc :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    rec_go |-> rec_head.valid && (rec_head.in_vc == rec_target.in_vc))
-  else $error("gr_ibuf: record arrival VC differs from its cells");
-
-  a_record_voq :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    (rec_go && !rec_head.drop) |-> (rec_head.vc < VC_W'(VCS)))
-  else $error("gr_ibuf: record names an output VC out of range");
-
-  a_rec_fifo_room :
-  assert property (@(posedge clk) disable iff (!rst_n) ib_pkt.valid |-> !rec_full)
-  else $error("gr_ibuf: packet record queue overflow");
-
-  a_closed_fifo_room :
-  assert property (@(posedge clk) disable iff (!rst_n) closed_push |-> !closed_full)
-  else $error("gr_ibuf: closed packet queue overflow");
 
   a_deq_slot :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -1391,26 +947,21 @@ module gr_ibuf #(
 
   a_head_port :
   assert property (@(posedge clk) disable iff (!rst_n)
-    !(deq2_q.valid && deq_remain && link_q.valid && link_empty))
+    !(deq2_valid && deq_remain && link_valid && link_empty))
   else $error("gr_ibuf: two head writes in one cycle");
 
   a_link_port :
   assert property (@(posedge clk) disable iff (!rst_n)
-    !(write_go && !hold_cell_q.first && link_q.valid && !link_empty))
+    !(write_go && !write_first && link_valid && !link_empty))
   else $error("gr_ibuf: two link writes in one cycle");
 
   a_cell_port :
-  assert property (@(posedge clk) disable iff (!rst_n) !(write_go && deq1_q.valid))
+  assert property (@(posedge clk) disable iff (!rst_n) !(write_go && deq1_valid))
   else $error("gr_ibuf: cell write and read in one cycle");
 
   a_shared_reads :
   assert property (@(posedge clk) disable iff (!rst_n)
-    !(deq1_q.valid && ann_link_rd_en) && !(rec_go && !rec_head.drop && ann_tail_rd_en))
+    !(deq1_valid && ann_link_rd_en) && !(rec_read && ann_tail_rd_en))
   else $error("gr_ibuf: two reads of one pointer RAM in a cycle");
-
-  a_xb_timing :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    deq.valid |-> ##(GR_DEQ_LAT) (xb_out.valid && !xb_out.beat) ##1 (xb_out.valid && xb_out.beat))
-  else $error("gr_ibuf: dequeued cell missed its crossbar cycles");
 
 endmodule

@@ -58,6 +58,7 @@ module gr_ibuf_free #(
     output logic [                   1:0] mem_uncorr,
     output logic                          lost_free,        // free cell lost with its list entry
     output logic                          lost_dropped,     // dropped cell lost with its log entry
+    output logic [              VC_W-1:0] lost_dropped_vc,
     output logic                          rams_ready,
     // Allocation, taken when a cell is written
     output logic                          alloc_valid,
@@ -389,6 +390,7 @@ module gr_ibuf_free #(
 
   assign flush_ready = !release_valid && !defer_held_q && !walk_data_valid_q;
   assign lost_dropped = log_lost;
+  assign lost_dropped_vc = walk_data_in_vc_q;
 
   // ERRORS
   assign mem_corr = {log_err[0] || log_scrub_err[0], list_err[0] || list_scrub_err[0]};

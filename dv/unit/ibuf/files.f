@@ -9,5 +9,8 @@ rtl/common/gr_rr_arb.sv
 rtl/ibuf/gr_ibuf_credit.sv
 rtl/ibuf/gr_ibuf_free.sv
 rtl/ibuf/gr_ibuf_announce.sv
+rtl/ibuf/gr_ibuf_enq.sv
+rtl/ibuf/gr_ibuf_account.sv
+rtl/ibuf/gr_ibuf_deq.sv
 rtl/ibuf/gr_ibuf.sv
 dv/unit/ibuf/tb_ibuf.sv

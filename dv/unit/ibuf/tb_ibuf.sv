@@ -228,6 +228,7 @@ module tb;
     COVER_FILLER,
     COVER_LINK_GAP,
     COVER_TAIL_HOLD,
+    COVER_DISABLED_DROP,
     COVER_COUNT
   } cover_e;
 
@@ -517,8 +518,8 @@ module tb;
       end
       check(int'(u_dut.credit_count) == total, "outstanding credit total");
       check(
-          (u_dut.free_count + u_dut.queued_q + u_dut.assembly_q + u_dut.credit_count
-            + u_dut.fenced_q + u_dut.discarded_q) == CFG.ibuf_cells,
+          (u_dut.free_count + u_dut.u_account.queued_q + u_dut.u_account.assembly_q + u_dut.credit_count
+            + u_dut.u_account.fenced_q + u_dut.u_account.discarded_q) == CFG.ibuf_cells,
           "buffer accounting");
     end
 
@@ -592,6 +593,10 @@ module tb;
       end else if (packet.port == flush_masked) begin
         occupied[packet.in_vc] -= packet.presented;
         drops_expected.push_back('{cause: GR_DROP_FLUSH, cls: packet.in_vc / CFG.vcs_per_class});
+      end else if (!cfg.port_en[packet.port]) begin
+        occupied[packet.in_vc] -= packet.presented;
+        drops_expected.push_back('{cause: GR_DROP_DISABLED, cls: packet.in_vc / CFG.vcs_per_class
+                                 });
       end else if (ob_fence[packet.port][packet.vc] || voq_fenced[voq_of(
               packet.port, packet.vc
           )]) begin
@@ -730,12 +735,13 @@ module tb;
 
   task automatic start(string name);
     $display("test %s", name);
-    rst_n      = 1'b0;
-    ib_cell    = '0;
-    ib_pkt     = '0;
-    deq        = '0;
-    crd_enable = 1'b0;
-    cfg        = '0;
+    rst_n       = 1'b0;
+    ib_cell     = '0;
+    ib_pkt      = '0;
+    deq         = '0;
+    crd_enable  = 1'b0;
+    cfg         = '0;
+    cfg.port_en = '1;
     for (int cls = 0; cls < CFG.classes; cls++) begin
       cfg.ibuf_alpha[cls] = GR_ALPHA_ONE;
     end
@@ -801,7 +807,8 @@ module tb;
       check(unannounced[voq].size() == 0 && announced[voq].size() == 0, $sformatf(
             "%s: VOQ %0d empty at the end", name, voq));
     end
-    check(u_dut.queued_q == 0 && u_dut.assembly_q == 0, {name, ": no cells held at the end"});
+    check(u_dut.u_account.queued_q == 0 && u_dut.u_account.assembly_q == 0, {
+          name, ": no cells held at the end"});
     check(int'(u_dut.u_free.free_cells) == CFG.ibuf_cells, {
           name, ": every cell back on the free list"});
     for (int vc = 0; vc < VCS; vc++) begin
@@ -820,14 +827,14 @@ module tb;
   // COVERAGE OF CORNER CASES
   always @(posedge clk) begin
     if (rst_n) begin
-      if (u_dut.link_q.valid && u_dut.deq1_q.valid && u_dut.link_q.voq == u_dut.deq1_q.voq) begin
+      if (u_dut.u_enq.link_q.valid && u_dut.u_deq.deq1_q.valid && u_dut.u_enq.link_q.voq == u_dut.u_deq.deq1_q.voq) begin
         cover_hits[COVER_LINK_AND_DEQ]++;
       end
-      if (u_dut.deq2_q.valid && !u_dut.deq_remain) begin
+      if (u_dut.u_deq.deq2_q.valid && !u_dut.deq_remain) begin
         emptied_cycle = cycle;
-        emptied_voq   = int'(u_dut.deq2_q.voq);
+        emptied_voq   = int'(u_dut.u_deq.deq2_q.voq);
       end
-      if (u_dut.link_q.valid && u_dut.link_empty && int'(u_dut.link_q.voq) == emptied_voq
+      if (u_dut.u_enq.link_q.valid && u_dut.link_empty && int'(u_dut.u_enq.link_q.voq) == emptied_voq
           && cycle - emptied_cycle <= 2) begin
         cover_hits[COVER_EMPTY_REFILL]++;
       end
@@ -838,10 +845,10 @@ module tb;
       if (u_dut.u_announce.stage1_q.valid && u_dut.u_announce.cancel) begin
         cover_hits[COVER_ANN_CANCEL]++;
       end
-      if (u_dut.take_open) begin
+      if (u_dut.u_enq.take_open) begin
         cover_hits[COVER_OPEN_RECORD]++;
       end
-      if (u_dut.closed_push && u_dut.slot_start) begin
+      if (u_dut.u_enq.closed_push && u_dut.slot_start) begin
         cover_hits[COVER_IMPLICIT_CLOSE]++;
       end
       if (u_dut.u_free.walk_data_valid_q) begin
@@ -873,6 +880,9 @@ module tb;
       end
       if (u_dut.tail_hold_q) begin
         cover_hits[COVER_TAIL_HOLD]++;
+      end
+      if (u_dut.own_drop && u_dut.own_drop_cause == GR_DROP_DISABLED) begin
+        cover_hits[COVER_DISABLED_DROP]++;
       end
     end
   end
@@ -942,7 +952,9 @@ module tb;
   task automatic flush_output(int port);
     int wait_cycles;
     int hold_pct;
+    int flush_drop_pct;
     hold_pct = record_hold_pct;
+    flush_drop_pct = drop_pct;
     wait_cycles = 0;
     while (wait_cycles < 3000) begin
       bit started;
@@ -1004,6 +1016,7 @@ module tb;
     end
     run_cycles(GR_DRAIN_CYCLES);
     flush_request = port;
+    cfg.port_en[port] = 1'b0;
     run_cycles(1);
     flush_masked = port;
     record_hold_pct = 0;
@@ -1021,6 +1034,39 @@ module tb;
     end
     flush_masked = -1;
     record_hold_pct = hold_pct;
+
+    // A packet for the output whose record comes after the flush, while the output
+    // is still disabled, must be dropped and not queued
+    drop_pct = 0;
+    port_off[port] = 1'b0;
+    force_port = port;
+    wait_cycles = 0;
+    while ((force_port >= 0 || current != null) && wait_cycles < 2000) begin
+      run_cycles(1);
+      wait_cycles++;
+      if (force_port < 0) begin
+        generate_on = 1'b0;
+      end
+    end
+    generate_on = 1'b1;
+    port_off[port] = 1'b1;
+    drop_pct = flush_drop_pct;
+    check(current == null, "packet for the disabled output presented");
+    wait_cycles = 0;
+    while (wait_cycles < 2000) begin
+      bit held;
+      held = 1'b0;
+      foreach (waiting[index]) begin
+        held |= (waiting[index].port == port);
+      end
+      if (!held) begin
+        break;
+      end
+      run_cycles(1);
+      wait_cycles++;
+    end
+    run_cycles(64);
+    cfg.port_en[port] = 1'b1;
     deq_off[port] = 1'b0;
     for (int vc = 0; vc < VCS; vc++) begin
       int voq;
@@ -1041,8 +1087,8 @@ module tb;
     run_cycles(40);
     input_off = 1'b1;
     run_cycles(GR_DRAIN_CYCLES + 40);
-    cover_hits[COVER_REINIT_QUEUED] += (u_dut.queued_q != 0);
-    cover_hits[COVER_REINIT_ASSEMBLY] += (u_dut.assembly_q != 0);
+    cover_hits[COVER_REINIT_QUEUED] += (u_dut.u_account.queued_q != 0);
+    cover_hits[COVER_REINIT_ASSEMBLY] += (u_dut.u_account.assembly_q != 0);
     flush_request = int'(PORT_INDEX);
     run_cycles(1);
     run_cycles(2);
@@ -1055,8 +1101,9 @@ module tb;
     check(fl_busy === 1'b0, "reinit ends");
     check(int'(u_dut.u_free.free_cells) == CFG.ibuf_cells, "reinit: every cell on the free list");
     check(int'(u_dut.free_count) == CFG.ibuf_cells, "reinit: every cell free for credits");
-    check(u_dut.queued_q == 0 && u_dut.assembly_q == 0 && u_dut.occupied_count == 0,
-          "reinit: nothing held");
+    check(
+        u_dut.u_account.queued_q == 0 && u_dut.u_account.assembly_q == 0 && u_dut.occupied_count == 0,
+        "reinit: nothing held");
     for (int voq = 0; voq < VOQS; voq++) begin
       ann_barred[voq] = 1'b0;
     end
@@ -1134,6 +1181,7 @@ module tb;
 
   function automatic void default_cfg();
     cfg = '0;
+    cfg.port_en = '1;
     for (int cls = 0; cls < CFG.classes; cls++) begin
       cfg.ibuf_alpha[cls] = GR_ALPHA_ONE;
     end

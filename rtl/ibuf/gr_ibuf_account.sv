@@ -1,0 +1,168 @@
+// Held cells per arrival VC and the cell accounting of the input buffer.
+module gr_ibuf_account #(
+    parameter gr_pkg::gr_cfg_t CFG = gr_pkg::GR_CFG_FULL,
+    localparam int unsigned VCS = gr_pkg::gr_vcs(CFG),
+    localparam int unsigned COUNT_W = gr_pkg::gr_ibuf_count_w(CFG),
+    localparam int unsigned CELLS_W = gr_pkg::gr_cells_w(CFG),
+    localparam int unsigned VC_W = gr_pkg::GR_VC_W
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic reinit,
+    input logic discard,
+    input logic enq_idle,
+    input logic crd_enable,
+    // Cell events
+    input logic take_valid,  // cell presented
+    input logic [VC_W-1:0] take_in_vc,
+    input logic release_valid,  // dequeued cell freed
+    input logic [VC_W-1:0] release_in_vc,
+    input logic link_valid,
+    input logic [CELLS_W-1:0] link_cells,
+    input logic [VC_W-1:0] link_in_vc,
+    input logic link_lost,  // linked packet lost with its tail
+    input logic free_recycle_valid,
+    input logic free_recycle_dropped,
+    input logic [VC_W-1:0] free_recycle_in_vc,
+    input logic lost_free,
+    input logic lost_dropped,
+    input logic [VC_W-1:0] lost_dropped_in_vc,
+    output logic recycle_valid,
+    output logic [VC_W-1:0] recycle_in_vc,
+    output logic drain_done,
+    // Cells out of use
+    output logic [VCS-1:0][COUNT_W-1:0] held_out,  // leave the VC's held count
+    output logic free_out,  // leaves the free count
+    // Credit module and free list, for the invariants
+    input logic [COUNT_W-1:0] free_count,
+    input logic [COUNT_W-1:0] credit_count,
+    input logic [COUNT_W-1:0] occupied_count,
+    input logic [COUNT_W-1:0] free_cells,
+    input logic hold_valid
+);
+
+  // HELD CELLS PER ARRIVAL VC
+  // The credit module counts every cell held per arrival VC. After a reinit the
+  // discarded cells are handed back to it one per cycle, while credits are disabled,
+  // so its counts return to an empty buffer without a grant.
+  logic [ VCS-1:0][COUNT_W-1:0] held_q;
+  logic                         drain_valid;
+  logic [VC_W-1:0]              drain_vc;
+
+  always_comb begin
+    drain_valid = 1'b0;
+    drain_vc    = '0;
+    for (int vc = VCS - 1; vc >= 0; vc--) begin
+      if (held_q[vc] != '0) begin
+        drain_valid = discard && !reinit;
+        drain_vc    = VC_W'(vc);
+      end
+    end
+  end
+
+  assign recycle_valid = free_recycle_valid || drain_valid;
+  assign recycle_in_vc = drain_valid ? drain_vc : free_recycle_in_vc;
+  assign drain_done    = (held_q == '0) && enq_idle;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      held_q <= '0;
+    end else begin
+      for (int vc = 0; vc < VCS; vc++) begin
+        held_q[vc] <= held_q[vc] + COUNT_W'(take_valid && (take_in_vc == VC_W'(vc)))
+            - COUNT_W'(release_valid && (release_in_vc == VC_W'(vc)))
+            - COUNT_W'(recycle_valid && (recycle_in_vc == VC_W'(vc)));
+      end
+    end
+  end
+
+  // CELLS OUT OF USE
+  // A packet linked behind a lost tail is never reached, and a dropped cell lost
+  // with its log entry is never freed. Both leave their VC's held count in the
+  // cycle after. A free cell lost with its list entry leaves the free count.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      held_out <= '0;
+      free_out <= 1'b0;
+    end else begin
+      for (int vc = 0; vc < VCS; vc++) begin
+        held_out[vc] <= COUNT_W'((link_valid && link_lost && (link_in_vc == VC_W'(vc))) ?
+            link_cells : '0) + COUNT_W'(lost_dropped && (lost_dropped_in_vc == VC_W'(vc)));
+      end
+      free_out <= lost_free;
+    end
+  end
+
+  // ACCOUNTING
+  // Cells left in a fenced VOQ stay in the queued count. Fenced counts cells whose
+  // address was lost, and discarded the cells of a reinit not yet handed back. A
+  // free cell lost with its list entry is still free for the credit module, so it
+  // is counted once more in lost.
+  logic [COUNT_W-1:0] queued_q;
+  logic [COUNT_W-1:0] assembly_q;
+  logic [COUNT_W-1:0] fenced_q;
+  logic [COUNT_W-1:0] lost_q;
+  logic [COUNT_W-1:0] discarded_q;
+  logic [COUNT_W-1:0] linked_cells;
+  logic [COUNT_W-1:0] held_total;
+
+  assign linked_cells = link_valid ? COUNT_W'(link_cells) : '0;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      queued_q    <= '0;
+      assembly_q  <= '0;
+      fenced_q    <= '0;
+      lost_q      <= '0;
+      discarded_q <= '0;
+    end else if (reinit) begin
+      queued_q    <= '0;
+      assembly_q  <= '0;
+      fenced_q    <= '0;
+      lost_q      <= '0;
+      discarded_q <= queued_q + assembly_q + fenced_q - lost_q;
+    end else begin
+      queued_q <= queued_q + linked_cells - COUNT_W'(release_valid)
+          - COUNT_W'(free_recycle_valid && !free_recycle_dropped);
+      assembly_q <= assembly_q + COUNT_W'(take_valid) - linked_cells
+          - COUNT_W'(free_recycle_valid && free_recycle_dropped) - COUNT_W'(lost_dropped);
+      fenced_q <= fenced_q + COUNT_W'(lost_free) + COUNT_W'(lost_dropped);
+      lost_q <= lost_q + COUNT_W'(lost_free);
+      discarded_q <= discarded_q - COUNT_W'(drain_valid);
+    end
+  end
+
+  always_comb begin
+    held_total = '0;
+    for (int vc = 0; vc < VCS; vc++) begin
+      held_total = held_total + held_q[vc];
+    end
+  end
+
+  // ASSERTIONS
+  a_capacity :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (free_count - lost_q + queued_q + assembly_q + credit_count + fenced_q + discarded_q)
+      == COUNT_W'(CFG.ibuf_cells))
+  else $error("gr_ibuf_account: free + queued + assembly + credits + fenced differs from capacity");
+
+  // A held cell has used its credit but not yet its address.
+  a_free_list :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (free_cells + lost_q) == (free_count + credit_count + COUNT_W'(hold_valid) + discarded_q))
+  else $error("gr_ibuf_account: free list disagrees with free and promised cells");
+
+  a_occupancy :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    occupied_count == (queued_q + assembly_q + fenced_q - lost_q + discarded_q))
+  else $error("gr_ibuf_account: per-VC occupancy disagrees with queued and assembly cells");
+
+  a_held :
+  assert property (@(posedge clk) disable iff (!rst_n) held_total == occupied_count)
+  else $error("gr_ibuf_account: held cells per VC disagree with the credit module");
+
+  a_drain_disabled :
+  assert property (@(posedge clk) disable iff (!rst_n) drain_valid |-> !crd_enable)
+  else $error("gr_ibuf_account: reinit cells handed back while credits are enabled");
+
+endmodule

@@ -1,0 +1,348 @@
+// Cell arrival, packet assembly and records, and the link register of the input buffer.
+module gr_ibuf_enq #(
+    parameter gr_pkg::gr_cfg_t CFG = gr_pkg::GR_CFG_FULL,
+    parameter type ib_cell_t = logic,
+    parameter type ib_pkt_t = logic,
+    parameter type desc_t = logic,
+    localparam int unsigned PORT_W = gr_pkg::gr_port_w(CFG),
+    localparam int unsigned VCS = gr_pkg::gr_vcs(CFG),
+    localparam int unsigned VOQ_W = gr_pkg::gr_voq_w(CFG),
+    localparam int unsigned ADDR_W = gr_pkg::gr_ibuf_addr_w(CFG),
+    localparam int unsigned CELLS_W = gr_pkg::gr_cells_w(CFG),
+    localparam int unsigned HEAD_W = PORT_W + gr_pkg::gr_clog2(VCS),
+    localparam int unsigned CELL_BITS = gr_pkg::gr_cell_bits(CFG),
+    localparam int unsigned VC_W = gr_pkg::GR_VC_W
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic slot_start,
+    input logic reinit,
+    input logic discard,
+    input ib_cell_t ib_cell,
+    input ib_pkt_t ib_pkt,
+    // Link-time drops
+    input logic [CFG.ports-1:0] port_en,
+    input logic [CFG.ports-1:0][VCS-1:0] ob_fence,
+    input logic [CFG.ports-1:0][VCS-1:0] voq_fence,
+    input logic mask_valid,
+    input logic [PORT_W-1:0] mask_port,
+    input logic own_command,
+    input logic rec_wait,  // no record taken this cycle
+    // Cell write, first cycle of a slot
+    input logic alloc_valid,
+    input logic [ADDR_W-1:0] alloc_addr,
+    output logic hold_valid,
+    output logic write_go,
+    output logic write_first,
+    output logic write_last,
+    output logic [VC_W-1:0] write_in_vc,
+    output logic [CELL_BITS-1:0] write_data,
+    output logic [ADDR_W-1:0] write_prev,  // previous cell of the packet
+    // Record taken, first cycle of a slot
+    output logic rec_go,
+    output logic rec_read,  // tail read for a link
+    output logic [VOQ_W-1:0] rec_voq,
+    output logic rec_drop,
+    output logic [CELLS_W-1:0] rec_cells,
+    output logic [VC_W-1:0] rec_in_vc,
+    output logic own_drop,
+    output gr_pkg::gr_drop_e own_drop_cause,
+    output logic idle,  // no packet waits for a record
+    // Link, second cycle of a slot
+    output logic link_valid,
+    output logic [VOQ_W-1:0] link_voq,
+    output logic [HEAD_W-1:0] link_head_index,
+    output logic [VC_W-1:0] link_in_vc,
+    output logic [ADDR_W-1:0] link_first,
+    output logic [ADDR_W-1:0] link_last,
+    output desc_t link_desc
+);
+
+  import gr_pkg::*;
+
+  localparam int unsigned VC_IDX_W = gr_clog2(VCS);
+  localparam int unsigned REC_DEPTH = 8;
+  localparam int unsigned CLOSED_DEPTH = 8;
+
+  typedef logic [ADDR_W-1:0] addr_t;
+  typedef logic [VOQ_W-1:0] voq_t;
+  typedef logic [HEAD_W-1:0] head_index_t;
+  typedef logic [CELLS_W-1:0] cells_t;
+
+  // Packet whose cells are all written, waiting for its record
+  typedef struct packed {
+    addr_t           first_addr;
+    addr_t           last_addr;
+    cells_t          cells;
+    logic [VC_W-1:0] in_vc;
+  } closed_t;
+
+  function automatic voq_t voq_of(logic [PORT_W-1:0] port, logic [VC_IDX_W-1:0] vc);
+    return voq_t'(port) * voq_t'(VCS) + voq_t'(vc);
+  endfunction
+
+  // CELL ARRIVAL
+  // Every cell is registered and written at the next slot start. With one cell
+  // per slot the register is free again by then.
+  typedef struct packed {
+    logic                 first;
+    logic                 last;
+    logic [VC_W-1:0]      in_vc;
+    logic [CELL_BITS-1:0] data;
+  } held_cell_t;
+
+  logic       hold_valid_q;
+  held_cell_t hold_cell_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hold_valid_q <= 1'b0;
+    end else if (reinit) begin
+      hold_valid_q <= 1'b0;
+    end else if (ib_cell.valid) begin
+      hold_valid_q <= 1'b1;
+    end else if (write_go) begin
+      hold_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (ib_cell.valid) begin
+      hold_cell_q.first <= ib_cell.first;
+      hold_cell_q.last  <= ib_cell.last;
+      hold_cell_q.in_vc <= ib_cell.in_vc;
+      hold_cell_q.data  <= ib_cell.data;
+    end
+  end
+
+  assign write_go = slot_start && hold_valid_q;
+
+  // PACKET ASSEMBLY
+  logic                                 open_q;
+  logic                                 complete_q;
+  addr_t                                asm_first_q;
+  addr_t                                asm_last_q;
+  cells_t                               asm_cells_q;
+  logic    [                  VC_W-1:0] asm_in_vc_q;
+  logic                                 take_open;
+  logic                                 closed_push;
+  closed_t                              closed_current;
+  closed_t                              closed_head;
+  logic                                 closed_empty;
+  logic                                 closed_full;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Occupancy outputs of the two packet queues are not needed here.
+  logic    [$clog2(CLOSED_DEPTH+1)-1:0] closed_count;
+  logic    [   $clog2(REC_DEPTH+1)-1:0] rec_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign closed_current = '{
+          first_addr: asm_first_q,
+          last_addr: asm_last_q,
+          cells: asm_cells_q,
+          in_vc: asm_in_vc_q
+      };
+
+  // A packet dropped part way has no last cell. It is closed by the next first cell
+  // or taken directly by its record.
+  assign closed_push = ((write_go && hold_cell_q.first && open_q && !take_open)
+      || (!slot_start && complete_q)) && !reinit;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      open_q      <= 1'b0;
+      complete_q  <= 1'b0;
+      asm_first_q <= '0;
+      asm_last_q  <= '0;
+      asm_cells_q <= '0;
+      asm_in_vc_q <= '0;
+    end else if (reinit) begin
+      open_q     <= 1'b0;
+      complete_q <= 1'b0;
+    end else begin
+      if (!slot_start && complete_q) begin
+        open_q     <= 1'b0;
+        complete_q <= 1'b0;
+      end else if (write_go) begin
+        open_q     <= 1'b1;
+        complete_q <= hold_cell_q.last;
+        asm_last_q <= alloc_addr;
+        if (hold_cell_q.first) begin
+          asm_first_q <= alloc_addr;
+          asm_cells_q <= cells_t'(1);
+          asm_in_vc_q <= hold_cell_q.in_vc;
+        end else begin
+          asm_cells_q <= asm_cells_q + 1'b1;
+        end
+      end else if (take_open) begin
+        open_q <= 1'b0;
+      end
+    end
+  end
+
+  gr_fifo #(
+      .T    (closed_t),
+      .DEPTH(CLOSED_DEPTH)
+  ) u_closed_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .push     (closed_push),
+      .push_data(closed_current),
+      .pop      ((rec_go || discard) && !closed_empty),
+      .pop_data (closed_head),
+      .empty    (closed_empty),
+      .full     (closed_full),
+      .count    (closed_count)
+  );
+
+  // PACKET RECORDS
+  logic    rec_empty;
+  logic    rec_full;
+  ib_pkt_t rec_head;
+  closed_t rec_target;
+
+  gr_fifo #(
+      .T    (ib_pkt_t),
+      .DEPTH(REC_DEPTH)
+  ) u_rec_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .push     (ib_pkt.valid),
+      .push_data(ib_pkt),
+      .pop      (rec_go || (discard && !rec_empty)),
+      .pop_data (rec_head),
+      .empty    (rec_empty),
+      .full     (rec_full),
+      .count    (rec_count)
+  );
+
+  // One record per slot, in the first cycle, so the link lands in the second. A
+  // record may overtake its last cell while that cell is still held, so an open
+  // packet is only taken when no cell is held.
+  // Records wait while a flush reads a tail in the same cycle, and are discarded
+  // after a reinit.
+  assign rec_go = slot_start && !rec_empty && (!closed_empty || (open_q && !hold_valid_q))
+      && !rec_wait && !reinit && !discard;
+  assign take_open = rec_go && closed_empty;
+  assign rec_target = closed_empty ? closed_current : closed_head;
+  assign rec_voq = voq_of(rec_head.port, rec_head.vc[VC_IDX_W-1:0]);
+
+  // LINK-TIME DROPS
+  // A packet for a fenced output VC or a fenced VOQ is dropped instead of
+  // linked, and so is one for the output being flushed or disabled. A slow packet
+  // routed before its output was disabled can reach us after that output's flush
+  // has ended, and must not be queued for it.
+  logic rec_fenced;
+  logic rec_flushed;
+  logic rec_disabled;
+
+  assign rec_fenced = ob_fence[rec_head.port][rec_head.vc[VC_IDX_W-1:0]]
+      || voq_fence[rec_head.port][rec_head.vc[VC_IDX_W-1:0]];
+  assign rec_flushed = mask_valid && (rec_head.port == mask_port);
+  assign rec_disabled = !port_en[rec_head.port];
+  assign rec_drop = rec_head.drop || rec_fenced || rec_flushed || rec_disabled;
+  assign own_drop = rec_go && !rec_head.drop && (rec_fenced || rec_flushed || rec_disabled);
+
+  always_comb begin
+    own_drop_cause = GR_DROP_FENCED;
+    if (rec_flushed) begin
+      own_drop_cause = GR_DROP_FLUSH;
+    end else if (rec_disabled) begin
+      own_drop_cause = GR_DROP_DISABLED;
+    end
+  end
+
+  // LINK INTO VOQ
+  typedef struct packed {
+    logic            valid;
+    voq_t            voq;
+    head_index_t     head_index;
+    logic [VC_W-1:0] in_vc;
+    addr_t           first_addr;
+    addr_t           last_addr;
+    desc_t           desc;
+  } link_t;
+
+  link_t link_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      link_q <= '0;
+    end else begin
+      link_q.valid <= rec_go && !rec_drop && !own_command;
+      if (rec_go) begin
+        link_q.voq              <= rec_voq;
+        link_q.head_index       <= {rec_head.port, rec_head.vc[VC_IDX_W-1:0]};
+        link_q.in_vc            <= rec_target.in_vc;
+        link_q.first_addr       <= rec_target.first_addr;
+        link_q.last_addr        <= rec_target.last_addr;
+        link_q.desc.cells       <= rec_target.cells;
+        link_q.desc.bytes       <= rec_head.bytes;
+        link_q.desc.nonmin      <= rec_head.nonmin;
+        link_q.desc.inter_group <= rec_head.inter_group;
+        link_q.desc.last        <= rec_target.last_addr;
+      end
+    end
+  end
+
+  // OUTPUTS
+  assign hold_valid      = hold_valid_q;
+  assign write_first     = hold_cell_q.first;
+  assign write_last      = hold_cell_q.last;
+  assign write_in_vc     = hold_cell_q.in_vc;
+  assign write_data      = hold_cell_q.data;
+  assign write_prev      = asm_last_q;
+  assign rec_read        = rec_go && !rec_head.drop;
+  assign rec_cells       = rec_target.cells;
+  assign rec_in_vc       = rec_target.in_vc;
+  assign idle            = rec_empty && closed_empty;
+  assign link_valid      = link_q.valid;
+  assign link_voq        = link_q.voq;
+  assign link_head_index = link_q.head_index;
+  assign link_in_vc      = link_q.in_vc;
+  assign link_first      = link_q.first_addr;
+  assign link_last       = link_q.last_addr;
+  assign link_desc       = link_q.desc;
+
+  // ASSERTIONS
+  a_one_cell_per_slot :
+  assert property (@(posedge clk) disable iff (!rst_n) ib_cell.valid |-> !hold_valid_q || write_go)
+  else $error("gr_ibuf_enq: two cells in one slot");
+
+  a_alloc :
+  assert property (@(posedge clk) disable iff (!rst_n) write_go |-> alloc_valid)
+  else $error("gr_ibuf_enq: cell arrived with no free cell");
+
+  a_continuation_open :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (write_go && !hold_cell_q.first) |-> open_q && !take_open)
+  else $error("gr_ibuf_enq: continuation cell without an open packet");
+
+  a_open_record_drops :
+  assert property (@(posedge clk) disable iff (!rst_n) take_open |-> rec_head.drop)
+  else $error("gr_ibuf_enq: record for an unfinished packet without drop");
+
+  a_record_cells :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (rec_go && !rec_head.drop) |-> (rec_head.cells == rec_target.cells))
+  else $error("gr_ibuf_enq: record cell count differs from the cells written");
+
+  a_record_in_vc :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    rec_go |-> rec_head.valid && (rec_head.in_vc == rec_target.in_vc))
+  else $error("gr_ibuf_enq: record arrival VC differs from its cells");
+
+  a_record_voq :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (rec_go && !rec_head.drop) |-> (rec_head.vc < VC_W'(VCS)))
+  else $error("gr_ibuf_enq: record names an output VC out of range");
+
+  a_rec_fifo_room :
+  assert property (@(posedge clk) disable iff (!rst_n) ib_pkt.valid |-> !rec_full)
+  else $error("gr_ibuf_enq: packet record queue overflow");
+
+  a_closed_fifo_room :
+  assert property (@(posedge clk) disable iff (!rst_n) closed_push |-> !closed_full)
+  else $error("gr_ibuf_enq: closed packet queue overflow");
+
+endmodule
