@@ -114,7 +114,10 @@ parameters by ``make synth`` on ASAP7 RVT cells at the slow corner, against a
 2,083 ps clock (480 MHz). Each unit's ports get a fifth of the period for the
 logic outside it. Arrays over 4,096 bits are placed on the ASAP7 macros. The
 synthesis notes in ``syn/`` give the constraints, the memory mapping and how
-the units make up the core. The figures below are for commit ``699b21e``.
+the units make up the core. The figures below are for commit ``699b21e``,
+except the ``in_slice`` and ``out_slice`` rows and their failing paths, which
+are for commit ``185b923``. The run times of those two rows were taken on a
+busy machine.
 
 Two slacks are given. The worst slack is from static timing with ideal clocks
 and wires estimated by fan-out, before any repair. The estimate slack is
@@ -137,26 +140,26 @@ sizes that repair will add. A unit that fails both needs a change in the RTL.
      - Peak memory (MB)
    * - ``in_slice``
      - 64
-     - -1,602.2
-     - 40.4
-     - 731
-     - 110,657
-     - 86,045
-     - 19,379
+     - -212.6
+     - 58.5
+     - 319
+     - 109,643
+     - 85,917
+     - 19,559
      - 76
-     - 46
-     - 547
+     - 150
+     - 550
    * - ``out_slice``
      - 64
-     - -1,585.5
-     - 70.5
-     - 195
-     - 56,031
-     - 41,914
-     - 11,562
+     - -241.4
+     - 3.8
+     - 144
+     - 54,229
+     - 41,727
+     - 11,509
      - 32
-     - 14
-     - 309
+     - 22
+     - 298
    * - ``sched``
      - 1
      - -4,260.4
@@ -270,9 +273,11 @@ under the 4,096-bit macro limit.
 
 The scheduler fails by both figures, by far. The slices and ``sched_out`` meet
 the estimate and fail only before repair, and ``stats`` meets both with 1 ps of
-estimate margin. In the slices the worst stages are parity cells of the SECDED
-encoders that drive the data pins of every macro row of an array, which take
-over 1 ns before repair buffers them.
+estimate margin. In the slices the RAM wrappers now encode the owner's word
+before the write select, so the SECDED encoders no longer fail by over 1 ns.
+What is left on the wrapper paths is the owner's select logic, an encoder tree
+four cells deep and the write select driving every macro row, or on the read
+side the decoder in front of the owner's logic.
 
 The failing paths, worst first within each unit, are below. A group is one
 start register (or port) and one end register, with bit indexes removed.
@@ -323,38 +328,67 @@ start register (or port) and one end register, with bit indexes removed.
      - single-request count over 64 inputs, arbiter start from the engine
        rank, admission counter update
    * - ``in_slice``
-     - ``u_ibuf.link_q``
-     - ``u_link_ram``, ``u_tail_ram``, ``u_ann_ptr_ram`` write data, bypass
-       and write-back
-     - -1,602
-     - 235
-     - ``link_empty`` lookup by VOQ, RAM write select, SECDED encode to every
-       macro row, same-address compare in the wrapper
+     - port ``fl_cmd``
+     - ``u_announce.stage1_q``, ``port_ptr_q``, ``vc_ptr_q``
+     - -213
+     - 22
+     - flush command into the announce stage and pointers
    * - ``in_slice``
-     - ``u_link_ram`` read
+     - ``u_ibuf.deq2_q``
      - ``u_head_ram`` write data and bypass
-     - -740
-     - 135
-     - next pointer from the link RAM, SECDED decode, head write select,
-       SECDED encode to every head RAM row
+     - -109
+     - 45
+     - head word select of the dequeue, SECDED encode, write select to every
+       head RAM row
+   * - ``in_slice``
+     - ``u_credit.used_q``
+     - ``u_credit.owed_q``
+     - -96
+     - 3
+     - credit count update
+   * - ``in_slice``
+     - ``u_ibuf.deq2_q``
+     - ``u_head_ram`` write-back registers
+     - -38
+     - 29
+     - owner write address compare with the scrubbed address
+   * - ``in_slice``
+     - ``u_head_ram`` read
+     - ``u_cell_ram`` address
+     - -34
+     - 160
+     - SECDED decode of the head word, cell RAM address select
+   * - ``in_slice``
+     - port ``cfg``
+     - ``u_link_ram`` read address
+     - -27
+     - 56
+     - read address select
+   * - ``in_slice``
+     - ``u_ingress.hdr_raw_q``
+     - ``u_end_fifo.slots_q``
+     - -4
+     - 4
+     - header parse into the end FIFO
    * - ``out_slice``
-     - ``u_obuf.context_wr_q``
-     - ``u_context_ram`` write data and bypass
-     - -1,586
-     - 16
-     - context write select, SECDED encode to every macro row
+     - ``u_obuf.u_link_ram`` read
+     - ``u_account.withhold_vc_q``, ``withhold_q``, ``ob_free_q``
+     - -241
+     - 72
+     - SECDED decode of the link word, accounting of the withheld cells
    * - ``out_slice``
-     - ``u_obuf.splice_valid_q``
-     - ``u_queues.u_next_ram``, ``u_info_ram`` write data and bypass
-     - -1,006
-     - 26
-     - splice select, SECDED encode
+     - ``u_egress.release_vc_q``
+     - ``u_egress.cover_q``
+     - -100
+     - 8
+     - release and credit cover
    * - ``out_slice``
-     - ``u_obuf.u_link_ram.init_done_q``
-     - ``u_link_ram`` bypass
-     - -619
-     - 1
-     - wrapper write source select, same-address compare
+     - ``u_queues.u_info_ram`` read
+     - ``u_next_ram``, ``u_info_ram`` bypass select and read address,
+       ``u_account.fence_drops_q``
+     - -69
+     - 63
+     - SECDED decode of the queue word, next read address
 
 The crossbar, the register file, the statistics unit and the memory error
 unit meet the clock by both figures.
