@@ -236,26 +236,27 @@ module gr_obuf #(
   );
 
   // REASSEMBLY CONTEXTS
-  addr_t        context_tail;
-  logic         packet_ect;
-  logic   [1:0] context_scrub_err;
-  logic         context_init_done;
-  logic         clear_walk;
-  logic         context_write_pending;
-  logic         flush_active;
-  logic         flush_check;
-  port_t        flush_port;
-  vc_t          flush_vc;
-  logic         flush_context_error;
-  logic         splice_valid;
-  queue_t       splice_queue;
-  desc_t        splice_desc;
-  logic         splice_poison;
-  logic         splice_flush;
-  cells_t       splice_total;
-  logic         splice_fenced;
-  logic         to_drop_queue;
-  logic         ecn_mark;
+  addr_t            context_tail;
+  logic             packet_ect;
+  logic   [    1:0] context_scrub_err;
+  logic             context_init_done;
+  logic             clear_walk;
+  logic             context_write_pending;
+  logic             flush_active;
+  logic             flush_check;
+  port_t            flush_port;
+  vc_t              flush_vc;
+  logic             flush_context_error;
+  logic             splice_valid;
+  queue_t           splice_queue;
+  desc_t            splice_desc;
+  logic             splice_poison;
+  logic             splice_flush;
+  cells_t           splice_total;
+  logic             splice_fenced;
+  logic             to_drop_queue;
+  logic   [VCS-1:0] splice_queued;
+  logic             ecn_mark;
 
   gr_obuf_context #(
       .CFG   (CFG),
@@ -301,7 +302,8 @@ module gr_obuf #(
       .splice_flush     (splice_flush),
       .splice_total     (splice_total),
       .splice_fenced    (splice_fenced),
-      .to_drop_queue    (to_drop_queue)
+      .to_drop_queue    (to_drop_queue),
+      .splice_queued    (splice_queued)
   );
 
   // LINK RAM
@@ -630,6 +632,7 @@ module gr_obuf #(
       .splice_fenced    (splice_fenced),
       .splice_enqueue   (splice_enqueue),
       .to_drop_queue    (to_drop_queue),
+      .splice_queued    (splice_queued),
       .splice_flush     (splice_flush),
       .splice_poison    (splice_poison),
       .splice_mark      (splice_desc.info.mark),
@@ -651,7 +654,7 @@ module gr_obuf #(
       .drop_front_valid (front_valid[DROP_QUEUE]),
       .drop_refill_error(refill_error[DROP_QUEUE]),
       .free_lost        (free_lost),
-      .taken_lost       (take && !store),
+      .take             (take),
       .held_count       (held_count),
       .out_of_use       (out_of_use),
       .stored_total     (stored_total),

@@ -33,6 +33,7 @@ module gr_obuf_account #(
     input  logic                                    splice_fenced,
     input  logic                                    splice_enqueue,
     input  logic                                    to_drop_queue,
+    input  logic     [        VCS-1:0]              splice_queued,
     input  logic                                    splice_flush,
     input  logic                                    splice_poison,
     input  logic                                    splice_mark,
@@ -56,7 +57,7 @@ module gr_obuf_account #(
     input  logic     [      FRONT-1:0]              drop_front_valid,
     input  logic                                    drop_refill_error,
     input  logic                                    free_lost,
-    input  logic                                    taken_lost,
+    input  logic                                    take,
     // COUNTS AND REPORTS
     output logic     [        VCS-1:0][COUNT_W-1:0] held_count,
     output logic     [    COUNT_W-1:0]              out_of_use,
@@ -117,6 +118,8 @@ module gr_obuf_account #(
   count_t [VCS-1:0] reassembly_vc_next;
   count_t [VCS-1:0] queued_vc_next;
   count_t [VCS-1:0] dropping_vc_next;
+  logic   [VCS-1:0] splice_counted;  // a splice leaves reassembly for the VC
+  logic             taken_lost;  // a cell was taken for a lost context
   count_t [VCS-1:0] drop_lost;  // linked drop-queue cells lost to a packet RAM error
   count_t           fence_moved;
   count_t           lost_total;
@@ -127,6 +130,7 @@ module gr_obuf_account #(
       logic   splice_here;
       count_t kept;
       splice_here = splice_valid && (splice_vc == vc_t'(v)) && !splice_fenced;
+      splice_counted[v] = splice_here;
       reassembly_vc_next[v] = reassembly_q[v] + count_t'(store && arrival_select[v])
           - ((splice_here) ? count_t'(splice_cells) : '0);
       queued_vc_next[v] = queued_q[v]
@@ -163,6 +167,7 @@ module gr_obuf_account #(
     end
   end
 
+  assign taken_lost = take && !store;
   assign withhold_add = fence_moved + lost_total + count_t'(free_lost) + count_t'(taken_lost)
       + (walk_error ? count_t'(walk_left) : '0);
 
@@ -196,19 +201,21 @@ module gr_obuf_account #(
   // fence are withheld from the returns of the packets they belong to, which
   // are reported whole when they complete. A lost free list entry belongs to no
   // VC, so it is withheld from the next return of any unfenced VC.
-  count_t   [VCS-1:0] withhold_vc_q;
-  count_t             withhold_q;
-  cells_t             report_count;
-  cells_t             withheld;
-  cells_t             withheld_vc;
-  vc_t                report_vc;
-  wide_t    [VCS-1:0] pending_q;  // cells to report on ob_free outside the release path
-  logic     [VCS-1:0] pending_pick;
-  wide_t    [VCS-1:0] pending_add;
-  ob_free_t           ob_free_q;
-  logic               pending_send;
-  vc_t                pending_vc;
-  cells_t             pending_count;
+  count_t   [VCS-1:0]          withhold_vc_q;
+  count_t                      withhold_q;
+  wide_t    [VCS-1:0]          pending_q;  // cells to report on ob_free outside the release path
+  logic     [VCS-1:0]          pending_pick;
+  wide_t    [VCS-1:0]          pending_add;
+  ob_free_t                    ob_free_q;
+  logic                        pending_found;
+  vc_t                         pending_vc;
+  cells_t                      pending_count;
+  count_t   [VCS-1:0]          reassembly_held;
+  ob_free_t [    1:0]          option_free;
+  count_t   [    1:0]          option_withhold;
+  count_t   [    1:0][VCS-1:0] option_withhold_vc;
+  count_t   [    1:0][VCS-1:0] option_fenced_vc;
+  wide_t    [VCS-1:0]          pending_base;
 
   always_comb begin
     for (int v = 0; v < VCS; v++) begin
@@ -220,49 +227,99 @@ module gr_obuf_account #(
       end else if (splice_here && splice_flush) begin
         pending_add[v] = pending_add[v] + wide_t'(splice_total) - wide_t'(splice_cells);
       end
+      reassembly_held[v] = reassembly_q[v] - (splice_counted[v] ? count_t'(splice_cells) : '0)
+          + count_t'(take && arrival_select[v]);
+      pending_base[v] = pending_q[v] + pending_add[v];
     end
   end
 
-  // Lowest VC first, at most a largest packet per record.
+  // Lowest VC first, at most a largest packet per record. The pick is
+  // registered and used in the next cycle, and a cycle that sends one makes
+  // the next pick invalid, so a pick never covers more than is pending.
+  logic   [VCS-1:0] pending_pick_q;
+  logic             pending_ready_q;
+  vc_t              pending_vc_q;
+  cells_t           pending_count_q;
+  logic             pending_send;
+
   always_comb begin
-    logic found;
-    found         = 1'b0;
+    pending_found = 1'b0;
     pending_pick  = '0;
     pending_vc    = '0;
     pending_count = '0;
     for (int v = 0; v < VCS; v++) begin
-      if (!found && (pending_q[v] != '0)) begin
-        found = 1'b1;
+      if (!pending_found && (pending_q[v] != '0)) begin
+        pending_found = 1'b1;
         pending_pick[v] = 1'b1;
         pending_vc = vc_t'(v);
         pending_count   = (pending_q[v] > wide_t'(MAX_CELLS)) ? cells_t'(MAX_CELLS)
             : cells_t'(pending_q[v]);
       end
     end
-    pending_send = found && !release_report;
   end
 
+  assign pending_send = pending_ready_q && !release_report;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pending_ready_q <= 1'b0;
+      pending_pick_q  <= '0;
+      pending_vc_q    <= '0;
+      pending_count_q <= '0;
+    end else begin
+      pending_ready_q <= pending_found && !pending_send && !reinit;
+      pending_pick_q  <= pending_pick;
+      pending_vc_q    <= pending_vc;
+      pending_count_q <= pending_count;
+    end
+  end
+
+  // Both outcomes are prepared, option 0 with the pending record and option 1
+  // with a released cell, and release_report picks one at the registers. It
+  // comes from the link RAM decode behind a filler read, too late for the
+  // withhold arithmetic. Every VC's differences are formed in parallel, so the
+  // VC select comes after the subtracts.
   always_comb begin
-    count_t own;
-    cells_t rest;
-    report_count = '0;
-    report_vc    = release_report ? release_vc : pending_vc;
-    if (release_report) begin
-      report_count = cells_t'(1);
-    end else if (pending_send) begin
-      report_count = pending_count;
-    end
-    own = '0;
-    for (int v = 0; v < VCS; v++) begin
-      if (report_vc == vc_t'(v)) begin
-        own = withhold_vc_q[v];
+    for (int option = 0; option < 2; option++) begin
+      vc_t   vc;
+      wide_t count;
+      wide_t rest;  // cells of the record past the VC's own withheld cells
+      wide_t spare;
+      logic  fenced;
+      vc     = (option == 1) ? release_vc : pending_vc_q;
+      count  = (option == 1) ? wide_t'(1) : (pending_ready_q ? wide_t'(pending_count_q) : '0);
+      rest   = '0;
+      fenced = 1'b0;
+      for (int v = 0; v < VCS; v++) begin
+        wide_t own_left;
+        wide_t own_short;
+        own_left = wide_t'(withhold_vc_q[v]) - count;
+        own_short = count - wide_t'(withhold_vc_q[v]);
+        option_withhold_vc[option][v] = withhold_vc_q[v];
+        if (vc == vc_t'(v)) begin
+          rest |= own_short[WIDE_W-1] ? '0 : own_short;
+          fenced |= fence[v];
+          option_withhold_vc[option][v] = own_left[WIDE_W-1] ? '0 : count_t'(own_left);
+        end
       end
-    end
-    withheld_vc = (own < count_t'(report_count)) ? cells_t'(own) : report_count;
-    rest        = report_count - withheld_vc;
-    withheld    = withheld_vc;
-    if (!(|(fence & (VCS'(1) << report_vc)))) begin
-      withheld = withheld_vc + ((withhold_q < count_t'(rest)) ? cells_t'(withhold_q) : rest);
+
+      for (int v = 0; v < VCS; v++) begin
+        option_fenced_vc[option][v] = option_withhold_vc[option][v] + reassembly_held[v];
+      end
+
+      spare = rest - wide_t'(withhold_q);
+      if (fenced) begin
+        option_free[option].count = cells_t'(rest);
+        option_withhold[option]   = withhold_q + count_t'(free_lost);
+      end else if (!spare[WIDE_W-1]) begin
+        option_free[option].count = cells_t'(spare);
+        option_withhold[option]   = count_t'(free_lost);
+      end else begin
+        option_free[option].count = '0;
+        option_withhold[option]   = withhold_q - count_t'(rest) + count_t'(free_lost);
+      end
+      option_free[option].valid = (option_free[option].count != '0);
+      option_free[option].vc    = vc;
     end
   end
 
@@ -280,22 +337,21 @@ module gr_obuf_account #(
       withhold_vc_q <= '0;
       withhold_q <= '0;
     end else begin
-      withhold_q <= withhold_q + count_t'(free_lost) - count_t'(cells_t'(withheld - withheld_vc));
+      withhold_q <= option_withhold[release_report];
+      ob_free_q  <= option_free[release_report];
       for (int v = 0; v < VCS; v++) begin
-        withhold_vc_q[v] <= withhold_vc_q[v]
-            + (fence_new[v] ? reassembly_vc_next[v] : '0)
-            + count_t'(taken_lost && arrival_select[v])
-            - ((report_vc == vc_t'(v)) ? count_t'(withheld_vc) : '0);
-        pending_q[v] <= pending_q[v] + pending_add[v]
-            - ((pending_send && pending_pick[v]) ? wide_t'(pending_count) : '0);
+        // A new fence and the filler decision both come late, so they select
+        // between sums formed ahead. A cell taken for a lost context always
+        // fences its VC in the same cycle, so it is counted with the fence.
+        withhold_vc_q[v] <= fence_new[v] ? option_fenced_vc[release_report][v]
+            : option_withhold_vc[release_report][v];
+        pending_q[v] <= (pending_pick_q[v] && pending_send)
+            ? pending_base[v] - wide_t'(pending_count_q) : pending_base[v];
         held_count[v] <= held_count[v]
             + ((first_arrival && arrival_select[v])
                ? count_t'(arrival_pkt_cells) : '0)
             - ((ob_free_q.valid && (ob_free_q.vc == vc_t'(v))) ? count_t'(ob_free_q.count) : '0);
       end
-      ob_free_q.valid <= (report_count != withheld);
-      ob_free_q.vc    <= report_vc;
-      ob_free_q.count <= report_count - withheld;
     end
   end
 
@@ -306,21 +362,38 @@ module gr_obuf_account #(
   // reported one per cycle in the cycles between.
   count_t  [VCS-1:0] fence_drops_q;
   logic    [VCS-1:0] fence_drop_pick;
+  count_t  [VCS-1:0] fence_drops_fenced;
+  count_t  [VCS-1:0] fence_drops_sent;
   logic              splice_drop;
   drop_t             drop_q;
   st_pkt_t           mark_out_q;
 
   assign splice_drop = splice_fenced || to_drop_queue;
 
+  // The first VC with drops to report is found ahead of the splice, and the
+  // counts after a new fence are prepared with and without that report,
+  // because the fence comes from a packet RAM decode late in the cycle.
+  logic [VCS-1:0] fence_drop_first;
+
   always_comb begin
     logic found;
-    found           = 1'b0;
-    fence_drop_pick = '0;
+    found            = 1'b0;
+    fence_drop_first = '0;
     for (int v = 0; v < VCS; v++) begin
-      if (!found && !splice_drop && (fence_drops_q[v] != '0)) begin
-        found              = 1'b1;
-        fence_drop_pick[v] = 1'b1;
+      if (!found && (fence_drops_q[v] != '0)) begin
+        found               = 1'b1;
+        fence_drop_first[v] = 1'b1;
       end
+    end
+    fence_drop_pick = splice_drop ? '0 : fence_drop_first;
+  end
+
+  always_comb begin
+    for (int v = 0; v < VCS; v++) begin
+      count_t queued_packets;
+      queued_packets = packets[v] + count_t'(splice_queued[v]) - count_t'(pop[v]);
+      fence_drops_fenced[v] = fence_drops_q[v] + queued_packets;
+      fence_drops_sent[v] = fence_drops_q[v] - 1'b1 + queued_packets;
     end
   end
 
@@ -335,10 +408,11 @@ module gr_obuf_account #(
       mark_out_q    <= '0;
     end else begin
       for (int v = 0; v < VCS; v++) begin
-        fence_drops_q[v] <= fence_drops_q[v] - count_t'(fence_drop_pick[v])
-            + (fence_new[v] ? packets[v] + count_t'(splice_enqueue && !to_drop_queue
-                                                    && (splice_vc == vc_t'(v)))
-                              - count_t'(pop[v]) : '0);
+        if (fence_new[v]) begin
+          fence_drops_q[v] <= fence_drop_pick[v] ? fence_drops_sent[v] : fence_drops_fenced[v];
+        end else if (fence_drop_pick[v]) begin
+          fence_drops_q[v] <= fence_drops_q[v] - 1'b1;
+        end
       end
 
       drop_q.valid <= splice_drop || (fence_drop_pick != '0);
@@ -385,6 +459,11 @@ module gr_obuf_account #(
     ob_free_q.valid |-> (held_count[ob_free_q.vc] >= count_t'(ob_free_q.count)))
   else $error("gr_obuf_account: ob_free reports more cells than are held for the VC");
 
+  a_lost_cell_fences :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (taken_lost && !reinit) |-> |(fence_new & arrival_select))
+  else $error("gr_obuf_account: cell taken for a lost context without a new fence");
+
   a_reports_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
       {ob_free.valid, drop.valid, mark.valid}
@@ -393,7 +472,17 @@ module gr_obuf_account #(
 
   a_inputs_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
-      {store, splice_valid, read_cell, walk_step, walk_error, fence_new, free_lost, release_report}
+      {
+        store,
+        take,
+        splice_valid,
+        read_cell,
+        walk_step,
+        walk_error,
+        fence_new,
+        free_lost,
+        release_report
+      }
   ))
   else $error("gr_obuf_account: unknown control input");
 

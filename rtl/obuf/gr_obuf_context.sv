@@ -54,6 +54,7 @@ module gr_obuf_context #(
     output logic                  splice_flush,
     output logic  [  CELLS_W-1:0] splice_total,       // cells the scheduler reserved for the packet
     output logic                  splice_fenced,      // the VC is fenced by the splice cycle
+    output logic  [      VCS-1:0] splice_queued,      // the packet joins that VC queue
     output logic                  to_drop_queue
 );
 
@@ -240,23 +241,29 @@ module gr_obuf_context #(
   // A whole packet joins its VC queue, or the drop queue if any cell was
   // poisoned or it was flushed. A packet whose VC is fenced by now is only
   // counted, because its cells were taken out of use with the fence.
-  logic   splice_valid_q;
+  logic splice_valid_q;
   queue_t splice_queue_q;
-  desc_t  splice_desc_q;
-  logic   splice_poison_q;
-  logic   splice_flush_q;
+  desc_t splice_desc_q;
+  logic splice_poison_q;
+  logic splice_flush_q;
   cells_t splice_total_q;
-  logic   splice_fenced_q;
-  logic   drop_pulse;  // one per packet spliced onto the drop queue
-  logic   splice_arrival;
+  logic splice_fenced_q;
+  logic [VCS-1:0] splice_queued_q;
+  logic drop_pulse;  // one per packet spliced onto the drop queue
+  logic splice_arrival;
 
   assign splice_arrival = arrive1 && arrival_last;
 
+  // The VC queue a packet joins is also kept one-hot, because it feeds the
+  // fence drop counts of every VC.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      splice_valid_q <= 1'b0;
+      splice_valid_q  <= 1'b0;
+      splice_queued_q <= '0;
     end else begin
       splice_valid_q <= (splice_arrival || flush_take) && !reinit;
+      splice_queued_q <= (splice_arrival && !context_new.poison && !reinit)
+          ? arrival_select & ~fence_next : '0;
     end
   end
 
@@ -296,6 +303,7 @@ module gr_obuf_context #(
   assign splice_total = splice_total_q;
   assign splice_fenced = splice_valid_q && splice_fenced_q;
   assign to_drop_queue = drop_pulse && !splice_fenced;
+  assign splice_queued = splice_queued_q;
 
   // ASSERTIONS
   a_first_matches_context :
@@ -312,6 +320,12 @@ module gr_obuf_context #(
   assert property (@(posedge clk) disable iff (!rst_n)
     (store && !arrival_first) |-> (context_old.count < cells_t'(CFG.max_pkt_cells)))
   else $error("gr_obuf_context: reassembly longer than the largest packet");
+
+  a_queued_one_hot :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    splice_queued_q == (splice_valid_q && !splice_fenced_q && (splice_queue_q != queue_t'(DROP_QUEUE))
+                        ? VCS'(1) << splice_desc_q.info.vc : '0))
+  else $error("gr_obuf_context: one-hot splice queue disagrees with the splice register");
 
   a_never_held :
   assert property (@(posedge clk) disable iff (!rst_n) !context_hold)
