@@ -1,11 +1,12 @@
 // Two-port RAM wrapper with SECDED, scrubber and initialization walk, one-cycle read latency.
 module gr_ram_1r1w #(
-    parameter  int unsigned DEPTH  = 64,
-    parameter  int unsigned WIDTH  = 32,
-    parameter  bit          ECC    = 1'b1,
-    parameter  bit          SCRUB  = 1'b0,
-    parameter  bit          INIT   = SCRUB,
-    localparam int unsigned ADDR_W = (DEPTH <= 1) ? 1 : $clog2(DEPTH)
+    parameter  int unsigned DEPTH      = 64,
+    parameter  int unsigned WIDTH      = 32,
+    parameter  bit          ECC        = 1'b1,
+    parameter  bit          SCRUB      = 1'b0,
+    parameter  bit          INIT       = SCRUB,
+    parameter  bit          READ_STAGE = 1'b0,
+    localparam int unsigned ADDR_W     = (DEPTH <= 1) ? 1 : $clog2(DEPTH)
 ) (
     input  logic                          clk,
     input  logic                          rst_n,
@@ -39,7 +40,7 @@ module gr_ram_1r1w #(
   localparam int unsigned HAMMING_W = hamming_bits(WIDTH);
   localparam int unsigned WORD_W = ECC ? WIDTH + HAMMING_W + 1 : WIDTH;
   localparam int unsigned LAST_POSITION = WIDTH + HAMMING_W;
-  localparam bit WRAPPER_HOLD = SCRUB && ECC;
+  localparam bit WRAPPER_HOLD = (SCRUB && ECC) || READ_STAGE;
 
   typedef logic [HAMMING_W-1:0][WIDTH-1:0] mask_t;
   typedef logic [WIDTH-1:0][HAMMING_W-1:0] position_t;
@@ -237,14 +238,33 @@ module gr_ram_1r1w #(
     assign error_uncorr = 1'b0;
   end
 
-  assign rd_err = read_q ? {error_uncorr, error_corr} : 2'b00;
-
   // OWNER READ DATA
   // A scrub read replaces the array output, so a scrubbed RAM holds the
   // owner's last word in flops to keep rd_data steady between reads. The
   // tail RAM of the input buffer writes its read word as a link address
-  // several cycles after the read.
-  if (WRAPPER_HOLD) begin : g_hold
+  // several cycles after the read. READ_STAGE puts a register after the
+  // decoder instead, so the data and rd_err come two cycles after the read.
+  if (READ_STAGE) begin : g_stage
+    logic [WIDTH-1:0] stage_data_q;
+    logic [      1:0] stage_err_q;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        stage_err_q <= 2'b00;
+      end else begin
+        stage_err_q <= read_q ? {error_uncorr, error_corr} : 2'b00;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (read_q) begin
+        stage_data_q <= corrected;
+      end
+    end
+
+    assign rd_data = stage_data_q;
+    assign rd_err  = stage_err_q;
+  end else if (WRAPPER_HOLD) begin : g_hold
     logic [WIDTH-1:0] hold_q;
 
     always_ff @(posedge clk) begin
@@ -252,8 +272,10 @@ module gr_ram_1r1w #(
     end
 
     assign rd_data = read_q ? corrected : hold_q;
+    assign rd_err  = read_q ? {error_uncorr, error_corr} : 2'b00;
   end else begin : g_direct
     assign rd_data = corrected;
+    assign rd_err  = read_q ? {error_uncorr, error_corr} : 2'b00;
   end
 
   // INITIALIZATION WALK

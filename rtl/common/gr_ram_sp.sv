@@ -1,9 +1,10 @@
 // Single-port RAM wrapper with SECDED and one-cycle read latency.
 module gr_ram_sp #(
-    parameter  int unsigned DEPTH  = 64,
-    parameter  int unsigned WIDTH  = 32,
-    parameter  bit          ECC    = 1'b1,
-    localparam int unsigned ADDR_W = (DEPTH <= 1) ? 1 : $clog2(DEPTH)
+    parameter  int unsigned DEPTH      = 64,
+    parameter  int unsigned WIDTH      = 32,
+    parameter  bit          ECC        = 1'b1,
+    parameter  bit          READ_STAGE = 1'b0,
+    localparam int unsigned ADDR_W     = (DEPTH <= 1) ? 1 : $clog2(DEPTH)
 ) (
     input  logic              clk,
     input  logic              rst_n,
@@ -107,7 +108,9 @@ module gr_ram_sp #(
   // DECODE
   // rd_err pulses only in the cycle after a read, so one bad read is reported
   // once while rdata holds.
-  logic read_q;
+  logic             read_q;
+  logic [WIDTH-1:0] corrected;
+  logic [      1:0] errors;  // {uncorrectable, corrected}
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -137,12 +140,40 @@ module gr_ram_sp #(
       assign flip[i] = parity_error && (syndrome == POSITIONS[i]);
     end
 
-    assign rdata = data ^ flip;
-    assign rd_err = read_q ? {parity_error ? !in_range : (syndrome != '0), parity_error && in_range}
-                           : 2'b00;
+    assign corrected = data ^ flip;
+    assign errors    = read_q ? {parity_error ? !in_range : (syndrome != '0), parity_error && in_range}
+                              : 2'b00;
   end else begin : g_plain_read
-    assign rdata  = mem_rdata;
-    assign rd_err = 2'b00;
+    assign corrected = mem_rdata;
+    assign errors    = 2'b00;
+  end
+
+  // OWNER READ DATA
+  // READ_STAGE puts a register after the decoder, so the data and rd_err
+  // come two cycles after the read.
+  if (READ_STAGE) begin : g_stage
+    logic [WIDTH-1:0] stage_data_q;
+    logic [      1:0] stage_err_q;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        stage_err_q <= 2'b00;
+      end else begin
+        stage_err_q <= errors;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (read_q) begin
+        stage_data_q <= corrected;
+      end
+    end
+
+    assign rdata  = stage_data_q;
+    assign rd_err = stage_err_q;
+  end else begin : g_direct
+    assign rdata  = corrected;
+    assign rd_err = errors;
   end
 
   // ASSERTIONS

@@ -86,6 +86,25 @@ module tb_ram_ecc;
       .rd_err(sp_err)
   );
 
+  // Same inputs, register after the decoder
+  logic [SP_WIDTH-1:0] sp_stage_rdata;
+  logic [         1:0] sp_stage_err;
+
+  gr_ram_sp #(
+      .DEPTH     (SP_DEPTH),
+      .WIDTH     (SP_WIDTH),
+      .READ_STAGE(1'b1)
+  ) u_sp_stage (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .enable(sp_enable),
+      .write (sp_write),
+      .addr  (sp_addr),
+      .wdata (sp_wdata),
+      .rdata (sp_stage_rdata),
+      .rd_err(sp_stage_err)
+  );
+
   // TWO-PORT DUT WITHOUT SCRUBBER
   localparam int unsigned TP_ADDR_W = $clog2(TP_DEPTH);
   localparam int unsigned TP_WORD_W = TP_WIDTH + check_bits(TP_WIDTH);
@@ -119,6 +138,36 @@ module tb_ram_ecc;
       .scrub_err     (tp_scrub_err),
       .scrub_hold    (tp_scrub_hold),
       .init_done     (tp_init_done)
+  );
+
+  // Same inputs, register after the decoder
+  logic [TP_WIDTH-1:0] tp_stage_rd_data;
+  logic [         1:0] tp_stage_err;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [         1:0] tp_stage_scrub_err;
+  logic                tp_stage_scrub_hold;
+  logic                tp_stage_init_done;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  gr_ram_1r1w #(
+      .DEPTH     (TP_DEPTH),
+      .WIDTH     (TP_WIDTH),
+      .READ_STAGE(1'b1)
+  ) u_tp_stage (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .wr_en         (tp_wr_en),
+      .wr_addr       (tp_wr_addr),
+      .wr_data       (tp_wr_data),
+      .rd_en         (tp_rd_en),
+      .rd_addr       (tp_rd_addr),
+      .rd_data       (tp_stage_rd_data),
+      .rd_err        (tp_stage_err),
+      .scrub_en      (1'b0),
+      .scrub_interval('0),
+      .scrub_err     (tp_stage_scrub_err),
+      .scrub_hold    (tp_stage_scrub_hold),
+      .init_done     (tp_stage_init_done)
   );
 
   // TWO-PORT DUT WITH SCRUBBER
@@ -214,6 +263,7 @@ module tb_ram_ecc;
       int unsigned count = $urandom_range(2);
       logic [127:0] mask = flips(count, SP_WORD_W);
       u_sp.u_mem.mem[a] = u_sp.u_mem.mem[a] ^ SP_WORD_W'(mask);
+      u_sp_stage.u_mem.mem[a] = u_sp_stage.u_mem.mem[a] ^ SP_WORD_W'(mask);
       @(negedge clk);
       sp_enable = 1'b1;
       sp_write  = 1'b0;
@@ -225,11 +275,16 @@ module tb_ram_ecc;
       end
       check(sp_err == ((count == 0) ? 2'b00 : (count == 1) ? 2'b01 : 2'b10), $sformatf(
             "sp: %0d flips at %0d reported %b", count, a, sp_err));
+      check(sp_stage_err == 2'b00, "sp stage: rd_err a cycle early");
       @(negedge clk);
       check(sp_err == 2'b00, "sp: rd_err longer than one cycle");
       if (count < 2) begin
         check(sp_rdata == model[a], "sp: rdata not held");
+        check(sp_stage_rdata == model[a], $sformatf(
+              "sp stage: %0d flips at %0d not corrected", count, a));
       end
+      check(sp_stage_err == ((count == 0) ? 2'b00 : (count == 1) ? 2'b01 : 2'b10), $sformatf(
+            "sp stage: %0d flips at %0d reported %b", count, a, sp_stage_err));
 
       // Rewrite to clear the flips
       sp_enable = 1'b1;
@@ -296,7 +351,10 @@ module tb_ram_ecc;
       bit same = ($urandom_range(3) == 0);
       logic [TP_WIDTH-1:0] expected;
       logic [1:0] expected_err;
-      u_tp.u_mem.mem[a] = u_tp.u_mem.mem[a] ^ TP_WORD_W'(flips(count, TP_WORD_W));
+      logic [127:0] mask;
+      mask = flips(count, TP_WORD_W);
+      u_tp.u_mem.mem[a] = u_tp.u_mem.mem[a] ^ TP_WORD_W'(mask);
+      u_tp_stage.u_mem.mem[a] = u_tp_stage.u_mem.mem[a] ^ TP_WORD_W'(mask);
       expected = model[a];
       expected_err = (count == 0) ? 2'b00 : (count == 1) ? 2'b01 : 2'b10;
 
@@ -322,8 +380,15 @@ module tb_ram_ecc;
       end
       check(tp_err == expected_err, $sformatf("tp: %0d flips at %0d reported %b", count, a, tp_err
             ));
+      check(tp_stage_err == 2'b00, "tp stage: rd_err a cycle early");
       @(negedge clk);
       check(tp_err == 2'b00, "tp: rd_err longer than one cycle");
+      if (count < 2) begin
+        check(tp_stage_rd_data == expected, $sformatf(
+              "tp stage: read of %0d returned %h, expected %h", a, tp_stage_rd_data, expected));
+      end
+      check(tp_stage_err == expected_err, $sformatf(
+            "tp stage: %0d flips at %0d reported %b", count, a, tp_stage_err));
 
       // Rewrite to clear the flips
       tp_wr_en   = 1'b1;
