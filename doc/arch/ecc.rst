@@ -104,6 +104,18 @@ assertion checks that the wrapper takes the array word only in the cycle
 after a read. An owner that takes the read data only in that cycle would let
 the other two forms drop their hold as well.
 
+Registered decode
+-----------------
+
+In the default wrapper the decoder sits between the macro output and the
+owner's logic in the cycle after the read, and it takes about 600 ps of the
+slice paths that still fail before repair (the link RAM reads of both
+buffers). With ``READ_STAGE`` set, the corrected word and ``rd_err`` are
+registered after the decoder and appear two cycles after the read. The
+register holds the word until the next read, so the wrapper keeps no other
+hold. No owner sets it yet, because each must move its use of the read data
+one cycle later.
+
 Wrapper ports
 -------------
 
@@ -124,6 +136,10 @@ Both wrappers keep their earlier ports and behaviour. The new ones are:
    * - ``INIT`` (parameter, ``SCRUB``)
      - 1r1w
      - initialization walk on
+   * - ``READ_STAGE`` (parameter, 0)
+     - both
+     - register after the decoder, read data and ``rd_err`` two cycles after
+       the read
    * - ``rd_err[1:0]``
      - both
      - ``{uncorrectable, corrected}`` of the read, with the read data
