@@ -765,6 +765,10 @@ module gr_ibuf #(
       .release_vc    (cell_rdata.tag.in_vc),
       .recycle_valid (recycle_valid),
       .recycle_vc    (recycle_in_vc),
+      .fence_valid   (1'b0),
+      .fence_vc      ('0),
+      .fence_cells   ('0),
+      .lost_free     (1'b0),
       .free_count    (free_count),
       .credit_count  (credit_count),
       .occupied_count(occupied_count)

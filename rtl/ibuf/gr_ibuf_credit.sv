@@ -24,6 +24,10 @@ module gr_ibuf_credit #(
     input  logic     [   VC_W-1:0] release_vc,
     input  logic                   recycle_valid,  // deferred or dropped cell freed
     input  logic     [   VC_W-1:0] recycle_vc,
+    input  logic                   fence_valid,    // held cells leave use
+    input  logic     [   VC_W-1:0] fence_vc,
+    input  logic     [COUNT_W-1:0] fence_cells,
+    input  logic                   lost_free,      // one free cell leaves use
     output logic     [COUNT_W-1:0] free_count,
     output logic     [COUNT_W-1:0] credit_count,
     output logic     [COUNT_W-1:0] occupied_count
@@ -62,6 +66,7 @@ module gr_ibuf_credit #(
   logic [     VCS-1:0]              recycled;
   logic [     VCS-1:0]              released;
   logic [     VCS-1:0][COUNT_W-1:0] given_back;
+  logic [     VCS-1:0][COUNT_W-1:0] fenced;
   logic                             link_rise;
 
   assign link_rise = crd_enable && !enable_seen_q;
@@ -74,14 +79,16 @@ module gr_ibuf_credit #(
       departed[vc] = released[vc] || recycled[vc];
       given_back[vc] = (crd_enable && crd_release.valid && (crd_release.vc == VC_W'(vc))) ?
           COUNT_W'(crd_release.count) : '0;
+      fenced[vc] = (fence_valid && (fence_vc == VC_W'(vc))) ? fence_cells : '0;
     end
   end
 
   // GRANT DECISIONS
   // Each arrival and each departure of a VC may earn it one credit: always while its
   // cells, credits and owed credits stay within the reserve, and otherwise while its
-  // shared use is below alpha times the free shared space. A rise of crd_enable tops
-  // every VC up to its reserve.
+  // shared use is below alpha times the free shared space. A VC whose used count is
+  // below the reserve after those grants for any other reason (a link rise, a release, a
+  // fence) is topped up to the reserve.
   logic [        VCS-1:0][ COUNT_W-1:0] earned;
 
   // The limit per class (free shared space scaled by alpha and by 8) is registered with
@@ -120,20 +127,30 @@ module gr_ibuf_credit #(
     logic               room_next;
     logic               first_grant;
     logic               second_grant;
+    logic               below;
+    logic               below_first;
+    logic               below_second;
+    logic               top_up;
 
     assign used = used_q[vc];
     assign room = shared_room(used, limit_q[vc/CFG.vcs_per_class]);
     assign room_next = shared_room(used + 1'b1, limit_q[vc/CFG.vcs_per_class]);
-    assign first_grant = (taken_q[vc] || departed_q[vc]) && room;
-    assign second_grant = taken_q[vc] && departed_q[vc] && room && room_next;
+    assign first_grant = !link_rise && (taken_q[vc] || departed_q[vc]) && room;
+    assign second_grant = !link_rise && taken_q[vc] && departed_q[vc] && room && room_next;
+
+    // Below the reserve after the event grants, compared against constants beside them
+    assign below = used < RESERVE;
+    assign below_first = used < RESERVE - 1'b1;
+    assign below_second = used < RESERVE - COUNT_W'(2);
+    assign top_up = second_grant ? below_second : (first_grant ? below_first : below);
 
     always_comb begin
       if (!crd_enable) begin
         earned[vc]      = '0;
         used_earned[vc] = used;
-      end else if (link_rise) begin
-        earned[vc]      = (used < RESERVE) ? RESERVE - used : '0;
-        used_earned[vc] = (used < RESERVE) ? RESERVE : used;
+      end else if (top_up) begin
+        earned[vc]      = RESERVE - used;
+        used_earned[vc] = RESERVE;
       end else begin
         earned[vc]      = COUNT_W'(first_grant) + COUNT_W'(second_grant);
         used_earned[vc] = second_grant ? used + COUNT_W'(2) : (first_grant ? used + 1'b1 : used);
@@ -233,13 +250,14 @@ module gr_ibuf_credit #(
     end else begin
       enable_seen_q <= crd_enable;
       for (int vc = 0; vc < VCS; vc++) begin
-        occupied_q[vc] <= occupied_q[vc] + COUNT_W'(taken[vc]) - COUNT_W'(departed[vc]);
+        occupied_q[vc] <= occupied_q[vc] + COUNT_W'(taken[vc]) - COUNT_W'(departed[vc]) -
+            fenced[vc];
         if (!crd_enable) begin
           outstanding_q[vc] <= '0;
-          owed_q[vc]        <= '0;
-          used_q[vc]        <= occupied_q[vc] + COUNT_W'(taken[vc]) - COUNT_W'(departed[vc]);
+          owed_q[vc] <= '0;
+          used_q[vc] <= occupied_q[vc] + COUNT_W'(taken[vc]) - COUNT_W'(departed[vc]) - fenced[vc];
         end else begin
-          used_q[vc] <= used_earned[vc] - (COUNT_W'(departed[vc]) + given_back[vc]);
+          used_q[vc] <= used_earned[vc] - (COUNT_W'(departed[vc]) + given_back[vc] + fenced[vc]);
           outstanding_q[vc] <= outstanding_q[vc] - COUNT_W'(taken[vc]) - given_back[vc] +
               (granted[vc] ? grant_count : '0);
           owed_q[vc] <= owed_q[vc] + earned[vc] - (granted[vc] ? grant_count : '0);
@@ -253,6 +271,7 @@ module gr_ibuf_credit #(
   logic [COUNT_W-1:0] voided_cells;
   logic [COUNT_W-1:0] returned_cells;
   logic [COUNT_W-1:0] earned_cells;
+  logic [COUNT_W-1:0] fenced_cells;
   logic [COUNT_W-1:0] shared_used;
   logic [VCS-1:0][COUNT_W-1:0] shared_use_q;
 
@@ -277,9 +296,16 @@ module gr_ibuf_credit #(
     end
   end
 
+  // Cells out of use are neither free nor held. They shrink the shared pool, so the VCs
+  // they left keep their reserves.
+  logic [COUNT_W-1:0] out_of_use_q;
+  logic [COUNT_W-1:0] pool_q;
+  logic [COUNT_W-1:0] shrink_cells;
   logic [COUNT_W-1:0] shared_free;
 
-  assign shared_free    = (shared_used > POOL) ? '0 : POOL - shared_used;
+  assign fenced_cells   = fence_valid ? fence_cells : '0;
+  assign shrink_cells   = fenced_cells + COUNT_W'(lost_free);
+  assign shared_free    = (shared_used > pool_q) ? '0 : pool_q - shared_used;
   assign departed_cells = COUNT_W'(release_valid) + COUNT_W'(recycle_valid);
   assign voided_cells   = crd_enable ? '0 : credit_q - COUNT_W'(take_valid);
 
@@ -288,12 +314,17 @@ module gr_ibuf_credit #(
       free_q           <= COUNT_W'(CFG.ibuf_cells);
       credit_q         <= '0;
       occupied_total_q <= '0;
+      out_of_use_q     <= '0;
+      pool_q           <= POOL;
       shared_open_q    <= 1'b1;
       limit_q          <= '0;
     end else begin
-      free_q <= free_q + departed_cells + voided_cells + returned_cells - earned_cells;
+      free_q <= free_q + departed_cells + voided_cells + returned_cells - earned_cells -
+          COUNT_W'(lost_free);
       credit_q <= crd_enable ? credit_q - COUNT_W'(take_valid) - returned_cells + earned_cells : '0;
-      occupied_total_q <= occupied_total_q + COUNT_W'(take_valid) - departed_cells;
+      occupied_total_q <= occupied_total_q + COUNT_W'(take_valid) - departed_cells - fenced_cells;
+      out_of_use_q <= out_of_use_q + shrink_cells;
+      pool_q <= (pool_q < shrink_cells) ? '0 : pool_q - shrink_cells;
       shared_open_q <= (shared_free >= SHARED_MARGIN);
       for (int cls = 0; cls < CFG.classes; cls++) begin
         limit_q[cls] <= SCALED_W'(shared_free) << cfg.ibuf_alpha[cls];
@@ -372,14 +403,23 @@ module gr_ibuf_credit #(
   a_free_cover :
   assert property (@(posedge clk) disable iff (!rst_n)
     ({1'b0, free_q} + {1'b0, departed_cells} + {1'b0, voided_cells} + {1'b0, returned_cells}) >=
-        {1'b0, earned_cells})
-  else $error("gr_ibuf_credit: credits promised beyond the free cells");
+        ({1'b0, earned_cells} + {1'b0, COUNT_W'(lost_free)}))
+  else $error("gr_ibuf_credit: credits promised or cells lost beyond the free cells");
 
   a_capacity :
   assert property (@(posedge clk) disable iff (!rst_n)
-    ({1'b0, free_q} + {1'b0, occupied_total_q} + {1'b0, credit_q}) ==
+    ({1'b0, free_q} + {1'b0, occupied_total_q} + {1'b0, credit_q} + {1'b0, out_of_use_q}) ==
         (COUNT_W + 1)'(CFG.ibuf_cells))
-  else $error("gr_ibuf_credit: free + held + owed + outstanding differs from capacity");
+  else
+    $error("gr_ibuf_credit: free + held + owed + outstanding + out of use differs from capacity");
+
+  a_fence_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    fence_valid |-> (fence_vc < VC_W'(VCS)) &&
+        ({1'b0, fence_cells} + {1'b0, COUNT_W'(departed[fence_vc[VC_IDX_W-1:0]])} <=
+         {1'b0, occupied_q[fence_vc[VC_IDX_W-1:0]]} +
+         {1'b0, COUNT_W'(taken[fence_vc[VC_IDX_W-1:0]])}))
+  else $error("gr_ibuf_credit: more cells fenced than the VC holds");
 
   a_credit_total :
   assert property (@(posedge clk) disable iff (!rst_n) credit_sum == credit_q)

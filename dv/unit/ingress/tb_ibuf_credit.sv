@@ -19,6 +19,8 @@ module tb_ibuf_credit;
   localparam int HALF_TRIP = 128;  // grant to sender, and cell to buffer
   localparam int STAY = 40;  // cycles a cell spends in the buffer
   localparam int BUSY_VC = 4;
+  localparam int SIDE_VC = VCS - 1;  // sends a few cells that stay until fenced
+  localparam int SIDE_CELLS = 10;
   localparam int GRANT_SLACK = GR_CRD_MAX + 6;  // one merged record and a few cells
 
   `GR_TYPEDEF_ALL(CFG)
@@ -37,6 +39,10 @@ module tb_ibuf_credit;
   logic     [GR_VC_W-1:0] release_vc;
   logic                   recycle_valid;
   logic     [GR_VC_W-1:0] recycle_vc;
+  logic                   fence_valid;
+  logic     [GR_VC_W-1:0] fence_vc;
+  logic     [COUNT_W-1:0] fence_cells;
+  logic                   lost_free;
   logic     [COUNT_W-1:0] free_count;
   logic     [COUNT_W-1:0] credit_count;
   logic     [COUNT_W-1:0] occupied_count;
@@ -61,6 +67,10 @@ module tb_ibuf_credit;
       .release_vc    (release_vc),
       .recycle_valid (recycle_valid),
       .recycle_vc    (recycle_vc),
+      .fence_valid   (fence_valid),
+      .fence_vc      (fence_vc),
+      .fence_cells   (fence_cells),
+      .lost_free     (lost_free),
       .free_count    (free_count),
       .credit_count  (credit_count),
       .occupied_count(occupied_count)
@@ -101,20 +111,22 @@ module tb_ibuf_credit;
     int     count;
   } event_t;
 
-  event_t grant_wire            [  $];  // grants on their way to the sender
-  event_t cell_wire             [  $];  // cells on their way to the buffer
-  event_t in_buffer             [  $];  // cells held, in departure order
-  int     sender                [VCS];  // credits the sender holds
-  int     held                  [VCS];  // cells held, seen at the ports
-  int     outstanding           [VCS];  // credits granted and neither used nor given back
-  int     granted               [VCS];  // credits granted since the last link rise
-  int     held_at_rise          [VCS];
-  bit     sending;
+  event_t grant_wire[$];  // grants on their way to the sender
+  event_t cell_wire[$];  // cells on their way to the buffer
+  event_t in_buffer[$];  // cells held, in departure order
+  int sender[VCS];  // credits the sender holds
+  int held[VCS];  // cells held, seen at the ports
+  int outstanding[VCS];  // credits granted and neither used nor given back
+  int granted[VCS];  // credits granted since the last link rise
+  int held_at_rise[VCS];
+  bit sending;
   longint cycle;
   longint takes;
-  int     departures;
-  int     release_pending_vc;
-  int     release_pending_count;
+  int departures;
+  int release_pending_vc;
+  int release_pending_count;
+  int out_of_use;  // fenced and lost cells, which shrink the pool
+  int side_to_send;
 
   function automatic int shared_use(int vc);
     int used;
@@ -155,6 +167,13 @@ module tb_ibuf_credit;
       if (crd_release.valid) begin
         outstanding[crd_release.vc] -= int'(crd_release.count);
       end
+      if (fence_valid) begin
+        held[fence_vc] -= int'(fence_cells);
+        out_of_use += int'(fence_cells);
+      end
+      if (lost_free) begin
+        out_of_use++;
+      end
       if (!crd_enable) begin
         for (int vc = 0; vc < VCS; vc++) begin
           outstanding[vc] = 0;
@@ -167,19 +186,20 @@ module tb_ibuf_credit;
         check(outstanding[vc] >= 0, $sformatf("VC %0d used more credits than granted", vc));
         total_shared += shared_use(vc);
       end
-      check(total_shared <= POOL, $sformatf(
-            "shared use %0d above the pool of %0d", total_shared, POOL));
+      check(total_shared <= POOL - out_of_use, $sformatf(
+            "shared use %0d above the pool of %0d", total_shared, POOL - out_of_use));
       for (int vc = 0; vc < VCS; vc++) begin
         int code;
         code = int'(cfg.ibuf_alpha[vc/VPC]);
-        check(8 * shared_use(vc) <= ((POOL - total_shared + GRANT_SLACK) << code), $sformatf(
+        check(8 * shared_use(vc) <= ((POOL - out_of_use - total_shared + GRANT_SLACK) << code),
+              $sformatf(
               "VC %0d shared use %0d above alpha code %0d times %0d free",
               vc,
               shared_use(
                   vc
               ),
               code,
-              POOL - total_shared
+              POOL - out_of_use - total_shared
               ));
       end
 
@@ -195,6 +215,11 @@ module tb_ibuf_credit;
         sender[BUSY_VC]--;
         cell_wire.push_back('{cycle + HALF_TRIP, BUSY_VC, 1});
       end
+      if (side_to_send > 0 && crd_enable && phase_q && sender[SIDE_VC] > 0) begin
+        sender[SIDE_VC]--;
+        side_to_send--;
+        cell_wire.push_back('{cycle + HALF_TRIP, SIDE_VC, 1});
+      end
 
       // Buffer: cells arrive after the trip and leave after their stay, one a cycle
       take_valid <= 1'b0;
@@ -203,7 +228,9 @@ module tb_ibuf_credit;
         item = cell_wire.pop_front();
         take_valid <= 1'b1;
         take_vc    <= GR_VC_W'(item.vc);
-        in_buffer.push_back('{cycle + STAY, item.vc, 1});
+        // Cells of the side VC stay until the test fences them
+        in_buffer.push_back('{(item.vc == SIDE_VC) ? 64'h7fff_ffff_ffff : cycle + STAY, item.vc, 1
+                            });
       end
       release_valid <= 1'b0;
       recycle_valid <= 1'b0;
@@ -300,7 +327,7 @@ module tb_ibuf_credit;
     wait_cycles(100);
     check(
         int'(credit_count) == VCS * RESERVE && int'(occupied_count) == 0 &&
-              int'(free_count) == CAPACITY - VCS * RESERVE,
+              int'(free_count) == CAPACITY - VCS * RESERVE - out_of_use,
         $sformatf(
         "after the release: %0d credits, %0d held, %0d free",
         credit_count,
@@ -315,6 +342,68 @@ module tb_ibuf_credit;
             sender[vc]
             ));
     end
+  endtask
+
+  // The sender gives back count credits of one VC, which the buffer must grant back
+  // while they take held + outstanding below the reserve.
+  task automatic give_back(int vc, int count);
+    @(negedge clk);
+    release_pending_vc    = vc;
+    release_pending_count = count;
+    while (release_pending_count > 0) @(negedge clk);
+  endtask
+
+  task automatic check_topped_up(string when, int vc, int granted_before, int want);
+    check(granted[vc] - granted_before == want && outstanding[vc] + held[vc] == RESERVE, $sformatf(
+          "%s: VC %0d granted %0d back, want %0d, and holds %0d credits and %0d cells",
+          when,
+          vc,
+          granted[vc] - granted_before,
+          want,
+          outstanding[vc],
+          held[vc]
+          ));
+  endtask
+
+  // Cells of the side VC still in the buffer leave use in one fence.
+  task automatic fence_side();
+    int count;
+    @(negedge clk);
+    count = 0;
+    for (int index = in_buffer.size() - 1; index >= 0; index--) begin
+      if (in_buffer[index].vc == SIDE_VC) begin
+        in_buffer.delete(index);
+        count++;
+      end
+    end
+    fence_valid = 1'b1;
+    fence_vc    = GR_VC_W'(SIDE_VC);
+    fence_cells = COUNT_W'(count);
+    @(negedge clk);
+    fence_valid = 1'b0;
+    fence_cells = '0;
+  endtask
+
+  task automatic check_idle_reserves(string when);
+    for (int vc = 0; vc < VCS; vc++) begin
+      check(outstanding[vc] == RESERVE && held[vc] == 0, $sformatf(
+            "%s: idle VC %0d holds %0d credits and %0d cells", when, vc, outstanding[vc], held[vc]
+            ));
+    end
+  endtask
+
+  task automatic check_free(string when);
+    check(
+        int'(credit_count) == VCS * RESERVE && int'(occupied_count) == 0 &&
+            int'(free_count) == CAPACITY - VCS * RESERVE - out_of_use,
+        $sformatf(
+        "%s: %0d credits, %0d held, %0d free with %0d out of use",
+        when,
+        credit_count,
+        occupied_count,
+        free_count,
+        out_of_use
+        ));
   endtask
 
   // WATCHDOG
@@ -333,6 +422,12 @@ module tb_ibuf_credit;
     departures            = 0;
     release_pending_count = 0;
     release_pending_vc    = 0;
+    out_of_use            = 0;
+    side_to_send          = 0;
+    fence_valid           = 1'b0;
+    fence_vc              = '0;
+    fence_cells           = '0;
+    lost_free             = 1'b0;
     for (int cls = 0; cls < CFG.classes; cls++) begin
       cfg.ibuf_alpha[cls] = GR_ALPHA_ONE;
     end
@@ -389,6 +484,75 @@ module tb_ibuf_credit;
     drain_and_release();
     check(int'(free_count) + int'(occupied_count) + int'(credit_count) == CAPACITY,
           "free, held and outstanding add up to the buffer");
+
+    // A release below the reserve is granted back within a few cycles
+    $display("phase: release below the reserve");
+    for (int round = 0; round < 2; round++) begin
+      int vc;
+      int count;
+      int granted_start;
+      vc            = 2 + round;
+      count         = (round == 0) ? RESERVE : 5;
+      granted_start = granted[vc];
+      give_back(vc, count);
+      wait_cycles(10);
+      check_topped_up("release below the reserve", vc, granted_start, count);
+    end
+    wait_cycles(300);
+    check_idle_reserves("after releases below the reserve");
+    check_free("after releases below the reserve");
+
+    // Held cells that leave use: the VC keeps its reserve and the pool shrinks
+    $display("phase: fence");
+    begin
+      int granted_start;
+      int count;
+      side_to_send = SIDE_CELLS;
+      wait_cycles(2 * HALF_TRIP + 4 * SIDE_CELLS + 50);
+      check(held[SIDE_VC] == SIDE_CELLS, $sformatf(
+            "side VC holds %0d cells, want %0d", held[SIDE_VC], SIDE_CELLS));
+      count = sender[SIDE_VC] - (RESERVE - held[SIDE_VC]);
+      check(count > 0, "side VC earned shared credits for its cells");
+      give_back(SIDE_VC, count);
+      wait_cycles(10);
+      granted_start = granted[SIDE_VC];
+      check(outstanding[SIDE_VC] + held[SIDE_VC] == RESERVE, $sformatf(
+            "side VC holds %0d credits and %0d cells before the fence",
+            outstanding[SIDE_VC],
+            held[SIDE_VC]
+            ));
+      fence_side();
+      wait_cycles(10);
+      check_topped_up("fence", SIDE_VC, granted_start, SIDE_CELLS);
+      check(out_of_use == SIDE_CELLS, "fenced cells counted out of use");
+      wait_cycles(300);
+      check_free("after the fence");
+    end
+
+    // Free cells that leave use shrink the free count and earn nothing
+    $display("phase: lost free cells");
+    for (int lost = 0; lost < 3; lost++) begin
+      @(negedge clk);
+      lost_free = 1'b1;
+      @(negedge clk);
+      lost_free = 1'b0;
+      wait_cycles(lost * 7);
+    end
+    wait_cycles(50);
+    check_idle_reserves("after lost free cells");
+    check_free("after lost free cells");
+
+    // Traffic runs on over the smaller pool
+    $display("phase: traffic after cells left use");
+    sending = 1'b1;
+    if (RESERVE + (POOL - out_of_use) / 2 - GRANT_SLACK >= 2 * HALF_TRIP / 2 + STAY / 2) begin
+      measure_rate("line rate with cells out of use");
+    end else begin
+      wait_cycles(14000);
+    end
+    drain_and_release();
+    check(int'(free_count) + int'(occupied_count) + int'(credit_count) + out_of_use == CAPACITY,
+          "free, held, outstanding and out of use add up to the buffer");
 
     $display("%0d passed, %0d failed", pass_count, fail_count);
     if (fail_count != 0) begin
