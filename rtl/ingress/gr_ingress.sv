@@ -69,6 +69,38 @@ module gr_ingress #(
   typedef logic [BEAT_BYTES-1:0] keep_t;
   typedef logic [CRD_W-1:0] credit_t;
 
+  // HEADER CRC TABLE
+  localparam int unsigned CRC_BITS = 8 * GR_CRC_BYTES;
+
+  typedef logic [CRC_BITS-1:0] crc_data_t;
+
+  function automatic logic [15:0] crc_serial(crc_data_t data);
+    logic [15:0] state;
+    state = GR_CRC_INIT;
+    for (int byte_index = 0; byte_index < GR_CRC_BYTES; byte_index++) begin
+      for (int bit_index = 7; bit_index >= 0; bit_index--) begin
+        state = {state[14:0], 1'b0} ^
+            ((state[15] ^ data[8*byte_index+bit_index]) ? GR_CRC_POLY : 16'h0000);
+      end
+    end
+    return state;
+  endfunction
+
+  function automatic logic [15:0][CRC_BITS-1:0] crc_masks();
+    logic [15:0][CRC_BITS-1:0] masks;
+    logic [15:0] column;
+    for (int data_bit = 0; data_bit < CRC_BITS; data_bit++) begin
+      column = crc_serial(crc_data_t'(1) << data_bit) ^ crc_serial('0);
+      for (int crc_bit = 0; crc_bit < 16; crc_bit++) begin
+        masks[crc_bit][data_bit] = column[crc_bit];
+      end
+    end
+    return masks;
+  endfunction
+
+  localparam logic [15:0][CRC_BITS-1:0] CRC_MASK = crc_masks();
+  localparam logic [15:0] CRC_BASE = crc_serial('0);
+
   typedef enum logic [1:0] {
     PKT_IDLE,
     PKT_LIVE,
@@ -196,8 +228,16 @@ module gr_ingress #(
   end
 
   // HEADER CHECKS
+  // The checks start on beat 0 as it is accepted, and their partial results are captured
+  // with the header: the CRC difference, the VC, class and length flags and the length
+  // geometry. The cycle after then only reduces the difference and picks the cause.
   gr_hdr_t         hdr;
+  gr_hdr_t         rx_hdr;
   logic     [15:0] crc_calc;
+  logic     [15:0] crc_diff_q;
+  logic            vc_bad_q;
+  logic            class_bad_q;
+  logic            length_bad_q;
   logic            crc_bad;
   logic            vc_bad;
   logic            class_bad;
@@ -205,24 +245,61 @@ module gr_ingress #(
   logic            hdr_bad;
   gr_drop_e        hdr_cause;
 
-  assign hdr = gr_hdr_unpack(hdr_raw_q);
+  assign hdr    = gr_hdr_unpack(hdr_raw_q);
+  assign rx_hdr = gr_hdr_unpack(rx_beat.data[GR_HDR_BITS-1:0]);
 
-  gr_crc16 #(
-      .BYTES(GR_CRC_BYTES)
-  ) u_crc (
-      .data(hdr_raw_q[8*GR_CRC_BYTES-1:0]),
-      .crc (crc_calc)
-  );
+  // The CRC is taken as one XOR per bit over a constant mask of the header bits, because
+  // the bit-serial form synthesizes to a chain too long for the port budget.
+  for (genvar crc_bit = 0; crc_bit < 16; crc_bit++) begin : g_crc
+    assign crc_calc[crc_bit] = CRC_BASE[crc_bit] ^
+        (^(rx_beat.data[CRC_BITS-1:0] & CRC_MASK[crc_bit]));
+  end
 
   logic [GR_VC_W+1:0] class_base;
 
-  assign class_base = (GR_VC_W + 2)'(hdr.cls) * (GR_VC_W + 2)'(CFG.vcs_per_class);
-  assign crc_bad = (crc_calc != hdr.crc);
-  assign vc_bad = (hdr.vc != in_vc_q);
-  assign class_bad  = ((GR_VC_W + 2)'(hdr.vc) < class_base) ||
-      ((GR_VC_W + 2)'(hdr.vc) >= class_base + (GR_VC_W + 2)'(CFG.vcs_per_class));
-  assign length_bad = (32'(hdr.length) < GR_HDR_BYTES) || (32'(hdr.length) > MAX_BYTES);
-  assign hdr_bad = crc_bad || vc_bad || class_bad || length_bad;
+  assign class_base = (GR_VC_W + 2)'(rx_hdr.cls) * (GR_VC_W + 2)'(CFG.vcs_per_class);
+
+  // LENGTH GEOMETRY
+  len_t                       length_less_one;
+  beat_idx_t                  last_beat_idx;
+  keep_t                      last_keep;
+  len_t                       expected_cells;
+  beat_idx_t                  last_beat_idx_q;
+  logic      [BEAT_SHIFT-1:0] last_lane_q;
+  len_t                       expected_cells_q;
+  logic                       framing_bad;
+  logic                       expect_last;
+
+  assign length_less_one = rx_hdr.length - 1'b1;
+  assign last_beat_idx = beat_idx_t'(length_less_one >> BEAT_SHIFT);
+  assign last_keep = {BEAT_BYTES{1'b1}} >> (BEAT_SHIFT'(BEAT_BYTES - 1) - last_lane_q);
+  assign expected_cells = (rx_hdr.length + len_t'(CELL_BYTES - 1)) >> CELL_SHIFT;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      crc_diff_q       <= '0;
+      vc_bad_q         <= 1'b0;
+      class_bad_q      <= 1'b0;
+      length_bad_q     <= 1'b0;
+      last_beat_idx_q  <= '0;
+      last_lane_q      <= '0;
+      expected_cells_q <= '0;
+    end else if (accept && (beat_idx_q == '0)) begin
+      crc_diff_q <= crc_calc ^ rx_hdr.crc;
+      vc_bad_q <= (rx_hdr.vc != rx_beat.vc);
+      class_bad_q <= ((GR_VC_W + 2)'(rx_hdr.vc) < class_base) ||
+          ((GR_VC_W + 2)'(rx_hdr.vc) >= class_base + (GR_VC_W + 2)'(CFG.vcs_per_class));
+      length_bad_q <= (32'(rx_hdr.length) < GR_HDR_BYTES) || (32'(rx_hdr.length) > MAX_BYTES);
+      last_beat_idx_q <= last_beat_idx;
+      last_lane_q <= length_less_one[BEAT_SHIFT-1:0];
+      expected_cells_q <= expected_cells;
+    end
+  end
+
+  assign crc_bad    = (crc_diff_q != '0);
+  assign vc_bad     = vc_bad_q;
+  assign class_bad  = class_bad_q;
+  assign length_bad = length_bad_q;
 
   always_comb begin
     if (crc_bad) begin
@@ -236,20 +313,9 @@ module gr_ingress #(
     end
   end
 
-  // LENGTH GEOMETRY
-  len_t      length_less_one;
-  beat_idx_t last_beat_idx;
-  keep_t     last_keep;
-  len_t      expected_cells;
-  logic      framing_bad;
-  logic      expect_last;
+  assign hdr_bad = crc_bad || vc_bad || class_bad || length_bad;
 
-  assign length_less_one = hdr.length - 1'b1;
-  assign last_beat_idx = beat_idx_t'(length_less_one >> BEAT_SHIFT);
-  assign last_keep       = {BEAT_BYTES{1'b1}} >>
-      (BEAT_SHIFT'(BEAT_BYTES - 1) - length_less_one[BEAT_SHIFT-1:0]);
-  assign expected_cells = (hdr.length + len_t'(CELL_BYTES - 1)) >> CELL_SHIFT;
-  assign expect_last = (chk_idx_q == last_beat_idx);
+  assign expect_last = (chk_idx_q == last_beat_idx_q);
   assign framing_bad     = (chk_last_q != expect_last) ||
       (chk_keep_q != (expect_last ? last_keep : {BEAT_BYTES{1'b1}}));
 
@@ -290,7 +356,7 @@ module gr_ingress #(
   assign cell_last     = tail_pending_q || rx_beat.last;
   assign cell_beat_idx = tail_pending_q ? chk_idx_q : beat_idx_q;
   assign cell_first    = (cell_beat_idx >> 1) == '0;
-  assign within_length = 32'(cell_beat_idx >> 1) < 32'(expected_cells);
+  assign within_length = 32'(cell_beat_idx >> 1) < 32'(expected_cells_q);
   assign has_credit    = (32'(in_vc_q) < VCS) && (outstanding_q[in_vc_q] != '0);
   assign live_now      = (chk_valid_q && chk_first_q) ? enable_q : (pkt_state_q == PKT_LIVE);
   assign cell_live     = cell_event && live_now && enable_q;
@@ -426,24 +492,76 @@ module gr_ingress #(
   assign grant_fwd = enable_q && crd_grant.valid;
   assign consume   = cell_live && has_credit;
 
-  // RELEASE FROM UPSTREAM
-  // A release is applied to what is outstanding after this cycle's arrival, and anything
-  // above that is dropped here, so the input buffer never sees more than it granted.
-  logic                         release_ok;
-  credit_t                      release_room;
-  logic    [GR_CRD_COUNT_W-1:0] release_count;
+  // ARRIVAL
+  // A credited cell lowers its VC's count a cycle after its decision, which keeps the port
+  // off the counters. Decisions are a slot apart, so the next one sees the lowered count.
+  logic consume_q;
+  vc_t  consume_vc_q;
 
-  assign release_ok = enable_q && link_up && rx_rls.valid && (32'(rx_rls.vc) < VCS);
-  assign release_room = outstanding_q[rx_rls.vc] - CRD_W'(consume && (in_vc_q == rx_rls.vc));
-  assign release_count = (CRD_W'(rx_rls.count) > release_room) ? GR_CRD_COUNT_W'(release_room) :
-      rx_rls.count;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      consume_q    <= 1'b0;
+      consume_vc_q <= '0;
+    end else begin
+      consume_q    <= enable_q && consume;
+      consume_vc_q <= in_vc_q;
+    end
+  end
+
+  // RELEASE FROM UPSTREAM
+  // The record is registered first and applied in the next cycle. It is cut to the credits
+  // that no cell has started to use: the count less an arrival still to be taken off and
+  // less the credit of a cell whose first beat is in (a cell being decided now is one of
+  // them). The input buffer therefore never sees more given back than it granted. The VC
+  // is registered one-hot and each counter cuts its own release, so no count is muxed.
+  crd_t                                          rls_q;
+  logic [           VCS-1:0]                     rls_named_q;
+  logic                                          release_ok;
+  logic                                          in_cell;
+  logic [           VCS-1:0][GR_CRD_COUNT_W-1:0] release_cut;
+  logic [GR_CRD_COUNT_W-1:0]                     release_count;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rls_q       <= '0;
+      rls_named_q <= '0;
+    end else begin
+      rls_q.valid <= link_up && rx_rls.valid && (32'(rx_rls.vc) < VCS);
+      rls_q.vc    <= rx_rls.vc;
+      rls_q.count <= rx_rls.count;
+      for (int v = 0; v < VCS; v++) begin
+        rls_named_q[v] <= link_up && rx_rls.valid && (32'(rx_rls.vc) == v);
+      end
+    end
+  end
+
+  assign release_ok = enable_q && rls_q.valid;
+  assign in_cell    = (half_q || tail_pending_q) && live_now;
+
+  // The cut for no, one and two credits in use is formed from the count alone, and the
+  // cell state only picks one.
+  always_comb begin
+    release_count = '0;
+    for (int v = 0; v < VCS; v++) begin
+      logic [2:0][GR_CRD_COUNT_W-1:0] cut;
+      logic [1:0]                     taken;
+      for (int used = 0; used < 3; used++) begin
+        credit_t room;
+        room = (outstanding_q[v] > CRD_W'(used)) ? outstanding_q[v] - CRD_W'(used) : '0;
+        cut[used] = (CRD_W'(rls_q.count) > room) ? GR_CRD_COUNT_W'(room) : rls_q.count;
+      end
+      taken = 2'(in_cell && (32'(in_vc_q) == v)) + 2'(consume_q && (32'(consume_vc_q) == v));
+      release_cut[v] = (enable_q && rls_named_q[v]) ? cut[taken] : '0;
+      release_count = release_count | release_cut[v];
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       crd_release <= '0;
     end else begin
       crd_release.valid <= release_ok && (release_count != '0);
-      crd_release.vc    <= rx_rls.vc;
+      crd_release.vc    <= rls_q.vc;
       crd_release.count <= release_count;
     end
   end
@@ -504,8 +622,7 @@ module gr_ingress #(
       for (int v = 0; v < VCS; v++) begin
         outstanding_q[v] <= outstanding_q[v] +
             ((emit && (32'(emit_vc) == v)) ? CRD_W'(emit_count) : '0) -
-            CRD_W'(consume && (32'(in_vc_q) == v)) -
-            ((release_ok && (32'(rx_rls.vc) == v)) ? CRD_W'(release_count) : '0);
+            CRD_W'(consume_q && (32'(consume_vc_q) == v)) - CRD_W'(release_cut[v]);
         returns_q[v] <= returns_q[v] + CRD_W'(lost_q && (32'(lost_vc_q) == v)) -
             ((!grant_fwd && return_any && (32'(return_vc) == v)) ? CRD_W'(return_count) : '0);
       end
@@ -665,6 +782,10 @@ module gr_ingress #(
         (crd_grant.count != '0) && (32'(crd_grant.count) <= GR_CRD_MAX))
   else $error("gr_ingress: malformed credit grant");
 
+  a_consume_spacing :
+  assert property (@(posedge clk) disable iff (!rst_n) consume |-> !consume_q)
+  else $error("gr_ingress: credited cells decided in consecutive cycles");
+
   a_cell_has_credit :
   assert property (@(posedge clk) disable iff (!rst_n) present |-> has_credit && enable_q)
   else $error("gr_ingress: cell presented without credit");
@@ -693,7 +814,7 @@ module gr_ingress #(
     crd_release.valid |-> (crd_release.count != '0) && $past(
       release_ok
   ) && (crd_release.count <= $past(
-      rx_rls.count
+      rls_q.count
   )))
   else $error("gr_ingress: forwarded release larger than the one received");
 
