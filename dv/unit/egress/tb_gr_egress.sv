@@ -19,7 +19,7 @@ module tb_gr_egress;
   localparam int MAX_BYTES = gr_max_pkt_bytes(CFG);
   localparam int PORT = CFG.ports - 1;
   localparam int CREDIT_CAP = 48;  // cells the partner may have granted and not seen used
-  localparam int KEEP_MIN = 16;  // release keep floor, a largest packet
+  localparam int KEEP_MIN = CFG.max_pkt_cells;  // release keep floor, 16 in the full build
   localparam int KEEP_SMALL[2] = '{0, 8};
   localparam longint BUCKET_CAP = 4096 * 256;  // pacing bucket in 1/256 byte
   localparam real CYCLE_NS = 1.0 / 0.48;
@@ -1227,6 +1227,8 @@ module tb_gr_egress;
       // Keep values below a largest packet act as one
       foreach (KEEP_SMALL[index]) begin
         int kept;
+        int floor;
+        floor = (KEEP_SMALL[index] < KEEP_MIN) ? KEEP_MIN : KEEP_SMALL[index];
         @(negedge clk);
         cfg.release_idle = 16'd64;
         cfg.release_keep = 5'(KEEP_SMALL[index]);
@@ -1240,18 +1242,18 @@ module tb_gr_egress;
               "keep %0d: no credits released by idle VCs", KEEP_SMALL[index]));
         kept = 0;
         for (int vc = 0; vc < VCS; vc++) begin
-          check(model_credit[vc] <= KEEP_MIN, $sformatf(
+          check(model_credit[vc] <= floor, $sformatf(
                 "keep %0d: VC %0d holds %0d credits after idling",
                 KEEP_SMALL[index],
                 vc,
                 model_credit[vc]
                 ));
-          if (model_credit[vc] == KEEP_MIN) begin
+          if (model_credit[vc] == floor) begin
             kept++;
           end
         end
         check(kept > 0, $sformatf(
-              "keep %0d: no VC was left at %0d credits", KEEP_SMALL[index], KEEP_MIN));
+              "keep %0d: no VC was left at %0d credits", KEEP_SMALL[index], floor));
       end
       credit_percent = 100;
       wait_cycles(50);
