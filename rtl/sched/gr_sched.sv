@@ -34,7 +34,6 @@ module gr_sched #(
   localparam int unsigned RANKS = 2 * NE;
   localparam int unsigned PW = gr_pkg::gr_port_w(CFG);
   localparam int unsigned VIW = gr_pkg::gr_clog2(V);
-  localparam int unsigned CLW = gr_pkg::gr_clog2(C);
   localparam int unsigned EW = gr_pkg::gr_clog2(NE);
   localparam int unsigned RKW = gr_pkg::gr_clog2(RANKS);
   localparam int unsigned CW = gr_pkg::gr_cells_w(CFG);
@@ -221,39 +220,40 @@ module gr_sched #(
 
   // REQUEST MATRIX
   // Row signals are indexed [input][output], column signals [output][input].
-  logic [ P-1:0][ P-1:0][  C-1:0]          row_req_next;
-  logic [ P-1:0][ P-1:0][  C-1:0]          row_req;
-  logic [ P-1:0][ P-1:0][  C-1:0]          row_req_first;
-  logic [ P-1:0][ P-1:0][  C-1:0][VIW-1:0] row_req_vc;
-  logic [ P-1:0][ P-1:0][  C-1:0]          col_req_next;
-  logic [ P-1:0][ P-1:0][  C-1:0]          col_req;
-  logic [ P-1:0][ P-1:0][  C-1:0]          col_req_first;
-  logic [ P-1:0][ P-1:0][  C-1:0][VIW-1:0] col_req_vc;
+  logic [ P-1:0][ P-1:0][ C-1:0]          row_req_next;
+  logic [ P-1:0][ P-1:0][ C-1:0]          row_req;
+  logic [ P-1:0][ P-1:0][ C-1:0]          row_req_first;
+  logic [ P-1:0][ P-1:0][ C-1:0][VIW-1:0] row_req_vc;
+  logic [ P-1:0][ P-1:0][ C-1:0]          col_req_next;
+  logic [ P-1:0][ P-1:0][ C-1:0]          col_req;
+  logic [ P-1:0][ P-1:0][ C-1:0]          col_req_first;
+  logic [ P-1:0][ P-1:0][ C-1:0][VIW-1:0] col_req_vc;
 
-  logic [ P-1:0][ V-1:0]                   room_first;
-  logic [ P-1:0]                           out_single;
+  logic [ P-1:0][ V-1:0]                  room_first;
+  logic [ P-1:0]                          out_single;
 
   // GRANT AND ACCEPT MATRIX
-  logic [ P-1:0][NE-1:0][  P-1:0]          col_grant;  // [output][engine][input]
-  logic [ P-1:0][NE-1:0][  P-1:0]          row_grant;  // [input][engine][output]
-  logic [ P-1:0][NE-1:0][CLW-1:0]          grant_class;  // [output][engine]
-  logic [ P-1:0][NE-1:0][  V-1:0]          grant_room;  // [output][engine]
-  logic [ P-1:0][NE-1:0][  P-1:0]          row_accept;  // [input][engine][output]
-  logic [ P-1:0][NE-1:0][  P-1:0]          col_accept;  // [output][engine][input]
-  logic [ P-1:0][NE-1:0][  P-1:0]          row_accept_start;  // [input][engine][output]
-  logic [ P-1:0][NE-1:0][  P-1:0]          col_accept_start;  // [output][engine][input]
-  logic [ P-1:0][NE-1:0]                   row_in_matched;  // [input][engine]
-  logic [NE-1:0][ P-1:0]                   in_matched;  // [engine][input]
+  logic [ P-1:0][NE-1:0][ P-1:0]          col_grant;  // [output][engine][input]
+  logic [ P-1:0][NE-1:0][ P-1:0]          row_grant;  // [input][engine][output]
+  logic [ P-1:0][NE-1:0][ C-1:0]          grant_class;  // [output][engine], one-hot
+  logic [ P-1:0][NE-1:0][ P-1:0]          col_grant_room;  // [output][engine][input]
+  logic [ P-1:0][NE-1:0][ P-1:0]          row_grant_room;  // [input][engine][output]
+  logic [ P-1:0][NE-1:0][ P-1:0]          row_accept;  // [input][engine][output]
+  logic [ P-1:0][NE-1:0][ P-1:0]          col_accept;  // [output][engine][input]
+  logic [ P-1:0][NE-1:0][ P-1:0]          row_accept_start;  // [input][engine][output]
+  logic [ P-1:0][NE-1:0][ P-1:0]          col_accept_start;  // [output][engine][input]
+  logic [ P-1:0][NE-1:0]                  row_in_matched;  // [input][engine]
+  logic [NE-1:0][ P-1:0]                  in_matched;  // [engine][input]
 
   // FOLD MATRIX
-  logic [ P-1:0][ P-1:0][ NE-1:0]          row_fold_valid;
-  logic [ P-1:0][ P-1:0][ NE-1:0]          row_fold_first;
-  logic [ P-1:0][ P-1:0][ NE-1:0][ CW-1:0] row_fold_cells;
-  logic [ P-1:0][ P-1:0][ NE-1:0][VIW-1:0] row_fold_vc;
-  logic [ P-1:0][ P-1:0][ NE-1:0]          col_fold_valid;
-  logic [ P-1:0][ P-1:0][ NE-1:0]          col_fold_first;
-  logic [ P-1:0][ P-1:0][ NE-1:0][ CW-1:0] col_fold_cells;
-  logic [ P-1:0][ P-1:0][ NE-1:0][VIW-1:0] col_fold_vc;
+  logic [ P-1:0][ P-1:0][NE-1:0]          row_fold_valid;
+  logic [ P-1:0][ P-1:0][NE-1:0]          row_fold_first;
+  logic [ P-1:0][ P-1:0][NE-1:0][ CW-1:0] row_fold_cells;
+  logic [ P-1:0][ P-1:0][NE-1:0][VIW-1:0] row_fold_vc;
+  logic [ P-1:0][ P-1:0][NE-1:0]          col_fold_valid;
+  logic [ P-1:0][ P-1:0][NE-1:0]          col_fold_first;
+  logic [ P-1:0][ P-1:0][NE-1:0][ CW-1:0] col_fold_cells;
+  logic [ P-1:0][ P-1:0][NE-1:0][VIW-1:0] col_fold_vc;
 
   for (genvar in = 0; in < P; in++) begin : g_cross
     for (genvar out = 0; out < P; out++) begin : g_out
@@ -267,6 +267,7 @@ module gr_sched #(
       assign col_fold_vc[out][in]    = row_fold_vc[in][out];
       for (genvar e = 0; e < NE; e++) begin : g_engine
         assign row_grant[in][e][out] = col_grant[out][e][in];
+        assign row_grant_room[in][e][out] = col_grant_room[out][e][in];
         assign col_accept[out][e][in] = row_accept[in][e][out];
         assign col_accept_start[out][e][in] = row_accept_start[in][e][out];
       end
@@ -311,7 +312,7 @@ module gr_sched #(
         .in_matched        (row_in_matched[in]),
         .grant             (row_grant[in]),
         .grant_class       (grant_class),
-        .grant_room        (grant_room),
+        .grant_room        (row_grant_room[in]),
         .accept            (row_accept[in]),
         .accept_start      (row_accept_start[in]),
         .fold_valid        (row_fold_valid[in]),
@@ -365,7 +366,7 @@ module gr_sched #(
         .in_matched        (in_matched),
         .grant             (col_grant[out]),
         .grant_class       (grant_class[out]),
-        .grant_room        (grant_room[out]),
+        .grant_room        (col_grant_room[out]),
         .accept            (col_accept[out]),
         .accept_start      (col_accept_start[out]),
         .fold_valid        (col_fold_valid[out]),

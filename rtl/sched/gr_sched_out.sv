@@ -44,11 +44,11 @@ module gr_sched_out #(
     input logic [NE-1:0][  P-1:0] in_matched,
 
     // GRANT AND ACCEPT
-    output logic [NE-1:0][  P-1:0] grant,
-    output logic [NE-1:0][CLW-1:0] grant_class,
-    output logic [NE-1:0][  V-1:0] grant_room,
-    input  logic [NE-1:0][  P-1:0] accept,
-    input  logic [NE-1:0][  P-1:0] accept_start, // accepts that may start a packet
+    output logic [NE-1:0][P-1:0] grant,
+    output logic [NE-1:0][C-1:0] grant_class,  // one-hot
+    output logic [NE-1:0][P-1:0] grant_room,   // room of each input's VC in the granted class
+    input  logic [NE-1:0][P-1:0] accept,
+    input  logic [NE-1:0][P-1:0] accept_start, // accepts that may start a packet
 
     // FOLD AND FREE
     input  logic [  P-1:0][ NE-1:0]          fold_valid,
@@ -73,25 +73,24 @@ module gr_sched_out #(
   } match_t;
 
   // ENGINE STATE COPIES
-  logic [NE-1:0]          engine_active;
-  logic [NE-1:0]          engine_first;
-  logic [NE-1:0]          engine_issue;
-  logic [NE-1:0][RKW-1:0] engine_rank;
-  logic [NE-1:0][ PW-1:0] engine_offset;
+  logic [NE-1:0]            engine_active;
+  logic [NE-1:0]            engine_first;
+  logic [NE-1:0]            engine_issue;
+  logic [NE-1:0][RANKS-1:0] engine_rank;  // one-hot
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       engine_active <= '0;
       engine_first  <= '0;
       engine_issue  <= '0;
-      engine_rank   <= '0;
-      engine_offset <= '0;
+      engine_rank   <= {NE{RANKS'(1)}};
     end else begin
       engine_active <= engine_active_next;
       engine_first  <= engine_first_next;
       engine_issue  <= engine_issue_next;
-      engine_rank   <= engine_rank_next;
-      engine_offset <= engine_offset_next;
+      for (int e = 0; e < NE; e++) begin
+        engine_rank[e] <= RANKS'(1) << engine_rank_next[e];
+      end
     end
   end
 
@@ -213,12 +212,19 @@ module gr_sched_out #(
   logic [UNF_W-1:0]        unfolded_q;
   logic [   NE-1:0][V-1:0] room_engine;
 
+  // The rank is kept one-hot, so the ranked room is an AND-OR of registered bits with no
+  // adder in front of the grant arbiters.
   always_comb begin
     for (int e = 0; e < NE; e++) begin
       for (int v = 0; v < V; v++) begin
-        int index;
-        index = int'(engine_rank[e]) + int'(unfolded_q);
-        room_engine[e][v] = (index < RANKS) ? room[v][index] : 1'b0;
+        room_engine[e][v] = 1'b0;
+        for (int r = 0; r < RANKS; r++) begin
+          for (int u = 0; u < 2 ** UNF_W; u++) begin
+            if ((r + u < RANKS) && engine_rank[e][r] && (unfolded_q == UNF_W'(u))) begin
+              room_engine[e][v] = room_engine[e][v] | room[v][r+u];
+            end
+          end
+        end
       end
     end
   end
@@ -236,16 +242,19 @@ module gr_sched_out #(
     return PW'(sum);
   endfunction
 
-  logic   [ C-1:0][ PW-1:0] grant_pointer_q;
-  logic   [NE-1:0]          out_matched;
-  match_t [NE-1:0]          match_q;
-  logic   [NE-1:0][  P-1:0] grant_q;
-  logic   [NE-1:0][ PW-1:0] grant_index_q;
-  logic   [NE-1:0][ PW-1:0] grant_next_q;
-  logic   [NE-1:0][CLW-1:0] grant_class_q;
-  logic   [NE-1:0][  V-1:0] grant_room_q;
+  logic   [ C-1:0][ PW-1:0]         grant_pointer_q;
+  logic   [NE-1:0][  C-1:0][PW-1:0] search_start_q;
+  logic   [NE-1:0]                  out_matched;
+  match_t [NE-1:0]                  match_q;
+  logic   [NE-1:0][  P-1:0]         grant_q;
+  logic   [NE-1:0][ PW-1:0]         grant_index_q;
+  logic   [NE-1:0][ PW-1:0]         grant_next_q;
+  logic   [NE-1:0][CLW-1:0]         grant_class_q;
+  logic   [NE-1:0][  C-1:0]         grant_class_hot_q;
+  logic   [NE-1:0][  P-1:0]         grant_room_q;
 
   for (genvar e = 0; e < NE; e++) begin : g_engine
+    logic [C-1:0][ P-1:0] room_at;
     logic [C-1:0][ P-1:0] eligible;
     logic [C-1:0]         arb_valid;
     logic [C-1:0][ P-1:0] arb_grant;
@@ -256,8 +265,9 @@ module gr_sched_out #(
     always_comb begin
       for (int c = 0; c < C; c++) begin
         for (int in = 0; in < P; in++) begin
+          room_at[c][in] = room_engine[e][req_vc[in][c]];
           eligible[c][in] = req[in][c] && in_enable[in] && !in_matched[e][in] &&
-              (!req_first[in][c] || room_engine[e][req_vc[in][c]]);
+              (!req_first[in][c] || room_at[c][in]);
         end
       end
     end
@@ -265,7 +275,7 @@ module gr_sched_out #(
     for (genvar c = 0; c < C; c++) begin : g_class
       logic [PW-1:0] start;
 
-      assign start = wrap_port(grant_pointer_q[c], engine_offset[e]);
+      assign start = search_start_q[e][c];
 
       gr_rr_arb #(
           .N(P)
@@ -284,17 +294,19 @@ module gr_sched_out #(
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
-        grant_q[e]       <= '0;
-        grant_index_q[e] <= '0;
-        grant_next_q[e]  <= '0;
-        grant_class_q[e] <= '0;
-        grant_room_q[e]  <= '0;
+        grant_q[e]           <= '0;
+        grant_index_q[e]     <= '0;
+        grant_next_q[e]      <= '0;
+        grant_class_q[e]     <= '0;
+        grant_class_hot_q[e] <= '0;
+        grant_room_q[e]      <= '0;
       end else begin
-        grant_q[e]       <= grant_valid ? arb_grant[pick_class] : '0;
-        grant_index_q[e] <= arb_index[pick_class];
-        grant_next_q[e]  <= arb_next[pick_class];
-        grant_class_q[e] <= pick_class;
-        grant_room_q[e]  <= room_engine[e];
+        grant_q[e]           <= grant_valid ? arb_grant[pick_class] : '0;
+        grant_index_q[e]     <= arb_index[pick_class];
+        grant_next_q[e]      <= arb_next[pick_class];
+        grant_class_q[e]     <= pick_class;
+        grant_class_hot_q[e] <= C'(1) << pick_class;
+        grant_room_q[e]      <= room_at[pick_class];
       end
     end
 
@@ -302,7 +314,7 @@ module gr_sched_out #(
   end
 
   assign grant       = grant_q;
-  assign grant_class = grant_class_q;
+  assign grant_class = grant_class_hot_q;
   assign grant_room  = grant_room_q;
 
   // ACCEPT RESULT
@@ -326,6 +338,33 @@ module gr_sched_out #(
         accept_count           = accept_count + 1'b1;
         first_iteration_accept = first_iteration_accept || engine_first[e];
       end
+    end
+  end
+
+  // SEARCH STARTS
+  // The start of each engine's search in each class is formed in the accept cycle before
+  // the grant, for the pointer kept and for every pointer an accept can move it to, from
+  // registered values. The accept only selects, as it does for the pointer itself.
+  logic [NE-1:0][C-1:0][PW-1:0] search_start_d;
+
+  always_comb begin
+    for (int e = 0; e < NE; e++) begin
+      for (int c = 0; c < C; c++) begin
+        search_start_d[e][c] = wrap_port(grant_pointer_q[c], engine_offset_next[e]);
+        for (int f = 0; f < NE; f++) begin
+          if (engine_first[f] && accepted[f] && (grant_class_q[f] == CLW'(c))) begin
+            search_start_d[e][c] = wrap_port(grant_next_q[f], engine_offset_next[e]);
+          end
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      search_start_q <= '0;
+    end else begin
+      search_start_q <= search_start_d;
     end
   end
 

@@ -7,7 +7,6 @@ module gr_sched_row #(
     localparam int unsigned NE = CFG.max_iter,
     localparam int unsigned PW = gr_pkg::gr_port_w(CFG),
     localparam int unsigned VIW = gr_pkg::gr_clog2(V),
-    localparam int unsigned CLW = gr_pkg::gr_clog2(C),
     localparam int unsigned EW = gr_pkg::gr_clog2(NE),
     localparam int unsigned CW = gr_pkg::gr_cells_w(CFG)
 ) (
@@ -46,11 +45,11 @@ module gr_sched_row #(
     output logic [NE-1:0]         in_matched,
 
     // GRANT AND ACCEPT
-    input  logic [NE-1:0][ P-1:0]          grant,
-    input  logic [ P-1:0][NE-1:0][CLW-1:0] grant_class,
-    input  logic [ P-1:0][NE-1:0][  V-1:0] grant_room,
-    output logic [NE-1:0][ P-1:0]          accept,
-    output logic [NE-1:0][ P-1:0]          accept_start, // accepts that may start a packet
+    input  logic [NE-1:0][ P-1:0]        grant,
+    input  logic [ P-1:0][NE-1:0][C-1:0] grant_class,  // one-hot
+    input  logic [NE-1:0][ P-1:0]        grant_room,
+    output logic [NE-1:0][ P-1:0]        accept,
+    output logic [NE-1:0][ P-1:0]        accept_start, // accepts that may start a packet
 
     // FOLD
     output logic [P-1:0][NE-1:0]          fold_valid,
@@ -112,6 +111,7 @@ module gr_sched_row #(
   logic [ P-1:0][NE-1:0]          claim_ok_xp;
   logic [ P-1:0][NE-1:0]          claim_first_xp;
   logic [ P-1:0][NE-1:0]          grant_xp;
+  logic [ P-1:0][NE-1:0]          grant_room_xp;
   logic [ P-1:0][NE-1:0]          accept_xp;
   logic                           in_single_q;
   logic [ P-1:0]                  lone_q;
@@ -119,6 +119,7 @@ module gr_sched_row #(
   for (genvar out = 0; out < P; out++) begin : g_xpoint
     for (genvar e = 0; e < NE; e++) begin : g_engine
       assign grant_xp[out][e] = grant[e][out];
+      assign grant_room_xp[out][e] = grant_room[e][out];
       assign accept_xp[out][e] = accept[e][out];
       assign claim_ok[e][out] = claim_ok_xp[out][e];
       assign accept_start[e][out] = accept[e][out] && claim_first_xp[out][e];
@@ -142,7 +143,7 @@ module gr_sched_row #(
         .req_vc      (req_vc[out]),
         .grant       (grant_xp[out]),
         .grant_class (grant_class[out]),
-        .grant_room  (grant_room[out]),
+        .grant_room  (grant_room_xp[out]),
         .order_young (order_young),
         .order_old   (order_old),
         .lone        (lone_q[out]),
@@ -235,7 +236,7 @@ module gr_sched_row #(
     always_comb begin
       for (int out = 0; out < P; out++) begin
         candidate[out]        = accept_phase && grant[e][out] && claim_ok[e][out];
-        strict_candidate[out] = candidate[out] && class_strict[grant_class[out][e]];
+        strict_candidate[out] = candidate[out] && |(class_strict & grant_class[out][e]);
       end
     end
 

@@ -7,7 +7,6 @@ module gr_sched_xpoint #(
     localparam int unsigned D = CFG.ann_depth,
     localparam int unsigned NE = CFG.max_iter,
     localparam int unsigned VIW = gr_pkg::gr_clog2(V),
-    localparam int unsigned CLW = gr_pkg::gr_clog2(C),
     localparam int unsigned VPW = gr_pkg::gr_clog2(VPC),
     localparam int unsigned CW = gr_pkg::gr_cells_w(CFG)
 ) (
@@ -34,8 +33,8 @@ module gr_sched_xpoint #(
 
     // CLAIM
     input  logic [NE-1:0]          grant,
-    input  logic [NE-1:0][CLW-1:0] grant_class,
-    input  logic [NE-1:0][  V-1:0] grant_room,
+    input  logic [NE-1:0][  C-1:0] grant_class,  // one-hot
+    input  logic [NE-1:0]          grant_room,   // room of the VC of the granted class
     input  logic [NE-1:0][ NE-1:0] order_young,  // one-hot engine at each claim priority
     input  logic [NE-1:0][ NE-1:0] order_old,
     input  logic                   lone,
@@ -295,37 +294,64 @@ module gr_sched_xpoint #(
   logic [C-1:0][NE-1:0] exists;
   logic [C-1:0][NE-1:0] any_first;
 
+  // Positions are read from the counts directly rather than by taking cells one at a time,
+  // which would put every take in series with the claim walk. Packets are packed from
+  // entry 0, so a packet's first cell stands at the sum of the counts ahead of it, taken
+  // saturated at NE.
+  localparam int unsigned POS_W = $clog2(NE + 1) + 1;
+
+  logic [V-1:0][NE-1:0] voq_exists;
+  logic [V-1:0][NE-1:0] voq_any_first;
+
   always_comb begin
-    for (int c = 0; c < C; c++) begin
-      logic first_seen;
-      first_seen = 1'b0;
+    for (int v = 0; v < V; v++) begin
+      logic [POS_W-1:0] start;
+      voq_any_first[v] = '0;
+      start            = '0;
+      for (int d = 0; d < D; d++) begin
+        logic [POS_W-1:0] count;
+        count = (voq_q[v].cells[d] >= CW'(NE)) ? POS_W'(NE) : POS_W'(voq_q[v].cells[d]);
+        for (int k = 0; k < NE; k++) begin
+          if ((voq_q[v].cells[d] != '0) && (start <= POS_W'(k)) &&
+              ((d > 0) || !voq_q[v].started)) begin
+            voq_any_first[v][k] = 1'b1;
+          end
+        end
+        start = start + count;
+        if (start > POS_W'(NE)) begin
+          start = POS_W'(NE);
+        end
+      end
       for (int k = 0; k < NE; k++) begin
-        voq_t position;
-        position        = taken[req_vc_q[c]][k];
-        first_seen      = first_seen || ((position.cells[0] != '0) && !position.started);
-        exists[c][k]    = (position.cells[0] != '0);
-        any_first[c][k] = first_seen;
+        voq_exists[v][k] = (start > POS_W'(k));
       end
     end
   end
 
+  always_comb begin
+    for (int c = 0; c < C; c++) begin
+      exists[c]    = voq_exists[req_vc_q[c]];
+      any_first[c] = voq_any_first[req_vc_q[c]];
+    end
+  end
+
   // Every engine's claim is judged for every class and position before the grant's class
-  // is known, with the room read at each class's candidate VC. Claims of different classes
-  // take from different VOQs, so each class is then walked on its own in priority order,
-  // through one-hot engine selects that are registered and settle before the grants.
+  // is known, with the room of the granted VC that the output sends beside the grant.
+  // Claims of different classes take from different VOQs, so each class is then walked on
+  // its own in priority order, through one-hot engine selects that are registered and
+  // settle before the grants.
   logic [NE-1:0][ C-1:0][NE-1:0] class_ok;  // [engine][class][position]
   logic [NE-1:0][ C-1:0]         class_grant;
   logic [NE-1:0][NE-1:0]         order;  // [priority][engine]
 
   always_comb begin
     for (int e = 0; e < NE; e++) begin
-      claim_vc[e] = req_vc_q[grant_class[e]];
+      claim_vc[e] = '0;
       for (int c = 0; c < C; c++) begin
-        logic room;
-        room = grant_room[e][req_vc_q[c]];
-        class_grant[e][c] = grant[e] && (grant_class[e] == CLW'(c));
+        claim_vc[e] = claim_vc[e] | (grant_class[e][c] ? req_vc_q[c] : '0);
+        class_grant[e][c] = grant[e] && grant_class[e][c];
         for (int k = 0; k < NE; k++) begin
-          class_ok[e][c][k] = exists[c][k] && (!any_first[c][k] || room);
+          class_ok[e][c][k] = exists[c][k] && (!any_first[c][k] || grant_room[e]);
         end
       end
     end
