@@ -232,7 +232,10 @@ module gr_ingress #(
   // with the header: the CRC difference, the VC, class and length flags and the length
   // geometry. The cycle after then only reduces the difference and picks the cause.
   gr_hdr_t         hdr;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Only the checked fields of the arriving header are read.
   gr_hdr_t         rx_hdr;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic     [15:0] crc_calc;
   logic     [15:0] crc_diff_q;
   logic            vc_bad_q;
