@@ -173,26 +173,26 @@ sizes that repair will add. A unit that fails both needs a change in the RTL.
      - 8,741
    * - ``sched_row``
      - 64
-     - -436.6
-     - -206.6
-     - 687
-     - 245,842
-     - 29,396
-     - 15,476
+     - 5.8
+     - 42.8
      - 0
-     - 94
-     - 961
+     - 233,251
+     - 27,286
+     - 15,600
+     - 0
+     - 66
+     - 918
    * - ``sched_out``
      - 64
-     - -110.0
-     - 16.2
-     - 103
-     - 21,668
-     - 2,472
-     - 563
+     - 18.5
+     - 9.7
      - 0
-     - 10
-     - 212
+     - 29,807
+     - 3,244
+     - 863
+     - 0
+     - 29
+     - 231
    * - ``sched_glue``
      - 1
      - 1,240.0
@@ -308,25 +308,6 @@ start register (or port) and one end register, with bit indexes removed.
        all 4,096 crosspoints (nets of 512 to 1,217 loads), claim check,
        accept arbiter over 64 outputs. The estimate gives -2,540 ps from
        ``order_young`` at a row's port to ``issue_q``
-   * - ``sched_row``
-     - port ``order_old``
-     - ``issue_q``, ``match_q``, ``accept_pointer_q``, port ``accept_start``
-     - -437
-     - 239
-     - claim check in each crosspoint, accept arbiter (estimate -207 ps)
-   * - ``sched_row``
-     - ``g_xpoint.u_xpoint.accept_vc_q``
-     - ``g_xpoint.u_xpoint.voq_q``
-     - -177
-     - 255
-     - fold of the accepted VC into the request state
-   * - ``sched_out``
-     - ports ``req_next``, ``engine_rank``, ``fold_first``
-     - ``out_single_q``, ``grant_next_q``, ``u_admit.count_q``
-     - -110
-     - 91
-     - single-request count over 64 inputs, arbiter start from the engine
-       rank, admission counter update
    * - ``in_slice``
      - port ``fl_cmd``
      - ``u_announce.stage1_q``, ``port_ptr_q``, ``vc_ptr_q``

@@ -114,18 +114,20 @@ The same pipeline runs every slot for all engines at once.
    * - phase 1 (slot s-1)
      - request registers, class summaries and the single-request flags load
        from the request state (once per slot); room registers load from the
-       admission counters
+       admission counters; every row and column loads its copy of the engine
+       decodes for slot s
    * - phase 0 (slot s)
      - every active engine grants. Per output, the class comes from the
        registered summaries and the input from that class's round-robin
-       arbiter. Accepts of the last accept cycle fold into the request state
-       and into the admission counters. Matches issued in the last accept cycle
-       appear on ``deq``
+       arbiter. Accepts of the last accept cycle fold into the request state,
+       the admission counters, the class turn and the deficits. Each row
+       registers its accept search starts and the lone flag of each
+       crosspoint. Matches issued in the last accept cycle appear on ``deq``
    * - phase 1 (slot s)
      - crosspoints check the claims of the grants against the current state;
        every engine's accept arbiters pick per input; engine match state,
-       grant and accept pointers, class turn and deficits update; the oldest
-       engine issues
+       grant and accept pointers and the grant search starts update; the
+       oldest engine issues
    * - phase 0 (slot s+1)
      - ``deq`` is valid for the match issued in slot s
    * - phase 0 + ``GR_DEQ_LAT``
@@ -303,24 +305,69 @@ command, because the flush of their own queues removes them.
 Timing
 ------
 
+The engine state changes only at the end of an accept cycle, so everything
+decoded from it is known a cycle ahead. ``gr_sched`` decodes the rank, the
+search offset, the issuing engine and the two claim orders from the next
+engine state, and every row and every column registers its own copy. The claim
+orders are kept as one-hot engine selects per priority. No decode drives more
+than one row or column, and none is in series with the grant or accept loop.
+
 The grant cycle runs from registered requests, summaries, room and engine
-state through a VC-select of the room bit, the 64-input lookahead arbiters and a
-4:1 class select into the grant registers. The class pick reads only the
-registered summaries and the turn pointer, and runs beside the arbiters, so
-deficit round robin adds nothing to that path. The port enables enter the
-eligibility AND with the request bits.
+decodes through a VC-select of the room bit, the 64-input lookahead arbiters and
+a 4:1 class select into the grant registers. The class pick reads the
+registered summaries and the turn pointer and runs beside the arbiters. Two
+things are prepared a cycle ahead for it:
+
+- The rank of each engine is kept one-hot, so the ranked room is an AND-OR of
+  registered bits with no adder.
+- The search start of each engine and class is formed in the accept cycle
+  before, for the grant pointer kept and for every pointer an accept can move
+  it to, and the accept only selects.
 
 The accept cycle runs from the grant registers through the claim check and the
-two accept arbiters into the match, pointer and registered accept flops. The
-claim check's position decode depends only on the request state and request
-registers, which are stable from the start of the cycle, so only its last gates
-are in series with the grants. The deficit of the granted class is charged for
-every possible accept count from registered values, and the count only selects
-the result, as the grant pointer update selects the arbiter's next pointer.
+two accept arbiters into the match, pointer and registered accept flops. These
+steps keep it short:
+
+- The claim check judges every engine's claim for every class and cell
+  position in parallel, and the grant's class, sent one-hot, only selects.
+  Each class is then walked in priority order through the registered one-hot
+  selects. The cell positions are read from the counts of the request state
+  directly, not by taking cells one at a time, so only the walk is in series
+  with the grants.
+- With each grant the output sends the room of the granted input's VC, one
+  bit per input and engine, wired like the grants. The crosspoint reads no
+  room vector of the output.
+- The accept search starts are formed in the grant cycle, when the accept
+  pointer is stable, and registered.
+- The lone flag of each crosspoint (alone at its input and at its output) is
+  registered in the grant cycle from the two single-request flags, which hold
+  for the whole slot.
+- The accepted VC is picked by the one-hot accept, not by the encoded index.
+- The accept result of an output is registered, and the turn and deficits are
+  updated from it in the following grant cycle. The class pick of that cycle
+  reads the updated turn, so its choice is the same as with an immediate
+  update. The strict flags and quanta of the accept cycle are registered with
+  the result, so a profile swap at the slot boundary reaches only later
+  accepts.
 
 The fold, the request formation, the summaries and the room arithmetic each
-have a cycle of their own, outside the grant and accept loop. Synthesis timing
-of the unit has not been run yet.
+have a cycle of their own, outside the grant and accept loop. Within them:
+
+- The fold forms the state after every take count from the registered state,
+  and the accepted VCs only select one.
+- The single-request flags and the summaries are reduced as trees.
+- The unscheduled count of each VOQ is saturated at every step, and the
+  request rotation only selects it.
+- The admission counters add the reserves of a cycle to the low bits only, and
+  the carry selects between two high parts formed early.
+- The room rules are turned into two limits on the sum of shared parts,
+  ``S - need`` and ``S - ceil(8 * (s + need) / 2 ** code)``, formed from each
+  VC's own count beside the sum. Only a compare is in series with it.
+
+None of this adds a cycle. Announce to ``deq`` is still 4 or 5 cycles in an
+idle switch, and the ports behave as before. The synthesis figures of
+``sched_row`` and ``sched_out`` are in the measured results (Synthesis). Both
+meet the 480 MHz clock before and after repair.
 
 Invariants and assertions
 -------------------------
@@ -516,5 +563,6 @@ Not built yet
 
 * Masks for fenced VOQs at the input. The ibuf drops packets for them at link
   time and announces nothing, so the scheduler has no input for them.
-* Synthesis timing of the unit at full radix.
+* Synthesis timing of the whole scheduler (``sched``) on the current RTL. Its
+  last figures predate the changes under Timing.
 * Formal proofs of the match and admission invariants at FORMAL size.
