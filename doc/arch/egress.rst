@@ -200,8 +200,11 @@ Credit release downstream
 
 Each VC has an idle counter that counts cycles with ``head[v].valid`` low and
 saturates. A VC is ready to release when ``cfg.release_idle`` is not zero, its
-idle count has reached ``cfg.release_idle`` and it holds more than
-``cfg.release_keep`` credits (both settings registered in the unit). In the
+idle count has reached ``cfg.release_idle`` and it holds more than the keep
+count (both settings registered in the unit). The keep count is
+``cfg.release_keep``, raised to ``max_pkt_cells`` (16) when it is smaller. A VC
+released below a largest packet could never start one, and since nothing
+would arrive on it, the partner would never earn it credits back. In the
 first cycle of each slot, while ``link_up`` is high, the lowest ready VC is
 picked with the smaller of its excess and 16. In the second cycle the release
 goes out if ``link_up`` is still high and the VC's head was still empty in the
@@ -233,7 +236,14 @@ field of its first beat as that beat leaves.
    * - drained by a disable, not poisoned
      - ``drop`` with ``GR_DROP_FLUSH``
    * - sent with ``err`` because ``link_up`` fell, not poisoned
-     - none
+     - ``drop`` with ``GR_DROP_LINK``
+
+Every packet that leaves with ``err`` set therefore has a drop record and is
+counted in statistics index 5 (packets dropped at the output), which the
+Statistics section of the interface specification defines to include packets
+ended with ``tuser.err``. The drop records of all units feed the same
+counters, so a packet lost to the link at the output is also counted once in
+``DROP_COUNT`` under LINK.
 
 ``stall[c]`` is registered each cycle from the heads and cover bits, so it
 is high in the cycle after one in which a packet of class ``c`` heads a VC
@@ -322,8 +332,10 @@ model, written from the rules above, predicts every start exactly (strict
 classes, deficits and refills, class and VC pointers), checks the pacing
 bucket at each start, predicts every release record (VC and count) and every
 stall bit cycle by cycle, and expects a ``tx_pkt`` or ``drop`` record for
-each packet. After the link and disable phases it checks that every started
-packet ended in exactly one record or in an err caused by the link. The CRC
+each packet. A packet sent with ``err`` must have a POISON record if a cell
+was poisoned and a LINK record otherwise. After the link and disable phases it
+checks that every started packet ended in exactly one record. Each release
+must leave its VC at least ``max_pkt_cells`` credits. The CRC
 in the testbench is written separately from the RTL and is checked against
 the standard check value (0x29B1 for "123456789"). The quanta in the exact
 phases cover the largest packet, so the model never needs more than one
@@ -348,8 +360,10 @@ It runs these phases on one seed:
 * pacing at 100, 50 and 25 Gb/s with 64-byte and mixed lengths, each over a
   window of 100,000 cycles, within 0.5 % of the rate counted as length plus
   20 bytes (rates above the line rate of the build are skipped);
-* credit release with an idle time of 64 and 4 credits kept, then a link
-  down for 300 cycles with no release, then releases again;
+* credit release with an idle time of 64, once with ``release_keep`` 0 and
+  once with 8, after which no VC may hold more than the larger of the keep
+  value and ``max_pkt_cells`` and at least one must hold exactly that, then a
+  link down for 300 cycles with no release, then releases again;
 * a head stalled for want of credits, counted for exactly 100 of 100 cycles;
 * six port disables under traffic with random ``tready``;
 * a reset in mid-traffic followed by new traffic.
@@ -363,20 +377,24 @@ It runs these phases on one seed:
      - Failed
    * - LAYOUT
      - simulator
-     - 4,044,024
+     - 4,086,572
      - 0
    * - LAYOUT
      - Verilator
-     - 4,045,830
+     - 4,091,982
      - 0
    * - FULL
      - simulator
-     - 6,140,322
+     - 6,206,737
      - 0
    * - FORMAL (two classes of one VC, quanta 8:4)
      - simulator
-     - 2,719,316
+     - 2,731,813
      - 0
+
+With ``release_keep`` used as given, the FULL run fails 20 checks in the
+release phase, and without the LINK record it fails at the first packet sent
+with ``err`` after a link drop.
 
 .. list-table::
    :header-rows: 1

@@ -74,11 +74,11 @@ Timing for a packet whose beat 0 is accepted in cycle t:
      - Two-beat first cell
      - One-beat packet
    * - t (phase 1)
-     - beat 0 into ``lo_q`` and the header registers
-     - beat 0 into ``lo_q`` and the header registers
+     - beat 0 into ``lo_q``, header checks, both into the header registers
+     - beat 0 into ``lo_q``, header checks, both into the header registers
    * - t+1 (phase 0)
-     - ``rt_req``, header checks, beat 1 accepted, cell decision
-     - ``rt_req``, header checks, cell decision, packet end
+     - ``rt_req``, beat 1 accepted, cell decision
+     - ``rt_req``, cell decision, packet end
    * - t+2 (phase 1)
      - ``ib_cell`` valid
      - ``ib_cell`` valid
@@ -96,12 +96,19 @@ ends the packet when it holds the last beat.
 Header checks and drops
 -----------------------
 
-The header registers hold beat 0 until the next packet starts, so the checks are
-plain logic on them. The CRC (``gr_crc16`` over bytes 0 to 13) and the VC, class
-and length checks settle in cycle t+1, in time for the first cell decision. The
-class check compares the header VC against the range
-``cls * vcs_per_class`` to ``cls * vcs_per_class + vcs_per_class - 1``, which
-needs no divider.
+The CRC over bytes 0 to 13 and the VC, class and length checks run on beat 0 as
+it is accepted, in cycle t. Their results are registered with the header, which
+holds them until the next packet starts: the difference between the computed and
+the received CRC, the VC, class and length flags, the expected cell count, the
+last beat index and the last byte lane. In cycle t+1 the difference is reduced
+to one flag, the cause is picked and the last beat's keep is decoded from the
+lane, so the first cell decision and a one-beat packet's end record read only
+registers and a few gates. Each CRC bit is one XOR over a constant mask of the
+112 header bits, with the masks computed at elaboration from the bit-serial
+definition. The bit-serial form (``gr_crc16``) synthesizes to a chain of about
+28 XOR gates, which does not fit behind the port. The class check compares the
+header VC against the range ``cls * vcs_per_class`` to
+``cls * vcs_per_class + vcs_per_class - 1``, which needs no divider.
 
 A packet is dropped whole. Each cause is folded in when it becomes known, and
 the lowest-numbered one is kept:
@@ -174,11 +181,22 @@ the pending returns a cycle after its decision, which keeps the header checks
 off the return counters. Returns for one VC are sent together, up to 16 at a
 time, and count as sent credits.
 
-A release on ``rx_rls`` is applied to the VC's count after the same cycle's
-arrival. A release that names more credits than that is cut down to them, and
-one that finds none outstanding is dropped. The result lowers the count on the
-same edge and is registered onto ``crd_release``, so the input buffer never
-sees more given back than it granted. Releases are ignored while
+A credited cell lowers its VC's count one cycle after its decision, which
+keeps ``rx_valid`` and ``link_up`` off the counters. Cells are decided only in
+phase 0, so the next decision always sees the lowered count.
+
+A release on ``rx_rls`` is registered while ``link_up`` is high, with its VC
+also registered one-hot, and applied in the next cycle. The specification only
+asks that released credits stop being outstanding in the cycle after the record.
+The release is cut to the credits that no cell has started to use, which is the
+count less a cell decided in the cycle before (not yet taken off) and less one
+for a cell whose first beat is in or whose decision is in this cycle (the room
+stops at zero). A partner that keeps to the rules never releases those credits,
+so only a faulty release is cut. One that finds nothing left is dropped. Every
+counter cuts its own release for no, one and two credits in use from registers,
+and the cell state only picks one. The result lowers the count and is registered
+onto ``crd_release`` on the same edge, two cycles after the record, so the input
+buffer never sees more given back than it granted. Releases are ignored while
 ``crd_enable`` or ``link_up`` is low.
 
 ``crd_enable`` is registered from ``link_up && cfg.port_en[port_index] &&
@@ -236,7 +254,10 @@ Assertions
 - Records carry 1 to ``max_pkt_cells`` cells. Neither queue overflows, and no
   outstanding counter wraps.
 - Releases name a VC inside the build and 1 to 16 credits, and a forwarded
-  release is never larger than the one received.
+  release is never larger than the one received. The credits a release may
+  take never go below zero.
+- Credited cells are never decided in consecutive cycles, so a delayed
+  arrival is always taken off before the next decision.
 
 Verification
 ------------
@@ -275,7 +296,7 @@ outstanding credits, and that no output is left over.
    * - FULL
      - 1
      - simulator
-     - 42,126
+     - 42,124
      - 0
    * - LAYOUT
      - 1
@@ -324,8 +345,40 @@ the full build, 64 in the layout build).
   The sum of held, outstanding and owed is kept as a register of its own,
   and both grants of a cycle are judged in parallel.
 - A release from the sender lowers its outstanding count and is not an event.
+- Whenever ``used`` is below the reserve after the event grants of a cycle,
+  the VC is owed the difference. This covers the rise of ``crd_enable``, a
+  release below the reserve and a fence. Without it, a sender that gave back
+  its reserve could never start a 16-cell packet, and nothing would arrive to
+  earn the credits back. The compare against the reserve is made for no
+  grant, one grant and two grants beside the event logic, so the top-up adds
+  only a mux.
 - While ``crd_enable`` is low nothing is earned, and outstanding and owed
   credits are voided.
+
+Cells can leave use, and two inputs report them:
+
+- ``fence_valid`` with ``fence_vc`` and ``fence_cells`` takes that many held
+  cells of the VC out of use (cells left in a fenced VOQ, or lost behind a
+  broken pointer). They leave the VC's held and used counts, so the top-up
+  above grants the VC back up to its reserve.
+- ``lost_free`` takes one free cell out of use (a lost free-list entry).
+
+A cell out of use is neither free nor held. It is counted in
+``out_of_use_q``, and the shared pool shrinks by one for it (``pool_q``,
+saturating at zero), so the VC keeps its reserve and every other VC keeps its
+credits. Only ``release`` and ``recycle`` count as departures, so the input
+buffer must report neither for filler, which then earns nothing.
+
+Two cases are not covered yet:
+
+- A fence shrinks the pool by all its cells but the shared use only by the
+  VC's part above the reserve. When the pool is within that difference of
+  full, it is overdrawn, and the top-up to the reserve can promise cells that
+  are not free (``a_free_cover`` fires). Holding top-ups while the pool is
+  overdrawn would close this.
+- Cells out of use stay counted until reset. The module has no input that
+  returns them when the port is reinitialized, so the input buffer cannot
+  connect fences until one is added.
 
 Owed credits go out merged. In the second cycle of each slot a round robin over
 the VCs that are owed credits picks one and registers the smaller of what it
@@ -345,7 +398,8 @@ pool from ever going below zero, which an assertion checks.
 The free count reported to the input buffer includes the owed credits, and
 the credit count is what the sender holds, so the buffer's own accounting
 (free + queued + assembly + credits = capacity) holds unchanged. The module
-asserts its own form of it: free + held + owed + outstanding = capacity.
+asserts its own form of it: free + held + owed + outstanding + out of use =
+capacity.
 
 .. list-table::
    :header-rows: 1
@@ -353,11 +407,13 @@ asserts its own form of it: free + held + owed + outstanding = capacity.
    * - Assertion
      - Property
    * - ``a_capacity``
-     - free + held + owed + outstanding equals the buffer
+     - free + held + owed + outstanding + out of use equals the buffer
    * - ``a_pool``
-     - the shared use of all VCs never exceeds the pool
+     - the shared use of all VCs never exceeds the pool before any shrink
    * - ``a_free_cover``
-     - no credit is promised beyond the free cells
+     - no credit is promised and no free cell is lost beyond the free cells
+   * - ``a_fence_held``
+     - a fence names a VC of the build and no more cells than it holds
    * - ``a_grant_owed``
      - a grant never sends more than the VC is still owed
    * - ``a_credit_total``, ``a_owed_total``, ``a_occupied_sum``
@@ -367,12 +423,25 @@ asserts its own form of it: free + held + owed + outstanding = capacity.
    * - ``a_take_has_credit``, ``a_release_held``, ``a_recycle_held``
      - every cell uses a credit and every freed cell was held
 
-A synthesis run of ``in_slice`` (full build, slow corner, 480 MHz) on these
-sources left one failing path in the module, 10 ps from ``used_q`` to
-``owed_q``. The same run shows the ingress's header checks 35 to 97 ps short
-into the packet end queue and cell count, which was already so before the
-credit release, and the release from ``rx_rls`` 32 ps short into the
-outstanding counters at the port budget of a fifth of the period.
+A synthesis run of ``in_slice`` (full build, slow corner, 480 MHz, inputs
+arriving after a fifth of the period) on these sources left no failing
+endpoint in the ingress or in ``gr_ibuf_credit``. Runs in between showed
+how the ingress paths move:
+
+- With the header checks on ``hdr_raw_q``, they were 35 to 97 ps short into
+  the packet end queue and the cell count.
+- With the checks at the port and the CRC in its bit-serial form, the CRC
+  was 28 to 74 ps short, and the keep decoded at the port was 183 ps short
+  behind the fanout of the accept.
+- With the arrival still applied in its own cycle, ``rx_valid`` reached the
+  outstanding counters 113 to 195 ps short, because synthesis folded the
+  arrival into the adders.
+- With the release cut through one muxed count, ``rls_q`` reached them 111
+  ps short, and with the cell state in the compare, 41 ps.
+
+In the runs before the last, ``used_q`` of the credit module missed by up to
+6 ps into itself, through the fence term of its update. The last run met it,
+so it is close to the clock and may come back.
 
 The unit test (``dv/unit/ingress/tb_ibuf_credit.sv``) plays a sender 128
 cycles from the buffer in each direction, so the credit round trip is 256
@@ -385,7 +454,24 @@ other eleven idle (each must hold exactly its reserve), the sender giving
 back everything above the reserve once traffic stops (after which no grant
 may follow), and a link drop in the middle of traffic, after which every VC
 must be granted its reserve less the cells still held and VC 4 must reach line
-rate again.
+rate again. Four phases follow on the idle buffer.
+
+- Releases below the reserve: the sender gives back all 16 credits of VC 2
+  and 5 of VC 3, and within 10 cycles each must be granted exactly as many
+  back.
+- Fence: VC 11 sends 10 cells that stay in the buffer, gives back the shared
+  credits they earned, and then all 10 cells are fenced in one cycle. VC 11
+  must be granted exactly 10 credits back, and the free count must drop by
+  the 10 cells out of use.
+- Lost free cells: three single ``lost_free`` pulses must lower the free
+  count by three and earn no grant.
+- Traffic on VC 4 again over the smaller pool, at line rate in the full
+  build, with the pool in the per-cycle checks reduced by the cells out of
+  use. At the end free + held + outstanding + out of use must equal the
+  buffer.
+
+With the top-up limited to the rise of ``crd_enable``, as before, the first of
+these phases fails (VC 2 and VC 3 are granted nothing back).
 
 .. list-table::
    :header-rows: 1
@@ -393,11 +479,10 @@ rate again.
    * - Build
      - Result (seed 1)
    * - FULL, simulator
-     - 1.000 cells per slot before and after the link drop, VC 4 at 411
-       credits outstanding and 20 cells held under load, 838,635 checks
-       passed, 0 failed
+     - 1.000 cells per slot before and after the link drop and with 13 cells
+       out of use, 1,237,507 checks passed, 0 failed
    * - FULL, Verilator
-     - 838,635 checks passed, 0 failed
+     - 1,237,507 checks passed, 0 failed
    * - LAYOUT, simulator
      - line rate not checked, because a 64-cell pool cannot cover the round
-       trip; 470,361 checks passed, 0 failed
+       trip; 865,038 checks passed, 0 failed
