@@ -82,7 +82,7 @@ Structures
      - ``u_link_ram``, ``gr_ram_1r1w``, ``obuf_cells`` words
      - word ``a`` holds the address of the cell after the cell at ``a``
    * - context RAM
-     - ``u_context_ram``, ``gr_ram_1r1w``, ``ports x VCS`` words
+     - ``u_context.u_context_ram``, ``gr_ram_1r1w``, ``ports x VCS`` words
      - poison, ECT, packet cell count, cells arrived, head and tail
    * - free FIFO RAM
      - ``gr_ram_1r1w`` in ``gr_obuf_free``
@@ -106,6 +106,43 @@ in the next packet RAM, and a round-robin arbiter refills one front per cycle
 from the packet RAMs. A splice goes straight into the front when nothing is
 linked behind it and the front has room before this cycle's pop, which keeps the egress ``rd`` off
 the packet RAM write enable.
+
+Modules
+-------
+
+The unit is split so that no file holds much more than 600 lines of logic.
+The cell and link RAMs stay in ``gr_obuf``, where the top-level testbench
+reaches them.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Instance
+     - Contents
+   * - ``gr_obuf``
+     -
+     - arrival capture, fences, link and cell RAMs, cell release, memory error
+       events, flush busy, the cell invariant
+   * - ``gr_obuf_context``
+     - ``u_context``
+     - context RAM, context update, clear walk, flush walk, splice stage
+   * - ``gr_obuf_queues``
+     - ``u_queues``
+     - VC and drop queues with their packet RAMs
+   * - ``gr_obuf_read``
+     - ``u_read``
+     - egress read state, filler, read data pipeline to ``rd_beat``
+   * - ``gr_obuf_walk``
+     - ``u_walk``
+     - drop walker
+   * - ``gr_obuf_free``
+     - ``u_free``
+     - free list and ``depth``
+   * - ``gr_obuf_account``
+     - ``u_account``
+     - cell counts per VC, ECN decision, ``held_count``, ``ob_free``, drop
+       and mark reports
 
 Arrival pipeline
 ----------------
@@ -250,7 +287,9 @@ is reinitialized.
 of count 1 in the cycle after, in step with the free list. Cells reserved for
 a packet that never took a cell here (the rest of a flushed packet, or a
 packet completed on a fenced VC) are queued per VC and sent in cycles without
-such a record, up to a largest packet per record, lowest VC first.
+such a record, up to a largest packet per record, lowest VC first. That pick
+is registered and used in the next cycle, and a cycle that sends one makes
+the next pick invalid, so such records go out at most every other cycle.
 
 A cell that leaves use is never returned, so it stays in the admission count
 until the port is reinitialized, and the scheduler never admits into a cell
@@ -314,7 +353,11 @@ For another input p, the flush walk reads the 12 contexts of input p, one
 every two cycles in cycles without an arrival read, and clears each. A context
 with cells is spliced onto the drop queue with the cells that arrived, and the
 walker frees them. Its packet is reported on ``ob_free`` as a whole, the walked
-cells one at a time and the cells that never arrived in one record. Input p
+cells one at a time and the cells that never arrived in one record. No cell of
+the packet was returned before, so none is returned twice. When the walker
+meets an uncorrectable link in such a packet it stops there, and the cells
+behind it stay out of use and in the VC's admission count until the port is
+reinitialized. The cells that never arrived are still returned. Input p
 must have stopped sending before the command, which the scheduler's drain
 guarantees and an assertion checks. ``fl_busy`` falls when the walk is done
 and the drop queue, walker and pending returns are empty.
@@ -399,6 +442,21 @@ return never above ``held_count``, quiet inputs during a reinitialization and
 from a flushed input, the front depth and refill of every queue, the free list
 count against the bump pointer, FIFO and registers, and known control outputs.
 
+Timing
+------
+
+The filler decision of an ``rd`` waits for the link RAM decode, and a new
+fence waits for a link, context or packet RAM decode, so both settle late in
+the cycle. ``gr_obuf_account`` therefore forms its report and withheld counts
+for both outcomes (with and without a released cell, with and without a new
+fence) and lets these signals only select at the registers. For the same
+reason the fence drop counts are prepared with and without a new fence, and
+the splice stage keeps the VC queue a packet joins as a one-hot register. In
+the ``out_slice`` synthesis run at 480 MHz no path through this logic fails.
+Two output buffer paths still fail, by 17 ps and 12 ps. They run from the
+next packet RAM's bypass select through its SECDED decode and the refill
+logic of ``gr_obuf_queues`` to the bypass selects of both packet RAMs.
+
 Contract decisions
 ------------------
 
@@ -411,7 +469,14 @@ Contract decisions
   either phase, and the assertions check the spacing instead.
 - A context word found uncorrectable by the flush walk fences its VC. Its
   packet's cell count is unknown, so its cells are not returned and stay in
-  the VC's admission count until the port is reinitialized.
+  the VC's admission count until the port is reinitialized. No drop record is
+  given, because the lost word may have belonged to an idle context.
+- Known issue: the stored cells of that lost context also stay in the VC's
+  withheld count, which was meant for packets that complete later. Whole
+  packets that then complete on the fenced VC are returned short by that
+  many cells, so the VC keeps more cells in its admission count than the
+  specification allows (8 where 6 are expected in ``obuf_lost_context_r8``).
+  An exact return needs the stored cell count of every context.
 - The drop walker waits while the egress reads the link RAM in every other
   cycle, which happens when it streams multi-cell packets at full rate.
   Dropped cells are then freed once the egress pauses, and they stay in their
@@ -474,6 +539,15 @@ The phases are:
 - two flipped bits in the first link of a poisoned packet: the walker frees one
   cell, and the other three leave use without a fence and stay in the count
   of the packet's VC,
+- a flush of input 0 with a six-cell packet four cells in and two flipped
+  bits in its first link: the walker frees one cell, three leave use and stay
+  in the VC's admission count, the two cells that never arrived are
+  returned, and no VC is fenced,
+- a flush of input 0 with a six-cell packet two cells in and two flipped
+  bits in its context word: the VC is fenced and all six reserved cells stay
+  in its admission count (with ``+lost_context_traffic``, three-cell packets
+  from other inputs then complete on the fenced VC and must be returned in
+  full),
 - a reinitialization after each of these, which clears the fence, and a fresh
   run,
 - a reset in mid-traffic, followed by a fresh run.
@@ -488,7 +562,7 @@ The phases are:
    * - ``obuf_r8``
      - R8
      - 1
-     - 10,675,494 passed, 0 failed
+     - 10,759,557 passed, 0 failed
    * - ``obuf_r8``, ``obuf_full``
      - R8, FULL
      - 2 to 13
@@ -496,10 +570,15 @@ The phases are:
    * - ``obuf_full``
      - FULL
      - 1
-     - 17,084,831 passed, 0 failed
+     - 17,313,986 passed, 0 failed
    * - ``obuf_r8_vl`` (Verilator)
      - R8
      - 1
-     - 10,731,540 passed, 0 failed
+     - 10,918,718 passed, 0 failed
+   * - ``obuf_lost_context_r8``
+     - R8
+     - 1
+     - 3 failed (known issue above)
 
-Mutants M020 to M024 are killed by ``obuf_r8``.
+Mutants M020 to M024 are killed by ``obuf_r8``. The line of M020 is in
+``gr_obuf_context.sv``.
