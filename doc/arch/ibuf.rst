@@ -507,8 +507,10 @@ Cells out of use
 
 A cell that can no longer be freed should leave the held count of its arrival
 VC, so that the VC keeps its reserve for every other output. ``gr_ibuf_account``
-registers these events for the credit module. Both are valid for one cycle,
-the cycle after the error is seen, and must be subtracted in that cycle.
+finds two such cases: every cell of a packet linked behind a lost tail, and a
+dropped cell lost with its arrival log entry. The cells are gathered per VC
+and handed out one VC per cycle, lowest VC first, with all cells gathered for
+it. A free cell lost with its free list entry leaves the free count instead.
 
 .. list-table::
    :header-rows: 1
@@ -516,21 +518,30 @@ the cycle after the error is seen, and must be subtracted in that cycle.
    * - Signal
      - Width
      - Meaning
-   * - ``out_of_use_held``
-     - VCs x ``COUNT_W``
-     - cells that leave each arrival VC's held count: every cell of a packet
-       linked behind a lost tail, and a dropped cell lost with its arrival log
-       entry
+   * - ``out_of_use_valid``
+     - 1
+     - cells of one VC go out of use in this cycle
+   * - ``out_of_use_vc``
+     - ``GR_VC_W``
+     - their arrival VC
+   * - ``out_of_use_cells``
+     - ``COUNT_W``
+     - their number, never more than the VC holds
    * - ``out_of_use_free``
      - 1
-     - one free cell lost with its free list entry, which leaves the free count
+     - one free cell is lost, the cycle after its list entry was read
 
-The credit module has no input for them yet, so they are not connected and the
-accounting above still carries these cells in ``fenced`` and ``lost``. Once
-they are taken, ``held`` per VC must drop with them. The cells already queued
-in a VOQ when it is fenced are not covered, because their arrival VCs are only
-known through the lost pointers. That needs a cell count per VOQ and arrival
-VC.
+Every signal is valid for one cycle and must be subtracted in that cycle. A
+lost tail or log entry reaches the outputs one cycle after it is read, or
+later when other VCs are waiting. The credit module has no input for them yet,
+so they are not connected, and the accounting above still carries these cells
+in ``fenced`` and ``lost``. Once they are taken, ``held`` per VC must drop with
+them. The cells already queued in a VOQ when it is fenced are not covered,
+because their arrival VCs are only known through the lost pointers. Covering
+them needs a cell count per VOQ and arrival VC.
+
+No test loses a tail or arrival log word yet, so only the invariant on them
+below checks these outputs.
 
 Invariants
 ----------
@@ -545,6 +556,7 @@ These hold in every cycle and are concurrent assertions in the RTL:
 - The credit module's occupancy equals queued + in assembly + fenced - lost
   + discarded, and equals the sum of the held counts.
 - Discarded cells are handed back only while ``crd_enable`` is low.
+- Cells out of use are never more than their VC holds.
 - At most one ``drop`` record per cycle, and no traffic while a reinit runs
   or before ``init_done``.
 - The scrubbers of the head and link RAMs never hold their reads.
@@ -665,22 +677,22 @@ The tests are:
    * - R8 (``ibuf_r8``)
      - the simulator
      - 1, 2, 5
-     - about 1,635,000
+     - 1,630,000 to 1,659,000
      - 0
    * - LAYOUT
      - the simulator
-     - 2, 7
-     - about 1,537,000
+     - 1, 2, 5, 7
+     - 1,514,000 to 1,562,000
      - 0
    * - FULL, 20,000 random cycles (``ibuf_full``)
      - the simulator
      - 1
-     - 987,825
+     - 986,683
      - 0
    * - FORMAL, no rate tests (``ibuf_formal``)
      - the simulator
      - 1, 4
-     - about 1,386,000
+     - 1,387,297 and 1,393,305
      - 0
    * - R8, LAYOUT, FORMAL, 20,000 random cycles
      - the simulator
@@ -690,7 +702,7 @@ The tests are:
    * - LAYOUT (``ibuf_layout_vl``)
      - Verilator
      - 1
-     - 1,516,366
+     - 1,522,715
      - 0
 
 The single-VOQ and four-VOQ rate tests measured 1.000 cells per slot in every

@@ -742,6 +742,14 @@ module gr_ibuf #(
   );
 
 
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Cells out of use, for the credit module once it has an input to take them.
+  logic               out_of_use_valid;
+  logic [   VC_W-1:0] out_of_use_vc;
+  logic [COUNT_W-1:0] out_of_use_cells;
+  logic               out_of_use_free;
+  /* verilator lint_on UNUSEDSIGNAL */
+
   // CREDITS
   logic [COUNT_W-1:0] free_count;
   logic [COUNT_W-1:0] credit_count;
@@ -775,12 +783,6 @@ module gr_ibuf #(
   );
 
   // ACCOUNTING
-  /* verilator lint_off UNUSEDSIGNAL */
-  // Cells out of use, for the credit module once it has an input to take them.
-  logic [VCS-1:0][COUNT_W-1:0] out_of_use_held;
-  logic                        out_of_use_free;
-  /* verilator lint_on UNUSEDSIGNAL */
-
   gr_ibuf_account #(
       .CFG(CFG)
   ) u_account (
@@ -807,8 +809,10 @@ module gr_ibuf #(
       .recycle_valid       (recycle_valid),
       .recycle_in_vc       (recycle_in_vc),
       .drain_done          (drain_done),
-      .held_out            (out_of_use_held),
-      .free_out            (out_of_use_free),
+      .out_valid           (out_of_use_valid),
+      .out_vc              (out_of_use_vc),
+      .out_cells           (out_of_use_cells),
+      .out_free            (out_of_use_free),
       .free_count          (free_count),
       .credit_count        (credit_count),
       .occupied_count      (occupied_count),

@@ -6,39 +6,41 @@ module gr_ibuf_account #(
     localparam int unsigned CELLS_W = gr_pkg::gr_cells_w(CFG),
     localparam int unsigned VC_W = gr_pkg::GR_VC_W
 ) (
-    input logic clk,
-    input logic rst_n,
-    input logic reinit,
-    input logic discard,
-    input logic enq_idle,
-    input logic crd_enable,
+    input  logic               clk,
+    input  logic               rst_n,
+    input  logic               reinit,
+    input  logic               discard,
+    input  logic               enq_idle,
+    input  logic               crd_enable,
     // Cell events
-    input logic take_valid,  // cell presented
-    input logic [VC_W-1:0] take_in_vc,
-    input logic release_valid,  // dequeued cell freed
-    input logic [VC_W-1:0] release_in_vc,
-    input logic link_valid,
-    input logic [CELLS_W-1:0] link_cells,
-    input logic [VC_W-1:0] link_in_vc,
-    input logic link_lost,  // linked packet lost with its tail
-    input logic free_recycle_valid,
-    input logic free_recycle_dropped,
-    input logic [VC_W-1:0] free_recycle_in_vc,
-    input logic lost_free,
-    input logic lost_dropped,
-    input logic [VC_W-1:0] lost_dropped_in_vc,
-    output logic recycle_valid,
-    output logic [VC_W-1:0] recycle_in_vc,
-    output logic drain_done,
-    // Cells out of use
-    output logic [VCS-1:0][COUNT_W-1:0] held_out,  // leave the VC's held count
-    output logic free_out,  // leaves the free count
+    input  logic               take_valid,            // cell presented
+    input  logic [   VC_W-1:0] take_in_vc,
+    input  logic               release_valid,         // dequeued cell freed
+    input  logic [   VC_W-1:0] release_in_vc,
+    input  logic               link_valid,
+    input  logic [CELLS_W-1:0] link_cells,
+    input  logic [   VC_W-1:0] link_in_vc,
+    input  logic               link_lost,             // linked packet lost with its tail
+    input  logic               free_recycle_valid,
+    input  logic               free_recycle_dropped,
+    input  logic [   VC_W-1:0] free_recycle_in_vc,
+    input  logic               lost_free,
+    input  logic               lost_dropped,
+    input  logic [   VC_W-1:0] lost_dropped_in_vc,
+    output logic               recycle_valid,
+    output logic [   VC_W-1:0] recycle_in_vc,
+    output logic               drain_done,
+    // Cells out of use, one arrival VC per cycle
+    output logic               out_valid,
+    output logic [   VC_W-1:0] out_vc,
+    output logic [COUNT_W-1:0] out_cells,
+    output logic               out_free,              // one free cell lost
     // Credit module and free list, for the invariants
-    input logic [COUNT_W-1:0] free_count,
-    input logic [COUNT_W-1:0] credit_count,
-    input logic [COUNT_W-1:0] occupied_count,
-    input logic [COUNT_W-1:0] free_cells,
-    input logic hold_valid
+    input  logic [COUNT_W-1:0] free_count,
+    input  logic [COUNT_W-1:0] credit_count,
+    input  logic [COUNT_W-1:0] occupied_count,
+    input  logic [COUNT_W-1:0] free_cells,
+    input  logic               hold_valid
 );
 
   // HELD CELLS PER ARRIVAL VC
@@ -78,20 +80,51 @@ module gr_ibuf_account #(
 
   // CELLS OUT OF USE
   // A packet linked behind a lost tail is never reached, and a dropped cell lost
-  // with its log entry is never freed. Both leave their VC's held count in the
-  // cycle after. A free cell lost with its list entry leaves the free count.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      held_out <= '0;
-      free_out <= 1'b0;
-    end else begin
-      for (int vc = 0; vc < VCS; vc++) begin
-        held_out[vc] <= COUNT_W'((link_valid && link_lost && (link_in_vc == VC_W'(vc))) ?
-            link_cells : '0) + COUNT_W'(lost_dropped && (lost_dropped_in_vc == VC_W'(vc)));
-      end
-      free_out <= lost_free;
+  // with its log entry is never freed. Both can come in one cycle for different
+  // VCs, so the cells are gathered per VC and handed out one VC per cycle, lowest
+  // first. A free cell lost with its list entry leaves the free count instead.
+  logic [ VCS-1:0][COUNT_W-1:0] out_pending_q;
+  logic [ VCS-1:0][COUNT_W-1:0] out_new;
+  logic                         out_any;
+  logic [VC_W-1:0]              out_pick;
+
+  always_comb begin
+    for (int vc = 0; vc < VCS; vc++) begin
+      out_new[vc] = COUNT_W'((link_valid && link_lost && (link_in_vc == VC_W'(vc))) ?
+          link_cells : '0) + COUNT_W'(lost_dropped && (lost_dropped_in_vc == VC_W'(vc)));
     end
   end
+
+  always_comb begin
+    out_any  = 1'b0;
+    out_pick = '0;
+    for (int vc = VCS - 1; vc >= 0; vc--) begin
+      if (out_pending_q[vc] != '0) begin
+        out_any  = 1'b1;
+        out_pick = VC_W'(vc);
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      out_pending_q <= '0;
+      out_free      <= 1'b0;
+    end else if (reinit) begin
+      out_pending_q <= '0;
+      out_free      <= 1'b0;
+    end else begin
+      for (int vc = 0; vc < VCS; vc++) begin
+        out_pending_q[vc] <= ((out_any && (out_pick == VC_W'(vc))) ? '0 : out_pending_q[vc])
+            + out_new[vc];
+      end
+      out_free <= lost_free;
+    end
+  end
+
+  assign out_valid = out_any;
+  assign out_vc    = out_pick;
+  assign out_cells = out_pending_q[out_pick[gr_pkg::gr_clog2(VCS)-1:0]];
 
   // ACCOUNTING
   // Cells left in a fenced VOQ stay in the queued count. Fenced counts cells whose
@@ -164,5 +197,12 @@ module gr_ibuf_account #(
   a_drain_disabled :
   assert property (@(posedge clk) disable iff (!rst_n) drain_valid |-> !crd_enable)
   else $error("gr_ibuf_account: reinit cells handed back while credits are enabled");
+
+  a_out_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    out_valid |-> (out_cells <= held_q[out_vc[gr_pkg::gr_clog2(
+      VCS
+  )-1:0]]))
+  else $error("gr_ibuf_account: more cells out of use than the VC holds");
 
 endmodule
