@@ -256,6 +256,7 @@ module gr_obuf #(
   logic             splice_fenced;
   logic             to_drop_queue;
   logic   [VCS-1:0] splice_queued;
+  logic             splice_dropped;
   logic             ecn_mark;
 
   gr_obuf_context #(
@@ -303,7 +304,8 @@ module gr_obuf #(
       .splice_total     (splice_total),
       .splice_fenced    (splice_fenced),
       .to_drop_queue    (to_drop_queue),
-      .splice_queued    (splice_queued)
+      .splice_queued    (splice_queued),
+      .splice_dropped   (splice_dropped)
   );
 
   // LINK RAM
@@ -633,6 +635,7 @@ module gr_obuf #(
       .splice_enqueue   (splice_enqueue),
       .to_drop_queue    (to_drop_queue),
       .splice_queued    (splice_queued),
+      .splice_dropped   (splice_dropped),
       .splice_flush     (splice_flush),
       .splice_poison    (splice_poison),
       .splice_mark      (splice_desc.info.mark),

@@ -34,6 +34,7 @@ module gr_obuf_account #(
     input  logic                                    splice_enqueue,
     input  logic                                    to_drop_queue,
     input  logic     [        VCS-1:0]              splice_queued,
+    input  logic                                    splice_dropped,
     input  logic                                    splice_flush,
     input  logic                                    splice_poison,
     input  logic                                    splice_mark,
@@ -115,10 +116,11 @@ module gr_obuf_account #(
   // (fenced). A fence moves the VC's stored cells out of use at once.
   count_t [VCS-1:0] dropping_vc_q;
   count_t           fenced_q;
+  count_t [VCS-1:0] reassembly_base;  // after this cycle's splice
+  count_t [VCS-1:0] reassembly_more;
   count_t [VCS-1:0] reassembly_vc_next;
   count_t [VCS-1:0] queued_vc_next;
   count_t [VCS-1:0] dropping_vc_next;
-  logic   [VCS-1:0] splice_counted;  // a splice leaves reassembly for the VC
   logic             taken_lost;  // a cell was taken for a lost context
   count_t [VCS-1:0] drop_lost;  // linked drop-queue cells lost to a packet RAM error
   count_t           fence_moved;
@@ -130,9 +132,9 @@ module gr_obuf_account #(
       logic   splice_here;
       count_t kept;
       splice_here = splice_valid && (splice_vc == vc_t'(v)) && !splice_fenced;
-      splice_counted[v] = splice_here;
-      reassembly_vc_next[v] = reassembly_q[v] + count_t'(store && arrival_select[v])
-          - ((splice_here) ? count_t'(splice_cells) : '0);
+      reassembly_base[v] = reassembly_q[v] - ((splice_here) ? count_t'(splice_cells) : '0);
+      reassembly_more[v] = reassembly_base[v] + 1'b1;
+      reassembly_vc_next[v] = reassembly_base[v] + count_t'(store && arrival_select[v]);
       queued_vc_next[v] = queued_q[v]
           + ((splice_here && !to_drop_queue) ? count_t'(splice_cells) : '0)
           - count_t'(read_cell && rd_select[v]);
@@ -184,7 +186,14 @@ module gr_obuf_account #(
       fenced_q      <= '0;
     end else begin
       for (int v = 0; v < VCS; v++) begin
-        reassembly_q[v]  <= fence_new[v] ? '0 : reassembly_vc_next[v];
+        // Store and fence follow the context decode, so they only select.
+        if (fence_new[v]) begin
+          reassembly_q[v] <= '0;
+        end else if (store && arrival_select[v]) begin
+          reassembly_q[v] <= reassembly_more[v];
+        end else begin
+          reassembly_q[v] <= reassembly_base[v];
+        end
         queued_q[v]      <= fence_new[v] ? '0 : queued_vc_next[v];
         dropping_vc_q[v] <= dropping_vc_next[v] - drop_lost[v];
       end
@@ -227,8 +236,7 @@ module gr_obuf_account #(
       end else if (splice_here && splice_flush) begin
         pending_add[v] = pending_add[v] + wide_t'(splice_total) - wide_t'(splice_cells);
       end
-      reassembly_held[v] = reassembly_q[v] - (splice_counted[v] ? count_t'(splice_cells) : '0)
-          + count_t'(take && arrival_select[v]);
+      reassembly_held[v] = reassembly_base[v] + count_t'(take && arrival_select[v]);
       pending_base[v] = pending_q[v] + pending_add[v];
     end
   end
@@ -258,7 +266,9 @@ module gr_obuf_account #(
     end
   end
 
-  assign pending_send = pending_ready_q && !release_report;
+  // A pending record waits for any rd, filler included, so that the link RAM
+  // decode behind a filler decision does not reach the pending counts.
+  assign pending_send = pending_ready_q && !(|rd_select) && !walk_step;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -287,7 +297,7 @@ module gr_obuf_account #(
       wide_t spare;
       logic  fenced;
       vc     = (option == 1) ? release_vc : pending_vc_q;
-      count  = (option == 1) ? wide_t'(1) : (pending_ready_q ? wide_t'(pending_count_q) : '0);
+      count  = (option == 1) ? wide_t'(1) : (pending_send ? wide_t'(pending_count_q) : '0);
       rest   = '0;
       fenced = 1'b0;
       for (int v = 0; v < VCS; v++) begin
@@ -368,7 +378,7 @@ module gr_obuf_account #(
   drop_t             drop_q;
   st_pkt_t           mark_out_q;
 
-  assign splice_drop = splice_fenced || to_drop_queue;
+  assign splice_drop = splice_dropped;
 
   // The first VC with drops to report is found ahead of the splice, and the
   // counts after a new fence are prepared with and without that report,

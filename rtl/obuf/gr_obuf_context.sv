@@ -55,6 +55,7 @@ module gr_obuf_context #(
     output logic  [  CELLS_W-1:0] splice_total,       // cells the scheduler reserved for the packet
     output logic                  splice_fenced,      // the VC is fenced by the splice cycle
     output logic  [      VCS-1:0] splice_queued,      // the packet joins that VC queue
+    output logic                  splice_dropped,     // fenced or sent to the drop queue
     output logic                  to_drop_queue
 );
 
@@ -249,21 +250,25 @@ module gr_obuf_context #(
   cells_t splice_total_q;
   logic splice_fenced_q;
   logic [VCS-1:0] splice_queued_q;
+  logic splice_dropped_q;
   logic drop_pulse;  // one per packet spliced onto the drop queue
   logic splice_arrival;
 
   assign splice_arrival = arrive1 && arrival_last;
 
-  // The VC queue a packet joins is also kept one-hot, because it feeds the
-  // fence drop counts of every VC.
+  // The VC queue a packet joins is also kept one-hot, and whether it is
+  // dropped in a flag of its own, because both feed the fence drop counts.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      splice_valid_q  <= 1'b0;
-      splice_queued_q <= '0;
+      splice_valid_q   <= 1'b0;
+      splice_queued_q  <= '0;
+      splice_dropped_q <= 1'b0;
     end else begin
       splice_valid_q <= (splice_arrival || flush_take) && !reinit;
       splice_queued_q <= (splice_arrival && !context_new.poison && !reinit)
           ? arrival_select & ~fence_next : '0;
+      splice_dropped_q <= !reinit && (flush_take || (splice_arrival
+          && (context_new.poison || |(fence_next & arrival_select))));
     end
   end
 
@@ -304,6 +309,7 @@ module gr_obuf_context #(
   assign splice_fenced = splice_valid_q && splice_fenced_q;
   assign to_drop_queue = drop_pulse && !splice_fenced;
   assign splice_queued = splice_queued_q;
+  assign splice_dropped = splice_dropped_q;
 
   // ASSERTIONS
   a_first_matches_context :
@@ -326,6 +332,10 @@ module gr_obuf_context #(
     splice_queued_q == (splice_valid_q && !splice_fenced_q && (splice_queue_q != queue_t'(DROP_QUEUE))
                         ? VCS'(1) << splice_desc_q.info.vc : '0))
   else $error("gr_obuf_context: one-hot splice queue disagrees with the splice register");
+
+  a_dropped_copy :
+  assert property (@(posedge clk) disable iff (!rst_n) splice_dropped_q == (splice_fenced || to_drop_queue))
+  else $error("gr_obuf_context: splice drop flag disagrees with the splice register");
 
   a_never_held :
   assert property (@(posedge clk) disable iff (!rst_n) !context_hold)

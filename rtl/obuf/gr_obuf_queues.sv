@@ -48,7 +48,10 @@ module gr_obuf_queues #(
   logic         [QUEUES-1:0]            busy_q;
 
   // REFILL ARBITER
-  // A scrub hold in one cycle keeps the packet RAMs unread in the next.
+  // A scrub hold in one cycle keeps the packet RAMs unread in the next. A
+  // queue cleared in the cycle may still win, and its fetch is then dropped.
+  // The clear comes from a RAM decode late in the cycle and is kept off the
+  // packet RAM read address for that reason.
   logic                                 hold_q;
   logic         [QUEUES-1:0]            demand;
   logic                                 grant_valid;
@@ -60,7 +63,7 @@ module gr_obuf_queues #(
   always_comb begin
     for (int q = 0; q < QUEUES; q++) begin
       demand[q] = (front_count_q[q] < front_count_t'(FRONT)) && (rest_q[q] != '0) && !busy_q[q]
-          && !clear[q] && !hold_q;
+          && !hold_q;
     end
   end
 
@@ -191,7 +194,7 @@ module gr_obuf_queues #(
       refill_done_q <= '0;
       hold_q        <= 1'b0;
     end else begin
-      refill_done_q <= grant;
+      refill_done_q <= grant & ~clear;
       hold_q        <= info_hold || next_hold;
       if (grant_valid) begin
         pointer_q <= grant_next;
