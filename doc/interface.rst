@@ -270,9 +270,11 @@ granted again.
      - a port disable removed the packet from a queue
 
 A packet whose ``tlast`` comes before or after the beat its length gives
-ends at its ``tlast``. Causes 0 to 10 are decided at the input port. FENCED
-can be decided at either end, POISON at the output port, and FLUSH at the
-port whose queue was flushed (see Port disable).
+ends at its ``tlast``. Causes 0 to 9 are decided at the input port. LINK
+and FENCED can be decided at either end (a packet the egress ends with
+``tuser.err`` because its output link fell is counted as LINK at the output),
+POISON at the output port, and FLUSH at the port whose queue was flushed (see
+Port disable).
 
 Routing
 -------

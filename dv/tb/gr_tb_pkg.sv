@@ -828,8 +828,15 @@ package gr_tb_pkg;
         int only;
         bit may_deliver;
         p = arrived[i];
-        if (p.delivered || p.lost) begin
-          if (p.delivered) gr_tb_log::passed++;
+        if (p.delivered) begin
+          gr_tb_log::passed++;
+          continue;
+        end
+        // The egress counts a packet it ended with err when the output link fell (LINK).
+        if (p.lost) begin
+          undelivered++;
+          minimum[CAUSE_LINK]++;
+          maximum[CAUSE_LINK]++;
           continue;
         end
         model.evaluate(p);
