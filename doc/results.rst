@@ -162,15 +162,15 @@ sizes that repair will add. A unit that fails both needs a change in the RTL.
      - 298
    * - ``sched``
      - 1
-     - -4,260.4
-     - -2,540.1
-     - 82,446
-     - 18,003,144
-     - 2,122,166
-     - 1,028,756
+     - -407.8
+     - -125.4
+     - 22,869
+     - 18,317,601
+     - 2,096,226
+     - 1,055,892
      - 0
-     - 513
-     - 8,741
+     - 957
+     - 8,576
    * - ``sched_row``
      - 64
      - 5.8
@@ -292,22 +292,26 @@ start register (or port) and one end register, with bit indexes removed.
      - Endpoints
      - Logic on the path
    * - ``sched``
-     - ``engine_active_q`` (``gr_sched``)
-     - ``u_class_pick.deficit_q``, ``turn_q`` (every ``gr_sched_out``)
-     - -4,260
-     - 2,944
-     - engine rank and offset decoded in the same cycle, grant arbiters over
-       64 inputs, class pick and deficit update
+     - ``unfolded_q`` (every ``gr_sched_out``)
+     - ``grant_next_q``, ``grant_index_q`` (same ``gr_sched_out``)
+     - -408
+     - 2,304
+     - ranked room selected by the unfolded accept count (fan-out 44 before
+       repair), grant arbiters over 64 inputs
    * - ``sched``
-     - ``engine_active_q`` (``gr_sched``)
-     - ``issue_q``, ``match_q``, ``accept_pointer_q`` (every
-       ``gr_sched_row``)
-     - -3,859
-     - 3,200
-     - ``order_old`` and ``order_young`` decoded in the same cycle and sent to
-       all 4,096 crosspoints (nets of 512 to 1,217 loads), claim check,
-       accept arbiter over 64 outputs. The estimate gives -2,540 ps from
-       ``order_young`` at a row's port to ``issue_q``
+     - port ``cfg``
+     - ``order_young`` (every ``gr_sched_row``), ``search_start_q`` (every
+       ``gr_sched_out``)
+     - -367
+     - 3,702
+     - iteration clamp, next engine state and its decodes, sent to all rows
+       and outputs
+   * - ``sched``
+     - ``g_xpoint.u_xpoint.voq_q`` (every ``gr_sched_row``)
+     - ``accept_pointer_q`` (same ``gr_sched_row``)
+     - -296
+     - 384
+     - claim positions, claim walk, accept arbiter over 64 outputs
    * - ``in_slice``
      - port ``fl_cmd``
      - ``u_announce.stage1_q``, ``port_ptr_q``, ``vc_ptr_q``

@@ -554,6 +554,13 @@ Known issues
   200,000 cycles) has not been measured and may not be met.
 * The stale-request mask before the grant arbiters only saves grants. No test
   fails when it is removed.
+* The whole scheduler (``sched``) still misses the clock, before repair and
+  in the estimate, although its row and output units meet it alone (measured
+  results, Synthesis). Three groups of paths remain. The unfolded accept
+  count selects the ranked room with a fan-out of 44 in front of the grant
+  arbiters. The iteration count from ``cfg`` passes through the next engine
+  state and its decodes to every row and output. The claim positions, the
+  claim walk and the accept arbiter still fill the accept cycle of a row.
 * The slot form of the scheduling bound assumes that no request appears ahead
   of the granted input. The accept form has no such assumption but can be
   checked from outside only at one iteration.
@@ -563,6 +570,4 @@ Not built yet
 
 * Masks for fenced VOQs at the input. The ibuf drops packets for them at link
   time and announces nothing, so the scheduler has no input for them.
-* Synthesis timing of the whole scheduler (``sched``) on the current RTL. Its
-  last figures predate the changes under Timing.
 * Formal proofs of the match and admission invariants at FORMAL size.
