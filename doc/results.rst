@@ -116,8 +116,9 @@ logic outside it. Arrays over 4,096 bits are placed on the ASAP7 macros. The
 synthesis notes in ``syn/`` give the constraints, the memory mapping and how
 the units make up the core. The figures below are for commit ``699b21e``,
 except the ``in_slice`` and ``out_slice`` rows and their failing paths, which
-are for commit ``185b923``. The run times of those two rows were taken on a
-busy machine.
+are for commit ``185b923``, and the ``sched``, ``sched_row`` and ``sched_out``
+rows and their failing paths, which are for commit ``3b772e4``. The run times
+were taken on a busy machine.
 
 Two slacks are given. The worst slack is from static timing with ideal clocks
 and wires estimated by fan-out, before any repair. The estimate slack is
@@ -271,9 +272,10 @@ cell RAM macros, 4,502 flops of route tables in each input slice and a
 The statistics counters add 160,000 flops, because each counter RAM is just
 under the 4,096-bit macro limit.
 
-The scheduler fails by both figures, by far. The slices and ``sched_out`` meet
-the estimate and fail only before repair, and ``stats`` meets both with 1 ps of
-estimate margin. In the slices the RAM wrappers now encode the owner's word
+The whole scheduler fails by both figures (-408 ps before repair, -125 ps in
+the estimate), on the wires between its rows and columns, while its row and
+output units meet both on their own. The slices meet the estimate and fail
+only before repair, and ``stats`` meets both with 1 ps of estimate margin. In the slices the RAM wrappers now encode the owner's word
 before the write select, so the SECDED encoders no longer fail by over 1 ns.
 What is left on the wrapper paths is the owner's select logic, an encoder tree
 four cells deep and the write select driving every macro row, or on the read
