@@ -36,6 +36,7 @@ rtl/obuf/gr_obuf_account.sv
 rtl/obuf/gr_obuf.sv
 rtl/egress/gr_egress.sv
 rtl/csr/gr_csr_drop.sv
+rtl/csr/gr_csr_regs.sv
 rtl/csr/gr_csr_events.sv
 rtl/csr/gr_csr.sv
 rtl/stats/gr_stats_acc.sv

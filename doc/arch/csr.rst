@@ -9,15 +9,25 @@ route table and list accesses to the route units, and accesses of the
 command flips the route tables and the shadowed registers together at one slot
 boundary.
 
-The unit is split in three modules. ``gr_csr`` holds the AXI4-Lite channels,
-the address decode, the configuration and shadowed registers, the swap and the
-forwarding to the route, error and statistics units. ``gr_csr_events`` collects
-what the rest of the core reports: it holds ``IRQ_STATUS``, ``IRQ_ENABLE`` and
-the port status, drives ``irq``, and instantiates the drop counters
-(``gr_csr_drop``). ``gr_csr`` writes ``IRQ_ENABLE`` and clears ``IRQ_STATUS``
-through it, and reads the event registers, ``DROP_COUNT`` and ``PORT_STATUS``
-from it at the read address. No RAM is used. Every register is a flop, and
-``cfg``, ``shadow`` and ``profile`` are driven straight from register flops.
+The unit is split in four modules:
+
+- ``gr_csr`` holds the AXI4-Lite channels, the address decode, the read and
+  merge of register values and the forwarding to the route, error and
+  statistics units.
+- ``gr_csr_regs`` holds the configuration registers, the two shadow banks, the
+  slot phase, the swap and ``profile``.
+- ``gr_csr_events`` collects what the rest of the core reports. It holds
+  ``IRQ_STATUS``, ``IRQ_ENABLE`` and the port status, drives ``irq``, and
+  instantiates the drop counters (``gr_csr_drop``).
+
+``gr_csr`` decodes a performed write into one enable for each written register
+of ``gr_csr_regs`` and passes the data already merged under ``wstrb``, with the
+class and port index of the address. It reads back ``cfg``, the incoming
+shadow bank, the active bank index and the swap busy state. ``IRQ_ENABLE`` is
+written and ``IRQ_STATUS`` cleared through ``gr_csr_events``, and the event
+registers, ``DROP_COUNT`` and ``PORT_STATUS`` are read from it at the read
+address. No RAM is used. Every register is a flop, and ``cfg``, ``shadow`` and
+``profile`` are driven straight from register flops.
 
 Register map
 ------------
@@ -231,6 +241,8 @@ Invariants and assertions
      - every ``rt_rd`` is answered within 8 cycles, and only then
    * - ``a_shadow_quiet_at_swap``
      - the incoming shadow bank is not written in the cycle before the pulse
+   * - ``a_write_single``
+     - at most one register of ``gr_csr_regs`` is written in a cycle
    * - ``a_unit_single``, ``a_unit_req_pulse``
      - at most one forwarded access outstanding, and one request at a time
    * - ``a_ecc_rsp_expected``, ``a_stats_rsp_expected``
@@ -246,6 +258,10 @@ Invariants and assertions
        the clear in that cycle
    * - ``a_ctrl_known``, ``a_events_known``
      - control inputs are never unknown after reset
+
+The swap assertions, ``a_shadow_quiet_at_swap`` and ``a_write_single`` are
+placed in ``gr_csr_regs``, the drop, count and interrupt assertions in
+``gr_csr_events`` and ``gr_csr_drop``, and the others in ``gr_csr``.
 
 Verification
 ------------
@@ -340,11 +356,18 @@ register index of a merged write, and the carry into the high part of a
 counter. Leaving the pending carry out of the counter read is caught by
 ``a_count_step`` only, because no read lands in the one cycle where it matters.
 
-Line coverage of the seed 1 run, measured with Verilator, reaches every line of
-``gr_csr.sv``, ``gr_csr_events.sv`` and ``gr_csr_drop.sv`` outside functions.
+Moving the registers and the swap into ``gr_csr_regs`` left the check counts of
+``csr_r8`` and ``csr_full`` unchanged for seeds 1, 2 and 3, and of
+``csr_r8_vl`` for seed 1.
+
+Line coverage of the seed 1 run, measured with Verilator before the registers
+moved to ``gr_csr_regs``, reaches every line of ``gr_csr.sv``,
+``gr_csr_events.sv`` and ``gr_csr_drop.sv`` outside functions.
 The only lines counted as never run are inside functions, which Verilator
 inlines without counting, and the unreachable default of a case.
 
 Synthesis of the FULL build at the slow corner meets the 2,083 ps clock with
-543 ps of slack (27,445 cells, 6,324 of them flops). The worst path runs from
-the held read address to the shadow registers.
+374 ps of slack (27,481 cells, 6,324 of them flops). The worst path runs from
+the held read address to the shadow registers in ``gr_csr_regs``. Before the
+split the same path had 543 ps of slack with 27,445 cells, and we have not
+traced the difference.

@@ -56,8 +56,6 @@ module gr_csr #(
   localparam int unsigned CAUSES = GR_DROP_CAUSES;
   localparam int unsigned INDEX_W = GR_TABLE_INDEX_W;
   localparam int unsigned WORD_W = GR_AXIL_ADDR_W - 2;
-  localparam int unsigned SWAP_GUARD = 2;  // cycles after rt_swap before rt_swap_busy is trusted
-  localparam int unsigned GUARD_W = $clog2(SWAP_GUARD + 1);
   localparam logic [1:0] RESP_OKAY = 2'b00;
   localparam logic [1:0] RESP_SLVERR = 2'b10;
 
@@ -88,14 +86,6 @@ module gr_csr #(
   localparam logic [15:0] ADDR_ECC_COUNT = 16'h2000;
   localparam logic [15:0] ADDR_STATS = 16'h8000;
   localparam logic [31:0] ID_VALUE = 32'h4752_5452;
-
-  // RESET VALUES
-  localparam logic [GR_IDLE_W-1:0] RELEASE_IDLE_RESET = 16'h1000;
-  localparam logic [GR_CRD_COUNT_W-1:0] RELEASE_KEEP_RESET = 5'd16;
-  localparam logic [GR_SCRUB_W-1:0] SCRUB_INTERVAL_RESET = 16'h0100;
-  localparam logic [GR_SCHED_QUANTUM_W-1:0] SCHED_QUANTUM_RESET = 8'h10;
-  localparam logic [GR_EGRESS_QUANTUM_W-1:0] EGRESS_QUANTUM_RESET = 16'h0800;
-  localparam logic [GR_UGAL_COUNT_W-1:0] UGAL_COUNT_RESET = 9'd1;
 
   typedef enum logic [4:0] {
     SEL_NONE,
@@ -235,17 +225,6 @@ module gr_csr #(
     return result;
   endfunction
 
-  // SLOT PHASE
-  logic slot_phase_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      slot_phase_q <= 1'b0;
-    end else begin
-      slot_phase_q <= ~slot_phase_q;
-    end
-  end
-
   // WRITE CHANNEL
   logic             aw_held_q;
   reg_addr_t        aw_addr_q;
@@ -273,32 +252,22 @@ module gr_csr #(
     READ_RESP
   } read_state_e;
 
-  read_state_e               read_state_q;
-  logic                      ar_held_q;
-  reg_addr_t                 ar_addr_q;
-  logic        [       31:0] r_data_q;
-  logic        [        1:0] r_resp_q;
-  logic                      ar_take;
-  logic                      read_hold;
-  logic                      read_go;
-  reg_rsp_t                  read_rsp;
-
-  // SWAP STATE
-  logic                      swap_pending_q;
-  logic                      rt_swap_q;
-  logic                      swap_next;
-  logic        [GUARD_W-1:0] swap_guard_q;
-  logic                      active_bank_q;
-  logic                      swap_busy;
-
-  assign swap_busy = swap_pending_q || rt_swap_q || (swap_guard_q != '0) || rt_swap_busy;
+  read_state_e              read_state_q;
+  logic                     ar_held_q;
+  reg_addr_t                ar_addr_q;
+  logic        [ 31:0]      r_data_q;
+  logic        [  1:0]      r_resp_q;
+  logic                     ar_take;
+  logic                     read_hold;
+  logic                     read_go;
+  reg_rsp_t                 read_rsp;
 
   // REGISTERS
-  csr_cfg_t                 cfg_q;
-  csr_shadow_t [  1:0]      shadow_q;
-  csr_shadow_t              profile_q;
-  logic        [  1:0]      iterations_q;  // as written, 0 kept
-  logic        [P-1:0][1:0] pace_q;  // as written, 3 kept
+  logic        [  1:0]      iterations;  // as written, 0 kept
+  logic        [P-1:0][1:0] pace;  // as written, 3 kept
+  csr_shadow_t              shadow_incoming;  // the bank the next swap makes active
+  logic                     active_bank;
+  logic                     swap_busy;
 
   // EVENT REGISTERS
   logic        [ 31:0]      irq_status;
@@ -425,43 +394,43 @@ module gr_csr #(
         value[15:12] = 4'(CFG.vcs_per_class);
         value[31:16] = 16'(CFG.beat_bits);
       end
-      SEL_STATUS:        value[2:0] = {swap_busy, active_bank_q, init_done};
-      SEL_CTRL:          value[1:0] = iterations_q;
+      SEL_STATUS:        value[2:0] = {swap_busy, active_bank, init_done};
+      SEL_CTRL:          value[1:0] = iterations;
       SEL_IDENTITY: begin
-        value[7:0]  = cfg_q.own_group;
-        value[13:8] = cfg_q.own_switch;
+        value[7:0]  = cfg.own_group;
+        value[13:8] = cfg.own_switch;
       end
       SEL_SWAP:          value = '0;
-      SEL_CLASS_STRICT:  value[CLASSES-1:0] = cfg_q.class_strict;
+      SEL_CLASS_STRICT:  value[CLASSES-1:0] = cfg.class_strict;
       SEL_RELEASE: begin
-        value[15:0]  = cfg_q.release_idle;
-        value[20:16] = cfg_q.release_keep;
+        value[15:0]  = cfg.release_idle;
+        value[20:16] = cfg.release_keep;
       end
       SEL_IRQ_STATUS:    value = irq_status;
       SEL_IRQ_ENABLE:    value = irq_enable;
       SEL_ECC_CTRL: begin
-        value[0]     = cfg_q.scrub_enable;
-        value[31:16] = cfg_q.scrub_interval;
+        value[0]     = cfg.scrub_enable;
+        value[31:16] = cfg.scrub_interval;
       end
       SEL_DROP_COUNT:    value = drop_word;
       SEL_CLASS_PROFILE: begin
-        value[2:0] = shadow_q[!active_bank_q].class_profile[cls];
-        value[7:4] = shadow_q[!active_bank_q].ugal_bias[cls];
+        value[2:0] = shadow_incoming.class_profile[cls];
+        value[7:4] = shadow_incoming.ugal_bias[cls];
       end
       SEL_CLASS_QUANTUM: begin
-        value[7:0]   = shadow_q[!active_bank_q].sched_quantum[cls];
-        value[31:16] = shadow_q[!active_bank_q].egress_quantum[cls];
+        value[7:0]   = shadow_incoming.sched_quantum[cls];
+        value[31:16] = shadow_incoming.egress_quantum[cls];
       end
       SEL_THRESHOLD: begin
-        value[2:0]  = cfg_q.ibuf_alpha[cls];
-        value[10:8] = cfg_q.obuf_alpha[cls];
+        value[2:0]  = cfg.ibuf_alpha[cls];
+        value[10:8] = cfg.obuf_alpha[cls];
       end
-      SEL_ECN_THRESHOLD: value[GR_ECN_W-1:0] = cfg_q.ecn_threshold[cls];
-      SEL_UGAL_COUNT:    value[GR_UGAL_COUNT_W-1:0] = shadow_q[!active_bank_q].ugal_count;
+      SEL_ECN_THRESHOLD: value[GR_ECN_W-1:0] = cfg.ecn_threshold[cls];
+      SEL_UGAL_COUNT:    value[GR_UGAL_COUNT_W-1:0] = shadow_incoming.ugal_count;
       SEL_PORT_CTRL: begin
-        value[0]   = cfg_q.port_en[index];
-        value[2:1] = cfg_q.port_type[index];
-        value[5:4] = pace_q[index];
+        value[0]   = cfg.port_en[index];
+        value[2:1] = cfg.port_type[index];
+        value[5:4] = pace[index];
       end
       SEL_PORT_STATUS:   value = port_word;
       default:           value = '0;
@@ -600,159 +569,49 @@ module gr_csr #(
 
   assign rt_wr = rt_wr_q;
 
-  // SWAP
-  // The pulse is registered from the second cycle of a slot, so it lands on the first
-  // cycle of the next one. Banks flip at the end of the pulse cycle, as in the route units.
-  logic swap_request;
-
-  assign swap_request = write_go && (aw_addr_q.sel == SEL_SWAP) && write_any_byte && w_data_q[0];
-  assign swap_next    = (swap_pending_q || swap_request) && slot_phase_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      swap_pending_q <= 1'b0;
-      rt_swap_q      <= 1'b0;
-      swap_guard_q   <= '0;
-      active_bank_q  <= 1'b0;
-    end else begin
-      rt_swap_q <= (swap_pending_q || swap_request) && slot_phase_q;
-      if (slot_phase_q) begin
-        swap_pending_q <= 1'b0;
-      end else if (swap_request) begin
-        swap_pending_q <= 1'b1;
-      end
-      if (rt_swap_q) begin
-        swap_guard_q  <= GUARD_W'(SWAP_GUARD);
-        active_bank_q <= !active_bank_q;
-      end else if (swap_guard_q != '0) begin
-        swap_guard_q <= swap_guard_q - 1'b1;
-      end
-    end
-  end
-
-  assign rt_swap = rt_swap_q;
-
-  // SHADOWED REGISTERS
-  // Writes reach the shadow bank. At the end of the pulse cycle the old active bank takes a
-  // copy of the new one, so software edits a copy of the profiles in force.
-  logic        [CLASS_W-1:0] write_class;
-  csr_shadow_t               shadow_incoming;  // the bank the next swap makes active
+  // CONFIGURATION AND SHADOWED REGISTERS
+  logic [CLASS_W-1:0] write_class;
 
   assign write_class = aw_addr_q.index[CLASS_W-1:0];
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      for (int bank = 0; bank < 2; bank++) begin
-        shadow_q[bank]            <= '0;
-        shadow_q[bank].ugal_count <= UGAL_COUNT_RESET;
-        for (int cls = 0; cls < CLASSES; cls++) begin
-          shadow_q[bank].sched_quantum[cls]  <= SCHED_QUANTUM_RESET;
-          shadow_q[bank].egress_quantum[cls] <= EGRESS_QUANTUM_RESET;
-        end
-      end
-    end else if (rt_swap_q) begin
-      shadow_q[active_bank_q] <= shadow_q[!active_bank_q];
-    end else if (write_go) begin
-      unique case (aw_addr_q.sel)
-        SEL_CLASS_PROFILE: begin
-          shadow_q[!active_bank_q].class_profile[write_class] <=
-              gr_class_profile_t'(write_data[2:0]);
-          shadow_q[!active_bank_q].ugal_bias[write_class] <= write_data[7:4];
-        end
-        SEL_CLASS_QUANTUM: begin
-          shadow_q[!active_bank_q].sched_quantum[write_class]  <= write_data[7:0];
-          shadow_q[!active_bank_q].egress_quantum[write_class] <= write_data[31:16];
-        end
-        SEL_UGAL_COUNT: shadow_q[!active_bank_q].ugal_count <= write_data[GR_UGAL_COUNT_W-1:0];
-        default: ;
-      endcase
-    end
-  end
-
-  assign shadow = shadow_q;
-  assign shadow_incoming = shadow_q[!active_bank_q];
-
-  // ACTIVE PROFILE
-  // Loaded at the edge that starts the pulse cycle, so the scheduler and the egresses see the
-  // new bank in the same cycle as a route request that latches it.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      profile_q            <= '0;
-      profile_q.ugal_count <= UGAL_COUNT_RESET;
-      for (int cls = 0; cls < CLASSES; cls++) begin
-        profile_q.sched_quantum[cls]  <= SCHED_QUANTUM_RESET;
-        profile_q.egress_quantum[cls] <= EGRESS_QUANTUM_RESET;
-      end
-    end else if (swap_next) begin
-      profile_q <= shadow_incoming;
-    end
-  end
-
-  assign profile = profile_q;
-
-  // CONFIGURATION REGISTERS
   always_comb begin
     write_data =
         merge_bytes(register_value(aw_addr_q.sel, aw_addr_q.index[PORT_W-1:0]), w_data_q, w_strb_q);
   end
 
-  // Pacing codes 2 and 3 both select 25 Gb/s; the register keeps the code as written.
-  function automatic gr_pace_e pace_of(logic [1:0] code);
-    return (code == 2'd3) ? GR_PACE_25G : gr_pace_e'(code);
-  endfunction
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      cfg_q                <= '0;
-      cfg_q.iterations     <= 2'd1;
-      cfg_q.class_strict   <= CLASSES'(1);
-      cfg_q.release_idle   <= RELEASE_IDLE_RESET;
-      cfg_q.release_keep   <= RELEASE_KEEP_RESET;
-      cfg_q.scrub_enable   <= 1'b1;
-      cfg_q.scrub_interval <= SCRUB_INTERVAL_RESET;
-      for (int cls = 0; cls < CLASSES; cls++) begin
-        cfg_q.ibuf_alpha[cls]    <= GR_ALPHA_ONE;
-        cfg_q.obuf_alpha[cls]    <= GR_ALPHA_ONE;
-        cfg_q.ecn_threshold[cls] <= '1;
-      end
-      iterations_q <= 2'd1;
-      pace_q       <= '0;
-    end else if (write_go) begin
-      unique case (aw_addr_q.sel)
-        SEL_CTRL: begin
-          iterations_q     <= write_data[1:0];
-          cfg_q.iterations <= (write_data[1:0] == 2'd0) ? 2'd1 : write_data[1:0];
-        end
-        SEL_IDENTITY: begin
-          cfg_q.own_group  <= write_data[7:0];
-          cfg_q.own_switch <= write_data[13:8];
-        end
-        SEL_CLASS_STRICT:  cfg_q.class_strict <= write_data[CLASSES-1:0];
-        SEL_RELEASE: begin
-          cfg_q.release_idle <= write_data[15:0];
-          cfg_q.release_keep <= write_data[20:16];
-        end
-        SEL_ECC_CTRL: begin
-          cfg_q.scrub_enable   <= write_data[0];
-          cfg_q.scrub_interval <= write_data[31:16];
-        end
-        SEL_THRESHOLD: begin
-          cfg_q.ibuf_alpha[write_class] <= write_data[2:0];
-          cfg_q.obuf_alpha[write_class] <= write_data[10:8];
-        end
-        SEL_ECN_THRESHOLD: cfg_q.ecn_threshold[write_class] <= write_data[GR_ECN_W-1:0];
-        SEL_PORT_CTRL: begin
-          cfg_q.port_en[aw_addr_q.index[PORT_W-1:0]]   <= write_data[0];
-          cfg_q.port_type[aw_addr_q.index[PORT_W-1:0]] <= write_data[2:1];
-          cfg_q.port_pace[aw_addr_q.index[PORT_W-1:0]] <= pace_of(write_data[5:4]);
-          pace_q[aw_addr_q.index[PORT_W-1:0]]          <= write_data[5:4];
-        end
-        default:           ;
-      endcase
-    end
-  end
-
-  assign cfg = cfg_q;
+  gr_csr_regs #(
+      .CFG         (CFG),
+      .csr_cfg_t   (csr_cfg_t),
+      .csr_shadow_t(csr_shadow_t)
+  ) u_regs (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .swap_request   (write_go && (aw_addr_q.sel == SEL_SWAP) && write_any_byte && w_data_q[0]),
+      .rt_swap_busy   (rt_swap_busy),
+      .ctrl_write     (write_go && (aw_addr_q.sel == SEL_CTRL)),
+      .identity_write (write_go && (aw_addr_q.sel == SEL_IDENTITY)),
+      .strict_write   (write_go && (aw_addr_q.sel == SEL_CLASS_STRICT)),
+      .release_write  (write_go && (aw_addr_q.sel == SEL_RELEASE)),
+      .scrub_write    (write_go && (aw_addr_q.sel == SEL_ECC_CTRL)),
+      .threshold_write(write_go && (aw_addr_q.sel == SEL_THRESHOLD)),
+      .ecn_write      (write_go && (aw_addr_q.sel == SEL_ECN_THRESHOLD)),
+      .port_write     (write_go && (aw_addr_q.sel == SEL_PORT_CTRL)),
+      .profile_write  (write_go && (aw_addr_q.sel == SEL_CLASS_PROFILE)),
+      .quantum_write  (write_go && (aw_addr_q.sel == SEL_CLASS_QUANTUM)),
+      .count_write    (write_go && (aw_addr_q.sel == SEL_UGAL_COUNT)),
+      .write_class    (write_class),
+      .write_port     (aw_addr_q.index[PORT_W-1:0]),
+      .write_data     (write_data),
+      .cfg            (cfg),
+      .iterations     (iterations),
+      .pace           (pace),
+      .rt_swap        (rt_swap),
+      .swap_busy      (swap_busy),
+      .active_bank    (active_bank),
+      .shadow         (shadow),
+      .shadow_incoming(shadow_incoming),
+      .profile        (profile)
+  );
 
   // EVENTS
   logic [31:0] irq_clear;
@@ -774,7 +633,7 @@ module gr_csr #(
       .ib_drop        (ib_drop),
       .ob_drop        (ob_drop),
       .eg_drop        (eg_drop),
-      .port_en        (cfg_q.port_en),
+      .port_en        (cfg.port_en),
       .init_done      (init_done),
       .ib_fenced      (ib_fenced),
       .ob_fence       (ob_fence),
@@ -812,14 +671,6 @@ module gr_csr #(
   ))
   else $error("gr_csr: read response changed before rready");
 
-  a_swap_slot :
-  assert property (@(posedge clk) disable iff (!rst_n) rt_swap |-> !slot_phase_q)
-  else $error("gr_csr: swap pulse outside the first cycle of a slot");
-
-  a_swap_pulse :
-  assert property (@(posedge clk) disable iff (!rst_n) rt_swap |=> !rt_swap)
-  else $error("gr_csr: swap longer than one cycle");
-
   a_table_write_quiet :
   assert property (@(posedge clk) disable iff (!rst_n) rt_wr.valid |-> !rt_swap && $past(
       init_done && !rt_swap_busy
@@ -840,10 +691,6 @@ module gr_csr #(
   assert property (@(posedge clk) disable iff (!rst_n)
     rt_rd_rsp.valid |-> (read_state_q == READ_TABLE))
   else $error("gr_csr: table read response with no read outstanding");
-
-  a_shadow_quiet_at_swap :
-  assert property (@(posedge clk) disable iff (!rst_n) rt_swap |-> $stable(shadow_incoming))
-  else $error("gr_csr: shadow bank written in the cycle before a swap");
 
   a_unit_single :
   assert property (@(posedge clk) disable iff (!rst_n)
