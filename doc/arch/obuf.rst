@@ -289,7 +289,8 @@ a packet that never took a cell here (the rest of a flushed packet, or a
 packet completed on a fenced VC) are queued per VC and sent in cycles without
 such a record, up to a largest packet per record, lowest VC first. That pick
 is registered and used in the next cycle, and a cycle that sends one makes
-the next pick invalid, so such records go out at most every other cycle.
+the next pick invalid, so such records go out at most every other cycle. They
+also wait in cycles with an ``rd`` or a walker step, filler reads included.
 
 A cell that leaves use is never returned, so it stays in the admission count
 until the port is reinitialized, and the scheduler never admits into a cell
@@ -450,12 +451,12 @@ fence waits for a link, context or packet RAM decode, so both settle late in
 the cycle. ``gr_obuf_account`` therefore forms its report and withheld counts
 for both outcomes (with and without a released cell, with and without a new
 fence) and lets these signals only select at the registers. For the same
-reason the fence drop counts are prepared with and without a new fence, and
-the splice stage keeps the VC queue a packet joins as a one-hot register. In
-the ``out_slice`` synthesis run at 480 MHz no path through this logic fails.
-Two output buffer paths still fail, by 17 ps and 12 ps. They run from the
-next packet RAM's bypass select through its SECDED decode and the refill
-logic of ``gr_obuf_queues`` to the bypass selects of both packet RAMs.
+reason the fence drop counts and the reassembly counts are prepared with and
+without a new fence, and the splice stage keeps the VC queue a packet joins
+(one-hot) and its drop flag in registers of their own. A queue cleared by a
+fence can still win a refill, whose fetch is then dropped, so the clear stays
+off the packet RAM read address. The ``out_slice`` unit meets 480 MHz in
+synthesis with these changes (worst slack +1.7 ps).
 
 Contract decisions
 ------------------
