@@ -47,9 +47,9 @@ First review
      - high
      - A started packet finishes as poisoned filler and is freed as a drop at
        the obuf, and the VOQ is masked after it. An obuf fence masks admission.
-     - Planned with the ECC unit (error injection in ibuf and obuf link RAMs).
-       The obuf already frees a packet with a poisoned cell as a drop (obuf
-       unit test).
+     - ``ibuf_r8`` (a link error in the middle of a 16-cell packet with two
+       packets behind it), ``top_ecc_pointers`` (the same at the top level,
+       with traffic to other outputs flowing), ``obuf_r8`` fence cases.
    * - The core reset while the partner held 16 credits and then granted 16
        more, so the partner overran. On tx the egress restarted at zero while
        the downstream still counted credits as outstanding.
@@ -72,14 +72,15 @@ First review
        bank have left the route pipeline.
      - ``route_full`` (swap with packets in the pipe) and ``top_swap``
        (swaps and writes under adaptive traffic, each packet checked against
-       exactly one table version). UGAL is not built, so the UGAL part is
-       planned.
+       exactly one table version), and ``top_ugal_swap`` (swaps back to back
+       under UGAL traffic).
    * - UGAL drew invalid intermediate groups (87 % of draws with 33 groups)
        and drew the own group.
      - high
      - Draws come from a software list of valid groups without the own group,
        and a draw of the destination group routes minimal.
-     - Planned with UGAL, which is not built yet.
+     - ``top_ugal`` (short and unusable lists, non-minimal paths only
+       through listed groups) and ``route_full``.
    * - A local link carries an ordered class on two hop-phase VCs, so two
        packets from one input to one output can leave out of order.
      - high as written
@@ -94,28 +95,32 @@ First review
      - 1R1W pointer RAMs, free lists as their own FIFO RAMs, head, tail and
        announce pointers in separate RAMs, and a per-RAM port table.
      - RAM wrapper and ibuf port-conflict assertions, ``ibuf_r8`` (single
-       VOQ at one cell per slot, packets ending while cells leave). Scrub is
-       not built.
+       VOQ at one cell per slot, packets ending while cells leave, with
+       scrubbing on), ``ecc_ram`` (scrub holds and write-back races).
    * - Class pick, a 64-way round robin and the threshold arithmetic in series
        do not close at 480 MHz.
      - high
      - Per-class arbiters in parallel, class chosen from one-cycle-old
        summaries, lookahead round robin, registered request bits, threshold
        room a cycle ahead.
-     - Planned: synthesis timing run of the scheduler at full radix
-       (``make synth`` is not wired yet).
+     - ``make synth``: the scheduler's row and output units meet 480 MHz at
+       full radix. The whole scheduler misses by 408 ps before repair and
+       125 ps in the layout estimate, on the wires between rows and columns
+       (known issue).
    * - About 1.3 M flops flat is too large for one synthesis run and for CI
        simulation at full size.
      - medium
      - Hierarchical synthesis of identical slices, rows and trees. Simulation
        speed is measured and full-size target runs go as parallel jobs.
-     - Planned: ``make synth``. Simulation speed at full size is measured by
-       ``top_speed_full``.
+     - ``make synth`` (each distinct unit once at full parameters), and the
+       radix-64 target runs as parallel jobs (``make targets``). Simulation
+       speed at full size is measured by ``top_speed_full``.
    * - About 2,000 counter words cannot be cleared in 1,024 cycles, and X RAM
        models make the first update X.
      - medium
      - Counter RAMs banked and cleared in parallel within the walk.
-     - Planned with the statistics unit, which is not built yet.
+     - ``stats_r8`` and ``stats_full`` (banked clear in about 21 cycles,
+       reads right after init), ``top_stats``.
 
 Second review
 -------------
@@ -153,8 +158,9 @@ Second review
      - high
      - Each VC starts with its reserve only. Shared credits are granted as
        its cells arrive, and a link message returns unused shared credits.
-     - Not built yet: the input buffer grants reserve credits only. The rule
-       is in the known-issues list with the shared credit policy.
+     - ``top_credits`` (an idle VC releases its shared credits and another
+       VC then gets the space; one VC at line rate over a 256-cycle round
+       trip) and ``ingress_credit_full``.
    * - A link drop in mid-packet leaves the egress with more credits than
        the partner counts, because the rest of the packet is sent uncharged
        after the link returns.
@@ -168,6 +174,120 @@ Second review
        allowance.
      - high
      - Packets for a fenced queue are dropped with a counter when they would
-       be linked, and unstarted packets waiting for it in VOQs are flushed.
-     - Not built yet: fencing comes with the ECC unit. The rule is in the
-       known-issues list.
+       be linked. Packets already waiting for it in VOQs are granted without
+       a room check and dropped at the output, which empties those VOQs
+       without a separate flush.
+     - ``ibuf_r8`` (fenced output VC drops at link time), ``sched_r8``
+       (fenced VC granted without a room check), ``obuf_r8`` (fenced VC
+       arrivals freed and returned).
+
+Third review
+------------
+
+Shared input credits with the release channel, UGAL, class arbitration,
+pacing, ECN, memory protection with fences, the port disable sequence and the
+statistics path were reviewed before their RTL was final, by reading the
+requirements, the architecture note and the specification only. Each fault
+below was worked out on a concrete case.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 30
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - A link flap with 960 cells held re-grants 16 credits to every VC, 192
+       credits against 84 free cells, so cells sent against credits overrun
+       the buffer.
+     - high
+     - At a link rise each VC is granted its reserve less the cells it still
+       holds.
+     - ``ingress_credit_full`` and ``ingress_credit_layout`` (reserve at
+       each link rise with cells held), ``top_credits`` (link drop and reset
+       under traffic, 16 credits held after draining).
+   * - With output alpha 2 a 16-cell packet passes the room check with 8
+       free shared cells, committing 520 cells to a 512-cell buffer.
+     - high
+     - The shared part of a largest packet must fit both the VC's threshold
+       and the free shared space, one largest packet per match in flight.
+     - ``obuf_r8`` (alpha 8 and 1/8 under the admission rule), the
+       scheduler's admission model in ``sched_r8`` (alpha 1 only), and the
+       top-level assertion that an output buffer never holds more than was
+       admitted, in every top-level test.
+   * - A sender releases credits below the reserve (``RELEASE.keep`` 8), so a
+       16-cell packet can never start and nothing arrives to earn credits
+       back: the VC deadlocks.
+     - high
+     - ``RELEASE.keep`` below 16 acts as 16, and the input buffer grants back
+       any shortfall below the reserve.
+     - ``ingress_credit_full`` (a release below the reserve is granted
+       back), ``egress_full`` and ``egress_layout`` (keep 0 and 8 act as a
+       largest packet).
+   * - A fence raised while admitted packets are still in flight leaves the
+       output unable to tell reserved arrivals from unreserved ones, so the
+       admission count underflows or leaks.
+     - high
+     - The scheduler keeps counting a fenced VC without a room check, and the
+       output buffer returns every cell it frees, so both sides balance. A
+       context flush returns only the cells not yet returned.
+     - ``sched_r8`` fenced-VC case, ``obuf_r8`` fence and flush cases, the
+       top-level admission assertion.
+   * - A flush that meets a corrupted link word either loses the rest of the
+       list while crediting it, or follows the bad pointer into another
+       queue.
+     - high
+     - The walk stops at an uncorrectable pointer. Cells it cannot reach stay
+       out of use, counted as fenced, until their port is reinitialized.
+     - ``obuf_r8`` (a bad link met by a flush walk stops it, unreached
+       cells stay counted). A context word lost during a flush walk is still
+       counted twice (``obuf_lost_context_r8``, known issue). The input
+       buffer does not walk a fenced VOQ in a flush.
+   * - Cells stuck in a fenced VOQ stay in their VC's held count, so the VC
+       earns no credits at that input for any output while other VCs are
+       busy.
+     - high
+     - Cells out of use leave the VC's held count and shrink the shared pool.
+       Filler is not a departure.
+     - Not covered: the credit module has the inputs and the input buffer
+       computes the cells, but they are not connected yet (known issue).
+       ``ingress_credit_full`` tests the credit module side alone.
+   * - A long packet routed to port p before p was disabled is linked after
+       the flush and waits for p after the port is reported flushed.
+       Packets in p's own buffers vanish without a count.
+     - high
+     - A packet for a disabled output is dropped when it would be linked
+       (DISABLED). The specification states that packets in p's own buffers
+       are discarded uncounted, and the scoreboard allows it.
+     - ``ibuf_r8`` (a record arriving after the flush is dropped as
+       DISABLED), ``top_disable`` (disable and re-enable under load).
+   * - After a disable the port reports depth 0, so adaptive and UGAL routes
+       prefer it and every such packet is dropped.
+     - medium
+     - The adaptive and UGAL choices never pick a disabled candidate while
+       the other is enabled.
+     - ``route_full`` disabled-candidate cases and ``top_route_rules``.
+   * - One counter RAM at one update per cycle cannot serve 128 slices within
+       256 cycles, nor be cleared within the 1,024-cycle init budget.
+     - medium
+     - Not a fault of the design as built: the counters sit in two banks per
+       port, flushed every 13 (input) and 21 (output) cycles from 16-bit
+       accumulators, and cleared in about 21 cycles.
+     - ``stats_r8``, ``stats_full`` and ``top_stats``.
+   * - A swap that lowers the quanta in the middle of a class's turn lets the
+       class run on its old deficit, beyond the stated bound.
+     - medium
+     - The specification states that the bound holds for the new quanta once
+       every class has ended the turn it was in at the swap.
+     - Specification only. The scheduler bound tests do not swap.
+   * - Hop phase 3 gives a class-1 packet class 2's VC and a class-3 packet a
+       VC that does not exist.
+     - medium
+     - A packet at hop phase 3 is dropped (PHASE).
+     - ``route_full`` (phase 3 in every class) and ``top_route_rules``.
+   * - At 100 Gb/s a port cannot reach the pacing rate with packets under 32
+       bytes, because it moves one cell per slot.
+     - medium
+     - The rate rule is the lower of the pacing rate and the cell rate.
+     - ``egress_layout`` and ``top_pacing`` (64-byte and mixed lengths).

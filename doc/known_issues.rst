@@ -9,54 +9,52 @@ are reported on every run but do not fail it.
 Failing tests
 -------------
 
-- ``sched_r8_heavy_i1``: with one iteration and four classes, a VOQ at 95 %
-  mixed load waits more than the testbench's progress bound (1,601 slots).
-  Each class keeps its own grant pointer, so outputs change class almost every
-  slot and iSLIP's pointer spreading is lost. Three iterations pass the same
-  load.
+- ``top_ecc_free``: a double-bit error injected into an input free-list entry
+  is not seen in ``ECC_COUNT`` (pointer kinds read 0) after 1,536 cells pass
+  through the port, while the same test on the output free list passes. The
+  test cannot tell whether the input buffer read that entry again.
 
-Targets not yet met or not yet measured
----------------------------------------
+- ``obuf_lost_context_r8``: a reassembly context word lost (double-bit
+  error) during a flush walk leaves its stored cells held twice: with two
+  cells of a 6-cell packet stored on VC 3, later packets on VC 3 find 8 cells
+  held instead of 6. An exact fix needs a stored-cell count per context. A
+  lost context also gives no drop record, because the word may have belonged
+  to an idle context.
 
-- Throughput, isolation and fairness are measured at radix 8 only
-  (``doc/results.rst``). The simulator runs the full build at a few hundred
-  cycles per second, so a 200,000-cycle window at radix 64 takes hours and
-  has not been run.
-- ``top_fairness_classes``: the weighted fairness target (byte shares
-  8:4:2:1 within 3 %) is missed, every class gets 0.250, because deficit round
-  robin among classes is not built and no weight register exists yet.
-- Isolation is met when latency is counted inside the core (ratio 1.00). If
-  it is counted from the moment the link partner offers the packet, the ratio
-  is 1.26, because class 0 then also waits for the input link that the class 1
-  hotspot shares. We read the requirement as the core's latency.
-- Timing has not been closed. A synthesis estimate of the layout output slice
-  shows the egress path from ``head`` through eligibility to the credit
-  counters at about 65 ps of negative slack at the slow corner. ``make synth``
-  is not wired, so no full-size timing figure exists.
+Targets not yet met
+-------------------
+
+- Timing of the whole scheduler at radix 64 is missed after two rounds of
+  RTL changes: best figures -408 ps worst slack before repair and -125 ps in
+  synthesis's layout estimate, on 22,869 endpoints (from -4,260 ps and
+  -2,540 ps). The row and output units meet 480 MHz on their own. The
+  remaining paths are the ranked-room select of every output (fan-out 44),
+  the iteration count into the claim order decode (registering it would
+  delay an iteration change by a slot), and the claim walk into the accept
+  arbiter of every row. See the Synthesis section of ``doc/results.rst``.
+- The port slices fail static timing before repair (input slice -213 ps,
+  output slice -241 ps at the slow corner) and pass synthesis's layout
+  estimate (+59 ps and +4 ps). The worst paths run through the SECDED
+  encoders and the write selects of the pointer RAMs. Only a layout run can
+  show whether repair closes them, and ``make pnr`` is not wired.
+- Paths between units are not timed. Each unit is synthesized alone with a
+  fifth of the period on its ports, because a flat or hierarchical run of the
+  whole core does not fit the machine's memory.
 
 Features not built yet
 ----------------------
 
-- Deficit round robin among classes in the scheduler and weighted deficit
-  round robin in bytes at the egress. Both use strict priority for the
-  classes in ``CLASS_STRICT`` and plain round robin among the others.
-- Egress pacing at 100, 50 or 25 Gb/s.
-- UGAL routing. A class in UGAL mode routes as adaptive minimal.
-- ECN marking at the output buffer. ``CE`` is never set by the core.
-- Shared input-buffer credits. The input buffer grants each VC its reserve of
-  16 cells only. The rule we will build (second design review, case 3) is that
-  a VC starts with its reserve, is granted shared credits only as its cells
-  arrive, and returns unused shared credits over the link.
-- Statistics (``gr_stats``): per-port, per-class counters and the port
-  disable and flush sequence. Clearing ``PORT_CTRL.enable`` while traffic
-  flows through the port is not supported yet, because nothing flushes its
-  queues at the other ports.
-- ECC (``gr_ecc``): SECDED in the RAM wrappers, pointer scrubbing, fencing
-  of a queue after an uncorrectable pointer error, poisoned filler cells. The
-  rule for a fenced output queue (second design review, case 5) is that
-  packets for it are dropped with a counter when they would be linked, and
-  unstarted packets waiting for it in VOQs are flushed.
-- ``make synth``, ``make pnr``, coverage and formal proofs are not wired.
+- Cells that go out of use in the input buffer (a fenced VOQ, a lost tail,
+  arrival-log or free-list entry) are not handed to the credit module yet.
+  Both sides have the ports, and the credit module's inputs are tied to zero
+  in ``gr_ibuf``. Until they are connected, a fenced VOQ's cells stay in its
+  VC's held count, which can hold that VC's credits at that input for every
+  output (third design review, sixth row). The input buffer also does not
+  count the cells already queued in a VOQ at the moment it is fenced.
+- The credit module does not return cells out of use at an own-port
+  reinitialization through a port of its own; the input buffer hands its
+  held cells back one per cycle instead.
+- ``make pnr``, coverage and formal proofs are not wired.
 
 Weaknesses found
 ----------------
@@ -65,22 +63,41 @@ Weaknesses found
   low see no reset edge and keep random values until the first clock edge.
   Silicon clears them at once because the reset is level-sensitive. The
   testbench checks the quiet ports from the first clock edge in reset.
-- The input buffer computes the head RAM read address from the dequeue
-  request in the same cycle. Synthesis timing has not been run to show it
-  closes at 480 MHz.
-- The output buffer's ``head`` for a VC can be invalid for a cycle or two
-  after a packet starts, while the next packet's record is fetched.
+- ``gr_ibuf.sv`` (about 860 lines of logic), ``gr_egress.sv`` (about 740)
+  and ``gr_csr.sv`` (about 690) are above the team's split guideline of about
+  600. The input buffer keeps its cell and link RAMs in ``gr_ibuf`` because
+  the error injection paths of the specification name them there.
+- A fence that shrinks the shared input pool while the pool is nearly full
+  can let the reserve top-up promise cells that are not free. The credit
+  module's assertion would fire. No test reaches it while the fence inputs
+  are tied off.
+- ``PORT_STATUS.ready`` changes one cycle before ``port_ready`` when a port is
+  enabled or a disable sequence ends, because the register file rebuilds it
+  from the enable instead of reading ``port_ready``.
+- The full build holds about 3.3 M flops (1.98 M of them in the port
+  slices), against the architecture's estimate of 1.3 M.
+- The macro-mapped build (``GR_ASAP7_MACROS``) runs only in its own memory
+  test (``mem_macros``). The unit and top-level testbenches flip bits in the
+  behavioral arrays by hierarchical path, so they compile without macros.
 - Verilator lints the full-size scheduler only outside CI
-  (``make lint-sched-full``, about 5 GB and 17 minutes). CI lints it at radix
-  16 inside the whole core.
+  (``make lint-sched-full``). CI lints it at radix 16 inside the whole core.
 - Verilator cannot build the full-size top-level testbench in 24 GB of
   memory. Full-size top-level runs use the simulator only.
+- The radix-64 target runs (``make targets``) take 20 to 60 minutes each on
+  this machine and run outside CI.
 - The protocol message model reaches an announce depth of two packets per
-  VOQ, not three, at the size at which it completes in five minutes.
-- Mutant M011 (input buffer free list) is waived: it is unreachable while the
-  input buffer grants reserve credits only, and it becomes testable with
-  shared credits. Mutant M026 is proved equivalent by k-induction rather than
-  by an equivalence checker.
+  VOQ, not three, at the size at which it completes in five minutes. The
+  scheduler pipeline model takes about five minutes on a loaded machine and
+  has no classes, so it does not check the class terms of the scheduling
+  bound.
+- Two register races cannot be lined up in one cycle from the ports and are
+  not tested at the top level: a drop meeting a write of 1 to the same
+  ``IRQ_STATUS`` bit, and an error meeting a write to ``ECC_COUNT``. The
+  register file and error counter unit tests cover them.
+- A statistics count past 2^32 is tested in the statistics unit test only.
+- Mutant M011 (input free list) stays waived: the shared credit rule stops
+  granting while free shared cells remain, so the cleared list head is never
+  the last cell and the mutant cannot be reached.
 - The input side of the idle-switch latency takes 9 cycles against the
   architecture's budget of 8 (``doc/arch/latency.rst``). The total is within
   the limit.
