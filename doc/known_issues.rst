@@ -37,6 +37,13 @@ Targets not yet met
   estimate (+59 ps and +4 ps). The worst paths run through the SECDED
   encoders and the write selects of the pointer RAMs. Only a layout run can
   show whether repair closes them, and ``make pnr`` is not wired.
+- Per-input fairness, isolation and the convergence case have no radix-64
+  figure yet. Their ``make targets`` runs (``target_fairness_inputs``,
+  ``target_isolation``, ``target_converge``) had not ended after 75 to 100
+  minutes on the loaded machine, most of it in the drain after the window.
+  The same tests pass at radix 8 in ``make test``. Throughput and class
+  fairness were measured at radix 64 on earlier commits
+  (``doc/results.rst``).
 - Paths between units are not timed. Each unit is synthesized alone with a
   fifth of the period on its ports, because a flat or hierarchical run of the
   whole core does not fit the machine's memory.
