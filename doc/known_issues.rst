@@ -102,6 +102,17 @@ Weaknesses found
   ``IRQ_STATUS`` bit, and an error meeting a write to ``ECC_COUNT``. The
   register file and error counter unit tests cover them.
 - A statistics count past 2^32 is tested in the statistics unit test only.
+- ``make ci`` no longer fits the aim of ten minutes: on this machine, with
+  six jobs and other work running, lint took about 8 minutes and the test
+  list about 25, and the two Verilator builds of the output buffer and
+  top-level testbenches take 12 minutes or more each. On a two-core machine
+  the whole run is expected to pass 30 minutes. It has not been timed there.
+- The SECDED code functions are written out in both RAM wrappers
+  (``gr_ram_sp`` and ``gr_ram_1r1w``) instead of one shared codec.
+- Synthesis lint warns that the input buffer reads its 12-entry fence flags
+  with a 4-bit VC index, which can pass the end of the array for VC codes 12
+  to 15. The ingress drops such packets before they reach the buffer, but
+  the read itself is not guarded.
 - Mutant M011 (input free list) stays waived: the shared credit rule stops
   granting while free shared cells remain, so the cleared list head is never
   the last cell and the mutant cannot be reached.
