@@ -777,6 +777,7 @@ module gr_ibuf #(
       .fence_vc      ('0),
       .fence_cells   ('0),
       .lost_free     (1'b0),
+      .restore       (1'b0),
       .free_count    (free_count),
       .credit_count  (credit_count),
       .occupied_count(occupied_count)

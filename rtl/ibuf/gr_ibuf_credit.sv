@@ -28,6 +28,7 @@ module gr_ibuf_credit #(
     input  logic     [   VC_W-1:0] fence_vc,
     input  logic     [COUNT_W-1:0] fence_cells,
     input  logic                   lost_free,      // one free cell leaves use
+    input  logic                   restore,        // own port reinitialized, cells come back
     output logic     [COUNT_W-1:0] free_count,
     output logic     [COUNT_W-1:0] credit_count,
     output logic     [COUNT_W-1:0] occupied_count
@@ -95,11 +96,12 @@ module gr_ibuf_credit #(
   // the free space, so a decision is two compares.
   logic [CFG.classes-1:0][SCALED_W-1:0] limit_q;
   logic                                 shared_open_q;
+  logic                                 reserve_open;
 
   function automatic logic shared_room(logic [COUNT_W-1:0] used, logic [SCALED_W-1:0] limit);
     logic [SCALED_W-1:0] use_scaled;
     use_scaled = SCALED_W'(used - RESERVE) << 3;
-    return (used < RESERVE) || (shared_open_q && (use_scaled < limit));
+    return (used < RESERVE) ? reserve_open : (shared_open_q && (use_scaled < limit));
   endfunction
 
   // The events are registered and judged a cycle later against the counts they have
@@ -142,7 +144,8 @@ module gr_ibuf_credit #(
     assign below = used < RESERVE;
     assign below_first = used < RESERVE - 1'b1;
     assign below_second = used < RESERVE - COUNT_W'(2);
-    assign top_up = second_grant ? below_second : (first_grant ? below_first : below);
+    assign top_up = reserve_open &&
+        (second_grant ? below_second : (first_grant ? below_first : below));
 
     always_comb begin
       if (!crd_enable) begin
@@ -302,12 +305,14 @@ module gr_ibuf_credit #(
   logic [COUNT_W-1:0] pool_q;
   logic [COUNT_W-1:0] shrink_cells;
   logic [COUNT_W-1:0] shared_free;
+  logic [COUNT_W-1:0] restored_cells;
 
   assign fenced_cells   = fence_valid ? fence_cells : '0;
   assign shrink_cells   = fenced_cells + COUNT_W'(lost_free);
   assign shared_free    = (shared_used > pool_q) ? '0 : pool_q - shared_used;
   assign departed_cells = COUNT_W'(release_valid) + COUNT_W'(recycle_valid);
   assign voided_cells   = crd_enable ? '0 : credit_q - COUNT_W'(take_valid);
+  assign restored_cells = restore ? out_of_use_q : '0;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -319,18 +324,45 @@ module gr_ibuf_credit #(
       shared_open_q    <= 1'b1;
       limit_q          <= '0;
     end else begin
-      free_q <= free_q + departed_cells + voided_cells + returned_cells - earned_cells -
-          COUNT_W'(lost_free);
+      free_q <= free_q + departed_cells + voided_cells + returned_cells + restored_cells -
+          earned_cells - COUNT_W'(lost_free);
       credit_q <= crd_enable ? credit_q - COUNT_W'(take_valid) - returned_cells + earned_cells : '0;
       occupied_total_q <= occupied_total_q + COUNT_W'(take_valid) - departed_cells - fenced_cells;
-      out_of_use_q <= out_of_use_q + shrink_cells;
-      pool_q <= (pool_q < shrink_cells) ? '0 : pool_q - shrink_cells;
+      if (restore) begin
+        out_of_use_q <= '0;
+        pool_q       <= POOL;
+      end else begin
+        out_of_use_q <= out_of_use_q + shrink_cells;
+        pool_q       <= (pool_q < shrink_cells) ? '0 : pool_q - shrink_cells;
+      end
       shared_open_q <= (shared_free >= SHARED_MARGIN);
       for (int cls = 0; cls < CFG.classes; cls++) begin
         limit_q[cls] <= SCALED_W'(shared_free) << cfg.ibuf_alpha[cls];
       end
     end
   end
+
+  // RESERVE HOLD
+  // A shrink takes all its cells off the pool but only the VC's cells above its reserve off
+  // the shared use, so a shrink near a full pool leaves the shared use above the pool. The
+  // cells a VC below its reserve would be granted are then held by other VCs, so reserve
+  // grants wait until departures bring the shared use back within the pool. The shared use
+  // follows a shrink three cycles late, counting the grants of the stale open flag, so
+  // reserve grants also wait for those cycles.
+  logic [2:0] shrink_recent_q;
+  logic       overdrawn_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      shrink_recent_q <= '0;
+      overdrawn_q     <= 1'b0;
+    end else begin
+      shrink_recent_q <= {shrink_recent_q[1:0], (shrink_cells != '0) && !restore};
+      overdrawn_q     <= (shared_used > pool_q);
+    end
+  end
+
+  assign reserve_open = !overdrawn_q && (shrink_recent_q == '0);
 
   // Owed credits are reported as free cells, because the sender does not hold them yet.
   logic [COUNT_W-1:0] owed_total_q;
@@ -402,8 +434,8 @@ module gr_ibuf_credit #(
 
   a_free_cover :
   assert property (@(posedge clk) disable iff (!rst_n)
-    ({1'b0, free_q} + {1'b0, departed_cells} + {1'b0, voided_cells} + {1'b0, returned_cells}) >=
-        ({1'b0, earned_cells} + {1'b0, COUNT_W'(lost_free)}))
+    ({1'b0, free_q} + {1'b0, departed_cells} + {1'b0, voided_cells} + {1'b0, returned_cells} +
+     {1'b0, restored_cells}) >= ({1'b0, earned_cells} + {1'b0, COUNT_W'(lost_free)}))
   else $error("gr_ibuf_credit: credits promised or cells lost beyond the free cells");
 
   a_capacity :
@@ -439,6 +471,10 @@ module gr_ibuf_credit #(
       used_q[vc] == occupied_q[vc] + outstanding_q[vc] + owed_q[vc])
     else $error("gr_ibuf_credit: used count of VC %0d disagrees with its parts", vc);
   end
+
+  a_restore_alone :
+  assert property (@(posedge clk) disable iff (!rst_n) restore |-> !fence_valid && !lost_free)
+  else $error("gr_ibuf_credit: cells leave use in the cycle of a restore");
 
   a_pool :
   assert property (@(posedge clk) disable iff (!rst_n) shared_used <= POOL)

@@ -19,9 +19,11 @@ module tb_ibuf_credit;
   localparam int HALF_TRIP = 128;  // grant to sender, and cell to buffer
   localparam int STAY = 40;  // cycles a cell spends in the buffer
   localparam int BUSY_VC = 4;
+  localparam int FILL_VCS = 3 * VPC;  // VCs of the first three classes fill the pool
   localparam int SIDE_VC = VCS - 1;  // sends a few cells that stay until fenced
   localparam int SIDE_CELLS = 10;
   localparam int GRANT_SLACK = GR_CRD_MAX + 6;  // one merged record and a few cells
+  localparam int SHRINK_GRACE = 12;  // grants decided before a shrink may still appear
 
   `GR_TYPEDEF_ALL(CFG)
 
@@ -43,6 +45,7 @@ module tb_ibuf_credit;
   logic     [GR_VC_W-1:0] fence_vc;
   logic     [COUNT_W-1:0] fence_cells;
   logic                   lost_free;
+  logic                   restore;
   logic     [COUNT_W-1:0] free_count;
   logic     [COUNT_W-1:0] credit_count;
   logic     [COUNT_W-1:0] occupied_count;
@@ -71,6 +74,7 @@ module tb_ibuf_credit;
       .fence_vc      (fence_vc),
       .fence_cells   (fence_cells),
       .lost_free     (lost_free),
+      .restore       (restore),
       .free_count    (free_count),
       .credit_count  (credit_count),
       .occupied_count(occupied_count)
@@ -127,6 +131,12 @@ module tb_ibuf_credit;
   int release_pending_count;
   int out_of_use;  // fenced and lost cells, which shrink the pool
   int side_to_send;
+  bit filling;
+  int fill_turn;
+  bit holding;  // cells stay in the buffer
+  int shrink_age;
+  bit shrunk;
+  int shared_before;
 
   function automatic int shared_use(int vc);
     int used;
@@ -142,6 +152,7 @@ module tb_ibuf_credit;
       crd_release   <= '0;
     end else begin
       int total_shared;
+      int total_used;
 
       // Events seen at the DUT ports in this cycle
       if (crd_grant.valid) begin
@@ -174,34 +185,54 @@ module tb_ibuf_credit;
       if (lost_free) begin
         out_of_use++;
       end
+      if (fence_valid || lost_free) begin
+        shrink_age = 0;
+        shrunk     = 1'b1;
+      end else if (shrink_age < SHRINK_GRACE) begin
+        shrink_age++;
+      end
+      if (restore) begin
+        out_of_use = 0;
+      end
       if (!crd_enable) begin
         for (int vc = 0; vc < VCS; vc++) begin
           outstanding[vc] = 0;
         end
       end
 
-      // The shared rules, checked against what the ports show
+      // The shared rules, checked against what the ports show. A shrink near a full pool
+      // can leave the shared use above the pool, which must then never grow.
       total_shared = 0;
+      total_used   = out_of_use;
       for (int vc = 0; vc < VCS; vc++) begin
         check(outstanding[vc] >= 0, $sformatf("VC %0d used more credits than granted", vc));
         total_shared += shared_use(vc);
+        total_used += held[vc] + outstanding[vc];
       end
-      check(total_shared <= POOL - out_of_use, $sformatf(
-            "shared use %0d above the pool of %0d", total_shared, POOL - out_of_use));
-      for (int vc = 0; vc < VCS; vc++) begin
-        int code;
-        code = int'(cfg.ibuf_alpha[vc/VPC]);
-        check(8 * shared_use(vc) <= ((POOL - out_of_use - total_shared + GRANT_SLACK) << code),
-              $sformatf(
-              "VC %0d shared use %0d above alpha code %0d times %0d free",
-              vc,
-              shared_use(
-                  vc
-              ),
-              code,
-              POOL - out_of_use - total_shared
-              ));
+      check(total_used <= CAPACITY, $sformatf(
+            "%0d cells held, granted or out of use in a buffer of %0d", total_used, CAPACITY));
+      if (total_shared > POOL - out_of_use) begin
+        check(shrunk, $sformatf(
+              "shared use %0d above the pool of %0d", total_shared, POOL - out_of_use));
+        check(shrink_age < SHRINK_GRACE || total_shared <= shared_before, $sformatf(
+              "shared use grew to %0d above the pool of %0d", total_shared, POOL - out_of_use));
+      end else begin
+        for (int vc = 0; vc < VCS; vc++) begin
+          int code;
+          code = int'(cfg.ibuf_alpha[vc/VPC]);
+          check(8 * shared_use(vc) <= ((POOL - out_of_use - total_shared + GRANT_SLACK) << code),
+                $sformatf(
+                "VC %0d shared use %0d above alpha code %0d times %0d free",
+                vc,
+                shared_use(
+                    vc
+                ),
+                code,
+                POOL - out_of_use - total_shared
+                ));
+        end
       end
+      shared_before = total_shared;
 
       // Sender: one cell per slot on the busy VC while it holds a credit
       while (grant_wire.size() > 0 && grant_wire[0].due <= cycle) begin
@@ -220,6 +251,18 @@ module tb_ibuf_credit;
         side_to_send--;
         cell_wire.push_back('{cycle + HALF_TRIP, SIDE_VC, 1});
       end
+      if (filling && crd_enable) begin
+        for (int step = 0; step < FILL_VCS; step++) begin
+          int vc;
+          vc = (fill_turn + step) % FILL_VCS;
+          if (sender[vc] > 0) begin
+            sender[vc]--;
+            cell_wire.push_back('{cycle + HALF_TRIP, vc, 1});
+            fill_turn = vc + 1;
+            break;
+          end
+        end
+      end
 
       // Buffer: cells arrive after the trip and leave after their stay, one a cycle
       take_valid <= 1'b0;
@@ -234,7 +277,7 @@ module tb_ibuf_credit;
       end
       release_valid <= 1'b0;
       recycle_valid <= 1'b0;
-      if (in_buffer.size() > 0 && in_buffer[0].due <= cycle) begin
+      if (!holding && in_buffer.size() > 0 && in_buffer[0].due <= cycle) begin
         event_t item;
         item = in_buffer.pop_front();
         if (departures % 5 == 4) begin
@@ -406,6 +449,51 @@ module tb_ibuf_credit;
         ));
   endtask
 
+  function automatic int shared_total();
+    int total;
+    total = 0;
+    for (int vc = 0; vc < VCS; vc++) begin
+      total += shared_use(vc);
+    end
+    return total;
+  endfunction
+
+  // The fill VCs send at the largest alpha while no cell leaves, until grants stop for a
+  // round trip, and then every cell on the wire arrives. With nine VCs the alpha limit
+  // stops them only once the free shared space is below the grant margin.
+  task automatic fill_pool();
+    int quiet;
+    holding = 1'b1;
+    for (int cls = 0; cls < FILL_VCS / VPC; cls++) begin
+      cfg.ibuf_alpha[cls] = 3'd7;
+    end
+    filling = 1'b1;
+    quiet   = 0;
+    while (quiet < 2 * HALF_TRIP + 100) begin
+      @(posedge clk);
+      quiet = crd_grant.valid ? 0 : quiet + 1;
+    end
+    filling = 1'b0;
+    wait_cycles(2 * HALF_TRIP + 50);
+  endtask
+
+  // Cells leave again, and the fill VCs give back all but their reserves.
+  task automatic empty_pool();
+    holding = 1'b0;
+    wait_cycles(2 * CAPACITY + 2 * HALF_TRIP);
+    check(in_buffer.size() == 0 && cell_wire.size() == 0, "filled pool drained");
+    for (int vc = 0; vc < FILL_VCS; vc++) begin
+      if (sender[vc] > RESERVE) begin
+        give_back(vc, sender[vc] - RESERVE);
+      end
+    end
+    for (int cls = 0; cls < FILL_VCS / VPC; cls++) begin
+      cfg.ibuf_alpha[cls] = GR_ALPHA_ONE;
+    end
+    wait_cycles(100);
+    check_idle_reserves("after the pool emptied");
+  endtask
+
   // WATCHDOG
   initial begin
     #5_000_000;
@@ -424,6 +512,13 @@ module tb_ibuf_credit;
     release_pending_vc    = 0;
     out_of_use            = 0;
     side_to_send          = 0;
+    filling               = 1'b0;
+    fill_turn             = 0;
+    holding               = 1'b0;
+    shrink_age            = SHRINK_GRACE;
+    shrunk                = 1'b0;
+    shared_before         = 0;
+    restore               = 1'b0;
     fence_valid           = 1'b0;
     fence_vc              = '0;
     fence_cells           = '0;
@@ -553,6 +648,72 @@ module tb_ibuf_credit;
     drain_and_release();
     check(int'(free_count) + int'(occupied_count) + int'(credit_count) + out_of_use == CAPACITY,
           "free, held, outstanding and out of use add up to the buffer");
+
+    // A fence of a whole reserve while the pool is nearly full leaves the shared use above
+    // the smaller pool. The fenced VC keeps its reserve, but it is granted only once the
+    // other VCs' cells have left.
+    $display("phase: fence at a full pool");
+    begin
+      int granted_start;
+      int count;
+      side_to_send = RESERVE;
+      wait_cycles(2 * HALF_TRIP + 4 * RESERVE + 50);
+      check(held[SIDE_VC] == RESERVE, $sformatf(
+            "side VC holds %0d cells, want %0d", held[SIDE_VC], RESERVE));
+      count = sender[SIDE_VC] - (RESERVE - held[SIDE_VC]);
+      if (count > 0) begin
+        give_back(SIDE_VC, count);
+      end
+      wait_cycles(10);
+      fill_pool();
+      $display("pool filled: %0d shared cells of %0d, %0d free", shared_total(), POOL - out_of_use,
+               free_count);
+      check(shared_total() > POOL - out_of_use - RESERVE, $sformatf(
+            "pool not full enough for the test: %0d shared cells of %0d",
+            shared_total(),
+            POOL - out_of_use
+            ));
+      granted_start = granted[SIDE_VC];
+      fence_side();
+      wait_cycles(30);
+      check(shared_total() > POOL - out_of_use, "the fence left the shared use within the pool");
+      check(granted[SIDE_VC] == granted_start, $sformatf(
+            "VC %0d granted %0d credits while the shared use is above the pool",
+            SIDE_VC,
+            granted[SIDE_VC] - granted_start
+            ));
+      empty_pool();
+      check_topped_up("fence at a full pool", SIDE_VC, granted_start, RESERVE);
+      check_free("after a fence at a full pool");
+    end
+
+    // Reinitialization brings every cell out of use back, so the whole pool can be filled.
+    $display("phase: restore");
+    link_down();
+    wait_cycles(4);
+    @(negedge clk);
+    restore = 1'b1;
+    @(negedge clk);
+    restore = 1'b0;
+    wait_cycles(4);
+    check(int'(free_count) == CAPACITY && int'(occupied_count) == 0 && int'(credit_count) == 0,
+          $sformatf(
+          "after the restore with credits off: %0d free, %0d held, %0d credits",
+          free_count,
+          occupied_count,
+          credit_count
+          ));
+    link_up();
+    wait_cycles(100);
+    check_reserves("after the restore");
+    check_free("after the restore");
+    fill_pool();
+    $display("pool filled after the restore: %0d shared cells of %0d", shared_total(), POOL);
+    check(shared_total() > POOL - RESERVE, $sformatf(
+          "only %0d shared cells of the whole pool of %0d after the restore", shared_total(), POOL
+          ));
+    empty_pool();
+    check_free("at the end");
 
     $display("%0d passed, %0d failed", pass_count, fail_count);
     if (fail_count != 0) begin
