@@ -742,13 +742,11 @@ module gr_ibuf #(
   );
 
 
-  /* verilator lint_off UNUSEDSIGNAL */
-  // Cells out of use, for the credit module once it has an input to take them.
+  // Cells out of use
   logic               out_of_use_valid;
   logic [   VC_W-1:0] out_of_use_vc;
   logic [COUNT_W-1:0] out_of_use_cells;
   logic               out_of_use_free;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   // CREDITS
   logic [COUNT_W-1:0] free_count;
@@ -773,11 +771,11 @@ module gr_ibuf #(
       .release_vc    (cell_rdata.tag.in_vc),
       .recycle_valid (recycle_valid),
       .recycle_vc    (recycle_in_vc),
-      .fence_valid   (1'b0),
-      .fence_vc      ('0),
-      .fence_cells   ('0),
-      .lost_free     (1'b0),
-      .restore       (1'b0),
+      .fence_valid   (out_of_use_valid),
+      .fence_vc      (out_of_use_vc),
+      .fence_cells   (out_of_use_cells),
+      .lost_free     (out_of_use_free),
+      .restore       (reinit),
       .free_count    (free_count),
       .credit_count  (credit_count),
       .occupied_count(occupied_count)

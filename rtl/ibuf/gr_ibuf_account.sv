@@ -73,7 +73,8 @@ module gr_ibuf_account #(
       for (int vc = 0; vc < VCS; vc++) begin
         held_q[vc] <= held_q[vc] + COUNT_W'(take_valid && (take_in_vc == VC_W'(vc)))
             - COUNT_W'(release_valid && (release_in_vc == VC_W'(vc)))
-            - COUNT_W'(recycle_valid && (recycle_in_vc == VC_W'(vc)));
+            - COUNT_W'(recycle_valid && (recycle_in_vc == VC_W'(vc)))
+            - ((out_valid && (out_vc == VC_W'(vc))) ? out_cells : '0);
       end
     end
   end
@@ -83,10 +84,12 @@ module gr_ibuf_account #(
   // with its log entry is never freed. Both can come in one cycle for different
   // VCs, so the cells are gathered per VC and handed out one VC per cycle, lowest
   // first. A free cell lost with its list entry leaves the free count instead.
+  // Nothing is handed out in the cycle of a reinit, which brings every cell back.
   logic [ VCS-1:0][COUNT_W-1:0] out_pending_q;
   logic [ VCS-1:0][COUNT_W-1:0] out_new;
   logic                         out_any;
   logic [VC_W-1:0]              out_pick;
+  logic                         out_free_q;
 
   always_comb begin
     for (int vc = 0; vc < VCS; vc++) begin
@@ -109,58 +112,63 @@ module gr_ibuf_account #(
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       out_pending_q <= '0;
-      out_free      <= 1'b0;
+      out_free_q    <= 1'b0;
     end else if (reinit) begin
       out_pending_q <= '0;
-      out_free      <= 1'b0;
+      out_free_q    <= 1'b0;
     end else begin
       for (int vc = 0; vc < VCS; vc++) begin
         out_pending_q[vc] <= ((out_any && (out_pick == VC_W'(vc))) ? '0 : out_pending_q[vc])
             + out_new[vc];
       end
-      out_free <= lost_free;
+      out_free_q <= lost_free;
     end
   end
 
-  assign out_valid = out_any;
+  assign out_valid = out_any && !reinit;
   assign out_vc    = out_pick;
   assign out_cells = out_pending_q[out_pick[gr_pkg::gr_clog2(VCS)-1:0]];
+  assign out_free  = out_free_q && !reinit;
 
   // ACCOUNTING
-  // Cells left in a fenced VOQ stay in the queued count. Fenced counts cells whose
-  // address was lost, and discarded the cells of a reinit not yet handed back. A
-  // free cell lost with its list entry is still free for the credit module, so it
-  // is counted once more in lost.
+  // Cells left in a fenced VOQ stay in the queued count. Stranded cells are held
+  // cells whose address was lost, waiting to be handed out, and out of use the cells
+  // handed to the credit module. Discarded counts the cells of a reinit not yet
+  // handed back.
   logic [COUNT_W-1:0] queued_q;
   logic [COUNT_W-1:0] assembly_q;
-  logic [COUNT_W-1:0] fenced_q;
-  logic [COUNT_W-1:0] lost_q;
+  logic [COUNT_W-1:0] stranded_q;
+  logic [COUNT_W-1:0] out_of_use_q;
   logic [COUNT_W-1:0] discarded_q;
   logic [COUNT_W-1:0] linked_cells;
+  logic [COUNT_W-1:0] lost_cells;
+  logic [COUNT_W-1:0] handed_cells;
   logic [COUNT_W-1:0] held_total;
 
   assign linked_cells = link_valid ? COUNT_W'(link_cells) : '0;
+  assign lost_cells   = link_lost ? linked_cells : '0;
+  assign handed_cells = out_valid ? out_cells : '0;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      queued_q    <= '0;
-      assembly_q  <= '0;
-      fenced_q    <= '0;
-      lost_q      <= '0;
-      discarded_q <= '0;
+      queued_q     <= '0;
+      assembly_q   <= '0;
+      stranded_q   <= '0;
+      out_of_use_q <= '0;
+      discarded_q  <= '0;
     end else if (reinit) begin
-      queued_q    <= '0;
-      assembly_q  <= '0;
-      fenced_q    <= '0;
-      lost_q      <= '0;
-      discarded_q <= queued_q + assembly_q + fenced_q - lost_q;
+      queued_q     <= '0;
+      assembly_q   <= '0;
+      stranded_q   <= '0;
+      out_of_use_q <= '0;
+      discarded_q  <= queued_q + assembly_q + stranded_q;
     end else begin
-      queued_q <= queued_q + linked_cells - COUNT_W'(release_valid)
+      queued_q <= queued_q + linked_cells - lost_cells - COUNT_W'(release_valid)
           - COUNT_W'(free_recycle_valid && !free_recycle_dropped);
       assembly_q <= assembly_q + COUNT_W'(take_valid) - linked_cells
           - COUNT_W'(free_recycle_valid && free_recycle_dropped) - COUNT_W'(lost_dropped);
-      fenced_q <= fenced_q + COUNT_W'(lost_free) + COUNT_W'(lost_dropped);
-      lost_q <= lost_q + COUNT_W'(lost_free);
+      stranded_q <= stranded_q + lost_cells + COUNT_W'(lost_dropped) - handed_cells;
+      out_of_use_q <= out_of_use_q + handed_cells + COUNT_W'(out_free);
       discarded_q <= discarded_q - COUNT_W'(drain_valid);
     end
   end
@@ -175,19 +183,24 @@ module gr_ibuf_account #(
   // ASSERTIONS
   a_capacity :
   assert property (@(posedge clk) disable iff (!rst_n)
-    (free_count - lost_q + queued_q + assembly_q + credit_count + fenced_q + discarded_q)
+    (free_count + queued_q + assembly_q + stranded_q + out_of_use_q + credit_count + discarded_q)
       == COUNT_W'(CFG.ibuf_cells))
-  else $error("gr_ibuf_account: free + queued + assembly + credits + fenced differs from capacity");
+  else
+    $error(
+        "gr_ibuf_account: free + queued + assembly + credits + out of use differs from capacity"
+    );
 
-  // A held cell has used its credit but not yet its address.
+  // A held cell has used its credit but not yet its address. A lost free list entry
+  // leaves the credit module's free count a cycle after it leaves the list.
   a_free_list :
   assert property (@(posedge clk) disable iff (!rst_n)
-    (free_cells + lost_q) == (free_count + credit_count + COUNT_W'(hold_valid) + discarded_q))
+    (free_cells + COUNT_W'(out_free_q)) ==
+        (free_count + credit_count + COUNT_W'(hold_valid) + discarded_q))
   else $error("gr_ibuf_account: free list disagrees with free and promised cells");
 
   a_occupancy :
   assert property (@(posedge clk) disable iff (!rst_n)
-    occupied_count == (queued_q + assembly_q + fenced_q - lost_q + discarded_q))
+    occupied_count == (queued_q + assembly_q + stranded_q + discarded_q))
   else $error("gr_ibuf_account: per-VC occupancy disagrees with queued and assembly cells");
 
   a_held :

@@ -519,7 +519,8 @@ module tb;
       check(int'(u_dut.credit_count) == total, "outstanding credit total");
       check(
           (u_dut.free_count + u_dut.u_account.queued_q + u_dut.u_account.assembly_q + u_dut.credit_count
-            + u_dut.u_account.fenced_q + u_dut.u_account.discarded_q) == CFG.ibuf_cells,
+            + u_dut.u_account.stranded_q + u_dut.u_account.out_of_use_q + u_dut.u_account.discarded_q)
+            == CFG.ibuf_cells,
           "buffer accounting");
     end
 
