@@ -47,8 +47,8 @@ chosen by a define and the test by plusargs.
        a partner VC before it releases credits above its reserve (512, 0
        turns release off)
    * - Memory error injection
-     - the define ``GR_TB_INJECT`` and ``+part=cells``, ``+part=pointers``
-       or ``+part=free`` (``ecc``)
+     - the define ``GR_TB_INJECT`` and ``+part=cells``, ``+part=pointers``,
+       ``+part=free`` or ``+part=fence`` (``ecc``)
    * - Delivery trace
      - ``+trace``
 
@@ -271,7 +271,13 @@ Tests
        in the output link word of the second of five packets queued on a
        VC. ``free``: one and two bits in a free-list entry of input 0 and of
        output 5, found after a first burst wrote the list, then three times
-       the buffer in largest packets. Scrubbing is off.
+       the buffer in largest packets. ``fence``: input 0 fills output 5 VC 7
+       (no downstream credits) and then its VOQ with largest packets, with
+       the input alpha of class 2 at 1/8, and two bits flip in the link word
+       of cell 8 of the packet at the head of the VOQ. VC 7 of input 0 then
+       runs at 50 % to the outputs other than 5 and 6 over a 256-cycle
+       credit loop. Port 0 is disabled and enabled, and the same fill is
+       repeated towards output 6. Scrubbing is off.
      - Single errors delivered intact, double errors counted as POISON.
        ``ECC_COUNT`` of the right kind is 1, ``IRQ_STATUS`` bits 16 to 18.
        A fenced input VOQ shows in ``PORT_STATUS``, the packets behind are
@@ -279,6 +285,10 @@ Tests
        disable clears the fence. A fenced output VC drops its later
        packets as FENCED while other VCs deliver. A free-list error is
        counted as a pointer error, fences nothing and loses no packet.
+       ``fence``: the fenced VC delivers at least 0.995 of what it is
+       offered, every partner VC holds exactly its reserve afterwards, and
+       after the enable the fill takes at least as many cells as before the
+       fence, less 16.
    * - ``route_rules``
      - Hop phase 3 in every class, and group entries whose primary, whose
        alternate, or both name a disabled port, from endpoint inputs in
@@ -286,6 +296,32 @@ Tests
      - Phase 3 dropped as PHASE. An adaptive or UGAL packet takes the
        enabled candidate and is dropped (DISABLED) only when every
        candidate is disabled.
+   * - ``lone``
+     - 3 iterations, every scheduler quantum 1. Inputs 0 to 5 keep output 7
+       backlogged with 64-byte class 1 packets on VC 3. Every 1,500 cycles
+       the otherwise idle input 6 sends one 64-byte packet to output 7 on
+       VC 4 or 5.
+     - Each lone packet delivered within twice the scheduling bound ``W``
+       in cycles (1,157 slots here), plus the 32 cycles of the idle-switch
+       limit and, at the egress, two hotspot packets per VC of the class.
+       The hotspot holds output 7 at 0.9 of its line rate or more.
+   * - ``ordered``
+     - Ports 4 to 7 global. The destination group's entry has primary
+       port 4 and alternate port 5, and port 4 returns credits after 100 to
+       150 cycles. Inputs 0 and 1 keep class 3 (adaptive, ordered) busy on
+       VCs 9 and 10 (hop phases 0 and 1). Inputs 2 and 3 do the same in the
+       adaptive class 1.
+     - No class 3 packet leaves by port 5, while some class 1 packets do.
+       Each input and VC of class 3 delivers in its sending order.
+   * - ``port_ready``
+     - Port 3 is disabled and enabled 16 times, half of them enabled while
+       the disable sequence may still run, with ``PORT_STATUS[3]`` read
+       back to back throughout and the read start shifted by a cycle each
+       round.
+     - Every read returns ``port_ready`` as it was at one fixed offset from
+       the read address handshake, earlier than the cycle in which the data
+       is presented. The read data must hold still while ``rready`` is low,
+       so it cannot follow ``port_ready`` after that.
    * - ``races``
      - A write and a read of one address presented in the same cycle: in
        the first cycle after each of four resets (a table entry, a
@@ -336,6 +372,17 @@ a long loop, and ``top_isolation_rtt256`` runs it with 256 cycles.
   link, but does not check it. With the hotspot the input links run near
   full load, so a class 0 packet can wait behind a class 1 packet on its own
   link before the core sees it.
+
+When the window of a saturating test (``fairness``, ``isolation``'s
+hotspot, ``converge``, ``lone``, ``ordered``) ends, the partners stop
+offering and take back the packets they have not started to send. Those
+packets never reached the core, so the drain empties only what the core and
+the links hold. It still checks every accepted packet out intact and in
+order. After the drain of a target test every partner VC must hold exactly
+its reserve with the core counting the same, and once ``RELEASE.idle`` has
+passed every output VC must be left with ``RELEASE.keep`` credits. Long runs
+print the simulated cycles per second of each phase and, every 20,000
+cycles of a drain, the packets still outstanding.
 
 The window is 200,000 cycles in all three, which is 100,000 slots. ``pacing``
 measures over 100,000 cycles per rate and length mix, and ``credits`` over
@@ -422,8 +469,9 @@ covers are covered by unit tests, or wait for units that are not built.
    * - Row
      - Top-level cover
    * - First review 1 (lone VOQ, idle switch at 3 iterations)
-     - ``latency`` and ``smoke`` with ``+iterations=3``, ``random`` at 3
-       iterations with a hotspot
+     - ``lone`` (a lone packet beside a hotspot at 3 iterations, within the
+       scheduling bound), ``latency`` and ``smoke`` with ``+iterations=3``,
+       ``random`` at 3 iterations with a hotspot
    * - First review 2 (claims of one VOQ by two matches)
      - ``random`` and ``lengths`` at 3 iterations, order and payload checks
    * - First review 3 (uncorrectable error in mid-packet)
@@ -437,7 +485,8 @@ covers are covered by unit tests, or wait for units that are not built.
    * - First review 7 (UGAL draws)
      - ``ugal`` and ``ugal_swap``
    * - First review 8 (ordered class on two VCs)
-     - order check in every test
+     - ``ordered`` (hop phases 0 and 1 of an ordered class over one global
+       link beside an adaptive class), and the order check in every test
    * - First review 9 (RAM ports per slot)
      - ``lengths`` and ``random`` at line rate, indirectly
    * - First review 10 (scheduler timing)
@@ -457,6 +506,8 @@ covers are covered by unit tests, or wait for units that are not built.
      - ``link``
    * - Second review 5 (fenced output queue)
      - ``ecc`` with ``+part=pointers``, the output link word
+   * - Third review 6 (a fenced VOQ holds its VC's credits)
+     - ``ecc`` with ``+part=fence``
 
 Limits
 ------

@@ -54,6 +54,8 @@ module gr_tb #(
   localparam int REG_UGAL_LIST = 'h1600;
   localparam int REG_ECC_COUNT = 'h2000;
   localparam int REG_STATS = 'h8000;
+  localparam int RELEASE_IDLE_DEFAULT = 'h1000;
+  localparam int RELEASE_KEEP_DEFAULT = 16;
   localparam logic [31:0] IRQ_DROPS = 32'h0000_3FFF;
   localparam logic [31:0] IRQ_ALL = 32'h000F_3FFF;
   localparam logic [31:0] ID_VALUE = 32'h4752_5452;
@@ -693,13 +695,31 @@ module gr_tb #(
     return 1;
   endfunction
 
+  // Simulation speed since the last report, for the long runs
+  localparam int DRAIN_REPORT_CYCLES = 20000;
+  longint report_ms;
+  longint report_cycle;
+
+  task automatic report_speed(input string phase);
+    longint now_ms;
+    now_ms = wall_ms();
+    if (report_ms != 0 && now_ms > report_ms)
+      $display("[%0d] %s: %0d cycles in %0d s, %0d cycles per second", cycle, phase, cycle - report_cycle,
+               (now_ms - report_ms) / 1000, (cycle - report_cycle) * 1000 / (now_ms - report_ms));
+    report_ms = now_ms;
+    report_cycle = cycle;
+    $fflush();
+  endtask
+
   // Wait until everything that must arrive has arrived, then a quiet tail for late or extra packets
   task automatic drain(input int timeout);
     longint start;
     start = cycle;
     forever begin
       wait_cycles(64);
-      if (partners_idle() && sb.pending() == 0) break;
+      if ((cycle - start) % DRAIN_REPORT_CYCLES < 64 && cycle > start + 64)
+        report_speed($sformatf("drain, %0d packets outstanding", sb.pending()));
+      if (partners_idle() && !sb.any_pending()) break;
       if (cycle - start > timeout) begin
         int queued;
         queued = 0;
@@ -1495,6 +1515,40 @@ module gr_tb #(
     while (partners[source].queue[vc].size() < 4) sent.push_back(offer(source, vc, target, length));
   endfunction
 
+  // End of a saturated window: the partners stop offering and take back what they have not started to send.
+  // Those packets never reached the core, so only what the core and the links hold is left to drain.
+  function automatic void withdraw_offers();
+    int withdrawn;
+    withdrawn = 0;
+    foreach (partners[p]) begin
+      foreach (partners[p].queue[v]) begin
+        withdrawn += partners[p].queue[v].size();
+        partners[p].queue[v].delete();
+      end
+    end
+    $display("[%0d] %0d packets withdrawn at the partners", cycle, withdrawn);
+  endfunction
+
+  // After a drain every input credit is back at its reserve, and every output VC is left with RELEASE.keep
+  // credits once the release idle time has passed.
+  task automatic check_returned(input string when);
+    longint idle_until;
+    idle_until = cycle + RELEASE_IDLE_DEFAULT + 256;
+    check_reserve_held(when);
+    while (cycle < idle_until) @(posedge clk);
+    foreach (receivers[p]) begin
+      if (link_up[p] !== 1'b1) continue;
+      for (int v = 0; v < VCS; v++) begin
+        int expect_held;
+        expect_held = (receivers[p].initial_grant[v] > RELEASE_KEEP_DEFAULT) ? RELEASE_KEEP_DEFAULT :
+            receivers[p].initial_grant[v];
+        gr_tb_log::check(receivers[p].held[v] == expect_held,
+                         $sformatf("%s: output %0d vc %0d core holds %0d credits after the release time, expected %0d",
+                                   when, p, v, receivers[p].held[v], expect_held));
+      end
+    end
+  endtask
+
   function automatic bit delivered_in(input gr_tb_packet p, input longint first, input longint last);
     return p.delivered && p.t_first_valid >= first && p.t_first_valid < last;
   endfunction
@@ -1532,6 +1586,7 @@ module gr_tb #(
     set_receivers(0, 8, 16, 32, 32);
     set_credit_loop(256);
     set_pacing(1);
+    report_speed("bring-up");
 
     offered = 0;
     delivered_start = 0;
@@ -1548,6 +1603,7 @@ module gr_tb #(
       end
     end
     delivered_window = sb.delivered - delivered_start;
+    report_speed("throughput window");
     ratio = (offered == 0) ? 0.0 : real'(delivered_window) / real'(offered);
 
     read_drop_counts(counts);
@@ -1561,6 +1617,8 @@ module gr_tb #(
     gr_tb_log::check(ratio >= 0.995, $sformatf("delivered %s of the offered packets, target 0.995", fixed3(ratio)));
     gr_tb_log::check(dropped == 0, $sformatf("%0d packets dropped under uniform load", dropped));
     drain(400000);
+    report_speed("throughput drain");
+    check_returned("after the throughput drain");
     check_counters(1);
   endtask
 
@@ -1582,9 +1640,11 @@ module gr_tb #(
     set_receivers(0, 8, 16, 32, 32);
     set_credit_loop(256);
     set_pacing(1);
+    report_speed("bring-up");
     gr_tb_log::check(part == "both" || part == "inputs" || part == "classes", $sformatf("unknown part %s", part));
     if (part != "classes") fairness_inputs(window, warmup, hot, inputs);
     if (part != "inputs") fairness_classes(window, warmup, hot, inputs);
+    check_returned("after the fairness drain");
     check_counters(1);
   endtask
 
@@ -1601,6 +1661,8 @@ module gr_tb #(
       @(posedge clk);
       for (int s = 0; s < inputs; s++) keep_backlog(s, 3, hot, 64, sent);
     end
+    report_speed("fairness window");
+    withdraw_offers();
     share_count = new[inputs];
     total = 0;
     foreach (sent[i]) begin
@@ -1621,6 +1683,7 @@ module gr_tb #(
                                  hot));
     end
     drain(200000);
+    report_speed("fairness drain");
   endtask
 
   task automatic fairness_classes(input int window, input int warmup, input int hot, input int inputs);
@@ -1643,6 +1706,8 @@ module gr_tb #(
         for (int c = 0; c < 4; c++) keep_backlog(s, c * VCS_PER_CLASS, hot, 64 + 16 * rng.below(13), sent);
       end
     end
+    report_speed("class fairness window");
+    withdraw_offers();
     foreach (class_bytes[c]) class_bytes[c] = 0;
     total = 0;
     foreach (sent[i]) begin
@@ -1663,6 +1728,7 @@ module gr_tb #(
                                  weight[c], fixed3(target)));
     end
     drain(200000);
+    report_speed("class fairness drain");
   endtask
 
   // Class 0 latency at 50 % uniform load, alone and beside a class 1 hotspot
@@ -1686,6 +1752,7 @@ module gr_tb #(
     set_receivers(0, 8, 16, 32, 32);
     set_credit_loop(0);
     set_pacing(1);
+    report_speed("bring-up");
     if ($value$plusargs("class_strict=%h", strict)) begin
       axil_write(REG_CLASS_STRICT, 32'(strict));
       foreach (partners[p]) partners[p].strict_classes = 4'(strict);
@@ -1724,8 +1791,10 @@ module gr_tb #(
       end
       // The hotspot offers far more than its output takes. What still waits at the
       // partners never entered the core, and is withdrawn so the drain ends.
+      report_speed("isolation window");
       if (run == 1) for (int s = 0; s < inputs; s++) partners[s].queue[3].delete();
       drain(200000);
+      report_speed("isolation drain");
       foreach (sent[i]) begin
         if (sent[i].delivered) begin
           latency.push_back(int'(sent[i].t_first_valid - sent[i].t_head));
@@ -1751,6 +1820,7 @@ module gr_tb #(
     gr_tb_log::check(real'(offered_p99[1]) <= 1.2 * real'(offered_p99[0]),
                      $sformatf("class 0 99th percentile from the offer %0d cycles with the hotspot, %0d without, limit 1.2 times",
                                offered_p99[1], offered_p99[0]));
+    check_returned("after the isolation drain");
     check_counters(1);
   endtask
 
@@ -1775,6 +1845,7 @@ module gr_tb #(
     axil_write(REG_CLASS_STRICT, 32'h0);
     foreach (partners[p]) partners[p].strict_classes = 4'h0;
     write_quanta(1, 2048, 1, 2048, 1, 2048, 1, 2048);
+    report_speed("bring-up");
     first = cycle + 2000;
     last = first + window;
     while (cycle < last) begin
@@ -1783,6 +1854,8 @@ module gr_tb #(
         for (int c = 0; c < 4; c++) keep_backlog(s, c * VCS_PER_CLASS, hot, 64 + 64 * rng.below(4), sent);
       end
     end
+    report_speed("convergence window");
+    withdraw_offers();
     served = new[P];
     for (int s = 0; s < P; s++) begin
       served[s] = new[4];
@@ -1806,6 +1879,300 @@ module gr_tb #(
     end
     gr_tb_log::check(rate >= 0.95, $sformatf("output ran at %s of its line rate under convergence", fixed3(rate)));
     drain(400000);
+    report_speed("convergence drain");
+    check_returned("after the convergence drain");
+    check_counters(1);
+  endtask
+
+  // A lone packet from an idle input to an output that a hotspot keeps busy, at 3 iterations
+  task automatic test_lone();
+    localparam int TRIALS = 8;
+    localparam int SPACING = 1500;
+    int hot;
+    int lone;
+    int inputs;
+    int quantum;
+    int others;
+    int accepts;
+    int bound_slots;
+    int hot_cost;
+    int limit;
+    int worst;
+    longint first;
+    longint last;
+    longint hot_bytes;
+    real rate;
+    gr_tb_packet sent[$];
+    gr_tb_packet lone_packets[$];
+
+    iterations = 3;
+    hot = P - 1;
+    lone = P - 2;
+    inputs = P - 2;
+    quantum = 1;
+    bring_up(0, 0);
+    set_receivers(0, 8, 16, 32, 32);
+    set_pacing(1);
+    write_quanta(quantum, 2048, quantum, 2048, quantum, 2048, quantum, 2048);
+
+    // Scheduling bound for class 1 with class 0 strict: N first-iteration accepts, W slots to the dequeue
+    others = 2 * quantum;
+    accepts = VCS_PER_CLASS * P * (1 + others);
+    bound_slots = 2 * P * accepts + iterations + 2;
+
+    // Beyond the dequeue the packet needs the idle-switch path (32 cycles) and, at the egress, the hotspot
+    // packet in progress and one per other VC of its class, each with its line overhead.
+    hot_cost = ((64 + LINE_OVERHEAD_BYTES) * PACE_BYTE_COST + PACE_CYCLE_GAIN - 1) / PACE_CYCLE_GAIN;
+    limit = 2 * bound_slots + 32 + 2 * VCS_PER_CLASS * hot_cost;
+    $display("lone: %0d hotspot inputs on output %0d in class 1, N %0d accepts, W %0d slots, limit %0d cycles",
+             inputs, hot, accepts, bound_slots, limit);
+
+    first = cycle + 3000;
+    last = first + TRIALS * SPACING;
+    while (cycle < last) begin
+      @(posedge clk);
+      for (int s = 0; s < inputs; s++) keep_backlog(s, 3, hot, 64, sent);
+      if (cycle >= first && cycle < last && (cycle - first) % SPACING == 0) begin
+        int vc;
+        vc = 4 + int'((cycle - first) / SPACING) % 2;
+        lone_packets.push_back(offer(lone, vc, hot, 64));
+      end
+    end
+    withdraw_offers();
+    drain(200000);
+
+    hot_bytes = 0;
+    foreach (sent[i]) if (delivered_in(sent[i], first, last)) hot_bytes += 64 + LINE_OVERHEAD_BYTES;
+    rate = real'(hot_bytes) / real'(last - first) / (real'(PACE_CYCLE_GAIN) / real'(PACE_BYTE_COST));
+    $display("lone: hotspot kept output %0d at %s of 100 Gb/s", hot, fixed3(rate));
+    gr_tb_log::check(rate >= 0.9, $sformatf("hotspot ran output %0d at only %s of its line rate", hot, fixed3(rate)));
+
+    worst = 0;
+    foreach (lone_packets[i]) begin
+      int latency;
+      gr_tb_log::check(lone_packets[i].delivered, $sformatf("lone packet %s not delivered", lone_packets[i].describe()));
+      if (!lone_packets[i].delivered) continue;
+      latency = int'(lone_packets[i].t_first_valid - lone_packets[i].t_head);
+      if (latency > worst) worst = latency;
+      gr_tb_log::check(latency <= limit, $sformatf("lone packet %s took %0d cycles, limit %0d",
+                                                   lone_packets[i].describe(), latency, limit));
+    end
+    $display("lone: %0d lone packets, worst %0d cycles from beat 0 to the output, limit %0d", lone_packets.size(),
+             worst, limit);
+    check_counters(1);
+  endtask
+
+  // One ordered class at hop phases 0 and 1 over one global link, beside an adaptive class that may leave
+  // by the alternate port
+  localparam int ORDERED_GROUP = 8'h60;
+  localparam int ORDERED_PRIMARY = 4;
+  localparam int ORDERED_ALTERNATE = 5;
+
+  function automatic gr_tb_packet ordered_packet(input int source, input int vc, input int length);
+    fields_t f;
+    f = '0;
+    f.group = 8'(ORDERED_GROUP);
+    f.switch_id = 6'(rng.below(64));
+    f.endpoint = 6'(rng.below(64));
+    f.cls = 2'(vc / VCS_PER_CLASS);
+    f.vc = 4'(vc);
+    f.phase = 2'(vc % VCS_PER_CLASS);
+    f.length = 12'(length);
+    f.ect = rng.chance(30);
+    return make_packet(source, vc, f, length);
+  endfunction
+
+  task automatic test_ordered();
+    gr_tb_packet sent[$];
+    int on_alternate[4];
+    int delivered_class[4];
+    bit order_kept;
+
+    bring_up(0, 0);
+    for (int p = 0; p < P; p++) write_port(p, 1'b1, (p < ORDERED_PRIMARY) ? PORT_ENDPOINT : PORT_GLOBAL);
+    axil_write(REG_GROUP_TABLE + 4 * ORDERED_GROUP, {1'b1, 15'd0, 8'(ORDERED_ALTERNATE), 8'(ORDERED_PRIMARY)});
+    // class 1 adaptive, class 3 adaptive but ordered
+    axil_write(REG_CLASS_PROFILE + 4, 32'h1);
+    axil_write(REG_CLASS_PROFILE + 12, 32'h5);
+    swap_tables();
+    set_receivers(0, 8, 16, 32, 32);
+    receivers[ORDERED_PRIMARY].round_trip_min = 100;
+    receivers[ORDERED_PRIMARY].round_trip_max = 150;
+
+    // inputs 0 and 1 carry class 3 at phases 0 and 1, inputs 2 and 3 load the group in class 1
+    repeat (8000) begin
+      @(posedge clk);
+      for (int s = 0; s < 4; s++) begin
+        for (int k = 0; k < 2; k++) begin
+          int vc;
+          vc = (s < 2) ? 3 * VCS_PER_CLASS + k : VCS_PER_CLASS + k;
+          if (partners[s].queue[vc].size() < 3) begin
+            gr_tb_packet p;
+            p = ordered_packet(s, vc, rng.chance(50) ? 64 : rng.range(16, 512));
+            send(p);
+            sent.push_back(p);
+          end
+        end
+      end
+    end
+    withdraw_offers();
+    drain(400000);
+
+    foreach (on_alternate[c]) begin
+      on_alternate[c] = 0;
+      delivered_class[c] = 0;
+    end
+    foreach (sent[i]) begin
+      if (!sent[i].delivered) continue;
+      delivered_class[sent[i].wire_vc / VCS_PER_CLASS]++;
+      if (sent[i].out_port == ORDERED_ALTERNATE) on_alternate[sent[i].wire_vc / VCS_PER_CLASS]++;
+    end
+    $display("ordered: class 3 %0d delivered, %0d on the alternate port; class 1 %0d delivered, %0d on the alternate",
+             delivered_class[3], on_alternate[3], delivered_class[1], on_alternate[1]);
+    gr_tb_log::check(delivered_class[3] > 100, $sformatf("only %0d ordered packets delivered", delivered_class[3]));
+    gr_tb_log::check(on_alternate[3] == 0, $sformatf("%0d ordered packets routed adaptively", on_alternate[3]));
+    gr_tb_log::check(on_alternate[1] > 0, "no adaptive packet left by the alternate port, so the depths never differed");
+
+    // each input and VC of the ordered class leaves in the order it was sent
+    order_kept = 1;
+    for (int s = 0; s < 2; s++) begin
+      for (int k = 0; k < 2; k++) begin
+        longint previous;
+        int count;
+        previous = -1;
+        count = 0;
+        foreach (sent[i]) begin
+          if (sent[i].source != s || sent[i].wire_vc != 3 * VCS_PER_CLASS + k || sent[i].beats_accepted == 0) continue;
+          gr_tb_log::check(sent[i].delivered, $sformatf("ordered packet %s not delivered", sent[i].describe()));
+          if (sent[i].t_first_valid <= previous) order_kept = 0;
+          previous = sent[i].t_first_valid;
+          count++;
+        end
+        $display("ordered: input %0d phase %0d, %0d packets", s, k, count);
+        gr_tb_log::check(count > 0, $sformatf("input %0d sent nothing at phase %0d", s, k));
+      end
+    end
+    gr_tb_log::check(order_kept, "an ordered flow left out of its sending order");
+    check_counters(1);
+  endtask
+
+  // PORT_STATUS.ready read by register against port_ready while ports are enabled and disabled. Every read
+  // must return port_ready as it was at one fixed offset from its address handshake, and no later than the
+  // cycle before the data is presented, because the read data must hold still while rready is low.
+  bit status_watch;
+  int status_port;
+  bit ready_trace[$];             // port_ready as sampled at each edge of the watch
+  longint read_accept[$];
+  longint read_answer[$];
+  logic [31:0] read_value[$];
+
+  always @(posedge clk) begin
+    if (status_watch) begin
+      ready_trace.push_back(port_ready[status_port] === 1'b1);
+      if (s_axil_arvalid === 1'b1 && s_axil_arready === 1'b1 && int'(s_axil_araddr) == REG_PORT_STATUS + 4 * status_port)
+        read_accept.push_back(ready_trace.size() - 1);
+      if (s_axil_rvalid === 1'b1 && s_axil_rready === 1'b1 && read_answer.size() < read_accept.size()) begin
+        read_answer.push_back(ready_trace.size() - 1);
+        read_value.push_back(s_axil_rdata);
+      end
+    end
+  end
+
+  // Read PORT_STATUS back to back until the masked bits match, then a few reads more
+  task automatic poll_status(input int port, input logic [31:0] expect_value, input logic [31:0] mask,
+                             input string what);
+    logic [31:0] value;
+    longint start;
+    start = cycle;
+    value = ~expect_value;
+    while ((value & mask) !== (expect_value & mask) && cycle - start < 40000) begin
+      axil_read(REG_PORT_STATUS + 4 * port, value);
+      gr_tb_log::progress();
+    end
+    gr_tb_log::check((value & mask) === (expect_value & mask),
+                     $sformatf("port %0d %s: PORT_STATUS %h, expected %h under mask %h", port, what, value,
+                               expect_value, mask));
+    repeat (8) axil_read(REG_PORT_STATUS + 4 * port, value);
+  endtask
+
+  task automatic test_port_ready();
+    int longest;
+    int fitted;
+    int shortest;
+    int rises;
+    int falls;
+
+    bring_up(0, 0);
+    set_receivers(0, 8, 16, 32, 32);
+    wait_cycles(200);
+    ready_trace.delete();
+    read_accept.delete();
+    read_answer.delete();
+    read_value.delete();
+    status_port = 3;
+    status_watch = 1;
+    @(posedge clk);
+
+    // Each round starts the reads at another offset, so that over the rounds a read meets every cycle
+    // around each change of port_ready.
+    for (int round = 0; round < 16; round++) begin
+      wait_cycles(round % 8);
+      write_port(status_port, 1'b0, PORT_ENDPOINT);
+      if (round < 8) begin
+        poll_status(status_port, 32'h4, 32'h7, "after the disable");
+      end else begin
+        // enabled again while the disable sequence may still run
+        wait_cycles(round % 4);
+      end
+      write_port(status_port, 1'b1, PORT_ENDPOINT);
+      poll_status(status_port, 32'h1, 32'h7, "after the enable");
+    end
+    status_watch = 0;
+    @(posedge clk);
+
+    rises = 0;
+    falls = 0;
+    for (int t = 1; t < ready_trace.size(); t++) begin
+      if (ready_trace[t] && !ready_trace[t-1]) rises++;
+      if (!ready_trace[t] && ready_trace[t-1]) falls++;
+    end
+    $display("port ready: %0d reads of PORT_STATUS[%0d], port_ready rose %0d and fell %0d times", read_answer.size(),
+             status_port, rises, falls);
+    gr_tb_log::check(rises == 16 && falls == 16,
+                     $sformatf("port_ready rose %0d and fell %0d times in 16 disable rounds", rises, falls));
+
+    shortest = 1 << 30;
+    foreach (read_answer[i]) if (read_answer[i] - read_accept[i] < shortest) shortest = int'(read_answer[i] - read_accept[i]);
+    fitted = -1;
+    for (int offset = 0; offset < shortest; offset++) begin
+      int misses;
+      misses = 0;
+      foreach (read_answer[i]) if (read_value[i][0] != ready_trace[read_accept[i] + offset]) misses++;
+      $display("port ready: %0d reads differ from port_ready %0d cycles after the handshake (answers after %0d or more)",
+               misses, offset, shortest);
+      if (misses == 0 && fitted < 0) fitted = offset;
+      if (offset + 1 == shortest) begin
+        int late_misses;
+        late_misses = 0;
+        foreach (read_answer[i]) if (read_value[i][0] != ready_trace[read_accept[i] + shortest]) late_misses++;
+        $display("port ready: %0d reads differ from port_ready in the cycle the data is presented", late_misses);
+      end
+    end
+    if (fitted < 0) begin
+      int shown;
+      shown = 0;
+      foreach (read_answer[i]) begin
+        if (shown < 8 && read_value[i][0] != ready_trace[read_accept[i] + 1]) begin
+          $display("  read taken at edge %0d of the watch, answered at %0d: ready %b, port_ready %b %b %b from the handshake on",
+                   read_accept[i], read_answer[i], read_value[i][0],
+                   ready_trace[read_accept[i]], ready_trace[read_accept[i] + 1], ready_trace[read_accept[i] + 2]);
+          shown++;
+        end
+      end
+    end else begin
+      $display("port ready: every read matches port_ready %0d cycles after its handshake", fitted);
+    end
+    gr_tb_log::check(fitted >= 0, "PORT_STATUS.ready differs from port_ready at every read offset before the data");
     check_counters(1);
   endtask
 
@@ -2565,9 +2932,8 @@ module gr_tb #(
     wait_cycles(2);
   endtask
 
-  // Address of the cell whose first 16 bytes are those of cell k of a packet, -1 unless exactly one matches
-  task automatic find_cell(input int kind, input int port, input gr_tb_packet packet, input int cell_index,
-                           output int address);
+  // Words whose first 16 bytes are those of cell k of a packet
+  task automatic count_cell(input int kind, input int port, input gr_tb_packet packet, input int cell_index);
     int base;
     base = cell_index * BEAT_BYTES * CELL_BEATS;
     inject_pattern = '0;
@@ -2579,6 +2945,12 @@ module gr_tb #(
     found_count = 0;
     found_address = -1;
     serve_inject();
+  endtask
+
+  // Address of the cell whose first 16 bytes are those of cell k of a packet, -1 unless exactly one matches
+  task automatic find_cell(input int kind, input int port, input gr_tb_packet packet, input int cell_index,
+                           output int address);
+    count_cell(kind, port, packet, cell_index);
     gr_tb_log::check(found_count == 1, $sformatf("cell %0d of %s found %0d times in memory %0d of port %0d", cell_index,
                                                  packet.describe(), found_count, kind, port));
     address = (found_count == 1) ? found_address : -1;
@@ -2856,12 +3228,150 @@ module gr_tb #(
     end
   endtask
 
+  // A fenced input VOQ that holds most of its VC's cells at that input. The input alpha of the class is 1/8,
+  // so those cells would leave the VC too few credits for its load if they stayed in its held count.
+  localparam int FENCE_VC = 7;
+  localparam int FENCE_OUTPUT = 5;
+  localparam int FENCE_SPARE_OUTPUT = 6;
+
+  // Cells input 0 sends on FENCE_VC towards a blocked output before it stalls
+  task automatic fill_until_stall(input int out_port, ref gr_tb_packet fill[$], output int cells);
+    longint used_before;
+    used_before = partners[0].used[FENCE_VC];
+    for (int i = 0; i < 30; i++) begin
+      gr_tb_packet p;
+      p = make_packet(0, FENCE_VC, to_port(out_port, FENCE_VC, MAX_BYTES), MAX_BYTES);
+      fill.push_back(p);
+      send(p);
+    end
+    wait_cycles(6000);
+    cells = int'(partners[0].used[FENCE_VC] - used_before);
+    gr_tb_log::check(partners[0].queue[FENCE_VC].size() != 0,
+                     $sformatf("fill of output %0d vc %0d did not back up to the partner", out_port, FENCE_VC));
+  endtask
+
+  task automatic ecc_fence();
+    gr_tb_packet fill[$];
+    gr_tb_packet victim;
+    int victim_index;
+    int address;
+    int stuck;
+    int accepted_before;
+    int accepted_after;
+    int unsigned count;
+    logic [31:0] status;
+
+    set_receivers(0, 8, 16, 32, 32);
+    receivers[FENCE_OUTPUT].initial_grant[FENCE_VC] = 0;
+    receivers[FENCE_SPARE_OUTPUT].initial_grant[FENCE_VC] = 0;
+    bring_up(0, 0);
+    foreach (receivers[p]) receivers[p].err_allowed = 1;
+    axil_write(REG_ECC_CTRL, 32'h0100_0000);
+    axil_write(REG_THRESHOLD + 4 * (FENCE_VC / VCS_PER_CLASS), 32'h0000_0300);
+    axil_write(REG_IRQ_STATUS, IRQ_ALL);
+
+    // the output VC and the VOQ fill, the rest waits at the partner and is taken back
+    fill_until_stall(FENCE_OUTPUT, fill, accepted_before);
+    partners[0].queue[FENCE_VC].delete();
+
+    // the first packet that has not reached the output buffer heads the VOQ
+    victim_index = -1;
+    foreach (fill[i]) begin
+      if (victim_index >= 0 || !fill[i].complete) continue;
+      count_cell(MEM_OUT_CELL, FENCE_OUTPUT, fill[i], 0);
+      if (found_count == 0) victim_index = i;
+    end
+    gr_tb_log::check(victim_index >= 0, "no filler packet waits in the VOQ");
+    if (victim_index < 0) return;
+    victim = fill[victim_index];
+    find_cell(MEM_IN_CELL, 0, victim, 8, address);
+    flip_bits(MEM_IN_LINK, 0, address, 0, 1);
+    victim.forced_cause = CAUSE_POISON;
+    stuck = 0;
+    for (int i = victim_index + 1; i < fill.size(); i++) begin
+      if (fill[i].beats_accepted == 0) continue;
+      fill[i].may_vanish = 1;
+      fill[i].forced_cause = CAUSE_POISON;
+      stuck += (fill[i].beats_accepted + CELL_BEATS - 1) / CELL_BEATS;
+    end
+    $display("fence: %0d cells accepted before the stall, packet %0d of the fill heads the VOQ, %0d cells behind it",
+             accepted_before, victim_index, stuck);
+    unblock(FENCE_OUTPUT, FENCE_VC);
+    drain(200000);
+    read_ecc(0, 3, count);
+    gr_tb_log::check(count == 1, $sformatf("input pointer error counted %0d times", count));
+    check_irq_bits(32'h6_0000, "fenced VOQ");
+    axil_read(REG_PORT_STATUS, status);
+    gr_tb_log::check(status[3] === 1'b1, $sformatf("PORT_STATUS[0] %h does not show the fenced VOQ", status));
+
+    // the fenced VC at 50 % load to every other output over a 256-cycle credit loop
+    set_credit_loop(256);
+    set_pacing(1);
+    begin
+      int offered;
+      int delivered;
+      int peak;
+      int targets[$];
+      gr_tb_packet sent[$];
+      longint first;
+      longint last;
+      for (int o = 1; o < P; o++) if (o != FENCE_OUTPUT && o != FENCE_SPARE_OUTPUT) targets.push_back(o);
+      first = cycle + 3000;
+      last = first + 20000;
+      offered = 0;
+      peak = 0;
+      while (cycle < last) begin
+        @(posedge clk);
+        if (offer_now(rng, 50)) begin
+          gr_tb_packet p;
+          p = offer(0, FENCE_VC, targets[rng.below(targets.size())], 64);
+          if (cycle >= first) begin
+            sent.push_back(p);
+            offered++;
+          end
+        end
+        if (partners[0].outstanding[FENCE_VC] > peak) peak = partners[0].outstanding[FENCE_VC];
+      end
+      delivered = 0;
+      foreach (sent[i]) if (delivered_in(sent[i], first, last + 2000)) delivered++;
+      $display("fence: vc %0d of input 0 while fenced, %0d offered, %0d delivered, most credits outstanding %0d",
+               FENCE_VC, offered, delivered, peak);
+      gr_tb_log::check(offered > 0 && delivered * 1000 >= offered * 995,
+                       $sformatf("vc %0d of input 0 delivered %0d of %0d offered at 50 %% load beside its fenced VOQ",
+                                 FENCE_VC, delivered, offered));
+    end
+    drain(200000);
+    check_reserve_held("while the VOQ is fenced");
+
+    // a disable and enable of the port returns the fenced cells, so the VC takes as much as before
+    set_pacing(0);
+    set_credit_loop(0);
+    link_want[0] = 0;
+    write_port(0, 1'b0, PORT_ENDPOINT);
+    wait_port_status(0, 32'h4, 32'h7, "disable after a fence");
+    write_port(0, 1'b1, PORT_ENDPOINT);
+    link_want[0] = 1;
+    wait_port_status(0, 32'h1, 32'h0FFF_000F, "enable after a fence");
+    check_reserve_held("after the port was enabled again");
+    fill.delete();
+    fill_until_stall(FENCE_SPARE_OUTPUT, fill, accepted_after);
+    $display("fence: %0d cells accepted before the stall after the port was enabled again, %0d before the fence",
+             accepted_after, accepted_before);
+    gr_tb_log::check(accepted_after >= accepted_before - CREDIT_RESERVE,
+                     $sformatf("input 0 vc %0d took %0d cells after the fence was cleared, %0d before it",
+                               FENCE_VC, accepted_after, accepted_before));
+    unblock(FENCE_SPARE_OUTPUT, FENCE_VC);
+    drain(200000);
+    check_counters(0);
+  endtask
+
   task automatic test_ecc();
     string part;
     if (!$value$plusargs("part=%s", part)) part = "cells";
     if (part == "cells") ecc_cells();
     else if (part == "pointers") ecc_pointers();
     else if (part == "free") ecc_free();
+    else if (part == "fence") ecc_fence();
     else gr_tb_log::fail($sformatf("unknown part %s", part));
   endtask
 `else
@@ -2955,6 +3465,9 @@ module gr_tb #(
       "ecc": test_ecc();
       "races": test_races();
       "route_rules": test_route_rules();
+      "lone": test_lone();
+      "ordered": test_ordered();
+      "port_ready": test_port_ready();
       default: gr_tb_log::fail($sformatf("unknown test %s", test_name));
     endcase
     finish_run();

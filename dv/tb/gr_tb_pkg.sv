@@ -579,6 +579,7 @@ package gr_tb_pkg;
     int cover_alternate;            // delivered on the alternate port
     int cover_nonminimal;           // delivered on a non-minimal UGAL path
     int cover_marked;               // delivered with CE set by the core
+    int settled;                    // arrived[0 .. settled - 1] need nothing more
 
     function new(gr_tb_model m);
       model = m;
@@ -592,6 +593,7 @@ package gr_tb_pkg;
       epoch++;
       by_tag.delete();
       arrived.delete();
+      settled = 0;
       last_arrival.delete();
       foreach (arrival_count[i]) arrival_count[i] = 0;
       delivered = 0;
@@ -785,25 +787,28 @@ package gr_tb_pkg;
       if (log_deliveries) $display("[%0d] %s ended with tuser.err on port %0d", gr_tb_log::cycle, p.describe(), port);
     endfunction
 
+    function bit must_arrive(gr_tb_packet p);
+      if (p.delivered || p.lost || p.may_vanish) return 0;
+      if (!p.complete && !p.link_cut) return 1;
+      model.evaluate(p);
+      foreach (model.outcomes[k]) if (model.outcomes[k].cause != DELIVER) return 0;
+      return 1;
+    endfunction
+
     // Packets whose only legal outcome is delivery and that have not been delivered yet
     function int pending();
       int count;
       count = 0;
-      foreach (arrived[i]) begin
-        gr_tb_packet p;
-        bit may_drop;
-        p = arrived[i];
-        if (p.delivered || p.lost || p.may_vanish) continue;
-        if (!p.complete && !p.link_cut) begin
-          count++;
-          continue;
-        end
-        model.evaluate(p);
-        may_drop = 0;
-        foreach (model.outcomes[k]) if (model.outcomes[k].cause != DELIVER) may_drop = 1;
-        if (!may_drop) count++;
-      end
+      for (int i = settled; i < arrived.size(); i++) count += must_arrive(arrived[i]);
       return count;
+    endfunction
+
+    // Same question as pending() != 0, cheap enough to ask every few cycles of a long drain. A delivered
+    // or lost packet stays so, which lets the scan start past the settled front of the arrival list.
+    function bit any_pending();
+      while (settled < arrived.size() && (arrived[settled].delivered || arrived[settled].lost)) settled++;
+      for (int i = settled; i < arrived.size(); i++) if (must_arrive(arrived[i])) return 1;
+      return 0;
     endfunction
 
     // Final accounting against the counters read from the core
