@@ -7,12 +7,12 @@ include tools/flow.mk
 
 RTL_LIST := rtl/gr_core.f
 LINT_BUILDS := gr_core gr_core_layout
-VERILATOR_LINT := verilator --lint-only -Wall -Wno-MULTITOP --bbox-unsup
+VERILATOR_LINT := verilator --lint-only -Wall -Wno-MULTITOP --bbox-unsup -fno-dfg
 SLANG := slang --quiet
 
 export SIM_RUN SIM_TOP SIM_SEED SIM_RANDOM_START
 
-.PHONY: all ci lint lint-verilator lint-sched-full lint-slang test targets elab model mutants clean
+.PHONY: all ci lint lint-verilator lint-sched-full lint-slang test test-long targets elab model mutants clean
 
 all: lint test elab
 
@@ -22,7 +22,8 @@ ci: lint test elab mutants
 # Verilator runs the whole layout build, the whole core at radix 16, and the full
 # build's slices, crossbar and register file at full parameters. The full-size
 # scheduler needs about 5 GB and 15 minutes, so it runs outside CI (lint-sched-full).
-# slang elaborates both shipped builds whole.
+# slang elaborates both shipped builds whole. The DFG optimizer is off because
+# it only serves simulation and doubles the lint time of the radix-16 core.
 VERILATOR_TOPS := gr_core_layout gr_lint_r16 gr_lint_full
 LINT_FILES := -f $(RTL_LIST) rtl/lint_waivers.vlt dv/lint/lint_waivers.vlt \
   dv/lint/gr_lint_r16.sv dv/lint/gr_lint_full.sv
@@ -36,7 +37,7 @@ lint-verilator:
 	done
 
 lint-sched-full:
-	$(VERILATOR_LINT) -fno-dfg --unroll-count 1 -f dv/unit/sched/lint.f rtl/lint_waivers.vlt \
+	$(VERILATOR_LINT) --unroll-count 1 -f dv/unit/sched/lint.f rtl/lint_waivers.vlt \
 	  --top-module gr_sched_lint
 
 lint-slang:
@@ -49,6 +50,13 @@ lint-slang:
 test:
 	python3 dv/run_tests.py --list dv/tests.list --build $(BUILD)/test --jobs $(JOBS) \
 	  --seed $(SEED) --only '$(ONLY)'
+
+# LONG TESTS (outside CI)
+# The Verilator builds of the unit and top-level testbenches and the slow
+# full-size runs. Each Verilator build takes 1 to 30 minutes of compiler time.
+test-long:
+	python3 dv/run_tests.py --list dv/tests.list --build $(BUILD)/test --jobs $(JOBS) \
+	  --seed $(SEED) --only '$(ONLY)' --long
 
 # TARGET RUNS (outside CI)
 # The specification's targets at radix 64, as parallel jobs of several hours of

@@ -3,7 +3,7 @@
 
 Each test must exit 0 and print a line "N passed, M failed" with N > 0 and
 M == 0. Tests marked known-issue run and are reported, but do not fail the
-run. The simulator command comes from the environment (SIM_RUN, SIM_TOP,
+run. Tests marked long run only with --long (make test-long), outside CI. The simulator command comes from the environment (SIM_RUN, SIM_TOP,
 SIM_SEED), which the Makefile sets from the tool include.
 """
 import argparse
@@ -33,7 +33,7 @@ def parse_list(path):
             name, simulator, filelist, top, defines, plusargs, timeout, status = fields
             if simulator not in ("sim", "verilator"):
                 sys.exit(f"{path}:{number}: unknown simulator {simulator}")
-            if status not in ("required", "known-issue"):
+            if status not in ("required", "long", "known-issue"):
                 sys.exit(f"{path}:{number}: unknown status {status}")
             tests.append(dict(name=name, simulator=simulator, filelist=filelist, top=top,
                               defines=defines.split(), plusargs=plusargs.split(),
@@ -181,12 +181,16 @@ def main():
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--only", default="", help="regular expression on test names")
+    parser.add_argument("--long", action="store_true", help="run the long tests only")
     args = parser.parse_args()
 
     root = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
-    tests = [test for test in parse_list(args.list) if re.search(args.only, test["name"])]
+    matched = [test for test in parse_list(args.list) if re.search(args.only, test["name"])]
+    tests = [test for test in matched if (test["status"] == "long") == args.long]
     if not tests:
-        sys.exit("no test selected")
+        other = "make test" if args.long else "make test-long"
+        names = " ".join(test["name"] for test in matched)
+        sys.exit(f"no test selected{f' ({names} run with {other})' if names else ''}")
     required_passed = required_failed = 0
     known = []
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
@@ -194,7 +198,7 @@ def main():
                    for test in tests]
         for future in concurrent.futures.as_completed(futures):
             test, verdict, reason, seconds, log_path = future.result()
-            tag = verdict if test["status"] == "required" else f"{verdict} (known issue)"
+            tag = f"{verdict} (known issue)" if test["status"] == "known-issue" else verdict
             print(f"{tag:22} {test['name']:32} {seconds:7.1f} s  {reason}  [{log_path}]",
                   flush=True)
             if test["status"] == "known-issue":

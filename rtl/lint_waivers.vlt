@@ -20,3 +20,7 @@ lint_off -rule PROCASSINIT -file "*rtl/core/gr_core.sv" -match "*clock_seen*"
 
 // The top-level admission check compares counts 16 cycles back; it runs in simulation only.
 lint_off -rule TICKCOUNT -file "*rtl/core/gr_core.sv" -match "*$past*"
+
+// Each tree node reads two nodes of the level below it in one array, so the loop reported is
+// between elements, not signals. Lint runs without the DFG pass, which would otherwise split it.
+lint_off -rule UNOPTFLAT -file "*rtl/xbar/gr_xbar_tree.sv" -match "*node*"
