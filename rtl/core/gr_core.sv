@@ -182,6 +182,7 @@ module gr_core #(
       .eg_drop     (eg_drop),
       .ib_fenced   (ib_fenced),
       .ob_fence    (ob_fence),
+      .port_ready  (port_ready),
       .disable_busy(disable_busy),
       .disable_flushed(disable_flushed),
       .disable_done(disable_done),

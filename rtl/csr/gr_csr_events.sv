@@ -15,8 +15,7 @@ module gr_csr_events #(
     input  drop_t [      P-1:0]          ib_drop,
     input  drop_t [      P-1:0]          ob_drop,
     input  drop_t [      P-1:0]          eg_drop,
-    input  logic  [      P-1:0]          port_en,
-    input  logic                         init_done,
+    input  logic  [      P-1:0]          port_ready,
     input  logic  [      P-1:0]          ib_fenced,
     input  logic  [      P-1:0][VCS-1:0] ob_fence,
     input  logic  [      P-1:0]          disable_busy,
@@ -53,9 +52,8 @@ module gr_csr_events #(
   localparam logic [IRQ_W-1:0] IRQ_MASK = IRQ_W'((1 << CAUSES) - 1) | IRQ_W'(32'hF_0000);
 
   // PORT STATUS
-  // No port_ready reaches the register file, so the ready bit is rebuilt from the enable, the
-  // disable sequence and initialization. It changes one cycle ahead of port_ready, whose
-  // enable passes through one more register in the statistics unit.
+  // The ready bit copies port_ready. A bit rebuilt from the enable would run a cycle ahead of
+  // it, because the enable reaches the ingress through a register of the statistics unit.
   logic [P-1:0]          port_ready_q;
   logic [P-1:0]          port_busy_q;
   logic [P-1:0]          port_flushed_q;
@@ -73,7 +71,7 @@ module gr_csr_events #(
       ob_fence_q     <= '0;
       fence_rise_q   <= '0;
     end else begin
-      port_ready_q   <= port_en & ~disable_busy & {P{init_done}};
+      port_ready_q   <= port_ready;
       port_busy_q    <= disable_busy;
       port_flushed_q <= disable_flushed;
       ib_fenced_q    <= ib_fenced;

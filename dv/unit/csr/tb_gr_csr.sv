@@ -74,6 +74,7 @@ module tb_gr_csr;
   csr_shadow_t                  profile;
   logic        [P-1:0]          ib_fenced;
   logic        [P-1:0][VCS-1:0] ob_fence;
+  logic        [P-1:0]          port_ready;
   logic        [P-1:0]          disable_busy;
   logic        [P-1:0]          disable_flushed;
   logic                         disable_done;
@@ -117,6 +118,7 @@ module tb_gr_csr;
       .eg_drop        (eg_drop),
       .ib_fenced      (ib_fenced),
       .ob_fence       (ob_fence),
+      .port_ready     (port_ready),
       .disable_busy   (disable_busy),
       .disable_flushed(disable_flushed),
       .disable_done   (disable_done),
@@ -416,13 +418,69 @@ module tb_gr_csr;
   function automatic logic [31:0] port_status_word(int port);
     logic [31:0] word;
     word          = '0;
-    word[0]       = m_port_ctrl[port][0] && !disable_busy[port] && init_done;
+    word[0]       = port_ready[port];
     word[1]       = disable_busy[port];
     word[2]       = disable_flushed[port];
     word[3]       = ib_fenced[port];
     word[16+:VCS] = ob_fence[port];
     return word;
   endfunction
+
+  // PORT READY
+  // Stands in for the core, where the enable passes through a register of the statistics unit
+  // and one of the ingress before it shows on port_ready. While ready_random is set the test
+  // drives ready_value instead.
+  logic [P-1:0] port_active;
+  logic [P-1:0] ready_value;
+  bit           ready_random;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      port_active <= '0;
+      port_ready  <= '0;
+    end else begin
+      port_active <= cfg.port_en & ~disable_busy;
+      port_ready  <= ready_random ? ready_value : port_active & {P{init_done}};
+    end
+  end
+
+  // PORT STATUS MONITOR
+  // A read samples the status registers in the cycle before rvalid rises, and each of them holds
+  // its input of the cycle before, so every PORT_STATUS answer must equal the inputs two cycles
+  // ahead of the rise.
+  logic [31:0] status_past     [2][P];
+  bit          status_read;
+  int          status_port;
+  bit          r_valid_prev;
+  int          status_compared;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      status_read  = 1'b0;
+      r_valid_prev = 1'b0;
+      for (int port = 0; port < P; port++) begin
+        status_past[0][port] = '0;
+        status_past[1][port] = '0;
+      end
+    end else begin
+      if (axil_rsp.r_valid && !r_valid_prev && status_read) begin
+        status_compared++;
+        check(axil_rsp.r_data === status_past[1][status_port], $sformatf(
+              "PORT_STATUS[%0d] answered %h, inputs two cycles earlier %h",
+              status_port,
+              axil_rsp.r_data,
+              status_past[1][status_port]
+              ));
+      end
+      r_valid_prev = axil_rsp.r_valid;
+      if (axil_req.ar_valid && axil_rsp.ar_ready) begin
+        int table_kind;
+        status_read = (kind_of(axil_req.ar_addr, status_port, table_kind) == K_PORT_STATUS);
+      end
+      status_past[1] = status_past[0];
+      for (int port = 0; port < P; port++) status_past[0][port] = port_status_word(port);
+    end
+  end
 
   // MODEL ROUTE UNIT
   // Holds both banks of the three tables, answers reads after a random delay and stays
@@ -650,12 +708,14 @@ module tb_gr_csr;
       disable_flushed[port] = ($urandom_range(3) == 0);
       ib_fenced[port]       = ($urandom_range(3) == 0);
       ob_fence[port]        = VCS'($urandom) & VCS'($urandom);
+      ready_value[port]     = ($urandom_range(1) == 0);
     end
     repeat (3) @(negedge clk);
   endtask
 
   // AXI4-LITE HOST
   int ready_delay_max;
+  bit bready_always;
 
   task automatic idle_bus();
     axil_req = '0;
@@ -682,7 +742,7 @@ module tb_gr_csr;
     join
     b_cycle = -1;
     forever begin
-      axil_req.b_ready <= ($urandom_range(3) != 0);
+      axil_req.b_ready <= bready_always || ($urandom_range(3) != 0);
       @(posedge clk);
       if (axil_rsp.b_valid && b_cycle < 0) begin
         b_cycle = cycle;
@@ -914,17 +974,28 @@ module tb_gr_csr;
   // cycle in which the DUT saw it.
   localparam int EVENT_LAT = 1;
 
-  int     event_source;  // 16 corrected, 17 uncorrectable, 19 disable done
-  bit     event_on;
-  longint event_cycle;
-  longint last_event_cycle;
+  int                      event_source;  // 16 corrected, 17 uncorrectable, 19 disable done
+  bit                      event_on;
+  longint                  event_cycle;
+  longint                  last_event_cycle;
+  longint                  last_fence_cycle;  // last cycle with a fence rising
+  logic   [P-1:0]          ib_fenced_prev;
+  logic   [P-1:0][VCS-1:0] ob_fence_prev;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       event_cycle      = 0;
       last_event_cycle = -100;
+      last_fence_cycle = -100;
+      ib_fenced_prev   = ib_fenced;
+      ob_fence_prev    = ob_fence;
     end else begin
       if (ecc_corr || ecc_uncorr || disable_done) last_event_cycle = event_cycle;
+      if (((ib_fenced & ~ib_fenced_prev) != '0) || ((ob_fence & ~ob_fence_prev) != '0)) begin
+        last_fence_cycle = event_cycle;
+      end
+      ib_fenced_prev = ib_fenced;
+      ob_fence_prev  = ob_fence;
       event_cycle++;
       ecc_corr     <= event_on && (event_source == 16);
       ecc_uncorr   <= event_on && (event_source == 17);
@@ -960,6 +1031,9 @@ module tb_gr_csr;
     drops_on        = 1'b0;
     drop_percent    = 20;
     ready_delay_max = 3;
+    bready_always   = 1'b0;
+    ready_random    = 1'b0;
+    status_compared = 0;
     rt_wr_count     = 0;
     rt_rd_count     = 0;
     unit_delay_max  = 24;
@@ -1202,6 +1276,35 @@ module tb_gr_csr;
       check_cfg("after held accesses");
     end
 
+    // SHADOW WRITES AGAINST THE SWAP
+    // At the closest spacing the bus allows, two writes to one shadowed register and then SWAP:
+    // the later write is the one made active, and the write right behind SWAP reaches the new
+    // shadow bank.
+    $display("phase: shadow writes against the swap");
+    ready_delay_max = 0;
+    bready_always   = 1'b1;
+    for (int round = 0; round < 12; round++) begin
+      int swaps_before;
+      int cls;
+      cls = $urandom_range(CLASSES - 1);
+      swaps_before = swap_cycles.size();
+      do_write(A_CLASS_PROFILE + 16'(4 * cls), $urandom());
+      do_write(A_CLASS_PROFILE + 16'(4 * cls), $urandom());
+      do_write(A_UGAL_COUNT, $urandom());
+      do_write(A_UGAL_COUNT, $urandom());
+      do_write(A_SWAP, 32'd1);
+      do_write(A_CLASS_QUANTUM + 16'(4 * cls), $urandom());
+      check(swap_cycles.size() == swaps_before + 1, "one swap behind two shadow writes");
+      while (rt_swap_busy) @(posedge clk);
+      settle();
+      check_cfg($sformatf("shadow writes against swap %0d", round));
+      do_read_check(A_CLASS_PROFILE + 16'(4 * cls));
+      do_read_check(A_CLASS_QUANTUM + 16'(4 * cls));
+      do_read_check(A_UGAL_COUNT);
+    end
+    bready_always   = 1'b0;
+    ready_delay_max = 3;
+
     // DROP COUNTERS AND INTERRUPT
     $display("phase: drops and irq");
     do_write(A_IRQ_ENABLE, 32'h0000_0155);
@@ -1256,6 +1359,13 @@ module tb_gr_csr;
     do_read_check(A_DROP_COUNT);
     do_write(A_DROP_COUNT + 16'(4 * (CAUSES - 1)), 32'hFFFF_FFFF);
     do_read_check(A_DROP_COUNT + 16'(4 * (CAUSES - 1)));
+    // and none while records are being counted
+    drop_percent = 100;
+    drops_on     = 1'b1;
+    for (int cause = 0; cause < CAUSES; cause++) begin
+      do_write(A_DROP_COUNT + 16'(4 * cause), $urandom(), 4'($urandom_range(15)));
+    end
+    check_drops("after writes to DROP_COUNT under load");
 
     // INTERRUPT SOURCES
     $display("phase: interrupt sources");
@@ -1320,16 +1430,44 @@ module tb_gr_csr;
       check(irq === m_irq_status[event_source], "irq after a clear that meets an event");
       do_write(A_IRQ_STATUS, 32'h000F_0000);
     end
+    // The same for a fence rising on an input or on one output VC
+    for (int round = 0; round < 20; round++) begin
+      longint clear_cycle;
+      int     port;
+      port = $urandom_range(P - 1);
+      fork
+        begin
+          repeat (round % 5) @(posedge clk);
+          write_reg(A_IRQ_STATUS, 32'h0004_0000, 4'hF, resp, b_cycle);
+        end
+        begin
+          repeat (2) @(negedge clk);
+          if (round % 2 == 0) ib_fenced[port] = 1'b1;
+          else ob_fence[port][$urandom_range(VCS-1)] = 1'b1;
+        end
+      join
+      settle();
+      clear_cycle      = b_rise_cycle - 1;
+      m_irq_status[18] = (last_fence_cycle + EVENT_LAT >= clear_cycle);
+      do_read_check(A_IRQ_STATUS);
+      check(irq === m_irq_status[18], "irq after a clear that meets a fence");
+      @(negedge clk);
+      ib_fenced = '0;
+      ob_fence  = '0;
+      do_write(A_IRQ_STATUS, 32'h0004_0000);
+    end
     ready_delay_max = 3;
 
     // PORT STATUS
     $display("phase: port status");
+    ready_random = 1'b1;
     for (int round = 0; round < 4; round++) begin
       for (int port = 0; port < P; port++) do_write(A_PORT_CTRL + 16'(4 * port), $urandom());
       randomize_status();
       for (int port = 0; port < P; port++) do_read_check(A_PORT_STATUS + 16'(4 * port));
       do_write(A_PORT_STATUS, 32'hFFFF_FFFF);
     end
+    ready_random = 1'b0;
     // An enable written during a disable sequence completes at once; the port is ready only
     // when the sequence ends.
     @(negedge clk);
@@ -1343,6 +1481,58 @@ module tb_gr_csr;
     repeat (3) @(negedge clk);
     do_read_check(A_PORT_STATUS + 16'(4 * (P - 1)));
     check_cfg("after port status");
+
+    // PORT STATUS TIMING
+    // Reads back to back while the status inputs move. The monitor checks every answer, in
+    // particular that ready never changes ahead of port_ready.
+    $display("phase: port status timing");
+    begin
+      int compared_before;
+      int sweep_port;
+      bit sweep_on;
+      compared_before = status_compared;
+      ready_delay_max = 0;
+      for (int pass = 0; pass < 2; pass++) begin
+        sweep_port   = P - 1;
+        sweep_on     = 1'b1;
+        ready_random = (pass == 1);
+        fork
+          begin
+            for (int round = 0; round < 40; round++) begin
+              @(negedge clk);
+              sweep_port = $urandom_range(P - 1);
+              if (pass == 0) begin
+                do_write(A_PORT_CTRL + 16'(4 * sweep_port), 32'($urandom_range(1)));
+                @(negedge clk);
+                disable_busy[sweep_port] = ($urandom_range(2) == 0);
+                repeat ($urandom_range(6)) @(negedge clk);
+                disable_busy[sweep_port] = 1'b0;
+              end else begin
+                ready_value[sweep_port]     = !ready_value[sweep_port];
+                disable_flushed[sweep_port] = ($urandom_range(1) == 0);
+                ib_fenced[sweep_port]       = ($urandom_range(1) == 0);
+              end
+              repeat ($urandom_range(5)) @(negedge clk);
+            end
+            sweep_on = 1'b0;
+          end
+          while (sweep_on) read_reg(A_PORT_STATUS + 16'(4 * sweep_port), data, resp);
+        join
+      end
+      ready_random    = 1'b0;
+      ready_delay_max = 3;
+      @(negedge clk);
+      disable_flushed = '0;
+      ib_fenced       = '0;
+      check(
+          status_compared - compared_before >= 40, $sformatf(
+          "%0d PORT_STATUS answers compared in the timing sweep", status_compared - compared_before
+          ));
+      for (int port = 0; port < P; port++) do_write(A_PORT_CTRL + 16'(4 * port), 32'h1);
+      repeat (4) @(negedge clk);
+      for (int port = 0; port < P; port++) do_read_check(A_PORT_STATUS + 16'(4 * port));
+      check_cfg("after port status timing");
+    end
 
     // UNIT WINDOWS
     $display("phase: unit windows");
