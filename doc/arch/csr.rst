@@ -47,14 +47,14 @@ it as follows:
 - ``shadow`` and ``profile`` carry the shadowed fields as written. A quantum or
   list length of 0, which acts as 1, is turned into 1 by the unit that uses
   it.
-- ``PORT_STATUS.ready`` is rebuilt here from the software enable,
-  ``disable_busy`` and ``init_done``, because the register file has no
-  ``port_ready`` input. It follows the same rule as ``port_ready`` but one
-  cycle earlier. The ingress forms ``port_ready`` from the enable gated by the
-  statistics unit, which adds a register, so the bit changes one cycle ahead of
-  ``port_ready`` when the enable is written and when a disable sequence ends.
-  The other bits are ``disable_busy``, ``disable_flushed``, ``ib_fenced`` and
-  ``ob_fence`` of the port, each registered once.
+- ``PORT_STATUS`` holds ``port_ready``, ``disable_busy``,
+  ``disable_flushed``, ``ib_fenced`` and ``ob_fence`` of the port, each
+  registered once. A read samples them in the cycle before ``rvalid`` rises,
+  so it returns each signal as it was two cycles before that rise, and
+  ``ready`` never changes ahead of ``port_ready``. We take ``port_ready``
+  itself rather than rebuilding it from the enable, because the enable
+  reaches the ingress through a register of the statistics unit and a rebuilt
+  bit ran one cycle early.
 
 Responses
 ---------
@@ -222,6 +222,50 @@ An event that sets a bit in the same cycle as a write that clears it leaves
 the bit set, so no event is lost. A fence that stays up, or falls, sets
 nothing.
 
+Requests that meet
+------------------
+
+The specification lists the races of the register file. We hold them as
+follows, and each has a unit check:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Meeting
+     - Handling
+     - Unit check
+   * - A write and a read ready in the same cycle
+     - The read waits one cycle behind the performed write.
+     - AW, W and AR in one cycle, 8 rounds
+   * - A host write to ``DROP_COUNT`` while records are counted
+     - ``DROP_COUNT`` has no write path. The write answers SLVERR.
+     - a write to every ``DROP_COUNT`` under full load, then every count
+   * - A clear of an ``IRQ_STATUS`` bit and its event in one cycle
+     - The event is ORed in after the clear, so the bit stays set.
+     - 24 clears against drops, 16 against ECC and disable events, 20
+       against a fence rising
+   * - Two writes to one shadowed register before a swap
+     - The later write wins, and ``profile`` loads the bank as it stands at
+       the edge before the pulse.
+     - 12 rounds of two writes each to ``CLASS_PROFILE`` and ``UGAL_COUNT``,
+       SWAP and one more shadowed write, at the closest spacing the bus
+       allows
+   * - A shadowed write or table access while a swap is busy
+     - Held until the swap is no longer busy, then performed into the new
+       shadow bank.
+     - table writes, table reads, profile and list length writes and a
+       second SWAP, each held while ``rt_swap_busy`` is high
+   * - An enable written during a disable sequence
+     - The write completes at once. ``ready`` follows ``port_ready``, which
+       rises when the sequence ends.
+     - an enable written while ``disable_busy`` is high
+
+A shadowed write cannot fall between a SWAP write and its pulse, because the
+write channel takes one transaction at a time and the swap is busy from the
+SWAP write on. The write after a SWAP therefore always reaches the new shadow
+bank. A write to ``ECC_COUNT`` that meets a counted error is settled in the
+error unit, and its unit test covers it.
+
 Invariants and assertions
 -------------------------
 
@@ -271,7 +315,9 @@ between AW and W and random ``bready`` and ``rready``, a model route unit that
 keeps both banks of the three tables and the list, answers reads after 1 to 7
 cycles and stays busy for 0 to 12 cycles after each swap (or as long as the
 test holds it), four drop sources on every port, the status and event inputs,
-and a responder for the two unit windows. The responder keeps one word per
+a stand-in for ``port_ready`` and a responder for the two unit windows. The
+stand-in passes the enable through two registers, as the statistics unit and
+the ingress do, or drives random values. The responder keeps one word per
 address, clears it on a write, answers some addresses with an error and
 answers each request once after 1 to 24 cycles. Expected values come from a
 register model written from the specification's map. It checks:
@@ -297,12 +343,19 @@ register model written from the specification's map. It checks:
   first is busy, which gives exactly one more pulse after busy falls;
 * drop counts against the model under light and full load with all four
   sources of a port sending in one cycle, IRQ_STATUS, IRQ_ENABLE and ``irq``,
-  and 24 clears timed so that new drops meet them;
-* IRQ bits 16 to 19 from their sources, a fence that stays up or falls, and 16
-  clears timed so that new events meet them;
+  24 clears timed so that new drops meet them, and writes to every
+  ``DROP_COUNT`` while drops arrive at full load;
+* IRQ bits 16 to 19 from their sources, a fence that stays up or falls, 16
+  clears timed so that new events meet them and 20 timed against a fence
+  rising on an input or an output VC;
+* two writes to one shadowed register, SWAP and a further shadowed write at
+  the closest spacing, with ``profile`` compared in every cycle;
 * PORT_STATUS against random status inputs, and an enable written during a
   disable sequence, which completes at once while ``ready`` waits for the
   sequence to end;
+* every PORT_STATUS answer of the run against the status inputs and
+  ``port_ready`` two cycles before ``rvalid`` rose, including 80 rounds of
+  back-to-back reads while enables, disable sequences and the inputs change;
 * reads and writes of the unit windows with random and quick answers, each
   forwarded exactly once with its address and data to the right unit, no AXI
   response before the unit answered, and a write and a read of the two units
@@ -321,25 +374,25 @@ register model written from the specification's map. It checks:
      - R8
      - 1, 2, 3
      - simulator
-     - 20,150 to 20,414
+     - 22,671 to 23,096
      - 0
    * - ``csr_full``
      - FULL
      - 1, 2, 3
      - simulator
-     - 34,164 to 34,789
+     - 38,226 to 38,701
      - 0
    * - ``csr_r8_vl``
      - R8
      - 1
      - Verilator
-     - 20,628
+     - 22,773
      - 0
    * - (outside the list)
      - R16, LAYOUT, FORMAL
      - 1
      - simulator
-     - 22,368, 20,238, 17,991
+     - 24,633, 22,710, 19,925
      - 0
 
 The FULL run matters for the drop counters, because only there do records
@@ -360,6 +413,12 @@ Moving the registers and the swap into ``gr_csr_regs`` left the check counts of
 ``csr_r8`` and ``csr_full`` unchanged for seeds 1, 2 and 3, and of
 ``csr_r8_vl`` for seed 1.
 
+Three faults in the port status and fence logic were each caught by
+``csr_r8``: the ready bit rebuilt from the enable as before, the ready bit read
+past its register, and the fence event delayed by one more register. The first
+fails in the back-to-back reads of the enable and disable rounds as well as
+with random inputs.
+
 Line coverage of the seed 1 run, measured with Verilator before the registers
 moved to ``gr_csr_regs``, reaches every line of ``gr_csr.sv``,
 ``gr_csr_events.sv`` and ``gr_csr_drop.sv`` outside functions.
@@ -370,4 +429,5 @@ Synthesis of the FULL build at the slow corner meets the 2,083 ps clock with
 374 ps of slack (27,481 cells, 6,324 of them flops). The worst path runs from
 the held read address to the shadow registers in ``gr_csr_regs``. Before the
 split the same path had 543 ps of slack with 27,445 cells, and we have not
-traced the difference.
+traced the difference. These figures were measured before ``ready`` took
+``port_ready``, which changes only the input of 64 existing flops.
