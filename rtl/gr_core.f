@@ -1,5 +1,8 @@
 +incdir+rtl/pkg
 rtl/pkg/gr_pkg.sv
+rtl/ecc/gr_secded_pkg.sv
+rtl/ecc/gr_secded_enc.sv
+rtl/ecc/gr_secded_dec.sv
 rtl/common/gr_mem_sp.sv
 rtl/common/gr_ram_sp.sv
 rtl/common/gr_mem_1r1w.sv

@@ -21,6 +21,49 @@ For ``WIDTH`` data bits we use ``r`` Hamming bits, the smallest ``r`` with
 of two, and Hamming bit ``j`` is the parity of the data bits whose position
 has bit ``j`` set. The stored word is ``{parity, hamming[r-1:0], data}``.
 
+Both wrappers use the same codec in ``rtl/ecc``. The package
+``gr_secded_pkg`` holds the two constant functions of the code,
+``hamming_bits`` (``r`` for a data width) and ``data_position`` (the code
+position of a data bit). The encoder ``gr_secded_enc`` and the decoder
+``gr_secded_dec`` are purely combinational modules with a ``WIDTH``
+parameter, and the decoder recomputes the Hamming bits of the stored data
+through an encoder of its own.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Port
+     - Direction
+     - Use
+   * - ``gr_secded_enc``
+     - ``data[WIDTH-1:0]``
+     - in
+     - word to be written
+   * - ``gr_secded_enc``
+     - ``check[r:0]``
+     - out
+     - ``{parity, hamming}``, stored above the data
+   * - ``gr_secded_dec``
+     - ``word[WIDTH+r:0]``
+     - in
+     - stored word ``{parity, hamming, data}``
+   * - ``gr_secded_dec``
+     - ``data[WIDTH-1:0]``
+     - out
+     - data with a single flipped data bit corrected
+   * - ``gr_secded_dec``
+     - ``flip[WIDTH+r:0]``
+     - out
+     - the one bit to flip back in the stored word, zero unless corrected
+   * - ``gr_secded_dec``
+     - ``err[1:0]``
+     - out
+     - ``{uncorrectable, corrected}``, not gated by a read
+
+The wrapper gates ``err`` with the cycle after a read to form ``rd_err``. Only
+the scrubber of ``gr_ram_1r1w`` uses ``flip``, to build its write-back word.
+
 The encoder takes the parity bit straight from the data bits whose position
 has an even number of ones. That is the parity of the whole word, because a
 data bit enters it once directly and once for every Hamming bit that covers

@@ -26,79 +26,9 @@ module gr_ram_1r1w #(
     output logic                          init_done
 );
 
-  // SECDED CODE
-  // Extended Hamming code. Data bit i sits at the i-th code position that is
-  // not a power of two, Hamming bit j covers the positions with bit j set, and
-  // the top check bit is the parity of the whole word.
-  function automatic int unsigned hamming_bits(int unsigned width);
-    int unsigned bits;
-    for (bits = 1; (1 << bits) < width + bits + 1; bits++) begin
-    end
-    return bits;
-  endfunction
-
-  localparam int unsigned HAMMING_W = hamming_bits(WIDTH);
+  localparam int unsigned HAMMING_W = gr_secded_pkg::hamming_bits(WIDTH);
   localparam int unsigned WORD_W = ECC ? WIDTH + HAMMING_W + 1 : WIDTH;
-  localparam int unsigned LAST_POSITION = WIDTH + HAMMING_W;
   localparam bit WRAPPER_HOLD = (SCRUB && ECC) || READ_STAGE;
-
-  typedef logic [HAMMING_W-1:0][WIDTH-1:0] mask_t;
-  typedef logic [WIDTH-1:0][HAMMING_W-1:0] position_t;
-
-  function automatic position_t data_positions();
-    int unsigned position;
-    position_t   positions;
-    position = 2;
-    for (int unsigned i = 0; i < WIDTH; i++) begin
-      position++;
-      while ((position & (position - 1)) == 0) begin
-        position++;
-      end
-      positions[i] = HAMMING_W'(position);
-    end
-    return positions;
-  endfunction
-
-  localparam position_t POSITIONS = data_positions();
-
-  function automatic mask_t parity_masks();
-    mask_t masks;
-    for (int unsigned j = 0; j < HAMMING_W; j++) begin
-      for (int unsigned i = 0; i < WIDTH; i++) begin
-        masks[j][i] = POSITIONS[i][j];
-      end
-    end
-    return masks;
-  endfunction
-
-  localparam mask_t MASKS = parity_masks();
-
-  // A data bit enters the word parity once directly and once through every
-  // Hamming bit that covers it, so the parity bit is taken straight from the
-  // data bits whose position has an even number of ones. This keeps it off
-  // the Hamming trees.
-  function automatic logic [WIDTH-1:0] word_parity_mask();
-    logic [WIDTH-1:0] mask;
-    for (int unsigned i = 0; i < WIDTH; i++) begin
-      mask[i] = !(^POSITIONS[i]);
-    end
-    return mask;
-  endfunction
-
-  localparam logic [WIDTH-1:0] WORD_PARITY_MASK = word_parity_mask();
-
-  function automatic logic [HAMMING_W-1:0] hamming(logic [WIDTH-1:0] data);
-    for (int unsigned j = 0; j < HAMMING_W; j++) begin
-      hamming[j] = ^(data & MASKS[j]);
-    end
-  endfunction
-
-  function automatic logic [WORD_W-1:0] encode(logic [WIDTH-1:0] data);
-    if (!ECC) begin
-      return WORD_W'(data);
-    end
-    return WORD_W'({^(data & WORD_PARITY_MASK), hamming(data), data});
-  endfunction
 
   // CONTROL STATE
   logic              init_active;
@@ -126,11 +56,25 @@ module gr_ram_1r1w #(
   assign idle_wr_en   = init_active || writeback_valid_q;
   assign idle_wr_addr = init_active ? init_addr_q : writeback_addr_q;
   assign idle_wr_data = init_active ? '0 : writeback_word_q;
-  assign owner_word   = encode(wr_data);
 
-  assign mem_wr_en    = wr_en || idle_wr_en;
-  assign mem_wr_addr  = wr_en ? wr_addr : idle_wr_addr;
-  assign mem_wr_data  = wr_en ? owner_word : idle_wr_data;
+  if (ECC) begin : g_encode
+    logic [HAMMING_W:0] check;
+
+    gr_secded_enc #(
+        .WIDTH(WIDTH)
+    ) u_encode (
+        .data (wr_data),
+        .check(check)
+    );
+
+    assign owner_word = {check, wr_data};
+  end else begin : g_plain_write
+    assign owner_word = wr_data;
+  end
+
+  assign mem_wr_en   = wr_en || idle_wr_en;
+  assign mem_wr_addr = wr_en ? wr_addr : idle_wr_addr;
+  assign mem_wr_data = wr_en ? owner_word : idle_wr_data;
 
   // READ PORT
   logic              mem_rd_en;
@@ -205,32 +149,18 @@ module gr_ram_1r1w #(
   assign word = (bypass_sel_q && !scrub_check_q) ? bypass_q : array_q;
 
   if (ECC) begin : g_decode
-    logic [HAMMING_W-1:0] syndrome;
-    logic                 parity_error;
-    logic                 in_range;
-    logic [    WIDTH-1:0] data_flip;
-    logic [HAMMING_W-1:0] check_flip;
+    logic [1:0] decode_err;
 
-    assign syndrome     = hamming(word[WIDTH-1:0]) ^ word[WIDTH+:HAMMING_W];
-    assign parity_error = ^word;
+    gr_secded_dec #(
+        .WIDTH(WIDTH)
+    ) u_decode (
+        .word(word),
+        .data(corrected),
+        .flip(word_flip),
+        .err (decode_err)
+    );
 
-    // Syndrome to flipped bit
-    // Every position up to LAST_POSITION holds a data or check bit, so one
-    // compare tells a single error from a multiple one.
-    assign in_range     = 32'(syndrome) <= LAST_POSITION;
-
-    for (genvar i = 0; i < WIDTH; i++) begin : g_data_flip
-      assign data_flip[i] = parity_error && (syndrome == POSITIONS[i]);
-    end
-
-    for (genvar j = 0; j < HAMMING_W; j++) begin : g_check_flip
-      assign check_flip[j] = parity_error && (syndrome == HAMMING_W'(1 << j));
-    end
-
-    assign word_flip    = {parity_error && (syndrome == '0), check_flip, data_flip};
-    assign corrected    = word[WIDTH-1:0] ^ data_flip;
-    assign error_corr   = parity_error && in_range;
-    assign error_uncorr = parity_error ? !in_range : (syndrome != '0);
+    assign {error_uncorr, error_corr} = decode_err;
   end else begin : g_plain
     assign word_flip    = '0;
     assign corrected    = word;

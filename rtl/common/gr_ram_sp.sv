@@ -16,78 +16,24 @@ module gr_ram_sp #(
     output logic [       1:0] rd_err   // {uncorrectable, corrected}
 );
 
-  // SECDED CODE
-  // Extended Hamming code. Data bit i sits at the i-th code position that is
-  // not a power of two, Hamming bit j covers the positions with bit j set, and
-  // the top check bit is the parity of the whole word.
-  function automatic int unsigned hamming_bits(int unsigned width);
-    int unsigned bits;
-    for (bits = 1; (1 << bits) < width + bits + 1; bits++) begin
-    end
-    return bits;
-  endfunction
-
-  localparam int unsigned HAMMING_W = hamming_bits(WIDTH);
+  localparam int unsigned HAMMING_W = gr_secded_pkg::hamming_bits(WIDTH);
   localparam int unsigned WORD_W = ECC ? WIDTH + HAMMING_W + 1 : WIDTH;
-  localparam int unsigned LAST_POSITION = WIDTH + HAMMING_W;
-
-  typedef logic [HAMMING_W-1:0][WIDTH-1:0] mask_t;
-  typedef logic [WIDTH-1:0][HAMMING_W-1:0] position_t;
-
-  function automatic position_t data_positions();
-    int unsigned position;
-    position_t   positions;
-    position = 2;
-    for (int unsigned i = 0; i < WIDTH; i++) begin
-      position++;
-      while ((position & (position - 1)) == 0) begin
-        position++;
-      end
-      positions[i] = HAMMING_W'(position);
-    end
-    return positions;
-  endfunction
-
-  localparam position_t POSITIONS = data_positions();
-
-  function automatic mask_t parity_masks();
-    mask_t masks;
-    for (int unsigned j = 0; j < HAMMING_W; j++) begin
-      for (int unsigned i = 0; i < WIDTH; i++) begin
-        masks[j][i] = POSITIONS[i][j];
-      end
-    end
-    return masks;
-  endfunction
-
-  localparam mask_t MASKS = parity_masks();
-
-  // A data bit enters the word parity once directly and once through every
-  // Hamming bit that covers it, so the parity bit is taken straight from the
-  // data bits whose position has an even number of ones. This keeps it off
-  // the Hamming trees.
-  function automatic logic [WIDTH-1:0] word_parity_mask();
-    logic [WIDTH-1:0] mask;
-    for (int unsigned i = 0; i < WIDTH; i++) begin
-      mask[i] = !(^POSITIONS[i]);
-    end
-    return mask;
-  endfunction
-
-  localparam logic [WIDTH-1:0] WORD_PARITY_MASK = word_parity_mask();
-
-  function automatic logic [HAMMING_W-1:0] hamming(logic [WIDTH-1:0] data);
-    for (int unsigned j = 0; j < HAMMING_W; j++) begin
-      hamming[j] = ^(data & MASKS[j]);
-    end
-  endfunction
 
   // ENCODE
   logic [WORD_W-1:0] mem_wdata;
   logic [WORD_W-1:0] mem_rdata;
 
   if (ECC) begin : g_encode
-    assign mem_wdata = {^(wdata & WORD_PARITY_MASK), hamming(wdata), wdata};
+    logic [HAMMING_W:0] check;
+
+    gr_secded_enc #(
+        .WIDTH(WIDTH)
+    ) u_encode (
+        .data (wdata),
+        .check(check)
+    );
+
+    assign mem_wdata = {check, wdata};
   end else begin : g_plain_write
     assign mem_wdata = wdata;
   end
@@ -121,28 +67,22 @@ module gr_ram_sp #(
   end
 
   if (ECC) begin : g_decode
-    logic [    WIDTH-1:0] data;
-    logic [HAMMING_W-1:0] syndrome;
-    logic                 parity_error;
-    logic                 in_range;
-    logic [    WIDTH-1:0] flip;
+    logic [1:0] decode_err;
+    /* verilator lint_off UNUSEDSIGNAL */
+    // Only the scrubber of the two-port wrapper writes a corrected word back.
+    logic [WORD_W-1:0] flip;
+    /* verilator lint_on UNUSEDSIGNAL */
 
-    assign data         = mem_rdata[WIDTH-1:0];
-    assign syndrome     = hamming(data) ^ mem_rdata[WIDTH+:HAMMING_W];
-    assign parity_error = ^mem_rdata;
+    gr_secded_dec #(
+        .WIDTH(WIDTH)
+    ) u_decode (
+        .word(mem_rdata),
+        .data(corrected),
+        .flip(flip),
+        .err (decode_err)
+    );
 
-    // Syndrome to data bit
-    // Every position up to LAST_POSITION holds a data or check bit, so one
-    // compare tells a single error from a multiple one.
-    assign in_range     = 32'(syndrome) <= LAST_POSITION;
-
-    for (genvar i = 0; i < WIDTH; i++) begin : g_flip
-      assign flip[i] = parity_error && (syndrome == POSITIONS[i]);
-    end
-
-    assign corrected = data ^ flip;
-    assign errors    = read_q ? {parity_error ? !in_range : (syndrome != '0), parity_error && in_range}
-                              : 2'b00;
+    assign errors = read_q ? decode_err : 2'b00;
   end else begin : g_plain_read
     assign corrected = mem_rdata;
     assign errors    = 2'b00;
