@@ -43,7 +43,6 @@ module gr_ibuf #(
 
   localparam int unsigned VCS = gr_vcs(CFG);
   localparam int unsigned VC_IDX_W = gr_clog2(VCS);
-  localparam int unsigned VOQS = gr_voqs(CFG);
   localparam int unsigned VOQ_W = gr_voq_w(CFG);
   localparam int unsigned ADDR_W = gr_ibuf_addr_w(CFG);
   localparam int unsigned COUNT_W = gr_ibuf_count_w(CFG);
@@ -63,11 +62,6 @@ module gr_ibuf #(
   typedef logic [VC_W-1:0] vc_num_t;
   typedef logic [PORTS-1:0][VCS-1:0] voq_flags_t;  // one bit per VOQ, by port and VC
   typedef logic [$clog2(CFG.ann_depth+1)-1:0] ann_count_t;
-
-  // Dequeued cell as the credit module sees it, with the arrival VC from the head word
-  typedef struct packed {logic [VC_W-1:0] in_vc;} cell_tag_t;
-
-  typedef struct packed {cell_tag_t tag;} cell_word_t;
 
   // Packet descriptor, indexed by the first cell address
   typedef struct packed {
@@ -105,15 +99,6 @@ module gr_ibuf #(
     return {port, vc};
   endfunction
 
-  function automatic logic [GR_CLASS_W-1:0] class_of(logic [VC_W-1:0] vc);
-    class_of = '0;
-    for (int cls = 1; cls < CFG.classes; cls++) begin
-      if (vc >= VC_W'(cls * CFG.vcs_per_class)) begin
-        class_of = GR_CLASS_W'(cls);
-      end
-    end
-  endfunction
-
   // SLOT PHASE
   logic phase_q;
   logic slot_start;
@@ -134,20 +119,10 @@ module gr_ibuf #(
   addr_t             cell_addr;
   cell_data_t        cell_wdata;
   cell_data_t        cell_ram_rdata;
-  cell_word_t        cell_rdata;
-
-  logic              head_wr_en;
-  head_index_t       head_wr_addr;
-  head_t             head_wr_data;
-  logic              head_rd_en;
-  head_index_t       head_rd_addr;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // The packet position of the head word is used inside the dequeue only.
   head_t             head_rd_data;
-
-  logic              tail_wr_en;
-  voq_t              tail_wr_addr;
-  addr_t             tail_wr_data;
-  logic              tail_rd_en;
-  voq_t              tail_rd_addr;
+  /* verilator lint_on UNUSEDSIGNAL */
   addr_t             tail_rd_data;
 
   logic              link_wr_en;
@@ -157,12 +132,6 @@ module gr_ibuf #(
   addr_t             link_rd_addr;
   link_word_t        link_rd_data;
 
-  logic              desc_wr_en;
-  addr_t             desc_wr_addr;
-  desc_t             desc_wr_data;
-  logic              desc_rd_en;
-  addr_t             desc_rd_addr;
-  desc_t             desc_rd_data;
 
   // Read errors, {uncorrectable, corrected}, and scrubber state
   logic        [1:0] cell_err;
@@ -172,7 +141,7 @@ module gr_ibuf #(
   logic              head_ready;
   logic        [1:0] tail_err;
   logic        [1:0] tail_scrub_err;
-  logic              tail_hold;
+  logic              tail_wait;
   logic              tail_ready;
   logic        [1:0] link_err;
   logic        [1:0] link_scrub_err;
@@ -208,12 +177,9 @@ module gr_ibuf #(
   logic              flush_drop_valid;
   vc_num_t           flush_drop_in_vc;
   logic              drain_done;
-  voq_flags_t        voq_fence_q;
-  voq_flags_t        voq_filler_q;
-  logic              tail_hold_q;
-  logic              ann_fence_valid;
-  port_index_t       ann_fence_port;
-  vc_index_t         ann_fence_vc;
+  voq_flags_t        voq_fence;
+  voq_flags_t        voq_filler;
+  logic              flush_fenced;
   logic              ann_ptr_corr;
   logic              ann_ptr_uncorr;
   logic              ann_ptr_ready;
@@ -222,9 +188,7 @@ module gr_ibuf #(
   // link read by the last cell of a VOQ is not used, so a lost word there is only counted.
   logic              head_lost;
   logic              link_lost_deq;
-  logic              link_lost_ann;
   logic              link_lost_flush;
-  logic              tail_lost_ann;
   logic              tail_lost_link;
   ann_count_t        filler_announced;
   logic              filler_read;
@@ -244,8 +208,6 @@ module gr_ibuf #(
   vc_num_t           deq2_in_vc;
   voq_t              deq3_voq;
   logic              deq_remain;
-  logic              deq_head_wr_en;
-  head_t             deq_head_wr_data;
   logic              release_valid;
   logic              defer_valid;
 
@@ -256,78 +218,87 @@ module gr_ibuf #(
   assign mask_port   = flush_mask_valid ? flush_mask_port : fl_cmd.port;
 
   // ENQUEUE
-  logic             hold_valid;
-  logic             write_go;
-  logic             write_first;
-  logic             write_last;
-  vc_num_t          write_in_vc;
-  cell_data_t       write_data;
-  addr_t            write_prev;
-  logic             alloc_valid;
-  addr_t            alloc_addr;
-  logic             rec_go;
-  logic             rec_read;
-  voq_t             rec_voq;
-  logic             rec_drop;
-  cells_t           rec_cells;
-  vc_num_t          rec_in_vc;
-  logic             own_drop;
-  gr_pkg::gr_drop_e own_drop_cause;
-  logic             enq_idle;
-  logic             link_valid;
-  voq_t             link_voq;
-  head_index_t      link_head_index;
-  vc_num_t          link_in_vc;
-  addr_t            link_first;
-  addr_t            link_last;
-  desc_t            link_desc;
-  logic             link_empty;
+  logic        hold_valid;
+  logic        write_go;
+  cell_data_t  write_data;
+  logic        alloc_valid;
+  addr_t       alloc_addr;
+  logic        rec_go;
+  logic        rec_read;
+  logic        rec_drop;
+  cells_t      rec_cells;
+  vc_num_t     rec_in_vc;
+  logic        enq_idle;
+  logic        link_valid;
+  voq_t        link_voq;
+  head_index_t link_head_index;
+  vc_num_t     link_in_vc;
+  addr_t       link_first;
+  addr_t       link_last;
+  desc_t       link_desc;
+  logic        link_empty;
 
   gr_ibuf_enq #(
-      .CFG      (CFG),
-      .ib_cell_t(ib_cell_t),
-      .ib_pkt_t (ib_pkt_t),
-      .desc_t   (desc_t)
+      .CFG        (CFG),
+      .ib_cell_t  (ib_cell_t),
+      .ib_pkt_t   (ib_pkt_t),
+      .desc_t     (desc_t),
+      .link_word_t(link_word_t),
+      .drop_t     (drop_t),
+      .st_pkt_t   (st_pkt_t)
   ) u_enq (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .slot_start     (slot_start),
-      .reinit         (reinit),
-      .discard        (discard),
-      .ib_cell        (ib_cell),
-      .ib_pkt         (ib_pkt),
-      .port_en        (cfg.port_en),
-      .ob_fence       (ob_fence),
-      .voq_fence      (voq_fence_q),
-      .mask_valid     (mask_valid),
-      .mask_port      (mask_port),
-      .own_command    (own_command),
-      .rec_wait       (flush_tail_slot || tail_hold_q),
-      .alloc_valid    (alloc_valid),
-      .alloc_addr     (alloc_addr),
-      .hold_valid     (hold_valid),
-      .write_go       (write_go),
-      .write_first    (write_first),
-      .write_last     (write_last),
-      .write_in_vc    (write_in_vc),
-      .write_data     (write_data),
-      .write_prev     (write_prev),
-      .rec_go         (rec_go),
-      .rec_read       (rec_read),
-      .rec_voq        (rec_voq),
-      .rec_drop       (rec_drop),
-      .rec_cells      (rec_cells),
-      .rec_in_vc      (rec_in_vc),
-      .own_drop       (own_drop),
-      .own_drop_cause (own_drop_cause),
-      .idle           (enq_idle),
-      .link_valid     (link_valid),
-      .link_voq       (link_voq),
-      .link_head_index(link_head_index),
-      .link_in_vc     (link_in_vc),
-      .link_first     (link_first),
-      .link_last      (link_last),
-      .link_desc      (link_desc)
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .slot_start      (slot_start),
+      .reinit          (reinit),
+      .discard         (discard),
+      .ib_cell         (ib_cell),
+      .ib_pkt          (ib_pkt),
+      .port_en         (cfg.port_en),
+      .ob_fence        (ob_fence),
+      .voq_fence       (voq_fence),
+      .mask_valid      (mask_valid),
+      .mask_port       (mask_port),
+      .own_command     (own_command),
+      .rec_wait        (flush_tail_slot),
+      .link_empty      (link_empty),
+      .link_wr_en      (link_wr_en),
+      .link_wr_addr    (link_wr_addr),
+      .link_wr_data    (link_wr_data),
+      .link_tail_lost  (tail_lost_link),
+      .scrub_enable    (cfg.scrub_enable),
+      .scrub_interval  (cfg.scrub_interval),
+      .ann_tail_rd_en  (ann_tail_rd_en),
+      .ann_tail_rd_addr(ann_tail_rd_addr),
+      .flush_tail_rd_en(flush_tail_rd_en),
+      .flush_voq       (flush_voq),
+      .tail_rd_data    (tail_rd_data),
+      .tail_err        (tail_err),
+      .tail_scrub_err  (tail_scrub_err),
+      .tail_wait       (tail_wait),
+      .tail_ready      (tail_ready),
+      .alloc_valid     (alloc_valid),
+      .alloc_addr      (alloc_addr),
+      .hold_valid      (hold_valid),
+      .write_go        (write_go),
+      .write_data      (write_data),
+      .rec_go          (rec_go),
+      .rec_read        (rec_read),
+      .rec_drop        (rec_drop),
+      .rec_cells       (rec_cells),
+      .rec_in_vc       (rec_in_vc),
+      .flush_drop_valid(flush_drop_valid),
+      .flush_drop_in_vc(flush_drop_in_vc),
+      .drop            (drop),
+      .rx_pkt          (rx_pkt),
+      .idle            (enq_idle),
+      .link_valid      (link_valid),
+      .link_voq        (link_voq),
+      .link_head_index (link_head_index),
+      .link_in_vc      (link_in_vc),
+      .link_first      (link_first),
+      .link_last       (link_last),
+      .link_desc       (link_desc)
   );
 
   // DEQUEUE
@@ -345,7 +316,17 @@ module gr_ibuf #(
       .reinit          (reinit),
       .port_index      (port_index),
       .deq             (deq),
-      .voq_filler      (voq_filler_q),
+      .voq_filler      (voq_filler),
+      .scrub_enable    (cfg.scrub_enable),
+      .scrub_interval  (cfg.scrub_interval),
+      .flush_head_rd_en(flush_head_rd_en),
+      .flush_head_index(head_index_of(flush_mask_port, flush_vc)),
+      .link_valid      (link_valid),
+      .link_empty      (link_empty),
+      .link_head_index (link_head_index),
+      .link_in_vc      (link_in_vc),
+      .link_first      (link_first),
+      .link_desc       (link_desc),
       .deq1_valid      (deq1_valid),
       .deq1_read       (deq1_read),
       .deq1_voq        (deq1_voq),
@@ -362,27 +343,22 @@ module gr_ibuf #(
       .link_lost       (link_lost_deq),
       .release_valid   (release_valid),
       .defer_valid     (defer_valid),
-      .head_wr_en      (deq_head_wr_en),
-      .head_wr_data    (deq_head_wr_data),
-      .desc_rd_en      (desc_rd_en),
-      .desc_rd_addr    (desc_rd_addr),
       .deq3_voq        (deq3_voq),
       .filler_announced(filler_announced),
       .filler_read     (filler_read),
       .filler_read_addr(filler_read_addr),
       .head_rd_data    (head_rd_data),
-      .head_uncorr     (head_err[1]),
+      .head_err        (head_err),
+      .head_scrub_err  (head_scrub_err),
+      .head_hold       (head_hold),
+      .head_ready      (head_ready),
+      .desc_err        (desc_err),
       .cell_rd_data    (cell_ram_rdata),
       .cell_uncorr     (cell_err[1]),
       .link_rd_data    (link_rd_data),
       .link_uncorr     (link_err[1]),
-      .desc_rd_data    (desc_rd_data),
-      .desc_uncorr     (desc_err[1]),
       .xb_out          (xb_out)
   );
-
-  // The credit module takes the arrival VC of a dequeued cell from its head word.
-  assign cell_rdata.tag.in_vc = deq2_in_vc;
 
   // RAM PORT SCHEDULE
   always_comb begin
@@ -398,66 +374,7 @@ module gr_ibuf #(
       cell_addr   = head_rd_data.addr;
     end
   end
-
   always_comb begin
-    head_rd_en = deq.valid || flush_head_rd_en;
-    head_rd_addr = flush_head_rd_en ? head_index_of(flush_mask_port, flush_vc) :
-        head_index_of(deq.port, deq.vc[VC_IDX_W-1:0]);
-    head_wr_en = deq_head_wr_en;
-    head_wr_addr = deq2_head_index;
-    head_wr_data = deq_head_wr_data;
-    if (!deq_head_wr_en && link_valid && link_empty) begin
-      head_wr_en = 1'b1;
-      head_wr_addr = link_head_index;
-      head_wr_data = '{
-          addr: link_first,
-          last: (link_desc.cells == cells_t'(1)),
-          index: '0,
-          in_vc: link_in_vc,
-          first: link_first
-      };
-    end
-  end
-
-  assign tail_wr_en   = link_valid;
-  assign tail_wr_addr = link_voq;
-  assign tail_wr_data = link_last;
-
-  always_comb begin
-    tail_rd_en   = ann_tail_rd_en;
-    tail_rd_addr = ann_tail_rd_addr;
-    if (rec_read) begin
-      tail_rd_en   = 1'b1;
-      tail_rd_addr = rec_voq;
-    end else if (flush_tail_rd_en) begin
-      tail_rd_en   = 1'b1;
-      tail_rd_addr = flush_voq;
-    end
-  end
-
-  always_comb begin
-    link_wr_en = 1'b0;
-    link_wr_addr = write_prev;
-    link_wr_data = '{
-        next: alloc_addr,
-        next_last: write_last,
-        next_in_vc: write_in_vc,
-        pkt_cells: '0,
-        pkt_last: '0
-    };
-    if (write_go && !write_first) begin
-      link_wr_en = 1'b1;
-    end else if (link_valid && !link_empty && !tail_lost_link) begin
-      link_wr_en = 1'b1;
-      link_wr_addr = tail_rd_data;
-      link_wr_data = '{
-          next: link_first,
-          next_last: (link_desc.cells == cells_t'(1)),
-          next_in_vc: link_in_vc,
-          pkt_cells: link_desc.cells,
-          pkt_last: link_last
-      };
-    end
     link_rd_en   = ann_link_rd_en;
     link_rd_addr = ann_link_rd_addr;
     if (flush_link_rd_en) begin
@@ -474,14 +391,9 @@ module gr_ibuf #(
     end
   end
 
-  assign desc_wr_en   = link_valid;
-  assign desc_wr_addr = link_first;
-  assign desc_wr_data = link_desc;
-
   // RAMS
-  // The dequeue reads the head RAM in the first cycle of a slot and the link RAM in
-  // the second, at a fixed latency, so their scrubbers run only in the other cycle.
-  // The tail RAM's readers can wait, so its scrubber holds them when it must.
+  // The dequeue reads the link RAM in the second cycle of a slot at a fixed latency,
+  // so its scrubber runs only in the first.
   gr_ram_sp #(
       .DEPTH(CFG.ibuf_cells),
       .WIDTH(CELL_BITS)
@@ -494,48 +406,6 @@ module gr_ibuf #(
       .wdata (cell_wdata),
       .rdata (cell_ram_rdata),
       .rd_err(cell_err)
-  );
-
-  gr_ram_1r1w #(
-      .DEPTH(PORTS << VC_IDX_W),
-      .WIDTH($bits(head_t)),
-      .SCRUB(1'b1)
-  ) u_head_ram (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .wr_en         (head_wr_en),
-      .wr_addr       (head_wr_addr),
-      .wr_data       (head_wr_data),
-      .rd_en         (head_rd_en),
-      .rd_addr       (head_rd_addr),
-      .rd_data       (head_rd_data),
-      .rd_err        (head_err),
-      .scrub_en      (cfg.scrub_enable && !slot_start),
-      .scrub_interval(cfg.scrub_interval),
-      .scrub_err     (head_scrub_err),
-      .scrub_hold    (head_hold),
-      .init_done     (head_ready)
-  );
-
-  gr_ram_1r1w #(
-      .DEPTH(VOQS),
-      .WIDTH(ADDR_W),
-      .SCRUB(1'b1)
-  ) u_tail_ram (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .wr_en         (tail_wr_en),
-      .wr_addr       (tail_wr_addr),
-      .wr_data       (tail_wr_data),
-      .rd_en         (tail_rd_en),
-      .rd_addr       (tail_rd_addr),
-      .rd_data       (tail_rd_data),
-      .rd_err        (tail_err),
-      .scrub_en      (cfg.scrub_enable),
-      .scrub_interval(cfg.scrub_interval),
-      .scrub_err     (tail_scrub_err),
-      .scrub_hold    (tail_hold),
-      .init_done     (tail_ready)
   );
 
   gr_ram_1r1w #(
@@ -559,104 +429,69 @@ module gr_ibuf #(
       .init_done     (link_ready)
   );
 
-  /* verilator lint_off PINCONNECTEMPTY */
-  gr_ram_1r1w #(
-      .DEPTH(CFG.ibuf_cells),
-      .WIDTH($bits(desc_t))
-  ) u_desc_ram (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .wr_en         (desc_wr_en),
-      .wr_addr       (desc_wr_addr),
-      .wr_data       (desc_wr_data),
-      .rd_en         (desc_rd_en),
-      .rd_addr       (desc_rd_addr),
-      .rd_data       (desc_rd_data),
-      .rd_err        (desc_err),
-      .scrub_en      (1'b0),
-      .scrub_interval('0),
-      .scrub_err     (),
-      .scrub_hold    (),
-      .init_done     ()
-  );
-  /* verilator lint_on PINCONNECTEMPTY */
-
-  // LINK RAM SCRUB GAP
-  // After about scrub_interval cycles with a link read in every first cycle of a
-  // slot, the announce pick is skipped once, which leaves a first cycle free.
-  logic [GR_SCRUB_W-1:0] link_busy_q;
-  logic                  link_gap;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      link_busy_q <= '0;
-      tail_hold_q <= 1'b0;
-    end else begin
-      tail_hold_q <= tail_hold;
-      if (slot_start) begin
-        if (!link_rd_en) begin
-          link_busy_q <= '0;
-        end else if (link_busy_q < GR_SCRUB_W'(2 ** GR_SCRUB_W - 2)) begin
-          link_busy_q <= link_busy_q + GR_SCRUB_W'(2);
-        end
-      end
-    end
-  end
-
-  assign link_gap = cfg.scrub_enable && (link_busy_q != '0)
-      && (({1'b0, link_busy_q} + (GR_SCRUB_W + 1)'(4)) >= {1'b0, cfg.scrub_interval});
-
   // ANNOUNCE
+  logic link_gap;
+
   gr_ibuf_announce #(
       .CFG  (CFG),
       .ann_t(ann_t)
   ) u_announce (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .slot_start     (slot_start),
-      .reinit         (reinit),
-      .block          (reinit || own_command),
-      .mask_valid     (mask_valid),
-      .mask_port      (mask_port),
-      .pick_hold      (flush_pick_hold || link_gap),
-      .fence          (voq_fence_q),
-      .query_voq      (flush_voq),
-      .query_busy     (flush_voq_busy),
-      .clear_valid    (flush_clear),
-      .clear_voq      (flush_voq),
-      .tail_hold      (tail_hold_q),
-      .link_taken     (filler_read),
-      .count_voq      (deq3_voq),
-      .count          (filler_announced),
-      .tail_lost      (tail_lost_ann),
-      .link_lost      (link_lost_ann),
-      .fence_valid    (ann_fence_valid),
-      .fence_port     (ann_fence_port),
-      .fence_vc       (ann_fence_vc),
-      .scrub_en       (cfg.scrub_enable),
-      .scrub_interval (cfg.scrub_interval),
-      .ptr_corr       (ann_ptr_corr),
-      .ptr_uncorr     (ann_ptr_uncorr),
-      .ptr_ready      (ann_ptr_ready),
-      .link_valid     (link_valid),
-      .link_voq       (link_voq),
-      .link_cells     (link_desc.cells),
-      .link_last      (link_last),
-      .link_empty     (link_empty),
-      .deq_valid      (deq1_read),
-      .deq_voq        (deq1_voq),
-      .deq_last       (head_rd_data.last),
-      .remain_voq     (deq2_voq),
-      .remain_last    (deq2_last),
-      .remain         (deq_remain),
-      .tail_rd_en     (ann_tail_rd_en),
-      .tail_rd_addr   (ann_tail_rd_addr),
-      .tail_rd_data   (tail_rd_data),
-      .link_rd_en     (ann_link_rd_en),
-      .link_rd_addr   (ann_link_rd_addr),
-      .link_next_cells(link_rd_data.pkt_cells),
-      .link_next_last (link_rd_data.pkt_last),
-      .ann            (ann)
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .slot_start          (slot_start),
+      .reinit              (reinit),
+      .block               (reinit || own_command),
+      .mask_valid          (mask_valid),
+      .mask_port           (mask_port),
+      .pick_hold           (flush_pick_hold),
+      .link_read           (link_rd_en),
+      .link_gap            (link_gap),
+      .query_voq           (flush_voq),
+      .query_busy          (flush_voq_busy),
+      .query_fenced        (flush_fenced),
+      .clear_valid         (flush_clear),
+      .clear_voq           (flush_voq),
+      .clear_port          (flush_mask_port),
+      .clear_vc            (flush_vc),
+      .head_lost           (head_lost),
+      .head_lost_index     (deq1_head_index),
+      .deq_link_lost       (link_lost_deq),
+      .deq_link_lost_index (deq2_head_index),
+      .link_tail_lost      (tail_lost_link),
+      .link_tail_lost_index(link_head_index),
+      .fence               (voq_fence),
+      .filler              (voq_filler),
+      .fenced              (fenced),
+      .tail_hold           (tail_wait),
+      .link_taken          (filler_read),
+      .count_voq           (deq3_voq),
+      .count               (filler_announced),
+      .tail_uncorr         (tail_err[1]),
+      .link_uncorr         (link_err[1]),
+      .scrub_en            (cfg.scrub_enable),
+      .scrub_interval      (cfg.scrub_interval),
+      .ptr_corr            (ann_ptr_corr),
+      .ptr_uncorr          (ann_ptr_uncorr),
+      .ptr_ready           (ann_ptr_ready),
+      .link_valid          (link_valid),
+      .link_voq            (link_voq),
+      .link_cells          (link_desc.cells),
+      .link_last           (link_last),
+      .link_empty          (link_empty),
+      .deq_valid           (deq1_read),
+      .deq_voq             (deq1_voq),
+      .deq_last            (head_rd_data.last),
+      .remain_voq          (deq2_voq),
+      .remain_last         (deq2_last),
+      .remain              (deq_remain),
+      .tail_rd_en          (ann_tail_rd_en),
+      .tail_rd_addr        (ann_tail_rd_addr),
+      .tail_rd_data        (tail_rd_data),
+      .link_rd_en          (ann_link_rd_en),
+      .link_rd_addr        (ann_link_rd_addr),
+      .link_next_cells     (link_rd_data.pkt_cells),
+      .link_next_last      (link_rd_data.pkt_last),
+      .ann                 (ann)
   );
 
   // FREE LIST
@@ -666,9 +501,7 @@ module gr_ibuf #(
   logic               lost_dropped;
   logic [   VC_W-1:0] lost_dropped_in_vc;
   logic               free_rams_ready;
-  logic               recycle_valid;
   logic               recycle_dropped;
-  logic [   VC_W-1:0] recycle_in_vc;
   logic               free_recycle_valid;
   logic [   VC_W-1:0] free_recycle_in_vc;
   logic [COUNT_W-1:0] free_cells;
@@ -693,7 +526,7 @@ module gr_ibuf #(
       .voq            (flush_voq),
       .voq_vc         (flush_vc),
       .voq_busy       (flush_voq_busy),
-      .voq_fenced     (voq_fence_q[flush_mask_port][flush_vc]),
+      .voq_fenced     (flush_fenced),
       .clear_valid    (flush_clear),
       .tail_rd_en     (flush_tail_rd_en),
       .tail_rd_data   (tail_rd_data),
@@ -711,7 +544,7 @@ module gr_ibuf #(
       .link_lost      (link_lost_flush),
       .drop_valid     (flush_drop_valid),
       .drop_in_vc     (flush_drop_in_vc),
-      .tail_ok        (!tail_hold_q),
+      .tail_ok        (!tail_wait),
       .head_ok        (1'b1),
       .link_ok        (!link_gap && !filler_read),
       .scrub_en       (cfg.scrub_enable),
@@ -741,52 +574,18 @@ module gr_ibuf #(
       .free_cells     (free_cells)
   );
 
-
-  // Cells out of use
-  logic               out_of_use_valid;
-  logic [   VC_W-1:0] out_of_use_vc;
-  logic [COUNT_W-1:0] out_of_use_cells;
-  logic               out_of_use_free;
-
-  // CREDITS
-  logic [COUNT_W-1:0] free_count;
-  logic [COUNT_W-1:0] credit_count;
-  logic [COUNT_W-1:0] occupied_count;
-
-  gr_ibuf_credit #(
+  // CREDITS AND ACCOUNTING
+  gr_ibuf_account #(
       .CFG      (CFG),
       .crd_t    (crd_t),
       .csr_cfg_t(csr_cfg_t)
-  ) u_credit (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .slot_start    (slot_start),
-      .cfg           (cfg),
-      .crd_enable    (crd_enable),
-      .crd_grant     (crd_grant),
-      .crd_release   (crd_release),
-      .take_valid    (ib_cell.valid),
-      .take_vc       (ib_cell.in_vc),
-      .release_valid (release_valid),
-      .release_vc    (cell_rdata.tag.in_vc),
-      .recycle_valid (recycle_valid),
-      .recycle_vc    (recycle_in_vc),
-      .fence_valid   (out_of_use_valid),
-      .fence_vc      (out_of_use_vc),
-      .fence_cells   (out_of_use_cells),
-      .lost_free     (out_of_use_free),
-      .restore       (reinit),
-      .free_count    (free_count),
-      .credit_count  (credit_count),
-      .occupied_count(occupied_count)
-  );
-
-  // ACCOUNTING
-  gr_ibuf_account #(
-      .CFG(CFG)
   ) u_account (
       .clk                 (clk),
       .rst_n               (rst_n),
+      .slot_start          (slot_start),
+      .cfg                 (cfg),
+      .crd_grant           (crd_grant),
+      .crd_release         (crd_release),
       .reinit              (reinit),
       .discard             (discard),
       .enq_idle            (enq_idle),
@@ -805,45 +604,24 @@ module gr_ibuf #(
       .lost_free           (lost_free),
       .lost_dropped        (lost_dropped),
       .lost_dropped_in_vc  (lost_dropped_in_vc),
-      .recycle_valid       (recycle_valid),
-      .recycle_in_vc       (recycle_in_vc),
       .drain_done          (drain_done),
-      .out_valid           (out_of_use_valid),
-      .out_vc              (out_of_use_vc),
-      .out_cells           (out_of_use_cells),
-      .out_free            (out_of_use_free),
-      .free_count          (free_count),
-      .credit_count        (credit_count),
-      .occupied_count      (occupied_count),
       .free_cells          (free_cells),
       .hold_valid          (hold_valid)
   );
 
   // MEMORY ERRORS
-  // Owner of each pointer RAM read, to tell whose data an error belongs to
-  logic link_read_ann_q;
+  // The flush walk owns a link read error only for its own read.
   logic link_read_flush_q;
-  logic tail_read_ann_q;
-  logic tail_read_link_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      link_read_ann_q   <= 1'b0;
       link_read_flush_q <= 1'b0;
-      tail_read_ann_q   <= 1'b0;
-      tail_read_link_q  <= 1'b0;
     end else begin
-      link_read_ann_q   <= ann_link_rd_en;
       link_read_flush_q <= flush_link_rd_en;
-      tail_read_ann_q   <= ann_tail_rd_en;
-      tail_read_link_q  <= rec_read;
     end
   end
 
-  assign link_lost_ann   = link_read_ann_q && link_err[1];
   assign link_lost_flush = link_read_flush_q && link_err[1];
-  assign tail_lost_ann   = tail_read_ann_q && tail_err[1];
-  assign tail_lost_link  = tail_read_link_q && link_valid && !link_empty && tail_err[1];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -862,65 +640,7 @@ module gr_ibuf #(
   // Every pointer RAM is written with valid check bits before traffic starts.
   assign init_done = head_ready && tail_ready && link_ready && ann_ptr_ready && free_rams_ready;
 
-  // FENCES
-  // A lost head or link on the dequeue path, or a lost tail under a link, also
-  // turns the VOQ's later dequeues into filler. A flush or reinit clears both.
-  logic fenced_any_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      voq_fence_q  <= '0;
-      voq_filler_q <= '0;
-      fenced_any_q <= 1'b0;
-    end else begin
-      fenced_any_q <= |voq_fence_q;
-      if (reinit) begin
-        voq_fence_q  <= '0;
-        voq_filler_q <= '0;
-      end else begin
-        if (head_lost) begin
-          voq_fence_q[deq1_head_index[HEAD_W-1:VC_IDX_W]][deq1_head_index[VC_IDX_W-1:0]]  <= 1'b1;
-          voq_filler_q[deq1_head_index[HEAD_W-1:VC_IDX_W]][deq1_head_index[VC_IDX_W-1:0]] <= 1'b1;
-        end
-        if (link_lost_deq) begin
-          voq_fence_q[deq2_head_index[HEAD_W-1:VC_IDX_W]][deq2_head_index[VC_IDX_W-1:0]]  <= 1'b1;
-          voq_filler_q[deq2_head_index[HEAD_W-1:VC_IDX_W]][deq2_head_index[VC_IDX_W-1:0]] <= 1'b1;
-        end
-        if (tail_lost_link) begin
-          voq_fence_q[link_head_index[HEAD_W-1:VC_IDX_W]][link_head_index[VC_IDX_W-1:0]]  <= 1'b1;
-          voq_filler_q[link_head_index[HEAD_W-1:VC_IDX_W]][link_head_index[VC_IDX_W-1:0]] <= 1'b1;
-        end
-        if (ann_fence_valid) begin
-          voq_fence_q[ann_fence_port][ann_fence_vc] <= 1'b1;
-        end
-        if (flush_clear) begin
-          voq_fence_q[flush_mask_port][flush_vc]  <= 1'b0;
-          voq_filler_q[flush_mask_port][flush_vc] <= 1'b0;
-        end
-      end
-    end
-  end
-
-  assign fenced = fenced_any_q;
-
-  // DROPS AND STATISTICS
-  // Link-time drops come in the first cycle of a slot and flushed packets in the
-  // second, so one record per cycle is enough.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      drop   <= '0;
-      rx_pkt <= '0;
-    end else begin
-      drop.valid   <= own_drop || flush_drop_valid;
-      drop.cause   <= own_drop ? own_drop_cause : GR_DROP_FLUSH;
-      drop.cls     <= class_of(own_drop ? rec_in_vc : flush_drop_in_vc);
-      rx_pkt.valid <= link_valid;
-      rx_pkt.cls   <= class_of(link_in_vc);
-      rx_pkt.bytes <= link_desc.bytes;
-    end
-  end
-
-  assign fl_busy = flush_busy;
+  assign fl_busy   = flush_busy;
 
   // The head and link RAMs are scrubbed only in cycles their dequeue reads leave free.
   a_no_scrub_hold :
@@ -937,11 +657,6 @@ module gr_ibuf #(
     (2'(ann_link_rd_en) + 2'(flush_link_rd_en) + 2'(filler_read) + 2'(deq1_read))
       <= 2'd1)
   else $error("gr_ibuf: two reads of the link RAM in one cycle");
-
-  a_one_drop :
-  assert property (@(posedge clk) disable iff (!rst_n) !(own_drop && flush_drop_valid))
-  else $error("gr_ibuf: two drop records in one cycle");
-
   a_quiet_reinit :
   assert property (@(posedge clk) disable iff (!rst_n)
     discard |-> !deq.valid && !ib_cell.valid && !deq1_valid && !deq2_valid)
@@ -951,16 +666,6 @@ module gr_ibuf #(
   assert property (@(posedge clk) disable iff (!rst_n)
     deq.valid |-> slot_start && (deq.vc < VC_W'(VCS)))
   else $error("gr_ibuf: dequeue outside the first cycle of a slot");
-
-  a_head_port :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    !(deq2_valid && deq_remain && link_valid && link_empty))
-  else $error("gr_ibuf: two head writes in one cycle");
-
-  a_link_port :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    !(write_go && !write_first && link_valid && !link_empty))
-  else $error("gr_ibuf: two link writes in one cycle");
 
   a_cell_port :
   assert property (@(posedge clk) disable iff (!rst_n) !(write_go && deq1_valid))

@@ -1,47 +1,82 @@
-// Held cells per arrival VC and the cell accounting of the input buffer.
+// Credit module, held cells per arrival VC and the cell accounting of the input buffer.
 module gr_ibuf_account #(
     parameter gr_pkg::gr_cfg_t CFG = gr_pkg::GR_CFG_FULL,
+    parameter type crd_t = logic,
+    parameter type csr_cfg_t = logic,
     localparam int unsigned VCS = gr_pkg::gr_vcs(CFG),
     localparam int unsigned COUNT_W = gr_pkg::gr_ibuf_count_w(CFG),
     localparam int unsigned CELLS_W = gr_pkg::gr_cells_w(CFG),
     localparam int unsigned VC_W = gr_pkg::GR_VC_W
 ) (
-    input  logic               clk,
-    input  logic               rst_n,
-    input  logic               reinit,
-    input  logic               discard,
-    input  logic               enq_idle,
-    input  logic               crd_enable,
+    input  logic                   clk,
+    input  logic                   rst_n,
+    input  logic                   slot_start,
+    input  csr_cfg_t               cfg,
+    output crd_t                   crd_grant,
+    input  crd_t                   crd_release,
+    input  logic                   reinit,
+    input  logic                   discard,
+    input  logic                   enq_idle,
+    input  logic                   crd_enable,
     // Cell events
-    input  logic               take_valid,            // cell presented
-    input  logic [   VC_W-1:0] take_in_vc,
-    input  logic               release_valid,         // dequeued cell freed
-    input  logic [   VC_W-1:0] release_in_vc,
-    input  logic               link_valid,
-    input  logic [CELLS_W-1:0] link_cells,
-    input  logic [   VC_W-1:0] link_in_vc,
-    input  logic               link_lost,             // linked packet lost with its tail
-    input  logic               free_recycle_valid,
-    input  logic               free_recycle_dropped,
-    input  logic [   VC_W-1:0] free_recycle_in_vc,
-    input  logic               lost_free,
-    input  logic               lost_dropped,
-    input  logic [   VC_W-1:0] lost_dropped_in_vc,
-    output logic               recycle_valid,
-    output logic [   VC_W-1:0] recycle_in_vc,
-    output logic               drain_done,
-    // Cells out of use, one arrival VC per cycle
-    output logic               out_valid,
-    output logic [   VC_W-1:0] out_vc,
-    output logic [COUNT_W-1:0] out_cells,
-    output logic               out_free,              // one free cell lost
-    // Credit module and free list, for the invariants
-    input  logic [COUNT_W-1:0] free_count,
-    input  logic [COUNT_W-1:0] credit_count,
-    input  logic [COUNT_W-1:0] occupied_count,
-    input  logic [COUNT_W-1:0] free_cells,
-    input  logic               hold_valid
+    input  logic                   take_valid,            // cell presented
+    input  logic     [   VC_W-1:0] take_in_vc,
+    input  logic                   release_valid,         // dequeued cell freed
+    input  logic     [   VC_W-1:0] release_in_vc,
+    input  logic                   link_valid,
+    input  logic     [CELLS_W-1:0] link_cells,
+    input  logic     [   VC_W-1:0] link_in_vc,
+    input  logic                   link_lost,             // linked packet lost with its tail
+    input  logic                   free_recycle_valid,
+    input  logic                   free_recycle_dropped,
+    input  logic     [   VC_W-1:0] free_recycle_in_vc,
+    input  logic                   lost_free,
+    input  logic                   lost_dropped,
+    input  logic     [   VC_W-1:0] lost_dropped_in_vc,
+    output logic                   drain_done,
+    // Free list, for the invariants
+    input  logic     [COUNT_W-1:0] free_cells,
+    input  logic                   hold_valid
 );
+
+  logic               recycle_valid;
+  logic [   VC_W-1:0] recycle_in_vc;
+  logic               out_valid;  // cells out of use, one arrival VC per cycle
+  logic [   VC_W-1:0] out_vc;
+  logic [COUNT_W-1:0] out_cells;
+  logic               out_free;  // one free cell lost
+  logic [COUNT_W-1:0] free_count;
+  logic [COUNT_W-1:0] credit_count;
+  logic [COUNT_W-1:0] occupied_count;
+
+  // CREDITS
+  gr_ibuf_credit #(
+      .CFG      (CFG),
+      .crd_t    (crd_t),
+      .csr_cfg_t(csr_cfg_t)
+  ) u_credit (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .slot_start    (slot_start),
+      .cfg           (cfg),
+      .crd_enable    (crd_enable),
+      .crd_grant     (crd_grant),
+      .crd_release   (crd_release),
+      .take_valid    (take_valid),
+      .take_vc       (take_in_vc),
+      .release_valid (release_valid),
+      .release_vc    (release_in_vc),
+      .recycle_valid (recycle_valid),
+      .recycle_vc    (recycle_in_vc),
+      .fence_valid   (out_valid),
+      .fence_vc      (out_vc),
+      .fence_cells   (out_cells),
+      .lost_free     (out_free),
+      .restore       (reinit),
+      .free_count    (free_count),
+      .credit_count  (credit_count),
+      .occupied_count(occupied_count)
+  );
 
   // HELD CELLS PER ARRIVAL VC
   // The credit module counts every cell held per arrival VC. After a reinit the

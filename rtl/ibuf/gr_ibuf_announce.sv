@@ -1,4 +1,4 @@
-// Per-VOQ packet state and the announce pipeline towards the scheduler.
+// Per-VOQ packet state, fences and the announce pipeline towards the scheduler.
 module gr_ibuf_announce #(
     parameter gr_pkg::gr_cfg_t CFG = gr_pkg::GR_CFG_FULL,
     parameter type ann_t = logic,
@@ -17,21 +17,35 @@ module gr_ibuf_announce #(
     input logic mask_valid,  // no announce for this port
     input logic [PORT_W-1:0] mask_port,
     input logic pick_hold,
-    input logic [CFG.ports-1:0][VCS-1:0] fence,
+    input logic link_read,  // link RAM read by anyone, for the scrub gap
+    output logic link_gap,
     input logic [VOQ_W-1:0] query_voq,
     output logic query_busy,
+    output logic query_fenced,
     input logic clear_valid,  // VOQ emptied by a flush
     input logic [VOQ_W-1:0] clear_voq,
+    input logic [PORT_W-1:0] clear_port,
+    input logic [gr_pkg::gr_clog2(VCS)-1:0] clear_vc,
+    // Fences and filler flags by port and VC. A lost head or link on the dequeue path,
+    // or a lost tail under a link, also turns the VOQ's later dequeues into filler.
+    input logic head_lost,
+    input logic [PORT_W+gr_pkg::gr_clog2(VCS)-1:0] head_lost_index,
+    input logic deq_link_lost,
+    input logic [PORT_W+gr_pkg::gr_clog2(VCS)-1:0] deq_link_lost_index,
+    input logic link_tail_lost,
+    input logic [PORT_W+gr_pkg::gr_clog2(VCS)-1:0] link_tail_lost_index,
+    output logic [CFG.ports-1:0][VCS-1:0] fence,
+    output logic [CFG.ports-1:0][VCS-1:0] filler,
+    output logic fenced,
     // Pointer errors: a VOQ whose pointers were lost is fenced
     input logic tail_hold,  // no tail read this cycle
     input logic link_taken,  // no link read this cycle
     input logic [VOQ_W-1:0] count_voq,
-    output logic [$clog2(CFG.ann_depth+1)-1:0] count,  // announced packets
-    input logic tail_lost,  // tail read for stage 1
-    input logic link_lost,  // link read for stage 2
-    output logic fence_valid,
-    output logic [PORT_W-1:0] fence_port,
-    output logic [gr_pkg::gr_clog2(VCS)-1:0] fence_vc,
+    output logic [$clog2(
+CFG.ann_depth+1
+)-1:0] count,  // announced packets
+    input logic tail_uncorr,  // tail read for stage 1
+    input logic link_uncorr,  // link read for stage 2
     input logic scrub_en,
     input logic [gr_pkg::GR_SCRUB_W-1:0] scrub_interval,
     output logic ptr_corr,
@@ -114,10 +128,16 @@ module gr_ibuf_announce #(
   logic                               stage2_live;
   logic                               link_masked;
 
+  logic     [   PORTS-1:0][  VCS-1:0] fence_q;
+
+  function automatic logic fence_at(logic [PORT_W-1:0] port, logic [VC_IDX_W-1:0] vc);
+    return ({1'b0, vc} < (VC_IDX_W + 1)'(VCS)) && fence_q[port][vc];
+  endfunction
+
   // ELIGIBILITY
   // The pick two cycles back is not yet counted in announced_q, so it is added here.
-  logic     [   PORTS-1:0][  VCS-1:0] eligible;
-  logic     [   PORTS-1:0]            port_any;
+  logic [PORTS-1:0][VCS-1:0] eligible;
+  logic [PORTS-1:0]          port_any;
 
   always_comb begin
     for (int port = 0; port < PORTS; port++) begin
@@ -127,7 +147,7 @@ module gr_ibuf_announce #(
         voq = port * VCS + vc;
         in_flight = stage2_q.valid && (stage2_q.voq == VOQ_W'(voq));
         eligible[port][vc] = pending_q[voq] && ((announced_q[voq] + ANN_W'(in_flight)) < ANN_DEPTH);
-        if (fence[port][vc] || (mask_valid && (mask_port == PORT_W'(port)))) begin
+        if (fence_q[port][vc] || (mask_valid && (mask_port == PORT_W'(port)))) begin
           eligible[port][vc] = 1'b0;
         end
       end
@@ -182,7 +202,7 @@ module gr_ibuf_announce #(
         pick_vc = VC_IDX_W'(vc);
       end
     end
-    pick.valid = slot_start && port_rr_valid && !pick_hold;
+    pick.valid = slot_start && port_rr_valid && !pick_hold && !link_gap;
     pick.port  = own_hit ? port_ptr_q : port_rr_index;
     pick.vc    = pick_vc;
     pick.voq   = voq_of(pick.port, pick_vc);
@@ -201,7 +221,25 @@ module gr_ibuf_announce #(
         vc_ptr_q   <= pick.vc + 1'b1;
       end
     end
+  end  // LINK RAM SCRUB GAP
+  // After about scrub_interval cycles with a link read in every first cycle of a
+  // slot, the pick is skipped once, which leaves a first cycle free for the scrubber.
+  logic [GR_SCRUB_W-1:0] link_busy_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      link_busy_q <= '0;
+    end else if (slot_start) begin
+      if (!link_read) begin
+        link_busy_q <= '0;
+      end else if (link_busy_q < GR_SCRUB_W'(2 ** GR_SCRUB_W - 2)) begin
+        link_busy_q <= link_busy_q + GR_SCRUB_W'(2);
+      end
+    end
   end
+
+  assign link_gap = scrub_en && (link_busy_q != '0)
+      && (({1'b0, link_busy_q} + (GR_SCRUB_W + 1)'(4)) >= {1'b0, scrub_interval});
 
   // DIRECT ANNOUNCE
   // A link into a VOQ with nothing pending and room under the announce depth is
@@ -283,7 +321,7 @@ module gr_ibuf_announce #(
 
   assign ptr_corr = ann_ptr_err[0] || ann_ptr_scrub_err[0];
   assign ptr_uncorr = ann_ptr_err[1] || ann_ptr_scrub_err[1];
-  assign read_lost = stage2_q.valid && (ann_ptr_err[1] || tail_lost);
+  assign read_lost = stage2_q.valid && (ann_ptr_err[1] || tail_uncorr);
 
   // PIPELINE
   // A VOQ can be picked again in the next slot before its pointer RAM word is
@@ -295,8 +333,9 @@ module gr_ibuf_announce #(
 
   // A pick whose VOQ was fenced or masked on the way is dropped here. The VOQ's
   // pending state no longer matters then.
-  assign stage2_live = stage2_q.valid && !fence[stage2_q.port][stage2_q.vc]
-      && !(mask_valid && (stage2_q.port == mask_port)) && !read_lost && !link_taken;
+  assign stage2_live = stage2_q.valid && !fence_at(
+      stage2_q.port, stage2_q.vc
+  ) && !(mask_valid && (stage2_q.port == mask_port)) && !read_lost && !link_taken;
   assign link_masked = mask_valid && (link_voq_port == mask_port);
 
   // The tail was read in the same cycle as any link's tail write, so a packet linked
@@ -337,7 +376,7 @@ module gr_ibuf_announce #(
       stage3_port_q  <= stage2_q.port;
       stage3_vc_q    <= stage2_q.vc;
       stage3_next_q  <= has_next;
-      stage4_valid_q <= stage3_valid_q && stage3_next_q && !link_lost;
+      stage4_valid_q <= stage3_valid_q && stage3_next_q && !link_uncorr;
       ann_ptr_hold_q <= ann_ptr_hold;
       stage4_voq_q   <= stage3_voq_q;
       stage4_next_q  <= '{cells: link_next_cells, last: link_next_last};
@@ -357,16 +396,73 @@ module gr_ibuf_announce #(
   // FENCE REQUESTS
   // A lost pointer or tail word comes back with stage 2, a lost link word with
   // stage 3. They never meet because stage 2 is in the first cycle of a slot.
+  logic                fence_valid;
+  logic [  PORT_W-1:0] fence_port;
+  logic [VC_IDX_W-1:0] fence_vc;
+
   always_comb begin
     fence_valid = read_lost;
     fence_port  = stage2_q.port;
     fence_vc    = stage2_q.vc;
-    if (stage3_valid_q && stage3_next_q && link_lost) begin
+    if (stage3_valid_q && stage3_next_q && link_uncorr) begin
       fence_valid = 1'b1;
       fence_port  = stage3_port_q;
       fence_vc    = stage3_vc_q;
     end
   end
+
+  // FENCES
+  // A fence raised from the announce side alone leaves the VOQ readable. A flush or
+  // reinit clears both flags.
+  localparam int unsigned HEAD_W = PORT_W + VC_IDX_W;
+
+  logic [PORTS-1:0][VCS-1:0] filler_q;
+  logic                      fenced_any_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fence_q      <= '0;
+      filler_q     <= '0;
+      fenced_any_q <= 1'b0;
+    end else begin
+      fenced_any_q <= |fence_q;
+      if (reinit) begin
+        fence_q  <= '0;
+        filler_q <= '0;
+      end else begin
+        if (head_lost) begin
+          fence_q[head_lost_index[HEAD_W-1:VC_IDX_W]][head_lost_index[VC_IDX_W-1:0]]  <= 1'b1;
+          filler_q[head_lost_index[HEAD_W-1:VC_IDX_W]][head_lost_index[VC_IDX_W-1:0]] <= 1'b1;
+        end
+        if (deq_link_lost) begin
+          fence_q[deq_link_lost_index[HEAD_W-1:VC_IDX_W]][deq_link_lost_index[VC_IDX_W-1:0]] <=
+              1'b1;
+          filler_q[deq_link_lost_index[HEAD_W-1:VC_IDX_W]][deq_link_lost_index[VC_IDX_W-1:0]] <=
+              1'b1;
+        end
+        if (link_tail_lost) begin
+          fence_q[link_tail_lost_index[HEAD_W-1:VC_IDX_W]][link_tail_lost_index[VC_IDX_W-1:0]] <=
+              1'b1;
+          filler_q[link_tail_lost_index[HEAD_W-1:VC_IDX_W]][link_tail_lost_index[VC_IDX_W-1:0]] <=
+              1'b1;
+        end
+        if (fence_valid) begin
+          fence_q[fence_port][fence_vc] <= 1'b1;
+        end
+        if (clear_valid) begin
+          fence_q[clear_port][clear_vc]  <= 1'b0;
+          filler_q[clear_port][clear_vc] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  assign fence = fence_q;
+  assign filler = filler_q;
+  assign fenced = fenced_any_q;
+
+  // A VC code past the last VC reads as not fenced.
+  assign query_fenced = ({1'b0, clear_vc} < (VC_IDX_W + 1)'(VCS)) && fence_q[clear_port][clear_vc];
 
   // STATE UPDATE
   logic [VOQS-1:0] announce_hit;

@@ -1,4 +1,4 @@
-// Dequeue pipeline, filler and crossbar output of the input buffer.
+// Dequeue pipeline, head and descriptor RAMs, filler and crossbar output of the input buffer.
 module gr_ibuf_deq #(
     parameter gr_pkg::gr_cfg_t CFG = gr_pkg::GR_CFG_FULL,
     parameter type deq_t = logic,
@@ -14,50 +14,61 @@ module gr_ibuf_deq #(
     localparam int unsigned CELL_BITS = gr_pkg::gr_cell_bits(CFG),
     localparam int unsigned ANN_W = $clog2(CFG.ann_depth + 1)
 ) (
-    input  logic                                      clk,
-    input  logic                                      rst_n,
-    input  logic                                      slot_start,
-    input  logic                                      reinit,
-    input  logic       [         PORT_W-1:0]          port_index,
-    input  deq_t                                      deq,
-    input  logic       [      CFG.ports-1:0][VCS-1:0] voq_filler,
+    input logic clk,
+    input logic rst_n,
+    input logic slot_start,
+    input logic reinit,
+    input logic [PORT_W-1:0] port_index,
+    input deq_t deq,
+    input logic [CFG.ports-1:0][VCS-1:0] voq_filler,
+    input logic scrub_enable,
+    input logic [gr_pkg::GR_SCRUB_W-1:0] scrub_interval,
+    // Head read by the flush walk, second cycle of a slot
+    input logic flush_head_rd_en,
+    input logic [HEAD_W-1:0] flush_head_index,
+    // Link, second cycle of a slot: head and descriptor of the new packet
+    input logic link_valid,
+    input logic link_empty,
+    input logic [HEAD_W-1:0] link_head_index,
+    input logic [gr_pkg::GR_VC_W-1:0] link_in_vc,
+    input logic [ADDR_W-1:0] link_first,
+    input desc_t link_desc,
     // Stage 1, second cycle of a slot
-    output logic                                      deq1_valid,
-    output logic                                      deq1_read,         // cell and link read
-    output logic       [          VOQ_W-1:0]          deq1_voq,
-    output logic       [         HEAD_W-1:0]          deq1_head_index,
-    output logic                                      head_lost,
+    output logic deq1_valid,
+    output logic deq1_read,  // cell and link read
+    output logic [VOQ_W-1:0] deq1_voq,
+    output logic [HEAD_W-1:0] deq1_head_index,
+    output logic head_lost,
     // Stage 2, first cycle of the next slot
-    output logic                                      deq2_valid,
-    output logic       [          VOQ_W-1:0]          deq2_voq,
-    output logic       [         HEAD_W-1:0]          deq2_head_index,
-    output logic       [         ADDR_W-1:0]          deq2_addr,
-    output logic       [         ADDR_W-1:0]          deq2_first,
-    output logic                                      deq2_last,
-    output logic       [gr_pkg::GR_VC_W-1:0]          deq2_in_vc,
-    input  logic                                      remain,            // the VOQ holds more cells
-    output logic                                      link_lost,
-    output logic                                      release_valid,
-    output logic                                      defer_valid,
-    output logic                                      head_wr_en,
-    output head_t                                     head_wr_data,
-    output logic                                      desc_rd_en,
-    output logic       [         ADDR_W-1:0]          desc_rd_addr,
-    output logic       [          VOQ_W-1:0]          deq3_voq,
+    output logic deq2_valid,
+    output logic [VOQ_W-1:0] deq2_voq,
+    output logic [HEAD_W-1:0] deq2_head_index,
+    output logic [ADDR_W-1:0] deq2_addr,
+    output logic [ADDR_W-1:0] deq2_first,
+    output logic deq2_last,
+    output logic [gr_pkg::GR_VC_W-1:0] deq2_in_vc,
+    input logic remain,  // the VOQ holds more cells
+    output logic link_lost,
+    output logic release_valid,
+    output logic defer_valid,
+    output logic [VOQ_W-1:0] deq3_voq,
     // Filler lengths
-    input  logic       [          ANN_W-1:0]          filler_announced,
-    output logic                                      filler_read,
-    output logic       [         ADDR_W-1:0]          filler_read_addr,
-    // RAM read data and uncorrectable errors
-    input  head_t                                     head_rd_data,
-    input  logic                                      head_uncorr,
-    input  logic       [      CELL_BITS-1:0]          cell_rd_data,
-    input  logic                                      cell_uncorr,
-    input  link_word_t                                link_rd_data,
-    input  logic                                      link_uncorr,
-    input  desc_t                                     desc_rd_data,
-    input  logic                                      desc_uncorr,
-    output cell_beat_t                                xb_out
+    input logic [ANN_W-1:0] filler_announced,
+    output logic filler_read,
+    output logic [ADDR_W-1:0] filler_read_addr,
+    // Head and descriptor RAMs, errors as {uncorrectable, corrected}
+    output head_t head_rd_data,
+    output logic [1:0] head_err,
+    output logic [1:0] head_scrub_err,
+    output logic head_hold,
+    output logic head_ready,
+    output logic [1:0] desc_err,
+    // Cell and link RAM read data
+    input logic [CELL_BITS-1:0] cell_rd_data,
+    input logic cell_uncorr,
+    input link_word_t link_rd_data,
+    input logic link_uncorr,
+    output cell_beat_t xb_out
 );
 
   import gr_pkg::*;
@@ -76,6 +87,89 @@ module gr_ibuf_deq #(
   function automatic voq_t voq_of(logic [PORT_W-1:0] port, logic [VC_IDX_W-1:0] vc);
     return voq_t'(port) * voq_t'(VCS) + voq_t'(vc);
   endfunction
+
+  // HEAD AND DESCRIPTOR RAMS
+  // The head RAM is indexed by port and VC side by side, so a dequeue addresses it
+  // without arithmetic. The dequeue reads it in the first cycle of a slot and writes
+  // the new head in the next first cycle. A link into an empty VOQ writes it in the
+  // second cycle, where the flush walk also reads it, so its scrubber runs only there.
+  logic        head_wr_en;
+  head_index_t head_wr_addr;
+  head_t       head_wr_data;
+  logic        head_rd_en;
+  head_index_t head_rd_addr;
+  head_t       deq_head_wr_data;
+  logic        deq_head_wr_en;
+  logic        desc_rd_en;
+  addr_t       desc_rd_addr;
+  desc_t       desc_rd_data;
+  logic        head_uncorr;
+  logic        desc_uncorr;
+
+  always_comb begin
+    head_rd_en   = deq.valid || flush_head_rd_en;
+    head_rd_addr = flush_head_rd_en ? flush_head_index : {deq.port, deq.vc[VC_IDX_W-1:0]};
+    head_wr_en   = deq_head_wr_en;
+    head_wr_addr = deq2_head_index;
+    head_wr_data = deq_head_wr_data;
+    if (!deq_head_wr_en && link_valid && link_empty) begin
+      head_wr_en = 1'b1;
+      head_wr_addr = link_head_index;
+      head_wr_data = '{
+          addr: link_first,
+          last: (link_desc.cells == cells_t'(1)),
+          index: '0,
+          in_vc: link_in_vc,
+          first: link_first
+      };
+    end
+  end
+
+  gr_ram_1r1w #(
+      .DEPTH(CFG.ports << VC_IDX_W),
+      .WIDTH($bits(head_t)),
+      .SCRUB(1'b1)
+  ) u_head_ram (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .wr_en         (head_wr_en),
+      .wr_addr       (head_wr_addr),
+      .wr_data       (head_wr_data),
+      .rd_en         (head_rd_en),
+      .rd_addr       (head_rd_addr),
+      .rd_data       (head_rd_data),
+      .rd_err        (head_err),
+      .scrub_en      (scrub_enable && !slot_start),
+      .scrub_interval(scrub_interval),
+      .scrub_err     (head_scrub_err),
+      .scrub_hold    (head_hold),
+      .init_done     (head_ready)
+  );
+
+  /* verilator lint_off PINCONNECTEMPTY */
+  gr_ram_1r1w #(
+      .DEPTH(CFG.ibuf_cells),
+      .WIDTH($bits(desc_t))
+  ) u_desc_ram (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .wr_en         (link_valid),
+      .wr_addr       (link_first),
+      .wr_data       (link_desc),
+      .rd_en         (desc_rd_en),
+      .rd_addr       (desc_rd_addr),
+      .rd_data       (desc_rd_data),
+      .rd_err        (desc_err),
+      .scrub_en      (1'b0),
+      .scrub_interval('0),
+      .scrub_err     (),
+      .scrub_hold    (),
+      .init_done     ()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  assign head_uncorr = head_err[1];
+  assign desc_uncorr = desc_err[1];
 
   // DEQUEUE PIPELINE
   // Cycle 0 reads the head, 1 reads the cell and its link and counts a finished
@@ -105,11 +199,16 @@ module gr_ibuf_deq #(
   logic       cell_lost;
   logic       desc_lost;
 
+  // A VC code past the last VC reads as no filler.
+  function automatic logic filler_at(head_index_t index);
+    return ({1'b0, index[VC_IDX_W-1:0]} < (VC_IDX_W + 1)'(VCS))
+        && voq_filler[index[HEAD_W-1:VC_IDX_W]][index[VC_IDX_W-1:0]];
+  endfunction
+
   // The VOQ's filler flag is looked up from the registered dequeue. A flag set by the
   // dequeue of the previous slot is already in place by then.
-  assign head_lost = deq1_q.valid && head_uncorr;
-  assign deq1_filler = deq1_q.valid && (head_lost
-      || voq_filler[deq1_q.head_index[HEAD_W-1:VC_IDX_W]][deq1_q.head_index[VC_IDX_W-1:0]]);
+  assign head_lost   = deq1_q.valid && head_uncorr;
+  assign deq1_filler = deq1_q.valid && (head_lost || filler_at(deq1_q.head_index));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -348,15 +447,15 @@ module gr_ibuf_deq #(
   assign desc_lost       = deq3_q.valid && !deq3_q.filler && desc_uncorr;
 
   // New head, unless the VOQ is now empty or its next cell was lost
-  assign head_wr_en      = deq2_q.valid && !deq2_q.filler && remain && !link_lost;
+  assign deq_head_wr_en  = deq2_q.valid && !deq2_q.filler && remain && !link_lost;
 
   always_comb begin
-    head_wr_data       = '0;
-    head_wr_data.addr  = link_rd_data.next;
-    head_wr_data.last  = link_rd_data.next_last;
-    head_wr_data.index = deq2_head_q.last ? '0 : deq2_head_q.index + 1'b1;
-    head_wr_data.in_vc = link_rd_data.next_in_vc;
-    head_wr_data.first = deq2_head_q.last ? link_rd_data.next : deq2_head_q.first;
+    deq_head_wr_data       = '0;
+    deq_head_wr_data.addr  = link_rd_data.next;
+    deq_head_wr_data.last  = link_rd_data.next_last;
+    deq_head_wr_data.index = deq2_head_q.last ? '0 : deq2_head_q.index + 1'b1;
+    deq_head_wr_data.in_vc = link_rd_data.next_in_vc;
+    deq_head_wr_data.first = deq2_head_q.last ? link_rd_data.next : deq2_head_q.first;
   end
 
   assign desc_rd_en       = deq2_q.valid && !deq2_q.filler;
@@ -364,6 +463,11 @@ module gr_ibuf_deq #(
   assign filler_read_addr = filler_track_q.read_addr;
 
   // ASSERTIONS
+  a_head_port :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !(deq_head_wr_en && link_valid && link_empty))
+  else $error("gr_ibuf_deq: two head writes in one cycle");
+
   a_filler_length :
   assert property (@(posedge clk) disable iff (!rst_n)
     filler_track_q.valid |-> (filler_track_q.left < filler_track_q.cells))

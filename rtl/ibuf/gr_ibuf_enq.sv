@@ -1,9 +1,12 @@
-// Cell arrival, packet assembly and records, and the link register of the input buffer.
+// Cell arrival, packet assembly and records, the link register and the tail RAM of the input buffer.
 module gr_ibuf_enq #(
     parameter gr_pkg::gr_cfg_t CFG = gr_pkg::GR_CFG_FULL,
     parameter type ib_cell_t = logic,
     parameter type ib_pkt_t = logic,
     parameter type desc_t = logic,
+    parameter type link_word_t = logic,
+    parameter type drop_t = logic,
+    parameter type st_pkt_t = logic,
     localparam int unsigned PORT_W = gr_pkg::gr_port_w(CFG),
     localparam int unsigned VCS = gr_pkg::gr_vcs(CFG),
     localparam int unsigned VOQ_W = gr_pkg::gr_voq_w(CFG),
@@ -28,25 +31,40 @@ module gr_ibuf_enq #(
     input logic [PORT_W-1:0] mask_port,
     input logic own_command,
     input logic rec_wait,  // no record taken this cycle
+    // Link RAM writes: the chain of a packet and the link of a packet behind the tail
+    input logic link_empty,
+    output logic link_wr_en,
+    output logic [ADDR_W-1:0] link_wr_addr,
+    output link_word_t link_wr_data,
+    output logic link_tail_lost,  // packet linked behind a lost tail
+    // Tail RAM reads of the announce pipeline and the flush walk
+    input logic scrub_enable,
+    input logic [gr_pkg::GR_SCRUB_W-1:0] scrub_interval,
+    input logic ann_tail_rd_en,
+    input logic [VOQ_W-1:0] ann_tail_rd_addr,
+    input logic flush_tail_rd_en,
+    input logic [VOQ_W-1:0] flush_voq,
+    output logic [ADDR_W-1:0] tail_rd_data,
+    output logic [1:0] tail_err,  // {uncorrectable, corrected}
+    output logic [1:0] tail_scrub_err,
+    output logic tail_wait,  // scrubber holds the tail RAM this cycle
+    output logic tail_ready,
     // Cell write, first cycle of a slot
     input logic alloc_valid,
     input logic [ADDR_W-1:0] alloc_addr,
     output logic hold_valid,
     output logic write_go,
-    output logic write_first,
-    output logic write_last,
-    output logic [VC_W-1:0] write_in_vc,
     output logic [CELL_BITS-1:0] write_data,
-    output logic [ADDR_W-1:0] write_prev,  // previous cell of the packet
     // Record taken, first cycle of a slot
     output logic rec_go,
     output logic rec_read,  // tail read for a link
-    output logic [VOQ_W-1:0] rec_voq,
     output logic rec_drop,
     output logic [CELLS_W-1:0] rec_cells,
-    output logic [VC_W-1:0] rec_in_vc,
-    output logic own_drop,
-    output gr_pkg::gr_drop_e own_drop_cause,
+    output logic [VC_W-1:0] rec_in_vc,  // Drop and packet records, one per cycle
+    input logic flush_drop_valid,
+    input logic [VC_W-1:0] flush_drop_in_vc,
+    output drop_t drop,
+    output st_pkt_t rx_pkt,
     output logic idle,  // no packet waits for a record
     // Link, second cycle of a slot
     output logic link_valid,
@@ -200,6 +218,7 @@ module gr_ibuf_enq #(
   logic    rec_full;
   ib_pkt_t rec_head;
   closed_t rec_target;
+  voq_t    rec_voq;
 
   gr_fifo #(
       .T    (ib_pkt_t),
@@ -222,7 +241,7 @@ module gr_ibuf_enq #(
   // Records wait while a flush reads a tail in the same cycle, and are discarded
   // after a reinit.
   assign rec_go = slot_start && !rec_empty && (!closed_empty || (open_q && !hold_valid_q))
-      && !rec_wait && !reinit && !discard;
+      && !rec_wait && !tail_wait && !reinit && !discard;
   assign take_open = rec_go && closed_empty;
   assign rec_target = closed_empty ? closed_current : closed_head;
   assign rec_voq = voq_of(rec_head.port, rec_head.vc[VC_IDX_W-1:0]);
@@ -232,12 +251,15 @@ module gr_ibuf_enq #(
   // linked, and so is one for the output being flushed or disabled. A slow packet
   // routed before its output was disabled can reach us after that output's flush
   // has ended, and must not be queued for it.
-  logic rec_fenced;
-  logic rec_flushed;
-  logic rec_disabled;
+  logic             rec_fenced;
+  logic             rec_flushed;
+  logic             rec_disabled;
+  logic             own_drop;
+  gr_pkg::gr_drop_e own_drop_cause;
 
-  assign rec_fenced = ob_fence[rec_head.port][rec_head.vc[VC_IDX_W-1:0]]
-      || voq_fence[rec_head.port][rec_head.vc[VC_IDX_W-1:0]];
+  // A VC code past the last VC, which the ingress never passes, reads as no fence.
+  assign rec_fenced = (rec_head.vc < VC_W'(VCS)) && (ob_fence[rec_head.port][rec_head.vc[VC_IDX_W-1:0]]
+      || voq_fence[rec_head.port][rec_head.vc[VC_IDX_W-1:0]]);
   assign rec_flushed = mask_valid && (rec_head.port == mask_port);
   assign rec_disabled = !port_en[rec_head.port];
   assign rec_drop = rec_head.drop || rec_fenced || rec_flushed || rec_disabled;
@@ -285,13 +307,122 @@ module gr_ibuf_enq #(
     end
   end
 
+  // TAIL RAM
+  // A link reads the tail in the first cycle of a slot and writes it in the second,
+  // where the announce pipeline reads it. The flush walk reads it in a first cycle in
+  // which no record is taken. Every reader can wait, so the scrubber holds them when it
+  // must, a registered cycle late.
+  logic tail_rd_en;
+  voq_t tail_rd_addr;
+  logic tail_hold;
+
+  always_comb begin
+    tail_rd_en   = ann_tail_rd_en;
+    tail_rd_addr = ann_tail_rd_addr;
+    if (rec_read) begin
+      tail_rd_en   = 1'b1;
+      tail_rd_addr = rec_voq;
+    end else if (flush_tail_rd_en) begin
+      tail_rd_en   = 1'b1;
+      tail_rd_addr = flush_voq;
+    end
+  end
+
+  gr_ram_1r1w #(
+      .DEPTH(gr_voqs(CFG)),
+      .WIDTH(ADDR_W),
+      .SCRUB(1'b1)
+  ) u_tail_ram (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .wr_en         (link_q.valid),
+      .wr_addr       (link_q.voq),
+      .wr_data       (link_q.last_addr),
+      .rd_en         (tail_rd_en),
+      .rd_addr       (tail_rd_addr),
+      .rd_data       (tail_rd_data),
+      .rd_err        (tail_err),
+      .scrub_en      (scrub_enable),
+      .scrub_interval(scrub_interval),
+      .scrub_err     (tail_scrub_err),
+      .scrub_hold    (tail_hold),
+      .init_done     (tail_ready)
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tail_wait <= 1'b0;
+    end else begin
+      tail_wait <= tail_hold;
+    end
+  end  // DROPS AND STATISTICS
+  // Link-time drops come in the first cycle of a slot and flushed packets in the
+  // second, so one record per cycle is enough.
+  function automatic logic [GR_CLASS_W-1:0] class_of(logic [VC_W-1:0] vc);
+    class_of = '0;
+    for (int cls = 1; cls < CFG.classes; cls++) begin
+      if (vc >= VC_W'(cls * CFG.vcs_per_class)) begin
+        class_of = GR_CLASS_W'(cls);
+      end
+    end
+  endfunction
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      drop   <= '0;
+      rx_pkt <= '0;
+    end else begin
+      drop.valid   <= own_drop || flush_drop_valid;
+      drop.cause   <= own_drop ? own_drop_cause : GR_DROP_FLUSH;
+      drop.cls     <= class_of(own_drop ? rec_target.in_vc : flush_drop_in_vc);
+      rx_pkt.valid <= link_q.valid;
+      rx_pkt.cls   <= class_of(link_q.in_vc);
+      rx_pkt.bytes <= link_q.desc.bytes;
+    end
+  end  // LINK RAM WRITES
+  // Within a packet each cell is linked behind the previous one as it is written. A
+  // packet is linked behind the old tail in the second cycle of a slot, with its cell
+  // count and last cell, unless the tail word was lost.
+  logic tail_read_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tail_read_q <= 1'b0;
+    end else begin
+      tail_read_q <= rec_read;
+    end
+  end
+
+  assign link_tail_lost = tail_read_q && link_q.valid && !link_empty && tail_err[1];
+
+  always_comb begin
+    link_wr_en = 1'b0;
+    link_wr_addr = asm_last_q;
+    link_wr_data = '{
+        next: alloc_addr,
+        next_last: hold_cell_q.last,
+        next_in_vc: hold_cell_q.in_vc,
+        pkt_cells: '0,
+        pkt_last: '0
+    };
+    if (write_go && !hold_cell_q.first) begin
+      link_wr_en = 1'b1;
+    end else if (link_q.valid && !link_empty && !link_tail_lost) begin
+      link_wr_en = 1'b1;
+      link_wr_addr = tail_rd_data;
+      link_wr_data = '{
+          next: link_q.first_addr,
+          next_last: (link_q.desc.cells == cells_t'(1)),
+          next_in_vc: link_q.in_vc,
+          pkt_cells: link_q.desc.cells,
+          pkt_last: link_q.last_addr
+      };
+    end
+  end
+
   // OUTPUTS
   assign hold_valid      = hold_valid_q;
-  assign write_first     = hold_cell_q.first;
-  assign write_last      = hold_cell_q.last;
-  assign write_in_vc     = hold_cell_q.in_vc;
   assign write_data      = hold_cell_q.data;
-  assign write_prev      = asm_last_q;
   assign rec_read        = rec_go && !rec_head.drop;
   assign rec_cells       = rec_target.cells;
   assign rec_in_vc       = rec_target.in_vc;
@@ -336,6 +467,14 @@ module gr_ibuf_enq #(
   assert property (@(posedge clk) disable iff (!rst_n)
     (rec_go && !rec_head.drop) |-> (rec_head.vc < VC_W'(VCS)))
   else $error("gr_ibuf_enq: record names an output VC out of range");
+  a_link_port :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !(write_go && !hold_cell_q.first && link_q.valid && !link_empty))
+  else $error("gr_ibuf_enq: two link writes in one cycle");
+
+  a_one_drop :
+  assert property (@(posedge clk) disable iff (!rst_n) !(own_drop && flush_drop_valid))
+  else $error("gr_ibuf_enq: two drop records in one cycle");
 
   a_rec_fifo_room :
   assert property (@(posedge clk) disable iff (!rst_n) ib_pkt.valid |-> !rec_full)

@@ -516,9 +516,9 @@ module tb;
       for (int vc = 0; vc < VCS; vc++) begin
         total += outstanding[vc];
       end
-      check(int'(u_dut.credit_count) == total, "outstanding credit total");
+      check(int'(u_dut.u_account.credit_count) == total, "outstanding credit total");
       check(
-          (u_dut.free_count + u_dut.u_account.queued_q + u_dut.u_account.assembly_q + u_dut.credit_count
+          (u_dut.u_account.free_count + u_dut.u_account.queued_q + u_dut.u_account.assembly_q + u_dut.u_account.credit_count
             + u_dut.u_account.stranded_q + u_dut.u_account.out_of_use_q + u_dut.u_account.discarded_q)
             == CFG.ibuf_cells,
           "buffer accounting");
@@ -861,13 +861,13 @@ module tb;
       if (u_dut.u_free.take_list) begin
         cover_hits[COVER_LIST_ALLOC]++;
       end
-      if (!crd_enable && u_dut.credit_count != 0) begin
+      if (!crd_enable && u_dut.u_account.credit_count != 0) begin
         cover_hits[COVER_VOID_CREDITS]++;
       end
-      if (u_dut.own_drop && u_dut.own_drop_cause == GR_DROP_FENCED) begin
+      if (u_dut.u_enq.own_drop && u_dut.u_enq.own_drop_cause == GR_DROP_FENCED) begin
         cover_hits[COVER_FENCED_DROP]++;
       end
-      if (u_dut.own_drop && u_dut.own_drop_cause == GR_DROP_FLUSH) begin
+      if (u_dut.u_enq.own_drop && u_dut.u_enq.own_drop_cause == GR_DROP_FLUSH) begin
         cover_hits[COVER_FLUSH_LINK_DROP]++;
       end
       if (u_dut.u_free.flush_valid && u_dut.u_free.first_held_q) begin
@@ -879,10 +879,10 @@ module tb;
       if (u_dut.link_gap && u_dut.slot_start) begin
         cover_hits[COVER_LINK_GAP]++;
       end
-      if (u_dut.tail_hold_q) begin
+      if (u_dut.tail_wait) begin
         cover_hits[COVER_TAIL_HOLD]++;
       end
-      if (u_dut.own_drop && u_dut.own_drop_cause == GR_DROP_DISABLED) begin
+      if (u_dut.u_enq.own_drop && u_dut.u_enq.own_drop_cause == GR_DROP_DISABLED) begin
         cover_hits[COVER_DISABLED_DROP]++;
       end
     end
@@ -1101,9 +1101,10 @@ module tb;
     end
     check(fl_busy === 1'b0, "reinit ends");
     check(int'(u_dut.u_free.free_cells) == CFG.ibuf_cells, "reinit: every cell on the free list");
-    check(int'(u_dut.free_count) == CFG.ibuf_cells, "reinit: every cell free for credits");
+    check(int'(u_dut.u_account.free_count) == CFG.ibuf_cells,
+          "reinit: every cell free for credits");
     check(
-        u_dut.u_account.queued_q == 0 && u_dut.u_account.assembly_q == 0 && u_dut.occupied_count == 0,
+        u_dut.u_account.queued_q == 0 && u_dut.u_account.assembly_q == 0 && u_dut.u_account.occupied_count == 0,
         "reinit: nothing held");
     for (int voq = 0; voq < VOQS; voq++) begin
       ann_barred[voq] = 1'b0;
