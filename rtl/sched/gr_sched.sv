@@ -34,6 +34,7 @@ module gr_sched #(
   localparam int unsigned RANKS = 2 * NE;
   localparam int unsigned PW = gr_pkg::gr_port_w(CFG);
   localparam int unsigned VIW = gr_pkg::gr_clog2(V);
+  localparam int unsigned VPW = gr_pkg::gr_clog2(CFG.vcs_per_class);
   localparam int unsigned EW = gr_pkg::gr_clog2(NE);
   localparam int unsigned RKW = gr_pkg::gr_clog2(RANKS);
   localparam int unsigned CW = gr_pkg::gr_cells_w(CFG);
@@ -55,7 +56,11 @@ module gr_sched #(
   end
 
   // ITERATION COUNT
+  // The count is sampled at the end of an accept cycle and steers the engine start one slot
+  // later, so the engine decodes below come from flops alone. A change of the iteration
+  // count therefore reaches the engines one slot after it reaches cfg.
   logic [LEFT_W-1:0] iterations;
+  logic [LEFT_W-1:0] iterations_q;
 
   always_comb begin
     if (cfg.iterations == '0) begin
@@ -67,12 +72,19 @@ module gr_sched #(
     end
   end
 
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      iterations_q <= LEFT_W'(1);
+    end else if (accept_phase) begin
+      iterations_q <= iterations;
+    end
+  end
+
   // MATCH ENGINES
   // Each engine holds one match and runs one iteration per slot. left counts the
   // iterations still to run, including the current slot, so the youngest engine has the
   // largest value and the engine at 1 issues at the end of the slot.
   logic [NE-1:0]             engine_active_q;
-  logic [NE-1:0]             engine_first_q;
   logic [NE-1:0][LEFT_W-1:0] engine_left_q;
   logic [NE-1:0]             engine_issue;
 
@@ -85,6 +97,8 @@ module gr_sched #(
   // A new match starts at a slot boundary only if no match still in flight would issue in
   // the same slot. After the count drops, empty slots run until the older matches have
   // issued. After it rises, the first matches of the new depth issue after idle slots.
+  // The next state depends only on flops, so it is formed in both cycles of a slot and
+  // taken at the end of the accept cycle.
   logic [NE-1:0]             engine_active_d;
   logic [NE-1:0]             engine_first_d;
   logic [NE-1:0][LEFT_W-1:0] engine_left_d;
@@ -93,30 +107,27 @@ module gr_sched #(
     logic blocked;
     logic started;
     engine_active_d = engine_active_q;
-    engine_first_d  = engine_first_q;
+    engine_first_d  = '0;
     engine_left_d   = engine_left_q;
     blocked         = 1'b0;
     started         = 1'b0;
-    if (accept_phase) begin
-      for (int e = 0; e < NE; e++) begin
-        engine_first_d[e] = 1'b0;
-        if (engine_active_q[e]) begin
-          if (engine_left_q[e] == LEFT_W'(1)) begin
-            engine_active_d[e] = 1'b0;
-            engine_left_d[e]   = '0;
-          end else begin
-            engine_left_d[e] = engine_left_q[e] - 1'b1;
-            blocked          = blocked || (engine_left_d[e] >= iterations);
-          end
+    for (int e = 0; e < NE; e++) begin
+      if (engine_active_q[e]) begin
+        if (engine_left_q[e] == LEFT_W'(1)) begin
+          engine_active_d[e] = 1'b0;
+          engine_left_d[e]   = '0;
+        end else begin
+          engine_left_d[e] = engine_left_q[e] - 1'b1;
+          blocked          = blocked || (engine_left_d[e] >= iterations_q);
         end
       end
-      for (int e = 0; e < NE; e++) begin
-        if (!blocked && !started && !engine_active_d[e]) begin
-          engine_active_d[e] = 1'b1;
-          engine_first_d[e]  = 1'b1;
-          engine_left_d[e]   = iterations;
-          started            = 1'b1;
-        end
+    end
+    for (int e = 0; e < NE; e++) begin
+      if (!blocked && !started && !engine_active_d[e]) begin
+        engine_active_d[e] = 1'b1;
+        engine_first_d[e]  = 1'b1;
+        engine_left_d[e]   = iterations_q;
+        started            = 1'b1;
       end
     end
   end
@@ -124,25 +135,23 @@ module gr_sched #(
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       engine_active_q <= '0;
-      engine_first_q  <= '0;
       engine_left_q   <= '0;
-    end else begin
+    end else if (accept_phase) begin
       engine_active_q <= engine_active_d;
-      engine_first_q  <= engine_first_d;
       engine_left_q   <= engine_left_d;
     end
   end
 
   // ENGINE DECODES
-  // Rank, start offset and claim order depend only on the engine state, so they are decoded
-  // from its next value here and registered inside every row and column. The grant and
-  // accept cycles then start from local flops instead of one decode that drives all 4,096
-  // crosspoints.
-  logic [NE-1:0]          engine_issue_next;
-  logic [NE-1:0][RKW-1:0] engine_rank_next;
-  logic [NE-1:0][ PW-1:0] engine_offset_next;
-  logic [NE-1:0][ EW-1:0] order_young_next;
-  logic [NE-1:0][ EW-1:0] order_old_next;
+  // Rank, start offset, issue and claim order of the next slot are decoded here from the
+  // next engine state and registered. Every row and column copies them at the end of the
+  // accept cycle, so these flops drive the long wires for a whole cycle and the grant and
+  // accept cycles start from local copies.
+  logic [NE-1:0]          engine_issue_d;
+  logic [NE-1:0][RKW-1:0] engine_rank_d;
+  logic [NE-1:0][ PW-1:0] engine_offset_d;
+  logic [NE-1:0][ EW-1:0] order_young_d;
+  logic [NE-1:0][ EW-1:0] order_old_d;
 
   always_comb begin
     int active_count;
@@ -150,8 +159,7 @@ module gr_sched #(
     int old_position  [NE];
     active_count = 0;
     for (int e = 0; e < NE; e++) begin
-      engine_issue_next[e] = !accept_phase && engine_active_d[e] &&
-          (engine_left_d[e] == LEFT_W'(1));
+      engine_issue_d[e] = engine_active_d[e] && (engine_left_d[e] == LEFT_W'(1));
       if (engine_active_d[e]) begin
         active_count++;
       end
@@ -174,21 +182,49 @@ module gr_sched #(
           idle_before++;
         end
       end
-      engine_rank_next[e]   = RKW'(younger);
-      engine_offset_next[e] = '0;
+      engine_rank_d[e]   = RKW'(younger);
+      engine_offset_d[e] = '0;
       for (int rank = 1; rank < NE; rank++) begin
         if (younger == rank) begin
-          engine_offset_next[e] = PW'((rank * P) / NE);
+          engine_offset_d[e] = PW'((rank * P) / NE);
         end
       end
       young_position[e] = engine_active_d[e] ? younger : active_count + idle_before;
       old_position[e]   = engine_active_d[e] ? older : active_count + idle_before;
     end
-    order_young_next = '0;
-    order_old_next   = '0;
+    order_young_d = '0;
+    order_old_d   = '0;
     for (int e = 0; e < NE; e++) begin
-      order_young_next[young_position[e]] = EW'(e);
-      order_old_next[old_position[e]]     = EW'(e);
+      order_young_d[young_position[e]] = EW'(e);
+      order_old_d[old_position[e]]     = EW'(e);
+    end
+  end
+
+  logic [NE-1:0]          engine_active_next;
+  logic [NE-1:0]          engine_first_next;
+  logic [NE-1:0]          engine_issue_next;
+  logic [NE-1:0][RKW-1:0] engine_rank_next;
+  logic [NE-1:0][ PW-1:0] engine_offset_next;
+  logic [NE-1:0][ EW-1:0] order_young_next;
+  logic [NE-1:0][ EW-1:0] order_old_next;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      engine_active_next <= '0;
+      engine_first_next  <= '0;
+      engine_issue_next  <= '0;
+      engine_rank_next   <= '0;
+      engine_offset_next <= '0;
+      order_young_next   <= '0;
+      order_old_next     <= '0;
+    end else begin
+      engine_active_next <= engine_active_d;
+      engine_first_next  <= engine_first_d;
+      engine_issue_next  <= engine_issue_d;
+      engine_rank_next   <= engine_rank_d;
+      engine_offset_next <= engine_offset_d;
+      order_young_next   <= order_young_d;
+      order_old_next     <= order_old_d;
     end
   end
 
@@ -223,11 +259,11 @@ module gr_sched #(
   logic [ P-1:0][ P-1:0][ C-1:0]          row_req_next;
   logic [ P-1:0][ P-1:0][ C-1:0]          row_req;
   logic [ P-1:0][ P-1:0][ C-1:0]          row_req_first;
-  logic [ P-1:0][ P-1:0][ C-1:0][VIW-1:0] row_req_vc;
+  logic [ P-1:0][ P-1:0][ C-1:0][VPW-1:0] row_req_vc_offset;
   logic [ P-1:0][ P-1:0][ C-1:0]          col_req_next;
   logic [ P-1:0][ P-1:0][ C-1:0]          col_req;
   logic [ P-1:0][ P-1:0][ C-1:0]          col_req_first;
-  logic [ P-1:0][ P-1:0][ C-1:0][VIW-1:0] col_req_vc;
+  logic [ P-1:0][ P-1:0][ C-1:0][VPW-1:0] col_req_vc_offset;
 
   logic [ P-1:0][ V-1:0]                  room_first;
   logic [ P-1:0]                          out_single;
@@ -257,14 +293,14 @@ module gr_sched #(
 
   for (genvar in = 0; in < P; in++) begin : g_cross
     for (genvar out = 0; out < P; out++) begin : g_out
-      assign col_req_next[out][in]   = row_req_next[in][out];
-      assign col_req[out][in]        = row_req[in][out];
-      assign col_req_first[out][in]  = row_req_first[in][out];
-      assign col_req_vc[out][in]     = row_req_vc[in][out];
-      assign col_fold_valid[out][in] = row_fold_valid[in][out];
-      assign col_fold_first[out][in] = row_fold_first[in][out];
-      assign col_fold_cells[out][in] = row_fold_cells[in][out];
-      assign col_fold_vc[out][in]    = row_fold_vc[in][out];
+      assign col_req_next[out][in]      = row_req_next[in][out];
+      assign col_req[out][in]           = row_req[in][out];
+      assign col_req_first[out][in]     = row_req_first[in][out];
+      assign col_req_vc_offset[out][in] = row_req_vc_offset[in][out];
+      assign col_fold_valid[out][in]    = row_fold_valid[in][out];
+      assign col_fold_first[out][in]    = row_fold_first[in][out];
+      assign col_fold_cells[out][in]    = row_fold_cells[in][out];
+      assign col_fold_vc[out][in]       = row_fold_vc[in][out];
       for (genvar e = 0; e < NE; e++) begin : g_engine
         assign row_grant[in][e][out] = col_grant[out][e][in];
         assign row_grant_room[in][e][out] = col_grant_room[out][e][in];
@@ -302,9 +338,9 @@ module gr_sched #(
         .req_next          (row_req_next[in]),
         .req               (row_req[in]),
         .req_first         (row_req_first[in]),
-        .req_vc            (row_req_vc[in]),
+        .req_vc_offset     (row_req_vc_offset[in]),
         .out_single        (out_single),
-        .engine_first_next (engine_first_d),
+        .engine_first_next (engine_first_next),
         .engine_issue_next (engine_issue_next),
         .engine_offset_next(engine_offset_next),
         .order_young_next  (order_young_next),
@@ -355,11 +391,11 @@ module gr_sched #(
         .req_next          (col_req_next[out]),
         .req               (col_req[out]),
         .req_first         (col_req_first[out]),
-        .req_vc            (col_req_vc[out]),
+        .req_vc_offset     (col_req_vc_offset[out]),
         .room_first        (room_first[out]),
         .out_single        (out_single[out]),
-        .engine_active_next(engine_active_d),
-        .engine_first_next (engine_first_d),
+        .engine_active_next(engine_active_next),
+        .engine_first_next (engine_first_next),
         .engine_issue_next (engine_issue_next),
         .engine_rank_next  (engine_rank_next),
         .engine_offset_next(engine_offset_next),

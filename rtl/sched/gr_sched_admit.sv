@@ -93,21 +93,14 @@ module gr_sched_admit #(
   end
 
   // SHARED POOL
-  logic [   V-1:0][WIDE-1:0] reserve_free;
   logic [   V-1:0][WIDE-1:0] shared_part;
   logic [WIDE-1:0]           shared_used;
 
   always_comb begin
     shared_used = '0;
     for (int v = 0; v < V; v++) begin
-      if (count_q[v] >= OCW'(RESERVE)) begin
-        reserve_free[v] = '0;
-        shared_part[v]  = WIDE'(count_q[v]) - WIDE'(RESERVE);
-      end else begin
-        reserve_free[v] = WIDE'(RESERVE) - WIDE'(count_q[v]);
-        shared_part[v]  = '0;
-      end
-      shared_used = shared_used + shared_part[v];
+      shared_part[v] = (count_q[v] >= OCW'(RESERVE)) ? WIDE'(count_q[v]) - WIDE'(RESERVE) : '0;
+      shared_used    = shared_used + shared_part[v];
     end
   end
 
@@ -121,6 +114,8 @@ module gr_sched_admit #(
   // used <= S - need and used <= S - ceil(8 * (s + need) / 2 ** code), which are formed
   // from each VC's own count and the alpha beside the sum. Where the free pool would be 0
   // the limits give the same answer, because need is then 0 or the rule fails either way.
+  // Whenever need is above 0, s + need is the count plus r * M - R, one constant add, and
+  // need is r * M above the reserve and s + need below it.
   localparam int unsigned LIMIT_W = WIDE + 5;
 
   logic [V-1:0][RANKS-1:0] room_d;
@@ -135,23 +130,24 @@ module gr_sched_admit #(
         end
       end
       for (int r = 1; r <= RANKS; r++) begin
-        logic [   WIDE-1:0] want;
-        logic [   WIDE-1:0] need;
+        logic               need_zero;
+        logic [LIMIT_W-1:0] excess;  // s + need
         logic [LIMIT_W-1:0] pool_limit;
         logic [LIMIT_W-1:0] scaled_use;
         logic               round_up;
         logic [LIMIT_W-1:0] threshold_limit;
         logic               pool_ok;
         logic               threshold_ok;
-        want = WIDE'(r * MAX_PKT);
-        need = (want > reserve_free[v]) ? want - reserve_free[v] : '0;
-        pool_limit = LIMIT_W'(SHARED) - LIMIT_W'(need);
-        scaled_use = (LIMIT_W'(shared_part[v]) + LIMIT_W'(need)) << 3;
+        need_zero = (LIMIT_W'(count_q[v]) + LIMIT_W'(r * MAX_PKT)) <= LIMIT_W'(RESERVE);
+        excess = LIMIT_W'(count_q[v]) + LIMIT_W'(r * MAX_PKT) - LIMIT_W'(RESERVE);
+        pool_limit = (count_q[v] >= OCW'(RESERVE)) ? LIMIT_W'(SHARED) - LIMIT_W'(r * MAX_PKT) :
+            LIMIT_W'(SHARED) - excess;
+        scaled_use = excess << 3;
         round_up = (scaled_use & ~({LIMIT_W{1'b1}} << code)) != '0;
         threshold_limit = LIMIT_W'(SHARED) - LIMIT_W'(round_up) - (scaled_use >> code);
         pool_ok = !pool_limit[LIMIT_W-1] && (LIMIT_W'(shared_used) <= pool_limit);
         threshold_ok = !threshold_limit[LIMIT_W-1] && (LIMIT_W'(shared_used) <= threshold_limit);
-        room_d[v][r-1] = fence[v] || (need == '0) || (pool_ok && threshold_ok);
+        room_d[v][r-1] = fence[v] || need_zero || (pool_ok && threshold_ok);
       end
     end
   end

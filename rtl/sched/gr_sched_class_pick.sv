@@ -115,11 +115,30 @@ module gr_sched_class_pick #(
   assign valid = strict_valid || shared_valid;
   assign pick = strict_valid ? strict_pick : shared_pick;
 
+  // SPENT FLAGS
+  // The deficits hold through an accept cycle, so whether each class is spent by each
+  // accept count is known before the accepts arrive. The flags are registered beside them,
+  // and the grant cycle only selects one instead of waiting for the subtract.
+  logic [C-1:0][NE:0] spent_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      spent_q <= '0;
+    end else begin
+      for (int c = 0; c < C; c++) begin
+        for (int n = 0; n <= NE; n++) begin
+          spent_q[c][n] <= ((DW + 1)'(deficit_q[c]) - (DW + 1)'(n)) <= 0;
+        end
+      end
+    end
+  end
+
   // CHARGE PER ACCEPT COUNT
   deficit_t           charged_by  [NE+1];
   logic     [   NE:0] spent_by;
   deficit_t           charged;
   logic               spent;
+  logic               spent_now;
   logic     [CLW-1:0] after_class;
   logic     [  C-1:0] passed_over;
 
@@ -130,12 +149,14 @@ module gr_sched_class_pick #(
       charged_by[n] = (wide < FLOOR_WIDE) ? DEFICIT_FLOOR : deficit_t'(wide);
       spent_by[n] = (charged_by[n] <= 0);
     end
-    charged = charged_by[0];
-    spent   = spent_by[0];
+    charged   = charged_by[0];
+    spent_now = spent_by[0];
+    spent     = spent_q[pending_class][0];
     for (int n = 1; n <= NE; n++) begin
       if (pending_count == NW'(n)) begin
-        charged = charged_by[n];
-        spent   = spent_by[n];
+        charged   = charged_by[n];
+        spent_now = spent_by[n];
+        spent     = spent_q[pending_class][n];
       end
     end
     after_class = (pending_class == CLW'(C - 1)) ? '0 : pending_class + 1'b1;
@@ -208,6 +229,9 @@ module gr_sched_class_pick #(
   end
 
   // ASSERTIONS
+  assert property (@(posedge clk) disable iff (!rst_n) (pending_count != '0) |-> (spent == spent_now))
+  else $error("registered spent flag disagrees with the deficit");
+
   assert property (@(posedge clk) disable iff (!rst_n) valid |-> summary[pick])
   else $error("class picked without a request");
 

@@ -8,6 +8,8 @@ module gr_sched_out #(
     localparam int unsigned RANKS = 2 * NE,
     localparam int unsigned PW = gr_pkg::gr_port_w(CFG),
     localparam int unsigned VIW = gr_pkg::gr_clog2(V),
+    localparam int unsigned VPC = CFG.vcs_per_class,
+    localparam int unsigned VPW = gr_pkg::gr_clog2(VPC),
     localparam int unsigned CLW = gr_pkg::gr_clog2(C),
     localparam int unsigned RKW = gr_pkg::gr_clog2(RANKS),
     localparam int unsigned CW = gr_pkg::gr_cells_w(CFG),
@@ -31,12 +33,12 @@ module gr_sched_out #(
     input  logic [P-1:0][C-1:0]          req_next,
     input  logic [P-1:0][C-1:0]          req,
     input  logic [P-1:0][C-1:0]          req_first,
-    input  logic [P-1:0][C-1:0][VIW-1:0] req_vc,
+    input  logic [P-1:0][C-1:0][VPW-1:0] req_vc_offset,  // requested VC within its class
     output logic [V-1:0]                 room_first,
-    output logic                         out_single,  // exactly one request at this output
+    output logic                         out_single,     // exactly one request at this output
 
     // ENGINES
-    input logic [NE-1:0]          engine_active_next,  // next value of the engine state decodes
+    input logic [NE-1:0]          engine_active_next,  // decodes of the next slot
     input logic [NE-1:0]          engine_first_next,
     input logic [NE-1:0]          engine_issue_next,
     input logic [NE-1:0][RKW-1:0] engine_rank_next,    // 0 for the youngest engine
@@ -73,10 +75,28 @@ module gr_sched_out #(
   } match_t;
 
   // ENGINE STATE COPIES
-  logic [NE-1:0]            engine_active;
-  logic [NE-1:0]            engine_first;
-  logic [NE-1:0]            engine_issue;
-  logic [NE-1:0][RANKS-1:0] engine_rank;  // one-hot
+  // The decodes of the slot load at the end of the accept cycle. The rank is kept one-hot,
+  // and it already counts the accepts of that cycle that admission has not folded yet
+  // (see the ranked room below).
+  logic [   NE-1:0]            engine_active;
+  logic [   NE-1:0]            engine_first;
+  logic [   NE-1:0]            engine_issue;
+  logic [   NE-1:0][RANKS-1:0] engine_rank;  // one-hot, empty past the last rank
+  logic [   NE-1:0][RANKS-1:0] engine_rank_d;
+  logic [UNF_W-1:0]            unfolded;
+
+  always_comb begin
+    for (int e = 0; e < NE; e++) begin
+      engine_rank_d[e] = '0;
+      for (int r = 0; r < RANKS; r++) begin
+        for (int u = 0; u <= NE; u++) begin
+          if ((r + u < RANKS) && (engine_rank_next[e] == RKW'(r)) && (unfolded == UNF_W'(u))) begin
+            engine_rank_d[e][r+u] = 1'b1;
+          end
+        end
+      end
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -84,13 +104,11 @@ module gr_sched_out #(
       engine_first  <= '0;
       engine_issue  <= '0;
       engine_rank   <= {NE{RANKS'(1)}};
-    end else begin
+    end else if (accept_phase) begin
       engine_active <= engine_active_next;
       engine_first  <= engine_first_next;
       engine_issue  <= engine_issue_next;
-      for (int e = 0; e < NE; e++) begin
-        engine_rank[e] <= RANKS'(1) << engine_rank_next[e];
-      end
+      engine_rank   <= engine_rank_d;
     end
   end
 
@@ -208,26 +226,57 @@ module gr_sched_out #(
   // Accepts of the last accept cycle are not yet in the counters. Each one that may start a
   // packet, on any VC of this output, moves every engine down one rank, because a packet on
   // another VC can still take up to one largest packet of the shared pool. Continuations
-  // reserve nothing and are not counted, so they do not hide first cells.
-  logic [UNF_W-1:0]        unfolded_q;
-  logic [   NE-1:0][V-1:0] room_engine;
+  // reserve nothing and are not counted, so they do not hide first cells. The shift is
+  // made before the rank register, so only an AND-OR of flops is left ahead of the grant
+  // arbiters.
+  logic [NE-1:0][V-1:0] room_engine;
 
-  // The rank is kept one-hot, so the ranked room is an AND-OR of registered bits with no
-  // adder in front of the grant arbiters.
   always_comb begin
     for (int e = 0; e < NE; e++) begin
       for (int v = 0; v < V; v++) begin
-        room_engine[e][v] = 1'b0;
-        for (int r = 0; r < RANKS; r++) begin
-          for (int u = 0; u < 2 ** UNF_W; u++) begin
-            if ((r + u < RANKS) && engine_rank[e][r] && (unfolded_q == UNF_W'(u))) begin
-              room_engine[e][v] = room_engine[e][v] | room[v][r+u];
-            end
-          end
-        end
+        room_engine[e][v] = |(engine_rank[e] & room[v]);
       end
     end
   end
+
+  // ROUND ROBIN
+  // The first request at or after the start, found among the requests at or after it and
+  // among all of them in parallel. Each search is a prefix OR of log depth, because the
+  // carry chain of a subtract is too long for 64 requests at this clock.
+  typedef struct packed {
+    logic          valid;
+    logic [P-1:0]  grant;
+    logic [PW-1:0] index;
+    logic [PW-1:0] next;
+  } pick_t;
+
+  function automatic logic [P-1:0] lowest_one(logic [P-1:0] request);
+    logic [P-1:0] below;
+    below = request << 1;
+    for (int step = 1; step < P; step = step * 2) begin
+      below = below | (below << step);
+    end
+    return request & ~below;
+  endfunction
+
+  function automatic pick_t round_robin(logic [P-1:0] request, logic [PW-1:0] start);
+    logic  [P-1:0] upper;
+    pick_t         pick;
+    for (int i = 0; i < P; i++) begin
+      upper[i] = request[i] && (PW'(i) >= start);
+    end
+    pick.valid = (request != '0);
+    pick.grant = (upper != '0) ? lowest_one(upper) : lowest_one(request);
+    pick.index = '0;
+    pick.next  = '0;
+    for (int i = 0; i < P; i++) begin
+      if (pick.grant[i]) begin
+        pick.index = pick.index | PW'(i);
+        pick.next  = pick.next | PW'((i + 1) % P);
+      end
+    end
+    return pick;
+  endfunction
 
   // GRANT ARBITERS
   // Older engines start their search a fixed share of the ports past the pointers. All
@@ -265,28 +314,27 @@ module gr_sched_out #(
     always_comb begin
       for (int c = 0; c < C; c++) begin
         for (int in = 0; in < P; in++) begin
-          room_at[c][in] = room_engine[e][req_vc[in][c]];
+          room_at[c][in] = room_engine[e][c*VPC];
+          for (int j = 1; j < VPC; j++) begin
+            if (req_vc_offset[in][c] == VPW'(j)) begin
+              room_at[c][in] = room_engine[e][c*VPC+j];
+            end
+          end
           eligible[c][in] = req[in][c] && in_enable[in] && !in_matched[e][in] &&
               (!req_first[in][c] || room_at[c][in]);
         end
       end
     end
 
-    for (genvar c = 0; c < C; c++) begin : g_class
-      logic [PW-1:0] start;
-
-      assign start = search_start_q[e][c];
-
-      gr_rr_arb #(
-          .N(P)
-      ) u_arb (
-          .request     (eligible[c]),
-          .pointer     (start),
-          .valid       (arb_valid[c]),
-          .grant       (arb_grant[c]),
-          .index       (arb_index[c]),
-          .next_pointer(arb_next[c])
-      );
+    always_comb begin
+      for (int c = 0; c < C; c++) begin
+        pick_t pick;
+        pick         = round_robin(eligible[c], search_start_q[e][c]);
+        arb_valid[c] = pick.valid;
+        arb_grant[c] = pick.grant;
+        arb_index[c] = pick.index;
+        arb_next[c]  = pick.next;
+      end
     end
 
     assign grant_valid = !accept_phase && out_enable && engine_active[e] && !out_matched[e] &&
@@ -318,18 +366,17 @@ module gr_sched_out #(
   assign grant_room  = grant_room_q;
 
   // ACCEPT RESULT
-  logic   [NE-1:0]    accepted;
-  match_t [NE-1:0]    match_next;
-  logic   [UNF_W-1:0] unfolded_d;
+  logic   [NE-1:0] accepted;
+  match_t [NE-1:0] match_next;
 
   always_comb begin
-    unfolded_d = '0;
+    unfolded = '0;
     accept_count = '0;
     first_iteration_accept = 1'b0;
     for (int e = 0; e < NE; e++) begin
       accepted[e] = |(grant_q[e] & accept[e]);
       if (|(grant_q[e] & accept_start[e])) begin
-        unfolded_d = unfolded_d + 1'b1;
+        unfolded = unfolded + 1'b1;
       end
       match_next[e] = match_q[e];
       if (accepted[e]) begin
@@ -391,12 +438,10 @@ module gr_sched_out #(
       grant_pointer_q <= '0;
       picked_q        <= '0;
       match_q         <= '0;
-      unfolded_q      <= '0;
       sel_q           <= '0;
     end else begin
       grant_pointer_q <= grant_pointer_d;
       picked_q        <= pick_class;
-      unfolded_q      <= accept_phase ? unfolded_d : '0;
       if (accept_phase) begin
         sel_q <= issue_d;
         for (int e = 0; e < NE; e++) begin

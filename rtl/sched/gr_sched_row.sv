@@ -7,6 +7,7 @@ module gr_sched_row #(
     localparam int unsigned NE = CFG.max_iter,
     localparam int unsigned PW = gr_pkg::gr_port_w(CFG),
     localparam int unsigned VIW = gr_pkg::gr_clog2(V),
+    localparam int unsigned VPW = gr_pkg::gr_clog2(CFG.vcs_per_class),
     localparam int unsigned EW = gr_pkg::gr_clog2(NE),
     localparam int unsigned CW = gr_pkg::gr_cells_w(CFG)
 ) (
@@ -33,11 +34,11 @@ module gr_sched_row #(
     output logic [P-1:0][C-1:0]          req_next,
     output logic [P-1:0][C-1:0]          req,
     output logic [P-1:0][C-1:0]          req_first,
-    output logic [P-1:0][C-1:0][VIW-1:0] req_vc,
+    output logic [P-1:0][C-1:0][VPW-1:0] req_vc_offset,
     input  logic [P-1:0]                 out_single,
 
     // ENGINES
-    input  logic [NE-1:0]         engine_first_next,   // next value of the engine state decodes
+    input  logic [NE-1:0]         engine_first_next,   // decodes of the next slot
     input  logic [NE-1:0]         engine_issue_next,
     input  logic [NE-1:0][PW-1:0] engine_offset_next,
     input  logic [NE-1:0][EW-1:0] order_young_next,
@@ -70,8 +71,8 @@ module gr_sched_row #(
   } match_t;
 
   // ENGINE STATE COPIES
-  // Each row keeps its own copy of the engine decodes, with the claim order as one-hot
-  // engine selects per claim priority.
+  // Each row keeps its own copy of the decodes of the slot, with the claim order as one-hot
+  // engine selects per claim priority. The copies load at the end of the accept cycle.
   logic [NE-1:0]         engine_first;
   logic [NE-1:0]         engine_issue;
   logic [NE-1:0][PW-1:0] engine_offset;
@@ -96,7 +97,7 @@ module gr_sched_row #(
       engine_offset <= '0;
       order_young   <= '0;
       order_old     <= '0;
-    end else begin
+    end else if (accept_phase) begin
       engine_first  <= engine_first_next;
       engine_issue  <= engine_issue_next;
       engine_offset <= engine_offset_next;
@@ -128,33 +129,33 @@ module gr_sched_row #(
     gr_sched_xpoint #(
         .CFG(CFG)
     ) u_xpoint (
-        .clk         (clk),
-        .rst_n       (rst_n),
-        .accept_phase(accept_phase),
-        .port_ok     (in_enable && out_enable[out]),
-        .clear       (flush_in || flush_out[out]),
-        .room_first  (room_first[out]),
-        .ann_valid   (ann_valid && (ann_port == PW'(out))),
-        .ann_vc      (ann_vc),
-        .ann_cells   (ann_cells),
-        .req_next    (req_next[out]),
-        .req         (req[out]),
-        .req_first   (req_first[out]),
-        .req_vc      (req_vc[out]),
-        .grant       (grant_xp[out]),
-        .grant_class (grant_class[out]),
-        .grant_room  (grant_room_xp[out]),
-        .order_young (order_young),
-        .order_old   (order_old),
-        .lone        (lone_q[out]),
-        .claim_ok    (claim_ok_xp[out]),
-        .claim_first (claim_first_xp[out]),
-        .claim_vc    (claim_vc[out]),
-        .accept      (accept_xp[out]),
-        .fold_valid  (fold_valid[out]),
-        .fold_first  (fold_first[out]),
-        .fold_cells  (fold_cells[out]),
-        .fold_vc     (fold_vc[out])
+        .clk          (clk),
+        .rst_n        (rst_n),
+        .accept_phase (accept_phase),
+        .port_ok      (in_enable && out_enable[out]),
+        .clear        (flush_in || flush_out[out]),
+        .room_first   (room_first[out]),
+        .ann_valid    (ann_valid && (ann_port == PW'(out))),
+        .ann_vc       (ann_vc),
+        .ann_cells    (ann_cells),
+        .req_next     (req_next[out]),
+        .req          (req[out]),
+        .req_first    (req_first[out]),
+        .req_vc_offset(req_vc_offset[out]),
+        .grant        (grant_xp[out]),
+        .grant_class  (grant_class[out]),
+        .grant_room   (grant_room_xp[out]),
+        .order_young  (order_young),
+        .order_old    (order_old),
+        .lone         (lone_q[out]),
+        .claim_ok     (claim_ok_xp[out]),
+        .claim_first  (claim_first_xp[out]),
+        .claim_vc     (claim_vc[out]),
+        .accept       (accept_xp[out]),
+        .fold_valid   (fold_valid[out]),
+        .fold_first   (fold_first[out]),
+        .fold_cells   (fold_cells[out]),
+        .fold_vc      (fold_vc[out])
     );
   end
 
@@ -198,6 +199,45 @@ module gr_sched_row #(
       lone_q <= in_single_q ? out_single : '0;
     end
   end
+
+  // ROUND ROBIN
+  // The first request at or after the start, found among the requests at or after it and
+  // among all of them in parallel. Each search is a prefix OR of log depth, because the
+  // carry chain of a subtract is too long for 64 requests at this clock.
+  typedef struct packed {
+    logic          valid;
+    logic [P-1:0]  grant;
+    logic [PW-1:0] index;
+    logic [PW-1:0] next;
+  } pick_t;
+
+  function automatic logic [P-1:0] lowest_one(logic [P-1:0] request);
+    logic [P-1:0] below;
+    below = request << 1;
+    for (int step = 1; step < P; step = step * 2) begin
+      below = below | (below << step);
+    end
+    return request & ~below;
+  endfunction
+
+  function automatic pick_t round_robin(logic [P-1:0] request, logic [PW-1:0] start);
+    logic  [P-1:0] upper;
+    pick_t         pick;
+    for (int i = 0; i < P; i++) begin
+      upper[i] = request[i] && (PW'(i) >= start);
+    end
+    pick.valid = (request != '0);
+    pick.grant = (upper != '0) ? lowest_one(upper) : lowest_one(request);
+    pick.index = '0;
+    pick.next  = '0;
+    for (int i = 0; i < P; i++) begin
+      if (pick.grant[i]) begin
+        pick.index = pick.index | PW'(i);
+        pick.next  = pick.next | PW'((i + 1) % P);
+      end
+    end
+    return pick;
+  endfunction
 
   // ACCEPT ARBITERS
   // Strict-priority grants first, then round robin from the accept pointer. The two
@@ -250,27 +290,20 @@ module gr_sched_row #(
       end
     end
 
-    gr_rr_arb #(
-        .N(P)
-    ) u_strict_arb (
-        .request     (strict_candidate),
-        .pointer     (start),
-        .valid       (strict_valid),
-        .grant       (strict_grant),
-        .index       (strict_index),
-        .next_pointer(strict_next)
-    );
-
-    gr_rr_arb #(
-        .N(P)
-    ) u_all_arb (
-        .request     (candidate),
-        .pointer     (start),
-        .valid       (all_valid),
-        .grant       (all_grant),
-        .index       (all_index),
-        .next_pointer(all_next)
-    );
+    always_comb begin
+      pick_t strict_pick;
+      pick_t all_pick;
+      strict_pick  = round_robin(strict_candidate, start);
+      all_pick     = round_robin(candidate, start);
+      strict_valid = strict_pick.valid;
+      strict_grant = strict_pick.grant;
+      strict_index = strict_pick.index;
+      strict_next  = strict_pick.next;
+      all_valid    = all_pick.valid;
+      all_grant    = all_pick.grant;
+      all_index    = all_pick.index;
+      all_next     = all_pick.next;
+    end
 
     assign accept[e]       = strict_valid ? strict_grant : all_grant;
     assign accept_valid[e] = all_valid;

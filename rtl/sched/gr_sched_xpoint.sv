@@ -29,7 +29,7 @@ module gr_sched_xpoint #(
     output logic [C-1:0]          req_next,
     output logic [C-1:0]          req,
     output logic [C-1:0]          req_first,
-    output logic [C-1:0][VIW-1:0] req_vc,
+    output logic [C-1:0][VPW-1:0] req_vc_offset, // candidate VC within its class
 
     // CLAIM
     input  logic [NE-1:0]          grant,
@@ -84,7 +84,7 @@ module gr_sched_xpoint #(
   // Registered request, loaded once per slot at the end of the accept cycle
   logic [ C-1:0]             req_q;
   logic [ C-1:0]             req_first_q;
-  logic [ C-1:0][   VIW-1:0] req_vc_q;
+  logic [ C-1:0][   VPW-1:0] req_vc_offset_q;
   logic [ C-1:0][ CNT_W-1:0] req_count_q;
 
   // Accepts of the last accept cycle, folded in the grant cycle
@@ -122,29 +122,67 @@ module gr_sched_xpoint #(
     end
   end
 
+  // CELL POSITIONS
+  // The unscheduled cells of a VOQ are numbered from its head. Packets are packed from
+  // entry 0, so a packet's first cell stands at the sum of the counts ahead of it. The fold
+  // and the claims after a cycle of takes look at most 2 * NE positions deep, and the sums
+  // saturate there.
+  localparam int unsigned SPAN = 2 * NE;
+  localparam int unsigned POS_W = $clog2(2 * SPAN + 1);
+
+  logic [V-1:0][ SPAN-1:0]         start_at;  // a packet starts at this position
+  logic [V-1:0][   NE-1:0][CW-1:0] size_at;
+  logic [V-1:0][POS_W-1:0]         cell_total;  // saturated at SPAN
+
+  always_comb begin
+    for (int v = 0; v < V; v++) begin
+      logic [POS_W-1:0] start;
+      start_at[v] = '0;
+      size_at[v]  = '0;
+      start       = '0;
+      for (int d = 0; d < D; d++) begin
+        for (int k = 0; k < SPAN; k++) begin
+          if ((voq_q[v].cells[d] != '0) && (start == POS_W'(k)) &&
+              ((d > 0) || !voq_q[v].started)) begin
+            start_at[v][k] = 1'b1;
+            if (k < NE) begin
+              size_at[v][k] = voq_q[v].cells[d];
+            end
+          end
+        end
+        start = start + ((voq_q[v].cells[d] >= CW'(SPAN)) ? POS_W'(SPAN) :
+            POS_W'(voq_q[v].cells[d]));
+        if (start > POS_W'(SPAN)) begin
+          start = POS_W'(SPAN);
+        end
+      end
+      cell_total[v] = start;
+    end
+  end
+
   // FOLD
   // Engines that took the same VOQ get its cells in engine order. The order does not change
-  // the set of cells taken, only which engine reports which packet to admission.
+  // the set of cells taken, only which engine reports which packet to admission, which
+  // needs a size only where a packet starts.
   always_comb begin
     for (int e = 0; e < NE; e++) begin
-      voq_t position;
-      int   ahead;
+      int ahead;
       ahead = 0;
       for (int other = 0; other < e; other++) begin
         if (accept_q[other] && (accept_vc_q[other] == accept_vc_q[e])) begin
           ahead++;
         end
       end
-      position = taken[accept_vc_q[e]][0];
-      for (int k = 1; k < NE; k++) begin
+      fold_valid[e] = accept_q[e];
+      fold_first[e] = 1'b0;
+      fold_cells[e] = '0;
+      for (int k = 0; k < NE; k++) begin
         if (k == ahead) begin
-          position = taken[accept_vc_q[e]][k];
+          fold_first[e] = accept_q[e] && start_at[accept_vc_q[e]][k];
+          fold_cells[e] = size_at[accept_vc_q[e]][k];
         end
       end
-      fold_valid[e] = accept_q[e];
-      fold_first[e] = accept_q[e] && !position.started;
-      fold_cells[e] = position.cells[0];
-      fold_vc[e]    = accept_vc_q[e];
+      fold_vc[e] = accept_vc_q[e];
     end
   end
 
@@ -207,7 +245,7 @@ module gr_sched_xpoint #(
   // so a full output VC never hides another VC of the class.
   logic [C-1:0]            cand_valid;
   logic [C-1:0]            cand_first;
-  logic [C-1:0][  VIW-1:0] cand_vc;
+  logic [C-1:0][  VPW-1:0] cand_vc_offset;
   logic [C-1:0][CNT_W-1:0] cand_count;
   logic [V-1:0][CNT_W-1:0] voq_count;
 
@@ -233,7 +271,7 @@ module gr_sched_xpoint #(
     for (int c = 0; c < C; c++) begin
       cand_valid[c] = 1'b0;
       cand_first[c] = 1'b0;
-      cand_vc[c]    = VIW'(c * VPC);
+      cand_vc_offset[c] = '0;
       cand_count[c] = '0;
       for (int step = VPC - 1; step >= 0; step--) begin
         int   j;
@@ -248,7 +286,7 @@ module gr_sched_xpoint #(
         if (ready) begin
           cand_valid[c] = 1'b1;
           cand_first[c] = !voq_q[v].started;
-          cand_vc[c]    = VIW'(v);
+          cand_vc_offset[c] = VPW'(j);
           cand_count[c] = voq_count[v];
         end
       end
@@ -259,15 +297,34 @@ module gr_sched_xpoint #(
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      req_q       <= '0;
-      req_first_q <= '0;
-      req_vc_q    <= '0;
-      req_count_q <= '0;
+      req_q           <= '0;
+      req_first_q     <= '0;
+      req_vc_offset_q <= '0;
+      req_count_q     <= '0;
     end else if (accept_phase) begin
-      req_q       <= cand_valid;
-      req_first_q <= cand_first;
-      req_vc_q    <= cand_vc;
-      req_count_q <= cand_count;
+      req_q           <= cand_valid;
+      req_first_q     <= cand_first;
+      req_vc_offset_q <= cand_vc_offset;
+      req_count_q     <= cand_count;
+    end
+  end
+
+  // REQUESTED VC
+  // The candidate VC is kept as its offset within the class, so every select by it picks
+  // one of VPC VCs.
+  logic [C-1:0][   VIW-1:0] req_vc;
+  logic [C-1:0][TAKE_W-1:0] req_takes;
+
+  always_comb begin
+    for (int c = 0; c < C; c++) begin
+      req_vc[c]    = VIW'(c * VPC);
+      req_takes[c] = takes[c*VPC];
+      for (int j = 1; j < VPC; j++) begin
+        if (req_vc_offset_q[c] == VPW'(j)) begin
+          req_vc[c]    = VIW'(c * VPC + j);
+          req_takes[c] = takes[c*VPC+j];
+        end
+      end
     end
   end
 
@@ -277,13 +334,13 @@ module gr_sched_xpoint #(
   always_comb begin
     for (int c = 0; c < C; c++) begin
       logic spent;
-      spent  = (req_count_q[c] != CNT_SAT) && (TAKE_W'(req_count_q[c]) <= takes[req_vc_q[c]]);
+      spent  = (req_count_q[c] != CNT_SAT) && (TAKE_W'(req_count_q[c]) <= req_takes[c]);
       req[c] = req_q[c] && !spent;
     end
   end
 
-  assign req_first = req_first_q;
-  assign req_vc    = req_vc_q;
+  assign req_first     = req_first_q;
+  assign req_vc_offset = req_vc_offset_q;
 
   // CLAIM CHECK
   // Several engines can grant this pair in one cycle. Claims are ordered by engine priority
@@ -291,47 +348,61 @@ module gr_sched_xpoint #(
   // exists and, when any cell up to its position starts a packet, the grant had room.
   // Checking every position up to its own keeps the claim safe whichever earlier claims end
   // up accepted.
-  logic [C-1:0][NE-1:0] exists;
+  logic [C-1:0][NE-1:0] exists;  // [class][position], registered
   logic [C-1:0][NE-1:0] any_first;
 
-  // Positions are read from the counts directly rather than by taking cells one at a time,
-  // which would put every take in series with the claim walk. Packets are packed from
-  // entry 0, so a packet's first cell stands at the sum of the counts ahead of it, taken
-  // saturated at NE.
-  localparam int unsigned POS_W = $clog2(NE + 1) + 1;
-
+  // Positions are read from the counts rather than by taking cells one at a time, which
+  // would put every take in series with the claim walk. They are formed in the grant cycle
+  // for the state after its takes and announcement, and registered for the VC each class
+  // requests. The request register holds for the whole slot, so the accept cycle reads
+  // its positions from flops. An announcement is taken to find an empty entry, which the
+  // ibuf guarantees and the assertions below check.
   logic [V-1:0][NE-1:0] voq_exists;
   logic [V-1:0][NE-1:0] voq_any_first;
 
   always_comb begin
     for (int v = 0; v < V; v++) begin
-      logic [POS_W-1:0] start;
-      voq_any_first[v] = '0;
-      start            = '0;
-      for (int d = 0; d < D; d++) begin
-        logic [POS_W-1:0] count;
-        count = (voq_q[v].cells[d] >= CW'(NE)) ? POS_W'(NE) : POS_W'(voq_q[v].cells[d]);
-        for (int k = 0; k < NE; k++) begin
-          if ((voq_q[v].cells[d] != '0) && (start <= POS_W'(k)) &&
-              ((d > 0) || !voq_q[v].started)) begin
-            voq_any_first[v][k] = 1'b1;
-          end
-        end
-        start = start + count;
-        if (start > POS_W'(NE)) begin
-          start = POS_W'(NE);
-        end
+      logic [POS_W-1:0] remaining;
+      logic [POS_W-1:0] extended;
+      logic             announced;
+      logic [   NE-1:0] first;
+      announced = ann_valid && (ann_vc == VIW'(v));
+      remaining = (cell_total[v] > POS_W'(takes[v])) ? cell_total[v] - POS_W'(takes[v]) : '0;
+      extended  = remaining;
+      if (announced) begin
+        extended = remaining + ((ann_cells >= CW'(NE)) ? POS_W'(NE) : POS_W'(ann_cells));
       end
       for (int k = 0; k < NE; k++) begin
-        voq_exists[v][k] = (start > POS_W'(k));
+        first[k] = announced && (remaining == POS_W'(k));
+        for (int t = 0; t <= NE; t++) begin
+          if (takes[v] == TAKE_W'(t)) begin
+            first[k] = first[k] || start_at[v][k+t];
+          end
+        end
+        voq_exists[v][k] = !clear && (extended > POS_W'(k));
+      end
+      voq_any_first[v][0] = !clear && first[0];
+      for (int k = 1; k < NE; k++) begin
+        voq_any_first[v][k] = voq_any_first[v][k-1] || (!clear && first[k]);
       end
     end
   end
 
-  always_comb begin
-    for (int c = 0; c < C; c++) begin
-      exists[c]    = voq_exists[req_vc_q[c]];
-      any_first[c] = voq_any_first[req_vc_q[c]];
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      exists    <= '0;
+      any_first <= '0;
+    end else begin
+      for (int c = 0; c < C; c++) begin
+        exists[c]    <= voq_exists[c*VPC];
+        any_first[c] <= voq_any_first[c*VPC];
+        for (int j = 1; j < VPC; j++) begin
+          if (req_vc_offset_q[c] == VPW'(j)) begin
+            exists[c]    <= voq_exists[c*VPC+j];
+            any_first[c] <= voq_any_first[c*VPC+j];
+          end
+        end
+      end
     end
   end
 
@@ -348,7 +419,7 @@ module gr_sched_xpoint #(
     for (int e = 0; e < NE; e++) begin
       claim_vc[e] = '0;
       for (int c = 0; c < C; c++) begin
-        claim_vc[e] = claim_vc[e] | (grant_class[e][c] ? req_vc_q[c] : '0);
+        claim_vc[e] = claim_vc[e] | (grant_class[e][c] ? req_vc[c] : '0);
         class_grant[e][c] = grant[e] && grant_class[e][c];
         for (int k = 0; k < NE; k++) begin
           class_ok[e][c][k] = exists[c][k] && (!any_first[c][k] || grant_room[e]);

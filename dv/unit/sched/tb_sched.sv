@@ -140,6 +140,9 @@ module tb;
   bit    free_hold      [P][V];
   int    free_delay_max;
 
+  localparam int ROOM_LAG = 3;  // cycles from a free to the scheduler's room
+  int recent_free[P][V][ROOM_LAG];  // cells freed per cycle, newest first
+
   // EXPECTED CROSSBAR SELECTS
   localparam int SEL_RING = 16;
   int expected_src[SEL_RING][P];  // -1 when no select is due
@@ -176,6 +179,9 @@ module tb;
       for (int v = 0; v < V; v++) begin
         occupancy[o][v] = 0;
         free_hold[o][v] = 1'b0;
+        for (int k = 0; k < ROOM_LAG; k++) begin
+          recent_free[o][v][k] = 0;
+        end
       end
     end
     for (int k = 0; k < SEL_RING; k++) begin
@@ -275,8 +281,11 @@ module tb;
     end
   endfunction
 
-  // Room for r largest packets by the admission rule of the specification
+  // Room for r largest packets by the admission rule of the specification. A free reaches
+  // the scheduler's room a few cycles after the model obuf has taken it off its counts, so
+  // the cells freed in the last ROOM_LAG cycles still count here.
   function automatic bit model_room(int o, int v, int ranks);
+    int seen[V];
     int reserve_free;
     int shared_used;
     int shared_free;
@@ -284,13 +293,17 @@ module tb;
     int need;
     shared_used = 0;
     for (int w = 0; w < V; w++) begin
-      if (occupancy[o][w] > R) begin
-        shared_used += occupancy[o][w] - R;
+      seen[w] = occupancy[o][w];
+      for (int k = 0; k < ROOM_LAG; k++) begin
+        seen[w] += recent_free[o][w][k];
+      end
+      if (seen[w] > R) begin
+        shared_used += seen[w] - R;
       end
     end
     shared_free  = (shared_used >= SHARED) ? 0 : SHARED - shared_used;
-    reserve_free = (occupancy[o][v] >= R) ? 0 : R - occupancy[o][v];
-    shared_part  = (occupancy[o][v] > R) ? occupancy[o][v] - R : 0;
+    reserve_free = (seen[v] >= R) ? 0 : R - seen[v];
+    shared_part  = (seen[v] > R) ? seen[v] - R : 0;
     need         = ranks * M - reserve_free;
     if (need <= 0) begin
       return 1'b1;
@@ -508,6 +521,12 @@ module tb;
 
     // Return freed cells in pieces, one record per output per cycle
     for (int o = 0; o < P; o++) begin
+      for (int w = 0; w < V; w++) begin
+        for (int k = ROOM_LAG - 1; k > 0; k--) begin
+          recent_free[o][w][k] = recent_free[o][w][k-1];
+        end
+        recent_free[o][w][0] = 0;
+      end
       for (int k = 0; k < free_queue[o].size(); k++) begin
         // The obuf drops the packets of a fenced VC queue, whatever the egress does
         if ((free_queue[o][k].ready <= cycle) &&
@@ -518,6 +537,7 @@ module tb;
           free_next[o].vc    = vc_t'(free_queue[o][k].vc);
           free_next[o].count = cells_t'(piece);
           occupancy[o][free_queue[o][k].vc] -= piece;
+          recent_free[o][free_queue[o][k].vc][0] = piece;
           free_queue[o][k].cells -= piece;
           if (free_queue[o][k].cells == 0) begin
             free_queue[o].delete(k);
@@ -1173,6 +1193,84 @@ module tb;
     end_test();
   endtask
 
+  // Admission at alpha 8. Held returns and one-cell packets on six VCs drive the free shared
+  // pool of output 0 below one largest packet, where the class threshold alone would still
+  // admit one. A VC whose reserve is full then offers a largest packet, and the VCs still
+  // below their reserves fill them. Admitting that packet would overbook the obuf.
+  localparam logic [GR_ALPHA_W-1:0] ALPHA_EIGHT = 3'd6;
+
+  function automatic int model_shared_free(int o);
+    int used;
+    used = 0;
+    for (int v = 0; v < V; v++) begin
+      if (occupancy[o][v] > R) begin
+        used += occupancy[o][v] - R;
+      end
+    end
+    return SHARED - used;
+  endfunction
+
+  task automatic test_admission_alpha8(int iterations);
+    int fill_vcs;
+    int big_vc;
+    int quiet_slots;
+    int shared_free;
+    longint seen;
+    bit reserves_full;
+    start_test($sformatf("admission at alpha 8 I=%0d", iterations), iterations);
+    for (int c = 0; c < C; c++) begin
+      cfg.obuf_alpha[c] = ALPHA_EIGHT;
+    end
+    for (int v = 0; v < V; v++) begin
+      free_hold[0][v] = 1'b1;
+    end
+    fill_vcs    = (V > 2) ? V / 2 : 1;
+    big_vc      = fill_vcs;
+
+    // Fill the shared pool until nothing more is admitted
+    quiet_slots = 0;
+    seen        = 0;
+    for (int s = 0; (s < 40 * CAPACITY) && (quiet_slots < 100); s++) begin
+      for (int v = 0; v < fill_vcs; v++) begin
+        keep_backlogged(v % P, 0, v);
+      end
+      repeat (2) @(posedge clk);
+      quiet_slots = (cells_dequeued == seen) ? quiet_slots + 1 : 0;
+      seen        = cells_dequeued;
+    end
+    shared_free = model_shared_free(0);
+    $display("test %s: %0d free shared cells after the fill", test_name, shared_free);
+    verdict("free shared pool below one largest packet",
+            (shared_free < M) && (8 * M <= (shared_free << int'(ALPHA_EIGHT))));
+
+    // A largest packet past a full reserve, and the other reserves filled
+    for (int k = 0; k <= R / M; k++) begin
+      link_packet(fill_vcs % P, 0, big_vc, M);
+    end
+    for (int v = big_vc + 1; v < V; v++) begin
+      for (int k = 0; k < R / M; k++) begin
+        link_packet((fill_vcs + 1) % P, 0, v, M);
+      end
+    end
+    repeat (400) @(posedge clk);
+    verdict("largest packet past the reserve held back",
+            (occupancy[0][big_vc] == R) &&
+            (announced[fill_vcs%P][0][big_vc].size() + backlog[fill_vcs%P][0][big_vc].size() == 1));
+    reserves_full = 1'b1;
+    for (int v = big_vc + 1; v < V; v++) begin
+      reserves_full &= (occupancy[0][v] == R);
+    end
+    verdict("reserves of the other VCs filled", reserves_full);
+
+    // Returns resume and everything drains
+    for (int v = 0; v < V; v++) begin
+      free_hold[0][v] = 1'b0;
+    end
+    drain(40 * CAPACITY);
+    check_counts_idle();
+    end_test();
+  endtask
+
   // MAIN
   initial begin
     int seed;
@@ -1188,6 +1286,9 @@ module tb;
     test_random(3, 50, 100);
 `elsif TB_HEAVY
     test_progress(`TB_HEAVY);
+`elsif TB_ADMIT
+    test_admission_alpha8(1);
+    test_admission_alpha8(3);
 `else
     for (int iterations = 1; iterations <= NE; iterations++) begin
       test_lone_latency(iterations);
