@@ -93,8 +93,7 @@ module gr_ibuf #(
     addr_t           next;
   } link_word_t;
 
-  // The head RAM is indexed by port and VC side by side, so a dequeue addresses
-  // it without arithmetic.
+  // Head RAM index of a VOQ, port and VC side by side
   function automatic head_index_t head_index_of(logic [PORT_W-1:0] port, logic [VC_IDX_W-1:0] vc);
     return {port, vc};
   endfunction
@@ -131,7 +130,6 @@ module gr_ibuf #(
   logic              link_rd_en;
   addr_t             link_rd_addr;
   link_word_t        link_rd_data;
-
 
   // Read errors, {uncorrectable, corrected}, and scrubber state
   logic        [1:0] cell_err;
@@ -184,15 +182,24 @@ module gr_ibuf #(
   logic              ann_ptr_uncorr;
   logic              ann_ptr_ready;
 
+  // Cells of fenced VOQs counted out of use
+  logic              flush_query;
+  logic              flush_counted;
+  logic              scan_hold;
+  logic              scan_stuck;
+  port_index_t       scan_port;
+  vc_index_t         scan_vc;
+  voq_t              scan_voq;
+  logic        [1:0] count_err;
+  logic              count_ready;
+
   // Uncorrectable pointer and cell words, each in the cycle its read data arrives. The
   // link read by the last cell of a VOQ is not used, so a lost word there is only counted.
   logic              head_lost;
   logic              link_lost_deq;
-  logic              link_lost_flush;
   logic              tail_lost_link;
   ann_count_t        filler_announced;
   logic              filler_read;
-  addr_t             filler_read_addr;
 
   // Dequeue stages seen by the shared RAMs, the announce state and the free list
   logic              deq1_valid;
@@ -220,11 +227,11 @@ module gr_ibuf #(
   // ENQUEUE
   logic        hold_valid;
   logic        write_go;
-  cell_data_t  write_data;
   logic        alloc_valid;
   addr_t       alloc_addr;
   logic        rec_go;
   logic        rec_read;
+  voq_t        rec_voq;
   logic        rec_drop;
   cells_t      rec_cells;
   vc_num_t     rec_in_vc;
@@ -260,7 +267,7 @@ module gr_ibuf #(
       .mask_valid      (mask_valid),
       .mask_port       (mask_port),
       .own_command     (own_command),
-      .rec_wait        (flush_tail_slot),
+      .rec_wait        (flush_tail_slot || scan_hold),
       .link_empty      (link_empty),
       .link_wr_en      (link_wr_en),
       .link_wr_addr    (link_wr_addr),
@@ -281,9 +288,15 @@ module gr_ibuf #(
       .alloc_addr      (alloc_addr),
       .hold_valid      (hold_valid),
       .write_go        (write_go),
-      .write_data      (write_data),
+      .deq_read        (deq1_read),
+      .deq_addr        (head_rd_data.addr),
+      .cell_enable     (cell_enable),
+      .cell_write      (cell_write),
+      .cell_addr       (cell_addr),
+      .cell_wdata      (cell_wdata),
       .rec_go          (rec_go),
       .rec_read        (rec_read),
+      .rec_voq         (rec_voq),
       .rec_drop        (rec_drop),
       .rec_cells       (rec_cells),
       .rec_in_vc       (rec_in_vc),
@@ -310,88 +323,62 @@ module gr_ibuf #(
       .link_word_t(link_word_t),
       .desc_t     (desc_t)
   ) u_deq (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .slot_start      (slot_start),
-      .reinit          (reinit),
-      .port_index      (port_index),
-      .deq             (deq),
-      .voq_filler      (voq_filler),
-      .scrub_enable    (cfg.scrub_enable),
-      .scrub_interval  (cfg.scrub_interval),
-      .flush_head_rd_en(flush_head_rd_en),
-      .flush_head_index(head_index_of(flush_mask_port, flush_vc)),
-      .link_valid      (link_valid),
-      .link_empty      (link_empty),
-      .link_head_index (link_head_index),
-      .link_in_vc      (link_in_vc),
-      .link_first      (link_first),
-      .link_desc       (link_desc),
-      .deq1_valid      (deq1_valid),
-      .deq1_read       (deq1_read),
-      .deq1_voq        (deq1_voq),
-      .deq1_head_index (deq1_head_index),
-      .head_lost       (head_lost),
-      .deq2_valid      (deq2_valid),
-      .deq2_voq        (deq2_voq),
-      .deq2_head_index (deq2_head_index),
-      .deq2_addr       (deq2_addr),
-      .deq2_first      (deq2_first),
-      .deq2_last       (deq2_last),
-      .deq2_in_vc      (deq2_in_vc),
-      .remain          (deq_remain),
-      .link_lost       (link_lost_deq),
-      .release_valid   (release_valid),
-      .defer_valid     (defer_valid),
-      .deq3_voq        (deq3_voq),
-      .filler_announced(filler_announced),
-      .filler_read     (filler_read),
-      .filler_read_addr(filler_read_addr),
-      .head_rd_data    (head_rd_data),
-      .head_err        (head_err),
-      .head_scrub_err  (head_scrub_err),
-      .head_hold       (head_hold),
-      .head_ready      (head_ready),
-      .desc_err        (desc_err),
-      .cell_rd_data    (cell_ram_rdata),
-      .cell_uncorr     (cell_err[1]),
-      .link_rd_data    (link_rd_data),
-      .link_uncorr     (link_err[1]),
-      .xb_out          (xb_out)
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .slot_start        (slot_start),
+      .reinit            (reinit),
+      .port_index        (port_index),
+      .deq               (deq),
+      .voq_filler        (voq_filler),
+      .scrub_enable      (cfg.scrub_enable),
+      .scrub_interval    (cfg.scrub_interval),
+      .flush_head_rd_en  (flush_head_rd_en),
+      .flush_head_index  (head_index_of(flush_mask_port, flush_vc)),
+      .link_valid        (link_valid),
+      .link_empty        (link_empty),
+      .link_head_index   (link_head_index),
+      .link_in_vc        (link_in_vc),
+      .link_first        (link_first),
+      .link_desc         (link_desc),
+      .deq1_valid        (deq1_valid),
+      .deq1_read         (deq1_read),
+      .deq1_voq          (deq1_voq),
+      .deq1_head_index   (deq1_head_index),
+      .head_lost         (head_lost),
+      .deq2_valid        (deq2_valid),
+      .deq2_voq          (deq2_voq),
+      .deq2_head_index   (deq2_head_index),
+      .deq2_addr         (deq2_addr),
+      .deq2_first        (deq2_first),
+      .deq2_last         (deq2_last),
+      .deq2_in_vc        (deq2_in_vc),
+      .remain            (deq_remain),
+      .link_lost         (link_lost_deq),
+      .release_valid     (release_valid),
+      .defer_valid       (defer_valid),
+      .deq3_voq          (deq3_voq),
+      .filler_announced  (filler_announced),
+      .filler_read       (filler_read),
+      .ann_link_rd_en    (ann_link_rd_en),
+      .ann_link_rd_addr  (ann_link_rd_addr),
+      .flush_link_rd_en  (flush_link_rd_en),
+      .flush_link_rd_addr(flush_link_rd_addr),
+      .link_rd_en        (link_rd_en),
+      .link_rd_addr      (link_rd_addr),
+      .head_rd_data      (head_rd_data),
+      .head_err          (head_err),
+      .head_scrub_err    (head_scrub_err),
+      .head_hold         (head_hold),
+      .head_ready        (head_ready),
+      .desc_err          (desc_err),
+      .cell_rd_data      (cell_ram_rdata),
+      .cell_uncorr       (cell_err[1]),
+      .link_rd_data      (link_rd_data),
+      .link_uncorr       (link_err[1]),
+      .xb_out            (xb_out)
   );
 
-  // RAM PORT SCHEDULE
-  always_comb begin
-    cell_enable = 1'b0;
-    cell_write  = 1'b0;
-    cell_addr   = alloc_addr;
-    cell_wdata  = write_data;
-    if (write_go) begin
-      cell_enable = 1'b1;
-      cell_write  = 1'b1;
-    end else if (deq1_read) begin
-      cell_enable = 1'b1;
-      cell_addr   = head_rd_data.addr;
-    end
-  end
-  always_comb begin
-    link_rd_en   = ann_link_rd_en;
-    link_rd_addr = ann_link_rd_addr;
-    if (flush_link_rd_en) begin
-      link_rd_en   = 1'b1;
-      link_rd_addr = flush_link_rd_addr;
-    end
-    if (filler_read) begin
-      link_rd_en   = 1'b1;
-      link_rd_addr = filler_read_addr;
-    end
-    if (deq1_read) begin
-      link_rd_en   = 1'b1;
-      link_rd_addr = head_rd_data.addr;
-    end
-  end
-
-  // RAMS
+  // CELL AND LINK RAMS
   // The dequeue reads the link RAM in the second cycle of a slot at a fixed latency,
   // so its scrubber runs only in the first.
   gr_ram_sp #(
@@ -449,6 +436,10 @@ module gr_ibuf #(
       .query_voq           (flush_voq),
       .query_busy          (flush_voq_busy),
       .query_fenced        (flush_fenced),
+      .scan_port           (scan_port),
+      .scan_vc             (scan_vc),
+      .scan_voq            (scan_voq),
+      .scan_stuck          (scan_stuck),
       .clear_valid         (flush_clear),
       .clear_voq           (flush_voq),
       .clear_port          (flush_mask_port),
@@ -527,6 +518,8 @@ module gr_ibuf #(
       .voq_vc         (flush_vc),
       .voq_busy       (flush_voq_busy),
       .voq_fenced     (flush_fenced),
+      .voq_wait       (flush_query && flush_fenced && !flush_counted),
+      .query          (flush_query),
       .clear_valid    (flush_clear),
       .tail_rd_en     (flush_tail_rd_en),
       .tail_rd_data   (tail_rd_data),
@@ -541,7 +534,7 @@ module gr_ibuf #(
       .link_next_last (link_rd_data.next_last),
       .link_next_in_vc(link_rd_data.next_in_vc),
       .head_lost      (head_err[1]),
-      .link_lost      (link_lost_flush),
+      .link_uncorr    (link_err[1]),
       .drop_valid     (flush_drop_valid),
       .drop_in_vc     (flush_drop_in_vc),
       .tail_ok        (!tail_wait),
@@ -597,7 +590,9 @@ module gr_ibuf #(
       .link_valid          (link_valid),
       .link_cells          (link_desc.cells),
       .link_in_vc          (link_in_vc),
-      .link_lost           (tail_lost_link),
+      .link_voq            (link_voq),
+      .link_vc             (link_head_index[VC_IDX_W-1:0]),
+      .link_empty          (link_empty),
       .free_recycle_valid  (free_recycle_valid),
       .free_recycle_dropped(recycle_dropped),
       .free_recycle_in_vc  (free_recycle_in_vc),
@@ -605,24 +600,30 @@ module gr_ibuf #(
       .lost_dropped        (lost_dropped),
       .lost_dropped_in_vc  (lost_dropped_in_vc),
       .drain_done          (drain_done),
+      .rec_read            (rec_read),
+      .rec_voq             (rec_voq),
+      .deq1_valid          (deq1_valid),
+      .deq1_read           (deq1_read),
+      .deq1_voq            (deq1_voq),
+      .deq2_valid          (deq2_valid),
+      .deq2_voq            (deq2_voq),
+      .defer_valid         (defer_valid),
+      .scan_port           (scan_port),
+      .scan_vc             (scan_vc),
+      .scan_voq            (scan_voq),
+      .scan_stuck          (scan_stuck),
+      .flush_fenced        (flush_query && flush_fenced),
+      .flush_vc            (flush_vc),
+      .flush_voq           (flush_voq),
+      .flush_counted       (flush_counted),
+      .scan_hold           (scan_hold),
+      .count_err           (count_err),
+      .count_ready         (count_ready),
       .free_cells          (free_cells),
       .hold_valid          (hold_valid)
   );
 
   // MEMORY ERRORS
-  // The flush walk owns a link read error only for its own read.
-  logic link_read_flush_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      link_read_flush_q <= 1'b0;
-    end else begin
-      link_read_flush_q <= flush_link_rd_en;
-    end
-  end
-
-  assign link_lost_flush = link_read_flush_q && link_err[1];
-
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ecc <= '0;
@@ -630,17 +631,18 @@ module gr_ibuf #(
       ecc.corr[GR_MEM_CELL] <= cell_err[0] || desc_err[0];
       ecc.uncorr[GR_MEM_CELL] <= cell_err[1] || desc_err[1];
       ecc.corr[GR_MEM_PTR] <= head_err[0] || head_scrub_err[0] || tail_err[0] || tail_scrub_err[0]
-          || link_err[0] || link_scrub_err[0] || ann_ptr_corr || (|free_mem_corr);
+          || link_err[0] || link_scrub_err[0] || ann_ptr_corr || (|free_mem_corr) || count_err[0];
       ecc.uncorr[GR_MEM_PTR] <= head_err[1] || head_scrub_err[1] || tail_err[1]
           || tail_scrub_err[1] || link_err[1] || link_scrub_err[1] || ann_ptr_uncorr
-          || (|free_mem_uncorr);
+          || (|free_mem_uncorr) || count_err[1];
     end
   end
 
   // Every pointer RAM is written with valid check bits before traffic starts.
-  assign init_done = head_ready && tail_ready && link_ready && ann_ptr_ready && free_rams_ready;
+  assign init_done = head_ready && tail_ready && link_ready && ann_ptr_ready && free_rams_ready
+      && count_ready;
 
-  assign fl_busy   = flush_busy;
+  assign fl_busy = flush_busy;
 
   // The head and link RAMs are scrubbed only in cycles their dequeue reads leave free.
   a_no_scrub_hold :
@@ -652,11 +654,6 @@ module gr_ibuf #(
     !init_done |-> !ib_cell.valid && !ib_pkt.valid && !deq.valid)
   else $error("gr_ibuf: traffic before init_done");
 
-  a_one_link_read :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    (2'(ann_link_rd_en) + 2'(flush_link_rd_en) + 2'(filler_read) + 2'(deq1_read))
-      <= 2'd1)
-  else $error("gr_ibuf: two reads of the link RAM in one cycle");
   a_quiet_reinit :
   assert property (@(posedge clk) disable iff (!rst_n)
     discard |-> !deq.valid && !ib_cell.valid && !deq1_valid && !deq2_valid)
@@ -670,10 +667,5 @@ module gr_ibuf #(
   a_cell_port :
   assert property (@(posedge clk) disable iff (!rst_n) !(write_go && deq1_valid))
   else $error("gr_ibuf: cell write and read in one cycle");
-
-  a_shared_reads :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    !(deq1_valid && ann_link_rd_en) && !(rec_read && ann_tail_rd_en))
-  else $error("gr_ibuf: two reads of one pointer RAM in a cycle");
 
 endmodule

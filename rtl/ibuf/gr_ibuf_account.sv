@@ -1,4 +1,4 @@
-// Credit module, held cells per arrival VC and the cell accounting of the input buffer.
+// Credits, held cells per arrival VC and per VOQ, and cell accounting of the input buffer.
 module gr_ibuf_account #(
     parameter gr_pkg::gr_cfg_t CFG = gr_pkg::GR_CFG_FULL,
     parameter type crd_t = logic,
@@ -6,37 +6,64 @@ module gr_ibuf_account #(
     localparam int unsigned VCS = gr_pkg::gr_vcs(CFG),
     localparam int unsigned COUNT_W = gr_pkg::gr_ibuf_count_w(CFG),
     localparam int unsigned CELLS_W = gr_pkg::gr_cells_w(CFG),
-    localparam int unsigned VC_W = gr_pkg::GR_VC_W
+    localparam int unsigned VC_W = gr_pkg::GR_VC_W,
+    localparam int unsigned PORT_W = gr_pkg::gr_port_w(CFG),
+    localparam int unsigned VC_IDX_W = gr_pkg::gr_clog2(VCS),
+    localparam int unsigned VOQ_W = gr_pkg::gr_voq_w(CFG)
 ) (
-    input  logic                   clk,
-    input  logic                   rst_n,
-    input  logic                   slot_start,
-    input  csr_cfg_t               cfg,
-    output crd_t                   crd_grant,
-    input  crd_t                   crd_release,
-    input  logic                   reinit,
-    input  logic                   discard,
-    input  logic                   enq_idle,
-    input  logic                   crd_enable,
+    input  logic                    clk,
+    input  logic                    rst_n,
+    input  logic                    slot_start,
+    input  csr_cfg_t                cfg,
+    output crd_t                    crd_grant,
+    input  crd_t                    crd_release,
+    input  logic                    reinit,
+    input  logic                    discard,
+    input  logic                    enq_idle,
+    input  logic                    crd_enable,
     // Cell events
-    input  logic                   take_valid,            // cell presented
-    input  logic     [   VC_W-1:0] take_in_vc,
-    input  logic                   release_valid,         // dequeued cell freed
-    input  logic     [   VC_W-1:0] release_in_vc,
-    input  logic                   link_valid,
-    input  logic     [CELLS_W-1:0] link_cells,
-    input  logic     [   VC_W-1:0] link_in_vc,
-    input  logic                   link_lost,             // linked packet lost with its tail
-    input  logic                   free_recycle_valid,
-    input  logic                   free_recycle_dropped,
-    input  logic     [   VC_W-1:0] free_recycle_in_vc,
-    input  logic                   lost_free,
-    input  logic                   lost_dropped,
-    input  logic     [   VC_W-1:0] lost_dropped_in_vc,
-    output logic                   drain_done,
+    input  logic                    take_valid,            // cell presented
+    input  logic     [    VC_W-1:0] take_in_vc,
+    input  logic                    release_valid,         // dequeued cell freed
+    input  logic     [    VC_W-1:0] release_in_vc,
+    input  logic                    link_valid,
+    input  logic     [ CELLS_W-1:0] link_cells,
+    input  logic     [    VC_W-1:0] link_in_vc,
+    input  logic     [   VOQ_W-1:0] link_voq,
+    input  logic     [VC_IDX_W-1:0] link_vc,
+    input  logic                    link_empty,
+    input  logic                    free_recycle_valid,
+    input  logic                    free_recycle_dropped,
+    input  logic     [    VC_W-1:0] free_recycle_in_vc,
+    input  logic                    lost_free,
+    input  logic                    lost_dropped,
+    input  logic     [    VC_W-1:0] lost_dropped_in_vc,
+    output logic                    drain_done,
+    // Reads for the cells per VOQ: a record taken in the first cycle of a slot, a
+    // dequeue in the second, and its free in the next first cycle
+    input  logic                    rec_read,
+    input  logic     [   VOQ_W-1:0] rec_voq,
+    input  logic                    deq1_valid,
+    input  logic                    deq1_read,
+    input  logic     [   VOQ_W-1:0] deq1_voq,
+    input  logic                    deq2_valid,
+    input  logic     [   VOQ_W-1:0] deq2_voq,
+    input  logic                    defer_valid,
+    // Fenced VOQs whose cells are handed out
+    output logic     [  PORT_W-1:0] scan_port,
+    output logic     [VC_IDX_W-1:0] scan_vc,
+    output logic     [   VOQ_W-1:0] scan_voq,
+    input  logic                    scan_stuck,            // fenced, cells kept for good
+    input  logic                    flush_fenced,          // the flush queries a fenced VOQ
+    input  logic     [VC_IDX_W-1:0] flush_vc,
+    input  logic     [   VOQ_W-1:0] flush_voq,
+    output logic                    flush_counted,         // its cells are handed out
+    output logic                    scan_hold,             // no record taken this cycle
+    output logic     [         1:0] count_err,             // {uncorrectable, corrected}
+    output logic                    count_ready,
     // Free list, for the invariants
-    input  logic     [COUNT_W-1:0] free_cells,
-    input  logic                   hold_valid
+    input  logic     [ COUNT_W-1:0] free_cells,
+    input  logic                    hold_valid
 );
 
   logic               recycle_valid;
@@ -114,32 +141,252 @@ module gr_ibuf_account #(
     end
   end
 
-  // CELLS OUT OF USE
-  // A packet linked behind a lost tail is never reached, and a dropped cell lost
-  // with its log entry is never freed. Both can come in one cycle for different
-  // VCs, so the cells are gathered per VC and handed out one VC per cycle, lowest
-  // first. A free cell lost with its list entry leaves the free count instead.
-  // Nothing is handed out in the cycle of a reinit, which brings every cell back.
-  logic [ VCS-1:0][COUNT_W-1:0] out_pending_q;
-  logic [ VCS-1:0][COUNT_W-1:0] out_new;
-  logic                         out_any;
-  logic [VC_W-1:0]              out_pick;
-  logic                         out_free_q;
+  // CELLS PER VOQ
+  // Each VOQ's word counts its cells by arrival VC within the class of its output VC,
+  // which is the class of every packet the ingress passes for it. A deferred first
+  // cell stays counted until it is freed. Updates are read-modify-write: a link reads
+  // in the first cycle of a slot and writes in the second, a dequeue reads in the
+  // second and writes in the next first cycle. The RAM returns the word being written
+  // to a read of the same address, so each update sees the one before. A link into
+  // an empty VOQ writes a fresh word, so stale words after a flush or reinit are
+  // never read. A word that cannot be corrected is marked invalid, and its cells are
+  // then not handed out.
+  localparam int unsigned VPC = CFG.vcs_per_class;
+  localparam int unsigned SLOT_W = gr_pkg::gr_clog2(VPC);
+
+  typedef struct packed {
+    logic                        valid;
+    logic [VPC-1:0][COUNT_W-1:0] cells;
+  } voq_count_t;
+
+  function automatic logic [SLOT_W-1:0] slot_of(logic [VC_W-1:0] vc);
+    slot_of = '0;
+    for (int index = 0; index < VCS; index++) begin
+      if (vc == VC_W'(index)) begin
+        slot_of = SLOT_W'(index % VPC);
+      end
+    end
+  endfunction
+
+  function automatic logic [VC_W-1:0] class_base(logic [VC_IDX_W-1:0] vc);
+    class_base = '0;
+    for (int index = 0; index < VCS; index++) begin
+      if (vc == VC_IDX_W'(index)) begin
+        class_base = VC_W'(index - index % VPC);
+      end
+    end
+  endfunction
+
+  logic                     count_wr_en;
+  logic       [  VOQ_W-1:0] count_wr_addr;
+  voq_count_t               count_wr_data;
+  logic                     count_rd_en;
+  logic       [  VOQ_W-1:0] count_rd_addr;
+  voq_count_t               count_rd_data;
+  logic                     count_rd_ok;
+  logic                     deq_write;
+  logic       [COUNT_W-1:0] deq_cells;
+
+  // The scanner reads in the first cycle of a slot, holding the record intake, so that
+  // neither a link's read nor its write in the next cycle can take the port. It hands
+  // the cells out and clears the word in that next cycle.
+  typedef enum logic [1:0] {
+    SCAN_LOOK,
+    SCAN_READ,
+    SCAN_DATA
+  } scan_state_e;
+
+  scan_state_e                scan_state_q;
+  logic        [  PORT_W-1:0] scan_port_q;
+  logic        [VC_IDX_W-1:0] scan_vc_q;
+  logic        [   VOQ_W-1:0] scan_voq_q;
+  logic        [VC_IDX_W-1:0] target_vc_q;
+  logic        [   VOQ_W-1:0] target_voq_q;
+  logic                       target_flush_q;
+  logic                       scan_read;
+  logic                       scan_clear;
+  logic                       hand_out;
+  logic                       in_flight;
+
+  assign count_rd_ok = !count_err[1] && count_rd_data.valid;
+  assign deq_cells   = COUNT_W'(release_valid) + COUNT_W'(defer_valid);
+  assign deq_write   = deq2_valid && (deq_cells != '0);
+  assign scan_read   = (scan_state_q == SCAN_READ) && slot_start;
+  assign scan_clear  = (scan_state_q == SCAN_DATA);
+  assign scan_hold   = scan_read;
 
   always_comb begin
-    for (int vc = 0; vc < VCS; vc++) begin
-      out_new[vc] = COUNT_W'((link_valid && link_lost && (link_in_vc == VC_W'(vc))) ?
-          link_cells : '0) + COUNT_W'(lost_dropped && (lost_dropped_in_vc == VC_W'(vc)));
+    count_rd_en   = 1'b0;
+    count_rd_addr = target_voq_q;
+    if (rec_read) begin
+      count_rd_en   = 1'b1;
+      count_rd_addr = rec_voq;
+    end else if (deq1_read) begin
+      count_rd_en   = 1'b1;
+      count_rd_addr = deq1_voq;
+    end else if (scan_read) begin
+      count_rd_en = 1'b1;
     end
   end
 
   always_comb begin
-    out_any  = 1'b0;
-    out_pick = '0;
+    count_wr_en   = 1'b0;
+    count_wr_addr = target_voq_q;
+    count_wr_data = '{valid: 1'b1, cells: '0};
+    if (link_valid) begin
+      count_wr_en   = 1'b1;
+      count_wr_addr = link_voq;
+      if (!link_empty) begin
+        count_wr_data = count_rd_ok ? count_rd_data : '0;
+      end
+      for (int slot = 0; slot < VPC; slot++) begin
+        if (slot_of(link_in_vc) == SLOT_W'(slot)) begin
+          count_wr_data.cells[slot] = count_wr_data.cells[slot] + COUNT_W'(link_cells);
+        end
+      end
+    end else if (deq_write) begin
+      count_wr_en   = 1'b1;
+      count_wr_addr = deq2_voq;
+      count_wr_data = count_rd_ok ? count_rd_data : '0;
+      for (int slot = 0; slot < VPC; slot++) begin
+        if (slot_of(release_in_vc) == SLOT_W'(slot)) begin
+          count_wr_data.cells[slot] = count_wr_data.cells[slot] - deq_cells;
+        end
+      end
+    end else if (scan_clear) begin
+      count_wr_en = 1'b1;
+    end
+  end
+
+  /* verilator lint_off PINCONNECTEMPTY */
+  gr_ram_1r1w #(
+      .DEPTH(gr_pkg::gr_voqs(CFG)),
+      .WIDTH($bits(voq_count_t)),
+      .INIT (1'b1)
+  ) u_count_ram (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .wr_en         (count_wr_en),
+      .wr_addr       (count_wr_addr),
+      .wr_data       (count_wr_data),
+      .rd_en         (count_rd_en),
+      .rd_addr       (count_rd_addr),
+      .rd_data       (count_rd_data),
+      .rd_err        (count_err),
+      .scrub_en      (1'b0),
+      .scrub_interval('0),
+      .scrub_err     (),
+      .scrub_hold    (),
+      .init_done     (count_ready)
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  // FENCED VOQ SCAN
+  // The scanner walks the VOQs one per cycle. A fenced VOQ from which no announced
+  // packet can leave the RAM any more, and which no dequeue or link is touching, keeps
+  // its cells for good, so its word is read, its cells are handed out and the word is
+  // cleared. A flush that reaches a fenced VOQ waits until its cells are handed out,
+  // because it clears the fence.
+  assign in_flight = (deq1_valid && (deq1_voq == scan_voq_q))
+      || (deq2_valid && (deq2_voq == scan_voq_q))
+      || (link_valid && (link_voq == scan_voq_q))
+      || (rec_read && (rec_voq == scan_voq_q));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      scan_state_q   <= SCAN_LOOK;
+      scan_port_q    <= '0;
+      scan_vc_q      <= '0;
+      scan_voq_q     <= '0;
+      target_vc_q    <= '0;
+      target_voq_q   <= '0;
+      target_flush_q <= 1'b0;
+    end else if (reinit) begin
+      scan_state_q <= SCAN_LOOK;
+    end else begin
+      case (scan_state_q)
+        SCAN_LOOK: begin
+          if (flush_fenced) begin
+            target_vc_q    <= flush_vc;
+            target_voq_q   <= flush_voq;
+            target_flush_q <= 1'b1;
+            scan_state_q   <= SCAN_READ;
+          end else begin
+            if (scan_stuck && !in_flight) begin
+              target_vc_q    <= scan_vc_q;
+              target_voq_q   <= scan_voq_q;
+              target_flush_q <= 1'b0;
+              scan_state_q   <= SCAN_READ;
+            end
+            scan_voq_q <= (scan_voq_q == VOQ_W'(gr_pkg::gr_voqs(CFG) - 1)) ? '0 : scan_voq_q + 1'b1;
+            if (scan_vc_q == VC_IDX_W'(VCS - 1)) begin
+              scan_vc_q   <= '0;
+              scan_port_q <= (scan_port_q == PORT_W'(CFG.ports - 1)) ? '0 : scan_port_q + 1'b1;
+            end else begin
+              scan_vc_q <= scan_vc_q + 1'b1;
+            end
+          end
+        end
+
+        SCAN_READ: begin
+          if (slot_start) begin
+            scan_state_q <= SCAN_DATA;
+          end
+        end
+
+        SCAN_DATA: scan_state_q <= SCAN_LOOK;
+
+        default: scan_state_q <= SCAN_LOOK;
+      endcase
+    end
+  end
+
+  assign scan_port     = scan_port_q;
+  assign scan_vc       = scan_vc_q;
+  assign scan_voq      = scan_voq_q;
+  assign hand_out      = (scan_state_q == SCAN_DATA) && count_rd_ok;
+  assign flush_counted = scan_clear && target_flush_q;
+
+  // CELLS OUT OF USE
+  // The cells of a fenced VOQ, and a dropped cell lost with its log entry, are never
+  // freed. Both can come in one cycle for different VCs, so the cells are gathered
+  // per VC and handed out one VC per cycle, lowest first. A free cell lost with its
+  // list entry leaves the free count instead. Nothing is handed out in the cycle of
+  // a reinit, which brings every cell back.
+  logic [    VCS-1:0][COUNT_W-1:0] out_pending_q;
+  logic [    VCS-1:0][COUNT_W-1:0] out_new;
+  logic                            out_any;
+  logic [   VC_W-1:0]              out_pick;
+  logic                            out_free_q;
+
+  logic [COUNT_W-1:0]              fenced_cells;
+
+  always_comb begin
+    fenced_cells = '0;
+    for (int vc = 0; vc < VCS; vc++) begin
+      out_new[vc] = COUNT_W'(lost_dropped && (lost_dropped_in_vc == VC_W'(vc)));
+    end
+    if (hand_out) begin
+      for (int slot = 0; slot < VPC; slot++) begin
+        for (int vc = 0; vc < VCS; vc++) begin
+          if (class_base(target_vc_q) + VC_W'(slot) == VC_W'(vc)) begin
+            out_new[vc] += count_rd_data.cells[slot];
+          end
+        end
+        fenced_cells += count_rd_data.cells[slot];
+      end
+    end
+  end
+
+  always_comb begin
+    out_any   = 1'b0;
+    out_pick  = '0;
+    out_cells = '0;
     for (int vc = VCS - 1; vc >= 0; vc--) begin
       if (out_pending_q[vc] != '0) begin
-        out_any  = 1'b1;
-        out_pick = VC_W'(vc);
+        out_any   = 1'b1;
+        out_pick  = VC_W'(vc);
+        out_cells = out_pending_q[vc];
       end
     end
   end
@@ -162,11 +409,11 @@ module gr_ibuf_account #(
 
   assign out_valid = out_any && !reinit;
   assign out_vc    = out_pick;
-  assign out_cells = out_pending_q[out_pick[gr_pkg::gr_clog2(VCS)-1:0]];
   assign out_free  = out_free_q && !reinit;
 
   // ACCOUNTING
-  // Cells left in a fenced VOQ stay in the queued count. Stranded cells are held
+  // Cells left in a fenced VOQ stay in the queued count until they are handed out.
+  // Stranded cells are held
   // cells whose address was lost, waiting to be handed out, and out of use the cells
   // handed to the credit module. Discarded counts the cells of a reinit not yet
   // handed back.
@@ -176,12 +423,10 @@ module gr_ibuf_account #(
   logic [COUNT_W-1:0] out_of_use_q;
   logic [COUNT_W-1:0] discarded_q;
   logic [COUNT_W-1:0] linked_cells;
-  logic [COUNT_W-1:0] lost_cells;
   logic [COUNT_W-1:0] handed_cells;
   logic [COUNT_W-1:0] held_total;
 
   assign linked_cells = link_valid ? COUNT_W'(link_cells) : '0;
-  assign lost_cells   = link_lost ? linked_cells : '0;
   assign handed_cells = out_valid ? out_cells : '0;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -198,11 +443,11 @@ module gr_ibuf_account #(
       out_of_use_q <= '0;
       discarded_q  <= queued_q + assembly_q + stranded_q;
     end else begin
-      queued_q <= queued_q + linked_cells - lost_cells - COUNT_W'(release_valid)
+      queued_q <= queued_q + linked_cells - fenced_cells - COUNT_W'(release_valid)
           - COUNT_W'(free_recycle_valid && !free_recycle_dropped);
       assembly_q <= assembly_q + COUNT_W'(take_valid) - linked_cells
           - COUNT_W'(free_recycle_valid && free_recycle_dropped) - COUNT_W'(lost_dropped);
-      stranded_q <= stranded_q + lost_cells + COUNT_W'(lost_dropped) - handed_cells;
+      stranded_q <= stranded_q + fenced_cells + COUNT_W'(lost_dropped) - handed_cells;
       out_of_use_q <= out_of_use_q + handed_cells + COUNT_W'(out_free);
       discarded_q <= discarded_q - COUNT_W'(drain_valid);
     end
@@ -226,10 +471,11 @@ module gr_ibuf_account #(
     );
 
   // A held cell has used its credit but not yet its address. A lost free list entry
-  // leaves the credit module's free count a cycle after it leaves the list.
+  // leaves the list in the cycle it is read and the credit module's free count two
+  // cycles later.
   a_free_list :
   assert property (@(posedge clk) disable iff (!rst_n)
-    (free_cells + COUNT_W'(out_free_q)) ==
+    (free_cells + COUNT_W'(lost_free) + COUNT_W'(out_free_q)) ==
         (free_count + credit_count + COUNT_W'(hold_valid) + discarded_q))
   else $error("gr_ibuf_account: free list disagrees with free and promised cells");
 
@@ -241,6 +487,30 @@ module gr_ibuf_account #(
   a_held :
   assert property (@(posedge clk) disable iff (!rst_n) held_total == occupied_count)
   else $error("gr_ibuf_account: held cells per VC disagree with the credit module");
+
+  a_link_class :
+  assert property (@(posedge clk) disable iff (!rst_n) link_valid |-> (link_in_vc >= class_base(
+      link_vc
+  )) && (link_in_vc < class_base(
+      link_vc
+  ) + VC_W'(VPC)))
+  else $error("gr_ibuf_account: packet linked into a VOQ of another class");
+
+  a_count_cover :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (deq_write && count_rd_ok) |-> (count_rd_data.cells[slot_of(
+      release_in_vc
+  )] >= deq_cells))
+  else $error("gr_ibuf_account: VOQ frees more cells of a VC than it holds");
+
+  a_scan_port :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !(scan_read && rec_read) && !(scan_clear && link_valid))
+  else $error("gr_ibuf_account: the scan meets a link on the VOQ counts");
+
+  a_count_writes :
+  assert property (@(posedge clk) disable iff (!rst_n) !(link_valid && deq_write))
+  else $error("gr_ibuf_account: link and dequeue write the VOQ counts in one cycle");
 
   a_drain_disabled :
   assert property (@(posedge clk) disable iff (!rst_n) drain_valid |-> !crd_enable)

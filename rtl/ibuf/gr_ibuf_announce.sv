@@ -22,6 +22,10 @@ module gr_ibuf_announce #(
     input logic [VOQ_W-1:0] query_voq,
     output logic query_busy,
     output logic query_fenced,
+    input logic [PORT_W-1:0] scan_port,  // fenced VOQ whose cells can no longer leave
+    input logic [gr_pkg::gr_clog2(VCS)-1:0] scan_vc,
+    input logic [VOQ_W-1:0] scan_voq,
+    output logic scan_stuck,
     input logic clear_valid,  // VOQ emptied by a flush
     input logic [VOQ_W-1:0] clear_voq,
     input logic [PORT_W-1:0] clear_port,
@@ -129,10 +133,69 @@ CFG.ann_depth+1
   logic                               link_masked;
 
   logic     [   PORTS-1:0][  VCS-1:0] fence_q;
+  logic     [   PORTS-1:0][  VCS-1:0] filler_q;
 
-  function automatic logic fence_at(logic [PORT_W-1:0] port, logic [VC_IDX_W-1:0] vc);
-    return ({1'b0, vc} < (VC_IDX_W + 1)'(VCS)) && fence_q[port][vc];
+  // READS BY SIGNAL INDEX
+  // A VC or VOQ index past the last entry reads as 0, so no read passes the end of an
+  // array.
+  function automatic logic flag_at(logic [PORTS-1:0][VCS-1:0] flags, logic [PORT_W-1:0] port,
+                                   logic [VC_IDX_W-1:0] vc);
+    flag_at = 1'b0;
+    for (int index = 0; index < VCS; index++) begin
+      if (vc == VC_IDX_W'(index)) begin
+        flag_at = flags[port][index];
+      end
+    end
   endfunction
+
+  function automatic logic pending_at(logic [VOQS-1:0] pending, logic [VOQ_W-1:0] voq);
+    pending_at = 1'b0;
+    for (int index = 0; index < VOQS; index++) begin
+      if (voq == VOQ_W'(index)) begin
+        pending_at = pending[index];
+      end
+    end
+  endfunction
+
+  function automatic logic [ANN_W-1:0] announced_at(logic [VOQS-1:0][ANN_W-1:0] announced,
+                                                    logic [VOQ_W-1:0] voq);
+    announced_at = '0;
+    for (int index = 0; index < VOQS; index++) begin
+      if (voq == VOQ_W'(index)) begin
+        announced_at = announced[index];
+      end
+    end
+  endfunction
+
+  logic             link_pending;
+  logic [ANN_W-1:0] link_announced;
+  logic             query_pending;
+  logic [ANN_W-1:0] query_announced;
+  logic             remain_pending;
+  logic [ANN_W-1:0] remain_announced;
+  logic             scan_fenced;
+  logic             scan_filler;
+  logic [ANN_W-1:0] scan_announced;
+  logic             stage2_fenced;
+  logic             pick_pending;
+  logic [ANN_W-1:0] stage2_announced;
+  logic             stage2_pending;
+  logic [ANN_W-1:0] deq_announced;
+
+  assign link_pending     = pending_at(pending_q, link_voq);
+  assign link_announced   = announced_at(announced_q, link_voq);
+  assign query_pending    = pending_at(pending_q, query_voq);
+  assign query_announced  = announced_at(announced_q, query_voq);
+  assign remain_pending   = pending_at(pending_q, remain_voq);
+  assign remain_announced = announced_at(announced_q, remain_voq);
+  assign scan_fenced      = flag_at(fence_q, scan_port, scan_vc);
+  assign scan_filler      = flag_at(filler_q, scan_port, scan_vc);
+  assign scan_announced   = announced_at(announced_q, scan_voq);
+  assign stage2_fenced    = flag_at(fence_q, stage2_q.port, stage2_q.vc);
+  assign pick_pending     = pending_at(pending_q, pick.voq);
+  assign stage2_announced = announced_at(announced_q, stage2_q.voq);
+  assign stage2_pending   = pending_at(pending_q, stage2_q.voq);
+  assign deq_announced    = announced_at(announced_q, deq_voq);
 
   // ELIGIBILITY
   // The pick two cycles back is not yet counted in announced_q, so it is added here.
@@ -249,7 +312,7 @@ CFG.ann_depth+1
   logic [  PORT_W-1:0] link_voq_port;
   logic [VC_IDX_W-1:0] link_voq_vc;
 
-  assign link_direct = link_valid && !pending_q[link_voq] && (announced_q[link_voq] < ANN_DEPTH);
+  assign link_direct = link_valid && !link_pending && (link_announced < ANN_DEPTH);
 
   // The link names its VOQ by index, so port and VC are decoded against constants.
   always_comb begin
@@ -273,7 +336,7 @@ CFG.ann_depth+1
   pkt_ref_t             ann_ptr_wr_data;
   logic                 link_sets_ptr;
 
-  assign link_sets_ptr = link_valid && !pending_q[link_voq] && !link_direct;
+  assign link_sets_ptr = link_valid && !link_pending && !link_direct;
 
   always_comb begin
     ann_ptr_wr_en   = 1'b0;
@@ -333,9 +396,8 @@ CFG.ann_depth+1
 
   // A pick whose VOQ was fenced or masked on the way is dropped here. The VOQ's
   // pending state no longer matters then.
-  assign stage2_live = stage2_q.valid && !fence_at(
-      stage2_q.port, stage2_q.vc
-  ) && !(mask_valid && (stage2_q.port == mask_port)) && !read_lost && !link_taken;
+  assign stage2_live = stage2_q.valid && !stage2_fenced
+      && !(mask_valid && (stage2_q.port == mask_port)) && !read_lost && !link_taken;
   assign link_masked = mask_valid && (link_voq_port == mask_port);
 
   // The tail was read in the same cycle as any link's tail write, so a packet linked
@@ -416,8 +478,7 @@ CFG.ann_depth+1
   // reinit clears both flags.
   localparam int unsigned HEAD_W = PORT_W + VC_IDX_W;
 
-  logic [PORTS-1:0][VCS-1:0] filler_q;
-  logic                      fenced_any_q;
+  logic fenced_any_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -462,7 +523,7 @@ CFG.ann_depth+1
   assign fenced = fenced_any_q;
 
   // A VC code past the last VC reads as not fenced.
-  assign query_fenced = ({1'b0, clear_vc} < (VC_IDX_W + 1)'(VCS)) && fence_q[clear_port][clear_vc];
+  assign query_fenced = flag_at(fence_q, clear_port, clear_vc);
 
   // STATE UPDATE
   logic [VOQS-1:0] announce_hit;
@@ -503,10 +564,15 @@ CFG.ann_depth+1
 
   // A dequeue and a link meet only in the second cycle of a slot, where the link
   // still sees the cell being dequeued and appends behind it.
-  assign link_empty = !pending_q[link_voq] && (announced_q[link_voq] == '0);
-  assign query_busy = pending_q[query_voq] || (announced_q[query_voq] != '0);
-  assign count      = announced_q[count_voq];
-  assign remain     = !remain_last || pending_q[remain_voq] || (announced_q[remain_voq] != '0);
+  assign link_empty = !link_pending && (link_announced == '0);
+  assign query_busy = query_pending || (query_announced != '0);
+
+  // A fenced VOQ keeps its cells for good once nothing announced can leave it: at once
+  // in filler mode, where dequeues read no cell, and otherwise when its announced
+  // packets have gone.
+  assign scan_stuck = scan_fenced && (scan_filler || (scan_announced == '0));
+  assign count = announced_at(announced_q, count_voq);
+  assign remain = !remain_last || remain_pending || (remain_announced != '0);
 
   // ASSERTIONS
   a_link_phase :
@@ -518,16 +584,15 @@ CFG.ann_depth+1
   else $error("gr_ibuf_announce: dequeue update outside the second cycle of a slot");
 
   a_deq_announced :
-  assert property (@(posedge clk) disable iff (!rst_n) deq_valid |-> (announced_q[deq_voq] != '0))
+  assert property (@(posedge clk) disable iff (!rst_n) deq_valid |-> (deq_announced != '0))
   else $error("gr_ibuf_announce: dequeue from a VOQ with no announced cell");
 
   a_pick_pending :
-  assert property (@(posedge clk) disable iff (!rst_n) pick.valid |-> pending_q[pick.voq])
+  assert property (@(posedge clk) disable iff (!rst_n) pick.valid |-> pick_pending)
   else $error("gr_ibuf_announce: pick of a VOQ with nothing pending");
 
   a_ann_depth :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    stage2_q.valid |-> (announced_q[stage2_q.voq] < ANN_DEPTH) && pending_q[stage2_q.voq])
+  assert property (@(posedge clk) disable iff (!rst_n) stage2_q.valid |-> (stage2_announced < ANN_DEPTH) && stage2_pending)
   else $error("gr_ibuf_announce: announce beyond the announce depth");
 
   a_ann_cells :

@@ -186,6 +186,18 @@ module gr_ibuf_credit #(
     end
   end
 
+  // The arbiter index is read through constant compares, so it never passes the last VC.
+  logic [COUNT_W-1:0] grant_owed;
+
+  always_comb begin
+    grant_owed = '0;
+    for (int vc = 0; vc < VCS; vc++) begin
+      if (grant_vc == VC_IDX_W'(vc)) begin
+        grant_owed = owed_q[vc];
+      end
+    end
+  end
+
   gr_rr_arb #(
       .N(VCS)
   ) u_grant_arb (
@@ -207,7 +219,7 @@ module gr_ibuf_credit #(
       pick_valid_q <= grant_any;
       pick_vc_q    <= grant_vc;
       pick_next_q  <= grant_next_pointer;
-      pick_count_q <= (owed_q[grant_vc] > CRD_MAX) ? CRD_MAX : owed_q[grant_vc];
+      pick_count_q <= (grant_owed > CRD_MAX) ? CRD_MAX : grant_owed;
     end
   end
 

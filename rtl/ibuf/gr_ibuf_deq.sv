@@ -55,7 +55,14 @@ module gr_ibuf_deq #(
     // Filler lengths
     input logic [ANN_W-1:0] filler_announced,
     output logic filler_read,
-    output logic [ADDR_W-1:0] filler_read_addr,
+    // Link RAM reads: the announce pipeline and the flush walk give way to the filler
+    // tracker and the dequeue
+    input logic ann_link_rd_en,
+    input logic [ADDR_W-1:0] ann_link_rd_addr,
+    input logic flush_link_rd_en,
+    input logic [ADDR_W-1:0] flush_link_rd_addr,
+    output logic link_rd_en,
+    output logic [ADDR_W-1:0] link_rd_addr,
     // Head and descriptor RAMs, errors as {uncorrectable, corrected}
     output head_t head_rd_data,
     output logic [1:0] head_err,
@@ -199,16 +206,21 @@ module gr_ibuf_deq #(
   logic       cell_lost;
   logic       desc_lost;
 
-  // A VC code past the last VC reads as no filler.
-  function automatic logic filler_at(head_index_t index);
-    return ({1'b0, index[VC_IDX_W-1:0]} < (VC_IDX_W + 1)'(VCS))
-        && voq_filler[index[HEAD_W-1:VC_IDX_W]][index[VC_IDX_W-1:0]];
+  // A VC code past the last VC reads as no filler, so the read never passes the end of
+  // the array.
+  function automatic logic filler_at(logic [CFG.ports-1:0][VCS-1:0] flags, head_index_t index);
+    filler_at = 1'b0;
+    for (int vc = 0; vc < VCS; vc++) begin
+      if (index[VC_IDX_W-1:0] == VC_IDX_W'(vc)) begin
+        filler_at = flags[index[HEAD_W-1:VC_IDX_W]][vc];
+      end
+    end
   endfunction
 
   // The VOQ's filler flag is looked up from the registered dequeue. A flag set by the
   // dequeue of the previous slot is already in place by then.
   assign head_lost   = deq1_q.valid && head_uncorr;
-  assign deq1_filler = deq1_q.valid && (head_lost || filler_at(deq1_q.head_index));
+  assign deq1_filler = deq1_q.valid && (head_lost || filler_at(voq_filler, deq1_q.head_index));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -458,11 +470,36 @@ module gr_ibuf_deq #(
     deq_head_wr_data.first = deq2_head_q.last ? link_rd_data.next : deq2_head_q.first;
   end
 
-  assign desc_rd_en       = deq2_q.valid && !deq2_q.filler;
-  assign desc_rd_addr     = deq2_head_q.first;
-  assign filler_read_addr = filler_track_q.read_addr;
+  assign desc_rd_en   = deq2_q.valid && !deq2_q.filler;
+  assign desc_rd_addr = deq2_head_q.first;
+
+  always_comb begin
+    link_rd_en   = ann_link_rd_en;
+    link_rd_addr = ann_link_rd_addr;
+    if (flush_link_rd_en) begin
+      link_rd_en   = 1'b1;
+      link_rd_addr = flush_link_rd_addr;
+    end
+    if (filler_read) begin
+      link_rd_en   = 1'b1;
+      link_rd_addr = filler_track_q.read_addr;
+    end
+    if (deq1_read) begin
+      link_rd_en   = 1'b1;
+      link_rd_addr = head_rd_data.addr;
+    end
+  end
 
   // ASSERTIONS
+  a_one_link_read :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (2'(ann_link_rd_en) + 2'(flush_link_rd_en) + 2'(filler_read) + 2'(deq1_read)) <= 2'd1)
+  else $error("gr_ibuf_deq: two reads of the link RAM in one cycle");
+
+  a_shared_link_read :
+  assert property (@(posedge clk) disable iff (!rst_n) !(deq1_q.valid && ann_link_rd_en))
+  else $error("gr_ibuf_deq: dequeue and announce read the link RAM in one cycle");
+
   a_head_port :
   assert property (@(posedge clk) disable iff (!rst_n)
     !(deq_head_wr_en && link_valid && link_empty))

@@ -54,13 +54,22 @@ module gr_ibuf_enq #(
     input logic [ADDR_W-1:0] alloc_addr,
     output logic hold_valid,
     output logic write_go,
-    output logic [CELL_BITS-1:0] write_data,
+    // Cell RAM port: the arriving cell is written in the first cycle of a slot and the
+    // dequeued cell read in the second
+    input logic deq_read,
+    input logic [ADDR_W-1:0] deq_addr,
+    output logic cell_enable,
+    output logic cell_write,
+    output logic [ADDR_W-1:0] cell_addr,
+    output logic [CELL_BITS-1:0] cell_wdata,
     // Record taken, first cycle of a slot
     output logic rec_go,
     output logic rec_read,  // tail read for a link
+    output logic [VOQ_W-1:0] rec_voq,
     output logic rec_drop,
     output logic [CELLS_W-1:0] rec_cells,
-    output logic [VC_W-1:0] rec_in_vc,  // Drop and packet records, one per cycle
+    output logic [VC_W-1:0] rec_in_vc,
+    // Drop and packet records, one per cycle
     input logic flush_drop_valid,
     input logic [VC_W-1:0] flush_drop_in_vc,
     output drop_t drop,
@@ -218,7 +227,6 @@ module gr_ibuf_enq #(
   logic    rec_full;
   ib_pkt_t rec_head;
   closed_t rec_target;
-  voq_t    rec_voq;
 
   gr_fifo #(
       .T    (ib_pkt_t),
@@ -252,18 +260,32 @@ module gr_ibuf_enq #(
   // routed before its output was disabled can reach us after that output's flush
   // has ended, and must not be queued for it.
   logic             rec_fenced;
+  logic             rec_out_fenced;
+  logic             rec_voq_fenced;
   logic             rec_flushed;
   logic             rec_disabled;
   logic             own_drop;
   gr_pkg::gr_drop_e own_drop_cause;
 
-  // A VC code past the last VC, which the ingress never passes, reads as no fence.
-  assign rec_fenced = (rec_head.vc < VC_W'(VCS)) && (ob_fence[rec_head.port][rec_head.vc[VC_IDX_W-1:0]]
-      || voq_fence[rec_head.port][rec_head.vc[VC_IDX_W-1:0]]);
-  assign rec_flushed = mask_valid && (rec_head.port == mask_port);
-  assign rec_disabled = !port_en[rec_head.port];
-  assign rec_drop = rec_head.drop || rec_fenced || rec_flushed || rec_disabled;
-  assign own_drop = rec_go && !rec_head.drop && (rec_fenced || rec_flushed || rec_disabled);
+  // A VC code past the last VC, which the ingress never passes, reads as no fence, so
+  // the read never passes the end of the flags.
+  function automatic logic fence_at(logic [CFG.ports-1:0][VCS-1:0] flags, logic [PORT_W-1:0] port,
+                                    logic [VC_W-1:0] vc);
+    fence_at = 1'b0;
+    for (int index = 0; index < VCS; index++) begin
+      if (vc == VC_W'(index)) begin
+        fence_at = flags[port][index];
+      end
+    end
+  endfunction
+
+  assign rec_out_fenced = fence_at(ob_fence, rec_head.port, rec_head.vc);
+  assign rec_voq_fenced = fence_at(voq_fence, rec_head.port, rec_head.vc);
+  assign rec_fenced     = rec_out_fenced || rec_voq_fenced;
+  assign rec_flushed    = mask_valid && (rec_head.port == mask_port);
+  assign rec_disabled   = !port_en[rec_head.port];
+  assign rec_drop       = rec_head.drop || rec_fenced || rec_flushed || rec_disabled;
+  assign own_drop       = rec_go && !rec_head.drop && (rec_fenced || rec_flushed || rec_disabled);
 
   always_comb begin
     own_drop_cause = GR_DROP_FENCED;
@@ -420,9 +442,14 @@ module gr_ibuf_enq #(
     end
   end
 
+  // CELL RAM PORT
+  assign cell_enable     = write_go || deq_read;
+  assign cell_write      = write_go;
+  assign cell_addr       = write_go ? alloc_addr : deq_addr;
+  assign cell_wdata      = hold_cell_q.data;
+
   // OUTPUTS
   assign hold_valid      = hold_valid_q;
-  assign write_data      = hold_cell_q.data;
   assign rec_read        = rec_go && !rec_head.drop;
   assign rec_cells       = rec_target.cells;
   assign rec_in_vc       = rec_target.in_vc;
@@ -467,6 +494,11 @@ module gr_ibuf_enq #(
   assert property (@(posedge clk) disable iff (!rst_n)
     (rec_go && !rec_head.drop) |-> (rec_head.vc < VC_W'(VCS)))
   else $error("gr_ibuf_enq: record names an output VC out of range");
+
+  a_shared_tail_read :
+  assert property (@(posedge clk) disable iff (!rst_n) !(rec_read && ann_tail_rd_en))
+  else $error("gr_ibuf_enq: link and announce read the tail RAM in one cycle");
+
   a_link_port :
   assert property (@(posedge clk) disable iff (!rst_n)
     !(write_go && !hold_cell_q.first && link_q.valid && !link_empty))

@@ -31,6 +31,8 @@ module gr_ibuf_free #(
     output logic [          VC_IDX_W-1:0] voq_vc,
     input  logic                          voq_busy,
     input  logic                          voq_fenced,
+    input  logic                          voq_wait,         // cells of a fenced VOQ not yet counted
+    output logic                          query,
     output logic                          clear_valid,
     output logic                          tail_rd_en,
     input  logic [            ADDR_W-1:0] tail_rd_data,
@@ -45,7 +47,7 @@ module gr_ibuf_free #(
     input  logic [            ADDR_W-1:0] link_next,
     input  logic                          link_next_last,
     input  logic [              VC_W-1:0] link_next_in_vc,
-    input  logic                          link_lost,        // uncorrectable link word
+    input  logic                          link_uncorr,      // uncorrectable link word
     output logic                          drop_valid,       // one per packet removed
     output logic [              VC_W-1:0] drop_in_vc,
     input  logic                          tail_ok,          // tail and head RAMs free for the walk
@@ -480,12 +482,13 @@ module gr_ibuf_free #(
         end
 
         // Every VOQ of the output is cleared and unfenced here. A fenced VOQ is not
-        // walked because its links cannot be trusted. Its cells stay out of use
-        // until the own port is reinitialized.
+        // walked because its links cannot be trusted. It is cleared only once its
+        // cells are counted out of use, where they stay until the own port is
+        // reinitialized.
         FLUSH_QUERY: begin
           if (voq_busy && !voq_fenced) begin
             flush_state_q <= FLUSH_TAIL;
-          end else begin
+          end else if (!voq_wait) begin
             flush_vc_q    <= flush_vc_q + 1'b1;
             flush_state_q <= last_vc ? FLUSH_IDLE : FLUSH_QUERY;
           end
@@ -530,7 +533,7 @@ module gr_ibuf_free #(
           if (flush_valid) begin
             if (first_held_q) begin
               first_held_q <= 1'b0;
-            end else if (at_tail || link_lost) begin
+            end else if (at_tail || (link_read_q && link_uncorr)) begin
               flush_vc_q    <= flush_vc_q + 1'b1;
               flush_state_q <= last_vc ? FLUSH_IDLE : FLUSH_QUERY;
             end else begin
@@ -557,7 +560,8 @@ module gr_ibuf_free #(
   assign mask_valid   = busy && !discard;
   assign mask_port    = flush_port_q;
   assign pick_hold    = mask_valid;
-  assign clear_valid  = (flush_state_q == FLUSH_QUERY);
+  assign query        = (flush_state_q == FLUSH_QUERY);
+  assign clear_valid  = query && !voq_wait;
 
   assign tail_slot    = (flush_state_q == FLUSH_TAIL) && slot_start && tail_ok;
   assign tail_rd_en   = tail_slot;

@@ -185,6 +185,9 @@ module tb;
   longint cell_corr_expected;
   longint cell_uncorr_expected;
   longint ecc_seen[2][GR_MEM_KINDS];  // [uncorrectable][kind]
+  int out_of_use_seen[VCS];  // held cells handed to the credit module as out of use
+  int flush_counted_seen;  // fenced VOQs a flush waited for
+  int lost_free_seen;  // free list entries lost
   longint drop_records;
   int flush_request;  // port to flush in the next cycle, or -1
 
@@ -229,6 +232,7 @@ module tb;
     COVER_LINK_GAP,
     COVER_TAIL_HOLD,
     COVER_DISABLED_DROP,
+    COVER_FLUSH_FENCED_WAIT,
     COVER_COUNT
   } cover_e;
 
@@ -259,9 +263,10 @@ module tb;
       schedulable[voq] = 0;
     end
     for (int vc = 0; vc < VCS; vc++) begin
-      occupied[vc]    = 0;
-      outstanding[vc] = 0;
-      usable[vc]      = 0;
+      occupied[vc]        = 0;
+      outstanding[vc]     = 0;
+      usable[vc]          = 0;
+      out_of_use_seen[vc] = 0;
     end
     expected.delete();
     credit_pipe.delete();
@@ -304,13 +309,11 @@ module tb;
     packet_c packet;
     int      voq_pick;
     packet = new();
-    packet.in_vc = (fixed_in_vc >= 0) ? fixed_in_vc : int'($urandom_range(VCS - 1));
     if (fixed_voq) begin
       voq_pick = 0;
     end else if (rotate_voq) begin
       voq_pick = rotate_index;
       rotate_index = (rotate_index + 1) % voq_span;
-      packet.in_vc = voq_pick % VCS;
     end else begin
       voq_pick = $urandom_range(voq_span - 1);
     end
@@ -326,6 +329,15 @@ module tb;
     end
     packet.port = voq_pick / VCS;
     packet.vc   = voq_pick % VCS;
+    // The ingress passes only packets whose arrival VC has the class of the output VC.
+    if (rotate_voq) begin
+      packet.in_vc = packet.vc;
+    end else if (fixed_in_vc >= 0) begin
+      packet.in_vc = fixed_in_vc;
+    end else begin
+      packet.in_vc = packet.vc - packet.vc % CFG.vcs_per_class +
+          int'($urandom_range(CFG.vcs_per_class - 1));
+    end
     if (force_cells != 0) begin
       packet.cells = force_cells;
       force_cells  = 0;
@@ -467,6 +479,11 @@ module tb;
       end
     end
     check(!$isunknown(ecc), "memory error report known");
+    flush_counted_seen += (u_dut.u_account.flush_counted === 1'b1);
+    lost_free_seen += (u_dut.u_free.lost_free === 1'b1);
+    if (u_dut.u_account.out_valid === 1'b1) begin
+      out_of_use_seen[u_dut.u_account.out_vc] += int'(u_dut.u_account.out_cells);
+    end
     for (int kind = 0; kind < GR_MEM_KINDS; kind++) begin
       ecc_seen[0][kind] += ecc.corr[kind];
       ecc_seen[1][kind] += ecc.uncorr[kind];
@@ -690,17 +707,25 @@ module tb;
     for (int vc = 0; vc < VCS; vc++) begin
       int voq;
       voq = voq_of(port, vc);
+      // A fenced VOQ is not walked: its packets give no record and its cells stay
+      // out of use.
       for (int index = 0; index < announced[voq].size(); index++) begin
         packet_c packet;
         packet = announced[voq][index];
-        occupied[packet.in_vc] -= packet.cells - packet.dequeued;
-        drops_expected.push_back('{cause: GR_DROP_FLUSH, cls: packet.in_vc / CFG.vcs_per_class});
+        if (!voq_fenced[voq]) begin
+          occupied[packet.in_vc] -= packet.cells - packet.dequeued;
+          drops_expected.push_back('{cause: GR_DROP_FLUSH, cls: packet.in_vc / CFG.vcs_per_class
+                                   });
+        end
       end
       for (int index = 0; index < unannounced[voq].size(); index++) begin
         packet_c packet;
         packet = unannounced[voq][index];
-        occupied[packet.in_vc] -= packet.cells;
-        drops_expected.push_back('{cause: GR_DROP_FLUSH, cls: packet.in_vc / CFG.vcs_per_class});
+        if (!voq_fenced[voq]) begin
+          occupied[packet.in_vc] -= packet.cells;
+          drops_expected.push_back('{cause: GR_DROP_FLUSH, cls: packet.in_vc / CFG.vcs_per_class
+                                   });
+        end
       end
       announced[voq].delete();
       unannounced[voq].delete();
@@ -884,6 +909,9 @@ module tb;
       end
       if (u_dut.u_enq.own_drop && u_dut.u_enq.own_drop_cause == GR_DROP_DISABLED) begin
         cover_hits[COVER_DISABLED_DROP]++;
+      end
+      if (u_dut.flush_query && !u_dut.flush_clear) begin
+        cover_hits[COVER_FLUSH_FENCED_WAIT]++;
       end
     end
   end
@@ -1240,15 +1268,70 @@ module tb;
     default_cfg();
   endtask
 
+  // Stops new packets, waits until every packet has left, and checks the cells each VC
+  // has out of use. A VC with cells out of use holds no cell and keeps its reserve.
+  task automatic check_out_of_use(string name, int stuck[VCS]);
+    int wait_cycles;
+    int stuck_total;
+    generate_on = 1'b0;
+    wait_cycles = 0;
+    while (wait_cycles < 20000) begin
+      bit busy;
+      busy = (current != null) || (waiting.size() != 0) || (expected.size() != 0);
+      for (int voq = 0; voq < VOQS; voq++) begin
+        busy |= (unannounced[voq].size() != 0) || (announced[voq].size() != 0);
+      end
+      if (!busy) begin
+        break;
+      end
+      run_cycles(1);
+      wait_cycles++;
+    end
+    run_cycles(2 * VOQS + 200);
+    stuck_total = 0;
+    for (int vc = 0; vc < VCS; vc++) begin
+      check(out_of_use_seen[vc] == stuck[vc], $sformatf(
+            "%s: %0d cells of VC %0d out of use, %0d expected",
+            name,
+            out_of_use_seen[vc],
+            vc,
+            stuck[vc]
+            ));
+      occupied[vc] -= stuck[vc];
+      stuck_total += stuck[vc];
+      if (stuck[vc] != 0) begin
+        check(int'(u_dut.u_account.u_credit.occupied_q[vc]) == 0 && outstanding[vc] >= RESERVE,
+              $sformatf(
+              "%s: VC %0d holds %0d cells and %0d credits after its cells left use",
+              name,
+              vc,
+              u_dut.u_account.u_credit.occupied_q[vc],
+              outstanding[vc]
+              ));
+      end
+    end
+    check(int'(u_dut.u_account.out_of_use_q) == stuck_total && stuck_total > 0, $sformatf(
+          "%s: %0d cells out of use, %0d expected", name, u_dut.u_account.out_of_use_q, stuck_total
+          ));
+    $display("%s: %0d cells of the fenced VOQ out of use", name, stuck_total);
+    generate_on = 1'b1;
+  endtask
+
   // A link word lost in the middle of a long packet: the packet ends as filler, the
-  // VOQ is fenced and later packets for it are dropped. A reinit clears it.
-  task automatic run_pointer_error_test();
+  // VOQ is fenced and later packets for it are dropped. A reinit clears it. With
+  // flush_fenced the output is flushed as soon as the VOQ is fenced instead, and the
+  // flush must wait until the VOQ's cells are out of use before it clears the fence.
+  task automatic run_pointer_error_test(bit flush_fenced);
+    string   name;
     int      port;
     int      wait_cycles;
     int      voq;
     int      addr;
+    int      stuck       [VCS];
     packet_c target;
-    start("pointer_error");
+    packet_c behind      [  2];
+    name = flush_fenced ? "pointer_error_flush" : "pointer_error";
+    start(name);
     cfg.scrub_enable   = 1'b1;
     cfg.scrub_interval = 16'd2;
     load_pct           = 50;
@@ -1259,8 +1342,12 @@ module tb;
     generate_on        = 1'b1;
     enable_gap         = 0;
     port               = $urandom_range(PORTS - 1);
-    gen_off[port]      = 1'b1;
-    deq_off[port]      = 1'b1;
+    // A flush of the own port would be a reinit.
+    if (flush_fenced && port == int'(PORT_INDEX)) begin
+      port = 0;
+    end
+    gen_off[port] = 1'b1;
+    deq_off[port] = 1'b1;
     run_cycles(300);
     force_port  = port;
     force_cells = MAX_CELLS;
@@ -1294,6 +1381,10 @@ module tb;
     end
     check(announced[voq].size() == 3 && announced[voq][0] == target,
           "pointer_error: long packet announced with two behind it");
+    if (announced[voq].size() == 3) begin
+      behind[0] = announced[voq][1];
+      behind[1] = announced[voq][2];
+    end
     deq_off[port] = 1'b0;
     wait_cycles   = 0;
     while (target.dequeued < 1 + MAX_CELLS / 4 && wait_cycles < 4000) begin
@@ -1310,20 +1401,44 @@ module tb;
     end
     deq_off[port] = 1'b0;
     wait_cycles   = 0;
-    while (announced[voq].size() != 0 && wait_cycles < 4000) begin
+    while (announced[voq].size() != 0 && !(flush_fenced && voq_fenced[voq])
+           && wait_cycles < 4000) begin
       run_cycles(1);
       wait_cycles++;
     end
-    run_cycles(GR_DEQ_LAT + 4);
-    check(announced[voq].size() == 0, "pointer_error: announced packets all sent");
-    check(fenced === 1'b1 && voq_fenced[voq], "pointer_error: VOQ fenced");
+    if (flush_fenced) begin
+      deq_off[port] = 1'b1;
+      run_cycles(GR_DEQ_LAT + 4);
+      check(fenced === 1'b1 && voq_fenced[voq], "pointer_error_flush: VOQ fenced");
+      flush_counted_seen = 0;
+      flush_request      = port;
+      run_cycles(1);
+      flush_masked = port;
+      run_cycles(2);
+      wait_cycles = 0;
+      while (fl_busy === 1'b1 && wait_cycles < 4 * CFG.ibuf_cells + 2 * VOQS + 200) begin
+        run_cycles(1);
+        wait_cycles++;
+      end
+      flush_masked = -1;
+      run_cycles(2);
+      check(fl_busy === 1'b0 && fenced === 1'b0,
+            "pointer_error_flush: flush ends and clears the fence");
+      check(flush_counted_seen == 1, $sformatf(
+            "pointer_error_flush: the flush waited for the fenced VOQ %0d times", flush_counted_seen
+            ));
+    end else begin
+      run_cycles(GR_DEQ_LAT + 4);
+      check(announced[voq].size() == 0, "pointer_error: announced packets all sent");
+      check(fenced === 1'b1 && voq_fenced[voq], "pointer_error: VOQ fenced");
+    end
     check(ecc_seen[1][GR_MEM_PTR] != 0, "pointer_error: lost link word reported");
     cover_hits[COVER_FILLER] += (target.dequeued == target.cells && target.break_at >= 0);
     $display("pointer error: link of cell %0d of %0d lost, %0d pointer errors reported",
              target.break_at, target.cells, ecc_seen[1][GR_MEM_PTR]);
 
     // Later packets for the fenced VOQ are dropped at link time.
-    for (int index = 0; index < 3; index++) begin
+    for (int index = 0; index < (flush_fenced ? 0 : 3); index++) begin
       force_port  = port;
       force_vc    = target.vc;
       wait_cycles = 0;
@@ -1333,13 +1448,155 @@ module tb;
       end
     end
     run_cycles(200);
+
+    // Once its packets have gone, the fenced VOQ's cells leave the held counts of their
+    // arrival VCs: the first cell of the broken packet, which holds its descriptor, the
+    // cells after the lost link and both packets behind. The VCs keep their reserves.
+    stuck = '{default: 0};
+    if (target.break_at >= 0 && behind[1] != null) begin
+      stuck[target.in_vc] += target.cells - target.break_at;
+      stuck[behind[0].in_vc] += behind[0].cells;
+      stuck[behind[1].in_vc] += behind[1].cells;
+      // The model let the first cell go when it left.
+      occupied[target.in_vc] += 1;
+    end
+    check_out_of_use(name, stuck);
     reinit_own();
-    check(fenced === 1'b0, "pointer_error: reinit clears the fence");
+    check(fenced === 1'b0, {name, ": reinit clears the fence"});
     gen_off[port] = 1'b0;
     deq_off[port] = 1'b0;
     run_cycles(random_cycles / 16);
-    drain("pointer_error");
+    drain(name);
     default_cfg();
+  endtask
+
+  // A tail word lost under the announce pick of a VOQ held at the announce depth with
+  // one more packet pending. The VOQ is fenced from the announce side, so the announced
+  // packets still leave from the RAM, and the pending one keeps its cells for good.
+  task automatic run_tail_error_test();
+    int      port;
+    int      voq;
+    int      wait_cycles;
+    int      width;
+    int      first_bit;
+    int      stuck       [VCS];
+    packet_c pending;
+    start("tail_error");
+    load_pct      = 50;
+    drop_pct      = 0;
+    cut_pct       = 0;
+    deq_pct       = 60;
+    max_cells     = MAX_CELLS;
+    voq_span      = 12;
+    generate_on   = 1'b1;
+    enable_gap    = 0;
+    port          = $urandom_range(PORTS - 1);
+    gen_off[port] = 1'b1;
+    deq_off[port] = 1'b1;
+    voq           = voq_of(port, $urandom_range(VCS - 1));
+    run_cycles(300);
+    for (int index = 0; index <= ANN_DEPTH; index++) begin
+      force_port  = port;
+      force_vc    = voq % VCS;
+      force_cells = 1 + index;
+      wait_cycles = 0;
+      while ((force_port >= 0 || current != null) && wait_cycles < 4000) begin
+        run_cycles(1);
+        wait_cycles++;
+      end
+    end
+    // The pending packet must be linked before its tail word is spoiled.
+    wait_cycles = 0;
+    while (u_dut.u_announce.pending_q[voq] !== 1'b1 && wait_cycles < 2000) begin
+      run_cycles(1);
+      wait_cycles++;
+    end
+    run_cycles(4);
+    check(announced[voq].size() == ANN_DEPTH && unannounced[voq].size() == 1,
+          "tail_error: VOQ at the announce depth with one packet pending");
+    if (unannounced[voq].size() != 1) begin
+      return;
+    end
+    pending = unannounced[voq][0];
+    width = $bits(u_dut.u_enq.u_tail_ram.u_mem.mem[0]);
+    first_bit = $urandom_range(width - 1);
+    u_dut.u_enq.u_tail_ram.u_mem.mem[voq][first_bit] =
+        !u_dut.u_enq.u_tail_ram.u_mem.mem[voq][first_bit];
+    u_dut.u_enq.u_tail_ram.u_mem.mem[voq][(first_bit+1)%width] =
+        !u_dut.u_enq.u_tail_ram.u_mem.mem[voq][(first_bit+1)%width];
+
+    // The announced packets leave from the RAM, and the pick after the first one finds
+    // the tail lost.
+    deq_off[port] = 1'b0;
+    wait_cycles = 0;
+    while (announced[voq].size() != 0 && wait_cycles < 4000) begin
+      run_cycles(1);
+      wait_cycles++;
+    end
+    run_cycles(GR_DEQ_LAT + 20);
+    check(announced[voq].size() == 0 && unannounced[voq].size() == 1,
+          "tail_error: announced packets sent, the pending one kept");
+    check(fenced === 1'b1 && ecc_seen[1][GR_MEM_PTR] == 1,
+          "tail_error: VOQ fenced and the lost tail reported once");
+    unannounced[voq].delete();
+    stuck = '{default: 0};
+    stuck[pending.in_vc] = pending.cells;
+    check_out_of_use("tail_error", stuck);
+    reinit_own();
+    check(fenced === 1'b0, "tail_error: reinit clears the fence");
+    gen_off[port] = 1'b0;
+    deq_off[port] = 1'b0;
+    run_cycles(random_cycles / 16);
+    drain("tail_error");
+  endtask
+
+  // A free list entry lost once the bump allocator is used up: the cell leaves use and
+  // the free count, traffic goes on, and a reinit brings the cell back.
+  task automatic run_free_error_test();
+    int wait_cycles;
+    int entry;
+    int width;
+    int first_bit;
+    int lost_before;
+    start("free_list_error");
+    load_pct    = 70;
+    drop_pct    = 5;
+    cut_pct     = 40;
+    deq_pct     = 60;
+    max_cells   = MAX_CELLS;
+    voq_span    = 24;
+    generate_on = 1'b1;
+    enable_gap  = 0;
+    wait_cycles = 0;
+    while ((int'(u_dut.u_free.bump_q) != CFG.ibuf_cells || u_dut.u_free.list_count_q < 4)
+           && wait_cycles < 40 * CFG.ibuf_cells) begin
+      run_cycles(1);
+      wait_cycles++;
+    end
+    check(int'(u_dut.u_free.bump_q) == CFG.ibuf_cells, "free_list_error: every cell used once");
+    entry = int'(u_dut.u_free.list_rd_ptr_q);
+    width = $bits(u_dut.u_free.u_list_ram.u_mem.mem[0]);
+    first_bit = $urandom_range(width - 1);
+    u_dut.u_free.u_list_ram.u_mem.mem[entry][first_bit] =
+        !u_dut.u_free.u_list_ram.u_mem.mem[entry][first_bit];
+    u_dut.u_free.u_list_ram.u_mem.mem[entry][(first_bit+1)%width] =
+        !u_dut.u_free.u_list_ram.u_mem.mem[entry][(first_bit+1)%width];
+    lost_before = lost_free_seen;
+    wait_cycles = 0;
+    while (lost_free_seen == lost_before && wait_cycles < 40 * CFG.ibuf_cells) begin
+      run_cycles(1);
+      wait_cycles++;
+    end
+    run_cycles(random_cycles / 16);
+    check(lost_free_seen == lost_before + 1, $sformatf(
+          "free_list_error: %0d free list entries lost, one expected", lost_free_seen - lost_before
+          ));
+    check(int'(u_dut.u_account.out_of_use_q) == 1, $sformatf(
+          "free_list_error: %0d cells out of use, one expected", u_dut.u_account.out_of_use_q));
+    check(ecc_seen[1][GR_MEM_PTR] == 1, "free_list_error: lost entry reported once");
+    reinit_own();
+    run_cycles(random_cycles / 16);
+    drain("free_list_error");
   endtask
 
   // TESTS
@@ -1351,13 +1608,15 @@ module tb;
     if (!$value$plusargs("cycles=%d", random_cycles)) begin
       random_cycles = 40_000;
     end
-    rate_cycles     = 4_000;
-    record_delay    = 5;
-    record_hold_pct = 25;
-    passed          = 0;
-    failed          = 0;
-    emptied_cycle   = -10;
-    emptied_voq     = -1;
+    rate_cycles        = 4_000;
+    record_delay       = 5;
+    record_hold_pct    = 25;
+    passed             = 0;
+    failed             = 0;
+    emptied_cycle      = -10;
+    flush_counted_seen = 0;
+    lost_free_seen     = 0;
+    emptied_voq        = -1;
     for (int index = 0; index < COVER_COUNT; index++) begin
       cover_hits[index] = 0;
     end
@@ -1421,7 +1680,10 @@ module tb;
 
     run_fence_test();
     run_cell_error_test();
-    run_pointer_error_test();
+    run_pointer_error_test(1'b0);
+    run_pointer_error_test(1'b1);
+    run_tail_error_test();
+    run_free_error_test();
 
     // Output disables and flushes with traffic to the other outputs going on
     start("flush_outputs");
