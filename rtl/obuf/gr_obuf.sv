@@ -183,8 +183,8 @@ module gr_obuf #(
     arrival_sb.poison = arrival_sb.poison | xb_in.sb.poison;
   end
 
-  // Cells of a fenced VC take no cell. A cell whose context word is lost takes
-  // one without waiting for the decode, and that cell leaves use.
+  // Cells of a fenced VC take no cell. A cell whose open context word is lost
+  // takes one without waiting for the decode, and that cell leaves use.
   logic [VCS-1:0] arrival_select;
   logic           arrival_fenced;
   logic           arrival_context_error;
@@ -199,9 +199,9 @@ module gr_obuf #(
   end
 
   assign arrival_fenced        = |(arrival_select & fence_q);
-  assign arrival_context_error = arrive1 && context_err[1];
+  assign arrival_context_error = arrive1 && !arrival_sb.first && context_err[1];
   assign take                  = arrive1 && !arrival_fenced;
-  assign store                 = take && !context_err[1];
+  assign store                 = take && !arrival_context_error;
 
   // FREE LIST
   logic         alloc_valid;
@@ -238,7 +238,7 @@ module gr_obuf #(
   // REASSEMBLY CONTEXTS
   addr_t            context_tail;
   logic             packet_ect;
-  logic   [    1:0] context_scrub_err;
+  logic   [    1:0] packet_cells_err;
   logic             context_init_done;
   logic             clear_walk;
   logic             context_write_pending;
@@ -285,7 +285,7 @@ module gr_obuf #(
       .context_tail     (context_tail),
       .packet_ect       (packet_ect),
       .context_err      (context_err),
-      .context_scrub_err(context_scrub_err),
+      .packet_cells_err (packet_cells_err),
       .init_done        (context_init_done),
       .clear_walk       (clear_walk),
       .write_pending    (context_write_pending),
@@ -668,9 +668,8 @@ module gr_obuf #(
   );
 
   // FENCE SOURCES
-  // Uncorrectable words in a context, a rd's link or a VC queue's packet RAMs.
-  // An error found by the flush walk fences the context's VC as well, and its
-  // unknown cell count is not reported.
+  // Uncorrectable words in an open context, a rd's link or a VC queue's packet
+  // RAMs. A lost context word of an idle context is only counted.
   always_comb begin
     fence_hit = read_link_error | refill_error[VCS-1:0];
     for (int v = 0; v < VCS; v++) begin
@@ -694,10 +693,10 @@ module gr_obuf #(
     end else begin
       ecc_q.corr[gr_pkg::GR_MEM_CELL] <= cell_err[0];
       ecc_q.uncorr[gr_pkg::GR_MEM_CELL] <= cell_err[1];
-      ecc_q.corr[gr_pkg::GR_MEM_PTR] <= context_err[0] || context_scrub_err[0] || link_err[0]
+      ecc_q.corr[gr_pkg::GR_MEM_PTR] <= context_err[0] || packet_cells_err[0] || link_err[0]
           || link_scrub_err[0] || free_err[0] || free_scrub_err[0] || queue_err[0]
           || queue_scrub_err[0];
-      ecc_q.uncorr[gr_pkg::GR_MEM_PTR] <= context_err[1] || context_scrub_err[1] || link_err[1]
+      ecc_q.uncorr[gr_pkg::GR_MEM_PTR] <= context_err[1] || packet_cells_err[1] || link_err[1]
           || link_scrub_err[1] || free_err[1] || free_scrub_err[1] || queue_err[1]
           || queue_scrub_err[1];
     end

@@ -34,7 +34,7 @@ module gr_obuf_context #(
     output logic  [   ADDR_W-1:0] context_tail,
     output logic                  packet_ect,
     output logic  [          1:0] context_err,
-    output logic  [          1:0] context_scrub_err,
+    output logic  [          1:0] packet_cells_err,   // cell count RAM
     output logic                  init_done,
     // WALKS
     output logic                  clear_walk,
@@ -103,13 +103,14 @@ module gr_obuf_context #(
 
   // CONTEXT UPDATE
   logic           flush_read;
-  logic           flush_take;
   logic           flush_check_q;
   context_t       flush_index;
   context_entry_t context_wdata;
   logic           context_wr;
   context_t       context_waddr;
 
+  // Every cell carries its packet's cell count, which is taken from there, so
+  // a word rewritten after a lost read still holds the right count.
   always_comb begin
     context_new.poison    = arrival_poison;
     context_new.ect       = arrival_ect;
@@ -118,11 +119,10 @@ module gr_obuf_context #(
     context_new.head      = alloc_addr;
     context_new.tail      = alloc_addr;
     if (!arrival_first) begin
-      context_new.poison    = arrival_poison | context_old.poison;
-      context_new.ect       = context_old.ect;
-      context_new.pkt_cells = context_old.pkt_cells;
-      context_new.count     = context_old.count + 1'b1;
-      context_new.head      = context_old.head;
+      context_new.poison = arrival_poison | context_old.poison;
+      context_new.ect    = context_old.ect;
+      context_new.count  = context_old.count + 1'b1;
+      context_new.head   = context_old.head;
     end
   end
 
@@ -165,8 +165,10 @@ module gr_obuf_context #(
   // CONTEXT RAM
   // The flush walk reads between arrival reads, which cannot wait, so this
   // RAM is not scrubbed. Every context in use is rewritten on each cell.
-  logic context_rd;
-  logic context_hold;
+  logic       context_rd;
+  logic       context_hold;
+  logic [1:0] context_scrub_err;
+  logic       context_init_done;
 
   assign context_rd = arrive0 || flush_read;
 
@@ -189,8 +191,44 @@ module gr_obuf_context #(
       .scrub_interval('0),
       .scrub_err     (context_scrub_err),
       .scrub_hold    (context_hold),
-      .init_done     (init_done)
+      .init_done     (context_init_done)
   );
+
+  // PACKET CELL COUNT RAM
+  // A second copy of the packet cell count, written with every context word
+  // and read only by the flush walk. When the context word is lost there, this
+  // copy tells an idle context from an open packet and gives the cells to
+  // return for it.
+  cells_t       packet_cells;
+  logic   [1:0] cells_err;
+  logic   [1:0] cells_scrub_err;
+  logic         cells_hold;
+  logic         cells_init_done;
+
+  gr_ram_1r1w #(
+      .DEPTH(CONTEXTS),
+      .WIDTH(CELLS_W),
+      .SCRUB(1'b0),
+      .INIT (1'b1)
+  ) u_cells_ram (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .wr_en         (context_wr_q),
+      .wr_addr       (context_waddr_q),
+      .wr_data       (context_wdata_q.pkt_cells),
+      .rd_en         (flush_read),
+      .rd_addr       (flush_index),
+      .rd_data       (packet_cells),
+      .rd_err        (cells_err),
+      .scrub_en      (1'b0),
+      .scrub_interval('0),
+      .scrub_err     (cells_scrub_err),
+      .scrub_hold    (cells_hold),
+      .init_done     (cells_init_done)
+  );
+
+  assign init_done        = context_init_done && cells_init_done;
+  assign packet_cells_err = cells_err | cells_scrub_err | context_scrub_err;
 
   // FLUSH WALK
   // A flush of another port reads that input's contexts one by one, in cycles
@@ -235,8 +273,23 @@ module gr_obuf_context #(
   assign flush_check   = flush_check_q;
   assign flush_port    = flush_port_q;
   assign flush_vc      = flush_vc_q;
-  assign flush_error   = flush_check_q && context_err[1];
-  assign flush_take    = flush_check_q && !context_err[1] && (context_old.count != '0);
+
+  // FLUSH DECISION
+  // A context word lost here takes the packet cell count from its copy. An
+  // idle context is then only counted. An open packet fences its VC and is
+  // spliced as a fenced packet, so its reserved cells are reported less those
+  // withheld by the fence, as for a flush on a fenced VC. With both words lost
+  // nothing is known about the packet, and only the fence is set.
+  cells_t flush_cells;
+  logic   flush_known;
+  logic   flush_open;
+  logic   flush_lost;
+
+  assign flush_cells = context_err[1] ? packet_cells : context_old.pkt_cells;
+  assign flush_known = !(context_err[1] && cells_err[1]);
+  assign flush_open  = flush_check_q && flush_known && (flush_cells != '0);
+  assign flush_lost  = flush_open && context_err[1];
+  assign flush_error = flush_check_q && context_err[1] && (cells_err[1] || (packet_cells != '0));
 
   // SPLICE STAGE
   // A whole packet joins its VC queue, or the drop queue if any cell was
@@ -264,10 +317,10 @@ module gr_obuf_context #(
       splice_queued_q  <= '0;
       splice_dropped_q <= 1'b0;
     end else begin
-      splice_valid_q <= (splice_arrival || flush_take) && !reinit;
+      splice_valid_q <= (splice_arrival || flush_open) && !reinit;
       splice_queued_q <= (splice_arrival && !context_new.poison && !reinit)
           ? arrival_select & ~fence_next : '0;
-      splice_dropped_q <= !reinit && (flush_take || (splice_arrival
+      splice_dropped_q <= !reinit && (flush_open || (splice_arrival
           && (context_new.poison || |(fence_next & arrival_select))));
     end
   end
@@ -284,7 +337,7 @@ module gr_obuf_context #(
       splice_fenced_q <= |(fence_next & arrival_select);
       splice_flush_q <= 1'b0;
       splice_total_q <= arrival_pkt_cells;
-    end else if (flush_take) begin
+    end else if (flush_open) begin
       splice_queue_q <= queue_t'(DROP_QUEUE);
       splice_desc_q.pid <= context_old.head;
       splice_desc_q.info.cells <= context_old.count;
@@ -294,7 +347,7 @@ module gr_obuf_context #(
       splice_poison_q <= context_old.poison;
       splice_fenced_q <= |(fence_next & (VCS'(1) << flush_vc_q));
       splice_flush_q <= 1'b1;
-      splice_total_q <= context_old.pkt_cells;
+      splice_total_q <= flush_cells;
     end
   end
 
@@ -337,8 +390,23 @@ module gr_obuf_context #(
   assert property (@(posedge clk) disable iff (!rst_n) splice_dropped_q == (splice_fenced || to_drop_queue))
   else $error("gr_obuf_context: splice drop flag disagrees with the splice register");
 
+  a_cells_steady :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (store && !arrival_first) |-> (arrival_pkt_cells == context_old.pkt_cells))
+  else $error("gr_obuf_context: packet cell count changed within a packet");
+
+  a_lost_fenced :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (flush_lost && !reinit) |-> |(fence_next & (VCS'(1) << flush_vc_q)))
+  else $error("gr_obuf_context: open packet of a lost context spliced on an unfenced VC");
+
+  a_count_copy :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (flush_check_q && !context_err[1] && !cells_err[1]) |-> (packet_cells == context_old.pkt_cells))
+  else $error("gr_obuf_context: packet cell count copy disagrees with the context word");
+
   a_never_held :
-  assert property (@(posedge clk) disable iff (!rst_n) !context_hold)
+  assert property (@(posedge clk) disable iff (!rst_n) !context_hold && !cells_hold)
   else $error("gr_obuf_context: scrub hold raised on an unscrubbed RAM");
 
   a_walks_apart :

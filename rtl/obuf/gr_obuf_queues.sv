@@ -205,13 +205,17 @@ module gr_obuf_queues #(
   // QUEUE UPDATE
   for (genvar q = 0; q < QUEUES; q++) begin : g_queue
     logic         refill_done;
+    logic         fetch_lost;
     logic         append;
     desc_t        append_desc;
     front_count_t kept;
 
+    // The next-packet word of the last linked packet is stale and not
+    // followed, so an error in it is only counted.
     assign refill_done = refill_done_q[q];
-    assign refill_error[q] = refill_done && rd_err[1];
-    assign append = !clear[q] && ((refill_done && !rd_err[1]) || (to_front[q] && !(landing[q] && pop[q])));
+    assign fetch_lost = info_err[1] || (next_err[1] && (rest_q[q] > count_t'(1)));
+    assign refill_error[q] = refill_done && fetch_lost;
+    assign append = !clear[q] && ((refill_done && !fetch_lost) || (to_front[q] && !(landing[q] && pop[q])));
     assign append_desc = refill_done ? fetched : splice_desc;
     assign kept = front_count_q[q] - front_count_t'(pop_front[q]);
 
@@ -293,14 +297,14 @@ module gr_obuf_queues #(
 
     a_fetched_known :
     assert property (@(posedge clk) disable iff (!rst_n)
-      (refill_done && !rd_err[1]) |-> !$isunknown(
+      (refill_done && !fetch_lost) |-> !$isunknown(
         info_rdata
     ))
     else $error("gr_obuf_queues: fetched an unwritten packet in queue %0d", q);
 
     a_next_known :
     assert property (@(posedge clk) disable iff (!rst_n)
-      (refill_done && !rd_err[1] && (rest_q[q] > count_t'(1))) |-> !$isunknown(
+      (refill_done && !fetch_lost && (rest_q[q] > count_t'(1))) |-> !$isunknown(
         next_rdata
     ))
     else $error("gr_obuf_queues: unwritten packet link in queue %0d", q);

@@ -113,6 +113,7 @@ module tb;
   int unsigned send_gap_max;
   int unsigned read_percent;
   int unsigned open_limit;
+  int unsigned send_tries;  // random flows tried per cycle to find one with cells to send
   int unsigned ect_percent;
   bit sending;
   bit sched_rule;  // admit by VC reserve and dynamic threshold instead of total room
@@ -158,6 +159,7 @@ module tb;
   int unmarks_certain;
   int ecc_corr_seen[2];
   int ecc_uncorr_seen[2];
+  int context_uncorr_seen;  // uncorrectable context and cell count words, by source
   int peak_vc_count;
   int fill_vc;  // VC whose started packet turns into filler, -1 for none
   int fill_uid;  // packet on that VC whose cells after the first are filler
@@ -299,6 +301,7 @@ module tb;
       ecc_corr_seen[k]   = 0;
       ecc_uncorr_seen[k] = 0;
     end
+    context_uncorr_seen = 0;
   endfunction
 
   task automatic clear_model();
@@ -431,6 +434,8 @@ module tb;
     if (mark.valid === 1'b1) begin
       marks_seen[mark.cls]++;
     end
+    context_uncorr_seen += int'(dut.context_err[1] === 1'b1);
+    context_uncorr_seen += int'(dut.packet_cells_err[1] === 1'b1);
     for (int k = 0; k < 2; k++) begin
       ecc_corr_seen[k] += ecc.corr[k];
       ecc_uncorr_seen[k] += ecc.uncorr[k];
@@ -575,7 +580,7 @@ module tb;
       int flow;
       bit go;
       // Several tries, so sparse flows at full radix still keep the link busy.
-      for (int tries = 0; tries < 8; tries++) begin
+      for (int tries = 0; tries < send_tries; tries++) begin
         flow = $urandom_range(FLOWS - 1);
         if (open[flow] || (pending[flow].size() != 0)) begin
           break;
@@ -852,8 +857,10 @@ module tb;
       clear_model();
     end
     waited = 0;
+    // Reports in the first cycle were formed before the command took effect,
+    // and the model has taken them before clearing.
     while ((fl_busy === 1'b1) && (waited < 4000)) begin
-      if (quiet) begin
+      if (quiet && (waited != 0)) begin
         check(ob_free.valid === 1'b0 && drop.valid === 1'b0 && mark.valid === 1'b0,
               "report during a reinitialization");
       end
@@ -1232,15 +1239,15 @@ module tb;
   endtask
 
   // Takes an open packet of input 0 out of the model as its input is flushed.
-  task automatic forget_open(int vc, bit returned);
+  // The cells that never arrived are returned, and the packet is dropped with
+  // the given cause.
+  task automatic forget_open(int vc, int cause);
     packet_t pkt;
     pkt = open_pkt[vc];
     pending[vc].delete();
-    if (returned) begin
-      drop_expect[gr_pkg::GR_DROP_FLUSH]++;
-      occupancy += pkt.cells - open_next[vc];
-      stored_vc[vc] += pkt.cells - open_next[vc];
-    end
+    drop_expect[cause]++;
+    occupancy += pkt.cells - open_next[vc];
+    stored_vc[vc] += pkt.cells - open_next[vc];
     open[vc] = 1'b0;
     open_count--;
   endtask
@@ -1260,7 +1267,7 @@ module tb;
     dut.u_link_ram.u_mem.mem[first][4] = ~dut.u_link_ram.u_mem.mem[first][4];
     out_of_use = 3;
     charged_vc = vc;
-    forget_open(vc, 1'b1);
+    forget_open(vc, gr_pkg::GR_DROP_FLUSH);
     flush_port(0, 1'b0);
     input_stopped[0] = 1'b0;
     other_vc_traffic(vc);
@@ -1270,10 +1277,10 @@ module tb;
   endtask
 
   // Two flipped bits in the context word of a packet part way in from a
-  // flushed input fence its VC. The packet's cell count is lost with the word,
-  // so all six cells reserved for it stay in the VC's admission count. With
-  // lost_context_traffic, other inputs then send whole packets on the fenced
-  // VC, which must be returned in full.
+  // flushed input fence its VC. The packet is dropped as fenced, its two cells
+  // in leave use and stay in the VC's admission count, and the four that never
+  // arrived are returned. With lost_context_traffic, other inputs then send
+  // whole packets on the fenced VC, which must be returned in full.
   task automatic flush_context_error_directed(int vc);
     clear_phase_counts();
     set_knobs(0, 0, 0, 0, 0);
@@ -1282,9 +1289,9 @@ module tb;
     open_packet(vc, 6, 2, -1);
     dut.u_context.u_context_ram.u_mem.mem[vc][1] = ~dut.u_context.u_context_ram.u_mem.mem[vc][1];
     dut.u_context.u_context_ram.u_mem.mem[vc][5] = ~dut.u_context.u_context_ram.u_mem.mem[vc][5];
-    out_of_use = 6;
+    out_of_use = 2;
     charged_vc = vc;
-    forget_open(vc, 1'b0);
+    forget_open(vc, gr_pkg::GR_DROP_FENCED);
     flush_port(0, 1'b0);
     input_stopped[0] = 1'b0;
     check(fence === VCS'(1) << vc, $sformatf("flush context error: fence %b", fence));
@@ -1298,6 +1305,184 @@ module tb;
     other_vc_traffic(vc);
     drain($sformatf("flush through a lost context on VC %0d", vc));
     check(ecc_uncorr_seen[gr_pkg::GR_MEM_PTR] >= 1, "flush context error: not reported");
+  endtask
+
+  // Lets input 0 send cells of its open packet on the VC until the given
+  // number is in, then stops it again.
+  task automatic continue_packet(int vc, int sent);
+    input_stopped[0] = 1'b0;
+    while (!((open_next[vc] == sent) && !beat1_due)) begin
+      input_stopped[0] = (open_next[vc] == sent);
+      step();
+    end
+    input_stopped[0] = 1'b1;
+    repeat (6) step();
+  endtask
+
+  // Two flipped bits in the packet cell count of a context word are found when
+  // the packet's third cell arrives. The VC is fenced and that cell leaves use.
+  // A flush of input 0 then drops the packet as fenced, its three cells in stay
+  // in the VC's admission count, and the three that never arrived are returned.
+  // Whole packets from other inputs on the fenced VC are returned in full. With
+  // lose_at_flush, a fourth cell arrives on the fenced VC and the rewritten
+  // word is lost again before the flush, which then works from the cell count
+  // copy on a VC that is already fenced.
+  task automatic arrival_context_flush_directed(int vc, bit lose_at_flush);
+    localparam int unsigned ADDR_W = $clog2(CELLS);
+    localparam int unsigned CELLS_W = $clog2(MAX_CELLS + 1);
+    localparam int unsigned PKT_CELLS_LSB = 2 * ADDR_W + CELLS_W;
+    clear_phase_counts();
+    set_knobs(0, 0, 0, 0, 0);
+    depth_checks = 1'b0;
+    model_checks = 1'b0;
+    open_packet(vc, 6, 2, -1);
+    dut.u_context.u_context_ram.u_mem.mem[vc][PKT_CELLS_LSB+1] =
+        ~dut.u_context.u_context_ram.u_mem.mem[vc][PKT_CELLS_LSB+1];
+    dut.u_context.u_context_ram.u_mem.mem[vc][PKT_CELLS_LSB+2] =
+        ~dut.u_context.u_context_ram.u_mem.mem[vc][PKT_CELLS_LSB+2];
+    out_of_use = 3;
+    charged_vc = vc;
+    continue_packet(vc, 3);
+    check(fence === VCS'(1) << vc, $sformatf("arrival context error: fence %b", fence));
+    fenced_model[vc] = 1'b1;
+    if (lose_at_flush) begin
+      continue_packet(vc, 4);
+      dut.u_context.u_context_ram.u_mem.mem[vc][1] = ~dut.u_context.u_context_ram.u_mem.mem[vc][1];
+      dut.u_context.u_context_ram.u_mem.mem[vc][5] = ~dut.u_context.u_context_ram.u_mem.mem[vc][5];
+    end
+    forget_open(vc, gr_pkg::GR_DROP_FENCED);
+    flush_port(0, 1'b0);
+    input_stopped[0] = 1'b0;
+    for (int src = 2; src < 5; src++) begin
+      pending[src*VCS+vc].push_back(make_packet(src, vc, 3, 1'b0));
+    end
+    send_pending();
+    other_vc_traffic(vc);
+    drain($sformatf("flush after a lost context word on VC %0d, lost again %0b", vc, lose_at_flush
+          ));
+    check((context_uncorr_seen == 1 + lose_at_flush) && (ecc_uncorr_seen[gr_pkg::GR_MEM_PTR] >= 1),
+          $sformatf(
+          "arrival context error: %0d lost words found, %0d reported",
+          context_uncorr_seen,
+          ecc_uncorr_seen[gr_pkg::GR_MEM_PTR]
+          ));
+  endtask
+
+  // Two flipped bits in the context word of an idle context, found by a flush
+  // of input 0, and in another, found by the first cell of a packet, are only
+  // counted. Two flipped bits in the cell count copy of an open packet are
+  // counted as the flush reads it, and the flush goes on from the context word.
+  task automatic idle_context_error_directed(int vc);
+    clear_phase_counts();
+    set_knobs(0, 0, 0, 0, 0);
+    depth_checks = 1'b0;
+    model_checks = 1'b0;
+    open_packet(vc, 6, 2, -1);
+    dut.u_context.u_cells_ram.u_mem.mem[vc][0] = ~dut.u_context.u_cells_ram.u_mem.mem[vc][0];
+    dut.u_context.u_cells_ram.u_mem.mem[vc][2] = ~dut.u_context.u_cells_ram.u_mem.mem[vc][2];
+    dut.u_context.u_context_ram.u_mem.mem[vc+1][1] =
+        ~dut.u_context.u_context_ram.u_mem.mem[vc+1][1];
+    dut.u_context.u_context_ram.u_mem.mem[vc+1][5] =
+        ~dut.u_context.u_context_ram.u_mem.mem[vc+1][5];
+    forget_open(vc, gr_pkg::GR_DROP_FLUSH);
+    flush_port(0, 1'b0);
+    input_stopped[0] = 1'b0;
+    check(fence === '0, $sformatf("idle context error: fence %b after the flush", fence));
+    check((context_uncorr_seen == 2) && (ecc_uncorr_seen[gr_pkg::GR_MEM_PTR] >= 2), $sformatf(
+          "idle context error: %0d lost words found by the flush, %0d reported",
+          context_uncorr_seen,
+          ecc_uncorr_seen[gr_pkg::GR_MEM_PTR]
+          ));
+    dut.u_context.u_context_ram.u_mem.mem[vc+2][3] =
+        ~dut.u_context.u_context_ram.u_mem.mem[vc+2][3];
+    dut.u_context.u_context_ram.u_mem.mem[vc+2][7] =
+        ~dut.u_context.u_context_ram.u_mem.mem[vc+2][7];
+    pending[vc+2].push_back(make_packet(0, vc + 2, 3, 1'b0));
+    send_pending();
+    other_vc_traffic(vc);
+    read_percent = 60;
+    drain($sformatf("lost words of idle contexts on VCs %0d and %0d", vc + 1, vc + 2));
+    check(fence === '0, $sformatf("idle context error: fence %b", fence));
+    check((context_uncorr_seen == 3) && (ecc_uncorr_seen[gr_pkg::GR_MEM_PTR] >= 3), $sformatf(
+          "idle context error: %0d lost words found, %0d reported",
+          context_uncorr_seen,
+          ecc_uncorr_seen[gr_pkg::GR_MEM_PTR]
+          ));
+  endtask
+
+  // The egress streams largest packets on another VC, which holds the drop
+  // walker off, while poisoned packets pile up on the drop queue. Two flipped
+  // bits in the packet info word of the first linked packet behind the front
+  // lose the linked part when the front is refilled. Those cells stay in the
+  // VC's admission count, and no VC is fenced.
+  task automatic drop_queue_error_directed(int vc);
+    int stream_vc;
+    int linked;
+    int pid;
+    clear_phase_counts();
+    set_knobs(0, 0, 0, 0, 0);
+    depth_checks = 1'b0;
+    model_checks = 1'b0;
+    stream_vc = (vc + 1) % VCS;
+    for (int src = 1; src < 5; src++) begin
+      for (int n = 0; n < 3; n++) begin
+        pending[src*VCS+stream_vc].push_back(make_packet(src, stream_vc, MAX_CELLS, 1'b0));
+      end
+    end
+    send_pending();
+    repeat (10) step();
+    read_enable = '0;
+    read_enable[stream_vc] = 1'b1;
+    read_percent = 100;
+    send_tries = FLOWS;
+    for (int n = 0; n < 12; n++) begin
+      packet_t pkt;
+      pkt = make_packet(n % P, vc, 2, 1'b0);
+      pkt.poison_cell = n % 2;
+      pkt.poison_beat = 1'b1;
+      pending[(n%P)*VCS+vc].push_back(pkt);
+    end
+    send_pending();
+    send_tries = 8;
+    repeat (4) step();
+    linked = dut.u_queues.rest_q[VCS];
+    check((linked >= 1) && (dut.u_queues.front_count_q[VCS] == 2) && !dut.u_queues.busy_q[VCS],
+          $sformatf("drop queue error: %0d packets linked behind the front", linked));
+    pid = dut.u_queues.fetch_pid_q[VCS];
+    dut.u_queues.u_info_ram.u_mem.mem[pid][2] = ~dut.u_queues.u_info_ram.u_mem.mem[pid][2];
+    dut.u_queues.u_info_ram.u_mem.mem[pid][9] = ~dut.u_queues.u_info_ram.u_mem.mem[pid][9];
+    out_of_use = 2 * linked;
+    charged_vc = vc;
+    read_enable = '1;
+    read_percent = 60;
+    drain($sformatf("drop queue error with %0d linked packets on VC %0d", linked, vc));
+    check(fence === '0, $sformatf("drop queue error: fence %b", fence));
+    check(ecc_uncorr_seen[gr_pkg::GR_MEM_PTR] >= 1, "drop queue error: not reported");
+  endtask
+
+  // Two flipped bits in the next packet word of the last packet linked behind
+  // a VC queue's front. That word is not followed, so the packet is delivered
+  // and the error only counted.
+  task automatic stale_next_directed(int vc);
+    int pid;
+    clear_phase_counts();
+    set_knobs(0, 0, 0, 0, 0);
+    read_enable = '0;
+    for (int n = 0; n < 3; n++) begin
+      pending[n*VCS+vc].push_back(make_packet(n, vc, 2, 1'b0));
+    end
+    send_pending();
+    repeat (10) step();
+    check((dut.u_queues.rest_q[vc] == 1) && (dut.u_queues.front_count_q[vc] == 2), $sformatf(
+          "stale next word: %0d packets linked behind the front", dut.u_queues.rest_q[vc]));
+    pid = dut.u_queues.fetch_pid_q[vc];
+    dut.u_queues.u_next_ram.u_mem.mem[pid][0] = ~dut.u_queues.u_next_ram.u_mem.mem[pid][0];
+    dut.u_queues.u_next_ram.u_mem.mem[pid][3] = ~dut.u_queues.u_next_ram.u_mem.mem[pid][3];
+    read_enable = '1;
+    read_percent = 60;
+    drain($sformatf("stale next packet word on VC %0d", vc));
+    check(fence === '0, $sformatf("stale next word: fence %b", fence));
+    check(ecc_uncorr_seen[gr_pkg::GR_MEM_PTR] >= 1, "stale next word: not reported");
   endtask
 
   task automatic free_error_directed();
@@ -1351,6 +1536,7 @@ module tb;
     end
     fl_cmd = '0;
     ect_percent = 50;
+    send_tries = 8;
     sched_rule = 1'b0;
     hold_admission = 1'b0;
     only_vcs = 1'b0;
@@ -1391,6 +1577,14 @@ module tb;
     reinit_directed("reinit after a flush through a broken link");
     flush_context_error_directed(3);
     reinit_directed("reinit after a flush through a lost context");
+    arrival_context_flush_directed(4, 1'b0);
+    reinit_directed("reinit after a flush after a lost context word");
+    arrival_context_flush_directed(4, 1'b1);
+    reinit_directed("reinit after a flush through a context word lost twice");
+    idle_context_error_directed(5);
+    drop_queue_error_directed(7);
+    reinit_directed("reinit after a drop queue error");
+    stale_next_directed(9);
     run_phase("after reinit", 600, 10, 20, 10, 2, 60, FLOWS);
 
     // Reset in mid-traffic, then run again from a clean state.
