@@ -419,11 +419,11 @@ past its register, and the fence event delayed by one more register. The first
 fails in the back-to-back reads of the enable and disable rounds as well as
 with random inputs.
 
-Line coverage of the seed 1 run, measured with Verilator before the registers
-moved to ``gr_csr_regs``, reaches every line of ``gr_csr.sv``,
-``gr_csr_events.sv`` and ``gr_csr_drop.sv`` outside functions.
-The only lines counted as never run are inside functions, which Verilator
-inlines without counting, and the unreachable default of a case.
+Line coverage of the seed 1 run at R8, measured with Verilator on the present
+RTL, reaches every line of ``gr_csr_regs.sv``, ``gr_csr_events.sv`` and
+``gr_csr_drop.sv``. In ``gr_csr.sv`` the only lines counted as never run are
+the body of ``table_of``, a function that Verilator inlines without counting,
+and the unreachable default of the read state case.
 
 Synthesis of the FULL build at the slow corner meets the 2,083 ps clock with
 374 ps of slack (27,481 cells, 6,324 of them flops). The worst path runs from
