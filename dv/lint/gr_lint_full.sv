@@ -235,6 +235,7 @@ module gr_lint_full;
       .eg_drop        (eg_drops),
       .ib_fenced      (ib_fenced_all),
       .ob_fence       (ob_fence),
+      .port_ready     ({P{port_ready}}),
       .disable_busy   (disable_busy),
       .disable_flushed(disable_flushed),
       .disable_done   (disable_done),
