@@ -98,10 +98,11 @@ module gr_ibuf_credit #(
   logic                                 shared_open_q;
   logic                                 reserve_open;
 
-  function automatic logic shared_room(logic [COUNT_W-1:0] used, logic [SCALED_W-1:0] limit);
+  function automatic logic shared_room(logic [COUNT_W-1:0] used, logic [SCALED_W-1:0] limit,
+                                       logic reserve_ok, logic shared_ok);
     logic [SCALED_W-1:0] use_scaled;
     use_scaled = SCALED_W'(used - RESERVE) << 3;
-    return (used < RESERVE) ? reserve_open : (shared_open_q && (use_scaled < limit));
+    return (used < RESERVE) ? reserve_ok : (shared_ok && (use_scaled < limit));
   endfunction
 
   // The events are registered and judged a cycle later against the counts they have
@@ -135,8 +136,10 @@ module gr_ibuf_credit #(
     logic               top_up;
 
     assign used = used_q[vc];
-    assign room = shared_room(used, limit_q[vc/CFG.vcs_per_class]);
-    assign room_next = shared_room(used + 1'b1, limit_q[vc/CFG.vcs_per_class]);
+    assign room = shared_room(used, limit_q[vc/CFG.vcs_per_class], reserve_open, shared_open_q);
+    assign room_next = shared_room(
+        used + 1'b1, limit_q[vc/CFG.vcs_per_class], reserve_open, shared_open_q
+    );
     assign first_grant = !link_rise && (taken_q[vc] || departed_q[vc]) && room;
     assign second_grant = !link_rise && taken_q[vc] && departed_q[vc] && room && room_next;
 
