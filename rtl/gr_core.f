@@ -37,6 +37,11 @@ rtl/obuf/gr_obuf_walk.sv
 rtl/obuf/gr_obuf_read.sv
 rtl/obuf/gr_obuf_account.sv
 rtl/obuf/gr_obuf.sv
+rtl/egress/gr_egress_arb.sv
+rtl/egress/gr_egress_credit.sv
+rtl/egress/gr_egress_deficit.sv
+rtl/egress/gr_egress_return.sv
+rtl/egress/gr_egress_out.sv
 rtl/egress/gr_egress.sv
 rtl/csr/gr_csr_drop.sv
 rtl/csr/gr_csr_regs.sv

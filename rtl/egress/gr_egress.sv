@@ -54,17 +54,11 @@ module gr_egress #(
   localparam int unsigned VPC_INDEX_W = gr_clog2(VPC);
   localparam int unsigned MAX_CELLS = CFG.max_pkt_cells;
   localparam int unsigned CELLS_W = gr_cells_w(CFG);
-  localparam int unsigned CREDIT_W = gr_ibuf_count_w(CFG) + 1;  // partner buffer plus headroom
   localparam int unsigned BEAT_BYTES = gr_keep_w(CFG);
   localparam int unsigned LANE_W = gr_clog2(BEAT_BYTES);
   localparam int unsigned CELL_SHIFT = $clog2(gr_cell_bytes(CFG));
-  // Seven beats is the least that keeps one rd per slot going, and keeps the FIFO under
-  // the size that synthesis would map to a RAM macro.
-  localparam int unsigned OUT_DEPTH = 7;
-  localparam int unsigned OUT_COUNT_W = $clog2(OUT_DEPTH + 1);
   localparam int unsigned OPEN_SLOTS = 4;  // packets between start and last beat
   localparam int unsigned OPEN_W = $clog2(OPEN_SLOTS);
-  localparam int unsigned DEFICIT_W = GR_EGRESS_QUANTUM_W + 3;  // signed bytes, two quanta
   localparam int unsigned BUCKET_W = 22;  // signed, 1/256 byte
   localparam int unsigned BUCKET_CAP = 4096 * 256;
   localparam int unsigned FILL_100G = 6667;
@@ -75,7 +69,6 @@ module gr_egress #(
     $error("gr_egress: the read pipeline assumes two beats per cell");
   end
 
-  typedef logic signed [DEFICIT_W-1:0] deficit_t;
   typedef logic signed [BUCKET_W-1:0] bucket_t;
 
   // Read tag, carried alongside each rd to its returning beats
@@ -93,17 +86,6 @@ module gr_egress #(
     beat_t beat;
     logic  poison;  // last beat of a packet that met a poisoned cell
   } out_entry_t;
-
-  function automatic logic [GR_CLASS_W-1:0] class_of(logic [GR_VC_W-1:0] vc);
-    logic [GR_CLASS_W-1:0] result;
-    result = '0;
-    for (int cls = 1; cls < CLASSES; cls++) begin
-      if (32'(vc) >= cls * VPC) begin
-        result = GR_CLASS_W'(cls);
-      end
-    end
-    return result;
-  endfunction
 
   // SLOT PHASE
   logic slot_phase_q;
@@ -145,144 +127,40 @@ module gr_egress #(
 
   assign global_port = (port_type_q == 2'(GR_PORT_GLOBAL));
 
-  // ELIGIBILITY
-  // cover_q[v][k] says that VC v holds at least k credits. It is registered with the
-  // counters, so a head is checked by a mux on its cell count instead of a compare.
-  logic [VCS-1:0][CREDIT_W-1:0] credit_q;
-  logic [VCS-1:0][ MAX_CELLS:0] cover_q;
-  logic [VCS-1:0]               covered;
-  logic [VCS-1:0]               eligible;
+  // CLASS AND VC ARBITRATION
+  logic [          VCS-1:0][    MAX_CELLS:0] credit_cover;
+  logic [      CLASSES-1:0]                  deficit_ok;
+  logic [      CLASSES-1:0]                  refill_ok;
+  logic [CLASS_INDEX_W-1:0]                  class_pointer_q;
+  logic [      CLASSES-1:0][VPC_INDEX_W-1:0] vc_pointer_q;
+  logic [      CLASSES-1:0][VPC_INDEX_W-1:0] vc_next;
+  logic [CLASS_INDEX_W-1:0]                  pick_class;
+  logic [   VC_INDEX_W-1:0]                  pick_vc;
+  logic                                      pick_valid;
+  logic                                      pick_drr;
+  logic                                      refill_only;
 
-  for (genvar vc = 0; vc < VCS; vc++) begin : g_eligible
-    assign covered[vc]  = cover_q[vc][head[vc].cells];
-    assign eligible[vc] = head[vc].valid && covered[vc];
-  end
-
-  // CLASS REQUESTS
-  logic [CLASSES-1:0] class_eligible;
-  logic [CLASSES-1:0] strict_hit;
-  logic [CLASSES-1:0] drr_eligible;
-  logic [CLASSES-1:0] deficit_ok_q;  // deficit not negative
-  logic [CLASSES-1:0] refill_ok_q;  // not negative after one more quantum
-  logic [CLASSES-1:0] drr_request;
-  logic [CLASSES-1:0] refill_request;
-  logic               strict_any;
-
-  for (genvar cls = 0; cls < CLASSES; cls++) begin : g_class_request
-    assign class_eligible[cls] = |eligible[cls*VPC+:VPC];
-    assign strict_hit[cls]     = cfg.class_strict[cls] && class_eligible[cls];
-    assign drr_eligible[cls]   = !cfg.class_strict[cls] && class_eligible[cls];
-  end
-
-  assign strict_any     = |strict_hit;
-  assign drr_request    = drr_eligible & deficit_ok_q;
-  assign refill_request = drr_eligible & refill_ok_q;
-
-  // CLASS ARBITERS
-  // The pointer rests on the class last served, so a class keeps the port while its
-  // deficit lasts, as deficit round robin serves a queue until its deficit runs out.
-  logic [CLASS_INDEX_W-1:0] class_pointer_q;
-  logic                     drr_valid;
-  logic [CLASS_INDEX_W-1:0] drr_index;
-  logic                     refill_valid;
-  logic [CLASS_INDEX_W-1:0] refill_index;
-  /* verilator lint_off UNUSEDSIGNAL */
-  // The class pointer stays on its grant, and the grant is used by index.
-  logic [      CLASSES-1:0] drr_grant;
-  logic [      CLASSES-1:0] refill_grant;
-  logic [CLASS_INDEX_W-1:0] drr_next;
-  logic [CLASS_INDEX_W-1:0] refill_next;
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  gr_rr_arb #(
-      .N(CLASSES)
-  ) u_drr_arb (
-      .request     (drr_request),
-      .pointer     (class_pointer_q),
-      .valid       (drr_valid),
-      .grant       (drr_grant),
-      .index       (drr_index),
-      .next_pointer(drr_next)
+  gr_egress_arb #(
+      .CFG      (CFG),
+      .ob_head_t(ob_head_t)
+  ) u_arb (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .head         (head),
+      .credit_cover (credit_cover),
+      .class_strict (cfg.class_strict),
+      .deficit_ok   (deficit_ok),
+      .refill_ok    (refill_ok),
+      .class_pointer(class_pointer_q),
+      .vc_pointer   (vc_pointer_q),
+      .pick_valid   (pick_valid),
+      .pick_drr     (pick_drr),
+      .pick_class   (pick_class),
+      .pick_vc      (pick_vc),
+      .vc_next      (vc_next),
+      .refill_only  (refill_only),
+      .stall        (stall)
   );
-
-  gr_rr_arb #(
-      .N(CLASSES)
-  ) u_refill_arb (
-      .request     (refill_request),
-      .pointer     (class_pointer_q),
-      .valid       (refill_valid),
-      .grant       (refill_grant),
-      .index       (refill_index),
-      .next_pointer(refill_next)
-  );
-
-  // VC ARBITERS
-  logic [CLASSES-1:0][VPC_INDEX_W-1:0] vc_pointer_q;
-  logic [CLASSES-1:0][VPC_INDEX_W-1:0] vc_index;
-  logic [CLASSES-1:0][VPC_INDEX_W-1:0] vc_next;
-
-  for (genvar cls = 0; cls < CLASSES; cls++) begin : g_vc_arb
-    /* verilator lint_off UNUSEDSIGNAL */
-    // The class request already says whether the arbiter has a grant.
-    logic           any;
-    logic [VPC-1:0] grant;
-    /* verilator lint_on UNUSEDSIGNAL */
-
-    gr_rr_arb #(
-        .N(VPC)
-    ) u_vc_arb (
-        .request     (eligible[cls*VPC+:VPC]),
-        .pointer     (vc_pointer_q[cls]),
-        .valid       (any),
-        .grant       (grant),
-        .index       (vc_index[cls]),
-        .next_pointer(vc_next[cls])
-    );
-  end
-
-  // PICK
-  logic [CLASS_INDEX_W-1:0] strict_index;
-  logic [CLASS_INDEX_W-1:0] pick_class;
-  logic [   VC_INDEX_W-1:0] pick_vc;
-  logic                     pick_valid;
-  logic                     pick_drr;
-
-  always_comb begin
-    strict_index = '0;
-    for (int cls = CLASSES - 1; cls >= 0; cls--) begin
-      if (strict_hit[cls]) begin
-        strict_index = CLASS_INDEX_W'(cls);
-      end
-    end
-    if (strict_any) begin
-      pick_class = strict_index;
-    end else if (|drr_request) begin
-      pick_class = drr_index;
-    end else begin
-      pick_class = refill_index;
-    end
-  end
-
-  assign pick_valid = strict_any || drr_valid || refill_valid;
-  assign pick_drr = !strict_any;
-  assign pick_vc = VC_INDEX_W'(pick_class) * VC_INDEX_W'(VPC) + VC_INDEX_W'(vc_index[pick_class]);
-
-  // ROOM
-  // Every rd reserves both of its beats in the output FIFO until they arrive.
-  logic [OUT_COUNT_W-1:0] out_count;
-  logic [OUT_COUNT_W-1:0] pending_q;
-  logic                   room;
-
-  assign room = ({1'b0, out_count} + {1'b0, pending_q} + (OUT_COUNT_W + 1)'(2)) <=
-      (OUT_COUNT_W + 1)'(OUT_DEPTH);
-
-  // OPEN PACKETS
-  // One entry per packet from its start to its last beat entering the FIFO. It records
-  // whether link_up fell in that window, including the cycles between the last rd and
-  // the first returning beat.
-  logic [OPEN_SLOTS-1:0] open_q;
-  logic [OPEN_SLOTS-1:0] lost_q;
-  logic [    OPEN_W-1:0] alloc_q;
 
   // DECISION
   // The pick is made in the first cycle of a slot and registered. Everything that needs
@@ -290,6 +168,9 @@ module gr_egress #(
   // second cycle, which keeps the credit counters off the arbitration path. Cells reach
   // the obuf with beat 0 in the first cycle, and a packet landing on an empty queue shows
   // on head two cycles later, again in the first cycle.
+  logic [OPEN_SLOTS-1:0] open_q;
+  logic [    OPEN_W-1:0] alloc_q;
+  logic                  room;
   logic                  reading_q;
   logic                  cut_q;
   logic                  bucket_ok;
@@ -304,7 +185,7 @@ module gr_egress #(
   assign can_start = decide && !reading_q && room && link_up && enabled_q && !cut_q &&
       bucket_ok && !open_q[alloc_q];
   assign start = can_start && pick_valid;
-  assign refill = can_start && !strict_any && !(|drr_request) && (|drr_eligible);
+  assign refill = can_start && refill_only;
   assign next_read = decide && reading_q && room;
   assign issue = start || next_read;
 
@@ -412,176 +293,48 @@ module gr_egress #(
     end
   end
 
-  // CREDIT RELEASE
-  // The VC and count are picked in the first cycle of a slot and the release goes out in
-  // the second, if the VC's head was still empty in the first cycle. Such a VC cannot have
-  // been picked for a start, so a release never meets a take. Only returns can change its
-  // count in between, so the picked count is still covered.
-  logic [           VCS-1:0][GR_IDLE_W-1:0] idle_q;
-  logic [           VCS-1:0]                release_ready;
-  logic                                     release_go;
-  logic [    VC_INDEX_W-1:0]                release_vc;
-  logic [GR_CRD_COUNT_W-1:0]                release_count;
-  logic [      CREDIT_W-1:0]                release_excess;
-  logic                                     release_pick_q;
-  logic [    VC_INDEX_W-1:0]                release_vc_q;
-  logic [GR_CRD_COUNT_W-1:0]                release_count_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      idle_q <= '0;
-    end else begin
-      for (int vc = 0; vc < VCS; vc++) begin
-        if (head[vc].valid) begin
-          idle_q[vc] <= '0;
-        end else if (idle_q[vc] != '1) begin
-          idle_q[vc] <= idle_q[vc] + 1'b1;
-        end
-      end
-    end
-  end
-
-  for (genvar vc = 0; vc < VCS; vc++) begin : g_release_ready
-    assign release_ready[vc] = (release_idle_q != '0) && (idle_q[vc] >= release_idle_q) &&
-        (credit_q[vc] > CREDIT_W'(release_keep_q));
-  end
-
-  always_comb begin
-    release_vc = '0;
-    for (int vc = VCS - 1; vc >= 0; vc--) begin
-      if (release_ready[vc]) begin
-        release_vc = VC_INDEX_W'(vc);
-      end
-    end
-    release_excess = credit_q[release_vc] - CREDIT_W'(release_keep_q);
-    release_count  = (release_excess > CREDIT_W'(GR_CRD_MAX)) ? GR_CRD_COUNT_W'(GR_CRD_MAX) :
-        GR_CRD_COUNT_W'(release_excess);
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      release_pick_q  <= 1'b0;
-      release_vc_q    <= '0;
-      release_count_q <= '0;
-    end else begin
-      release_pick_q  <= !slot_phase_q && link_up && (|release_ready);
-      release_vc_q    <= release_vc;
-      release_count_q <= release_count;
-    end
-  end
-
-  assign release_go = slot_phase_q && link_up && release_pick_q && (idle_q[release_vc_q] != '0);
-
-  // The record is dropped at the port if link_up has fallen since it was decided, because
-  // the partner voids the counts on the same edge.
-  crd_t rls_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      rls_q <= '0;
-    end else begin
-      rls_q.valid <= release_go;
-      rls_q.vc    <= release_go ? GR_VC_W'(release_vc_q) : '0;
-      rls_q.count <= release_go ? release_count_q : '0;
-    end
-  end
-
-  assign tx_rls = link_up ? rls_q : '0;
-
-
   // CREDITS
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      credit_q <= '0;
-      cover_q  <= '0;
-    end else begin
-      for (int vc = 0; vc < VCS; vc++) begin
-        logic [CREDIT_W-1:0] grant;
-        logic [CREDIT_W-1:0] take;
-        logic [CREDIT_W-1:0] give_back;
-        logic [CREDIT_W-1:0] next;
-        grant = (tx_crd.valid && (tx_crd.vc == GR_VC_W'(vc))) ? CREDIT_W'(tx_crd.count) : '0;
-        take = (start_q && (pick_vc_q == VC_INDEX_W'(vc))) ? CREDIT_W'(start_cells) : '0;
-        give_back = (release_go && (release_vc_q == VC_INDEX_W'(vc))) ?
-            CREDIT_W'(release_count_q) : '0;
-        if (!link_up) begin
-          next = '0;
-        end else begin
-          next = credit_q[vc] + grant - take - give_back;
-        end
-        credit_q[vc] <= next;
-        for (int cells = 0; cells <= MAX_CELLS; cells++) begin
-          cover_q[vc][cells] <= (next >= CREDIT_W'(cells));
-        end
-      end
-    end
+  logic [VCS-1:0] head_valid;
+
+  for (genvar vc = 0; vc < VCS; vc++) begin : g_head_valid
+    assign head_valid[vc] = head[vc].valid;
   end
+
+  gr_egress_credit #(
+      .CFG  (CFG),
+      .crd_t(crd_t)
+  ) u_credit (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .slot_phase  (slot_phase_q),
+      .link_up     (link_up),
+      .tx_crd      (tx_crd),
+      .head_valid  (head_valid),
+      .start       (start_q),
+      .start_vc    (pick_vc_q),
+      .start_cells (start_cells),
+      .release_idle(release_idle_q),
+      .release_keep(release_keep_q),
+      .credit_cover(credit_cover),
+      .tx_rls      (tx_rls)
+  );
 
   // DEFICITS
-  // A class may be picked while its deficit is not negative and pays the packet's bytes
-  // at its start, so the deficit can go below zero by up to one packet. When no eligible
-  // class is left with a deficit, every class gets its quantum, capped at one quantum so
-  // a class that cannot send does not bank rounds.
-  deficit_t [CLASSES-1:0] deficit_q;
-  deficit_t [CLASSES-1:0] quantum;
-  deficit_t [CLASSES-1:0] double_quantum;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      quantum        <= '0;
-      double_quantum <= '0;
-    end else begin
-      for (int cls = 0; cls < CLASSES; cls++) begin
-        quantum[cls] <= (profile.egress_quantum[cls] == '0) ? deficit_t'(1) :
-            deficit_t'({1'b0, profile.egress_quantum[cls]});
-        double_quantum[cls] <= (profile.egress_quantum[cls] == '0) ? deficit_t'(2) :
-            deficit_t'({1'b0, profile.egress_quantum[cls], 1'b0});
-      end
-    end
-  end
-
-  // The refilled deficit and both deficits plus a quantum are registered in the first
-  // cycle of a slot, while the deficits hold still, so the second cycle only subtracts the
-  // packet and compares.
-  deficit_t [CLASSES-1:0] topped_q;
-  deficit_t [CLASSES-1:0] topped_plus_q;
-  deficit_t [CLASSES-1:0] deficit_plus_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      topped_q       <= '0;
-      topped_plus_q  <= '0;
-      deficit_plus_q <= '0;
-    end else begin
-      for (int cls = 0; cls < CLASSES; cls++) begin
-        topped_q[cls] <= (deficit_q[cls] > 0) ? quantum[cls] : deficit_q[cls] + quantum[cls];
-        topped_plus_q[cls] <= (deficit_q[cls] > 0) ? double_quantum[cls] :
-            deficit_q[cls] + double_quantum[cls];
-        deficit_plus_q[cls] <= deficit_q[cls] + quantum[cls];
-      end
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      deficit_q    <= '0;
-      deficit_ok_q <= '1;
-      refill_ok_q  <= '1;
-    end else if (slot_phase_q) begin
-      for (int cls = 0; cls < CLASSES; cls++) begin
-        deficit_t base;
-        deficit_t base_plus;
-        deficit_t charge;
-        base = refill_mask_q[cls] ? topped_q[cls] : deficit_q[cls];
-        base_plus = refill_mask_q[cls] ? topped_plus_q[cls] : deficit_plus_q[cls];
-        charge    = (start_q && pick_drr_q && (pick_class_q == CLASS_INDEX_W'(cls))) ?
-            deficit_t'({1'b0, start_bytes}) : '0;
-        deficit_q[cls]    <= base - charge;
-        deficit_ok_q[cls] <= (base >= charge);
-        refill_ok_q[cls]  <= (base_plus >= charge);
-      end
-    end
-  end
+  gr_egress_deficit #(
+      .CFG(CFG)
+  ) u_deficit (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .slot_phase    (slot_phase_q),
+      .egress_quantum(profile.egress_quantum),
+      .refill_mask   (refill_mask_q),
+      .start         (start_q),
+      .start_drr     (pick_drr_q),
+      .start_class   (pick_class_q),
+      .start_bytes   (start_bytes),
+      .deficit_ok    (deficit_ok),
+      .refill_ok     (refill_ok)
+  );
 
   // PACING
   // The fill and the level above which a fill would pass the cap are registered, so the
@@ -626,292 +379,64 @@ module gr_egress #(
 
   assign bucket_ok = !bucket_q[BUCKET_W-1];
 
-  // STALLS
-  logic [VCS-1:0] head_present;
-
-  for (genvar vc = 0; vc < VCS; vc++) begin : g_head_present
-    assign head_present[vc] = head[vc].valid;
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      stall <= '0;
-    end else begin
-      for (int cls = 0; cls < CLASSES; cls++) begin
-        stall[cls] <= |(head_present[cls*VPC+:VPC] & ~covered[cls*VPC+:VPC]);
-      end
-    end
-  end
-
-  // RETURN ALIGNMENT
-  rd_tag_t beat0_tag;
-  rd_tag_t beat1_tag_q;
-  rd_tag_t rx_tag;
-  logic    rx_valid;
-  logic    rx_beat_index;
-
-  gr_delay #(
-      .T     (rd_tag_t),
-      .STAGES(GR_OBUF_RD_LAT)
-  ) u_tag_delay (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .in   (rd_tag),
-      .out  (beat0_tag)
-  );
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      beat1_tag_q <= '0;
-    end else begin
-      beat1_tag_q <= beat0_tag;
-    end
-  end
-
-  assign rx_tag        = beat0_tag.valid ? beat0_tag : beat1_tag_q;
-  assign rx_valid      = rx_tag.valid;
-  assign rx_beat_index = !beat0_tag.valid;
-
-  // BEAT CLASSIFY
-  logic rx_header;
-  logic rx_last;
-  logic rx_discard;
-  logic rx_push;
-  logic rx_poison_q;
-  logic rx_poison;
-  logic rx_err;
-
-  assign rx_header = rx_valid && rx_tag.first && !rx_beat_index;
-  assign rx_last = rx_valid && rx_tag.last && (rx_beat_index == rx_tag.last_odd);
-  assign rx_discard = rx_valid && rx_tag.last && rx_beat_index && !rx_tag.last_odd;
-  assign rx_push = rx_valid && !rx_discard;
-  assign rx_poison = rx_last && (rx_poison_q || rd_beat.sb.poison);
-  assign rx_err = rx_last && (rx_poison || lost_q[rx_tag.slot] || !link_up);
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      rx_poison_q <= 1'b0;
-    end else if (rx_push) begin
-      rx_poison_q <= !rx_last && ((rx_poison_q && !rx_header) || rd_beat.sb.poison);
-    end
-  end
-
-  // OPEN PACKET TRACKING
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      open_q  <= '0;
-      lost_q  <= '0;
-      alloc_q <= '0;
-    end else begin
-      for (int slot = 0; slot < OPEN_SLOTS; slot++) begin
-        if (start && (alloc_q == OPEN_W'(slot))) begin
-          open_q[slot] <= 1'b1;
-          lost_q[slot] <= 1'b0;
-        end else begin
-          if (rx_last && (rx_tag.slot == OPEN_W'(slot))) begin
-            open_q[slot] <= 1'b0;
-          end
-          if (open_q[slot] && !link_up) begin
-            lost_q[slot] <= 1'b1;
-          end
-        end
-      end
-      if (start) begin
-        alloc_q <= alloc_q + 1'b1;
-      end
-    end
-  end
-
-  // HEADER REWRITE
-  gr_hdr_t                   hdr_in;
-  gr_hdr_t                   hdr_out;
-  logic    [GR_HDR_BITS-1:0] hdr_fields;
-  logic    [GR_HDR_BITS-1:0] hdr_bytes;
-  logic    [           15:0] hdr_crc;
-
-  always_comb begin
-    hdr_in              = gr_hdr_unpack(rd_beat.data[GR_HDR_BITS-1:0]);
-    hdr_out             = hdr_in;
-    hdr_out.vc          = rd_beat.sb.vc;
-    hdr_out.nonmin      = rd_beat.sb.nonmin;
-    hdr_out.inter_group = rd_beat.sb.inter_group;
-    hdr_out.ce          = hdr_in.ce || (rd_beat.sb.mark && hdr_in.ect);
-    if (global_port) begin
-      hdr_out.hop_phase = hdr_in.hop_phase + 1'b1;
-    end
-    hdr_fields = gr_hdr_pack(rd_beat.data[GR_HDR_BITS-1:0], hdr_out);
-  end
-
-  gr_crc16 #(
-      .BYTES(GR_CRC_BYTES)
-  ) u_crc (
-      .data(hdr_fields[8*GR_CRC_BYTES-1:0]),
-      .crc (hdr_crc)
-  );
-
-  always_comb begin
-    hdr_bytes                    = hdr_fields;
-    hdr_bytes[8*GR_HB_CRC_HI+:8] = hdr_crc[15:8];
-    hdr_bytes[8*GR_HB_CRC_LO+:8] = hdr_crc[7:0];
-  end
-
-  // OUTPUT BEAT
+  // RETURNING BEATS
+  logic       beat_valid;
+  logic       push;
   out_entry_t push_entry;
 
-  always_comb begin
-    push_entry           = '0;
-    push_entry.beat.data = rd_beat.data;
-    if (rx_header) begin
-      push_entry.beat.data[GR_HDR_BITS-1:0] = hdr_bytes;
-    end
-    for (int lane = 0; lane < BEAT_BYTES; lane++) begin
-      push_entry.beat.keep[lane] = !rx_last || (LANE_W'(lane) <= rx_tag.last_lane);
-    end
-    push_entry.beat.last = rx_last;
-    push_entry.beat.err  = rx_err;
-    push_entry.beat.vc   = rd_beat.sb.vc;
-    push_entry.poison    = rx_poison;
-  end
-
-  // OUTPUT FIFO
-  logic       out_empty;
-  logic       out_full;
-  logic       out_pop;
-  out_entry_t out_entry;
-
-  gr_fifo #(
-      .T    (out_entry_t),
-      .DEPTH(OUT_DEPTH)
-  ) u_out_fifo (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .push     (rx_push),
-      .push_data(push_entry),
-      .pop      (out_pop),
-      .pop_data (out_entry),
-      .empty    (out_empty),
-      .full     (out_full),
-      .count    (out_count)
+  gr_egress_return #(
+      .CFG        (CFG),
+      .cell_beat_t(cell_beat_t),
+      .tag_t      (rd_tag_t),
+      .entry_t    (out_entry_t),
+      .OPEN_SLOTS (OPEN_SLOTS)
+  ) u_return (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .link_up    (link_up),
+      .global_port(global_port),
+      .start      (start),
+      .rd_tag     (rd_tag),
+      .rd_beat    (rd_beat),
+      .beat_valid (beat_valid),
+      .push       (push),
+      .push_entry (push_entry),
+      .open       (open_q),
+      .alloc      (alloc_q)
   );
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      pending_q <= '0;
-    end else begin
-      pending_q <= pending_q + (issue ? OUT_COUNT_W'(2) : '0) - OUT_COUNT_W'(rx_valid);
-    end
-  end
+  // OUTPUT
+  logic reads_idle;
 
-  // PORT DISABLE
-  // While cut_q is set the FIFO is drained without being offered, and the packet open on
-  // tx is closed by a filler beat with tlast and err. A beat already offered when the
-  // port is disabled stays offered until it is taken, as AXI4-Stream requires. Reads of
-  // started packets run to their end so the obuf frees every cell.
-  logic tx_open_q;
-  logic [GR_VC_W-1:0] tx_open_vc_q;
-  logic hold_fifo_q;
-  logic offer_fifo;
-  logic offer_end;
-  logic discard;
-  logic drained;
-  beat_t end_beat;
+  assign reads_idle = !reading_q && !start_q && (open_q == '0);
 
-  assign offer_fifo = !out_empty && (!cut_q || hold_fifo_q);
-  assign offer_end  = cut_q && !hold_fifo_q && tx_open_q;
-  assign discard    = cut_q && !hold_fifo_q && !out_empty;
-  assign out_pop    = (offer_fifo && tx_ready) || discard;
-  assign drained    = out_empty && (pending_q == '0) && !reading_q && !start_q && (open_q == '0);
-
-  always_comb begin
-    end_beat         = '0;
-    end_beat.keep[0] = 1'b1;
-    end_beat.last    = 1'b1;
-    end_beat.err     = 1'b1;
-    end_beat.vc      = tx_open_vc_q;
-  end
-
-  assign tx_valid = offer_fifo || offer_end;
-  assign tx_beat  = offer_fifo ? out_entry.beat : end_beat;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      cut_q        <= 1'b0;
-      hold_fifo_q  <= 1'b0;
-      tx_open_q    <= 1'b0;
-      tx_open_vc_q <= '0;
-    end else begin
-      if (!enabled_q) begin
-        cut_q <= 1'b1;
-      end else if (drained && !tx_open_q) begin
-        cut_q <= 1'b0;
-      end
-      hold_fifo_q <= offer_fifo && !tx_ready;
-      if (tx_valid && tx_ready) begin
-        tx_open_q    <= !tx_beat.last;
-        tx_open_vc_q <= tx_beat.vc;
-      end
-    end
-  end
-
-  // PACKET RECORDS
-  // Every packet is reported once, when its last beat leaves the FIFO, whether it was sent
-  // or drained by a disable. A packet sent with err because the link fell is dropped at
-  // this port as LINK.
-  logic                  pop_first_q;
-  logic [  GR_LEN_W-1:0] pop_bytes_q;
-  logic [  GR_LEN_W-1:0] pop_length;
-  logic [GR_CLASS_W-1:0] pop_class;
-  logic                  pop_sent;
-  logic [  GR_LEN_W-1:0] pop_header_length;
-
-  assign pop_header_length = {
-    out_entry.beat.data[8*GR_HB_LEN_HI+:4], out_entry.beat.data[8*GR_HB_LEN_LO+:8]
-  };
-  assign pop_length = pop_first_q ? pop_header_length : pop_bytes_q;
-  assign pop_class = class_of(out_entry.beat.vc);
-  assign pop_sent = offer_fifo && tx_ready;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      pop_first_q <= 1'b1;
-      pop_bytes_q <= '0;
-      tx_pkt      <= '0;
-      drop        <= '0;
-    end else begin
-      tx_pkt <= '0;
-      drop   <= '0;
-      if (out_pop) begin
-        pop_first_q <= out_entry.beat.last;
-        if (pop_first_q) begin
-          pop_bytes_q <= pop_header_length;
-        end
-        if (out_entry.beat.last) begin
-          if (pop_sent && !out_entry.beat.err) begin
-            tx_pkt.valid <= 1'b1;
-            tx_pkt.cls   <= pop_class;
-            tx_pkt.bytes <= pop_length;
-          end
-          if (out_entry.poison || !pop_sent || out_entry.beat.err) begin
-            drop.valid <= 1'b1;
-            drop.cause <= out_entry.poison ? GR_DROP_POISON :
-                (pop_sent ? GR_DROP_LINK : GR_DROP_FLUSH);
-            drop.cls <= pop_class;
-          end
-        end
-      end
-    end
-  end
+  gr_egress_out #(
+      .CFG     (CFG),
+      .beat_t  (beat_t),
+      .entry_t (out_entry_t),
+      .drop_t  (drop_t),
+      .st_pkt_t(st_pkt_t)
+  ) u_out (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .enabled   (enabled_q),
+      .issue     (issue),
+      .beat_valid(beat_valid),
+      .push      (push),
+      .push_entry(push_entry),
+      .reads_idle(reads_idle),
+      .room      (room),
+      .cut       (cut_q),
+      .tx_valid  (tx_valid),
+      .tx_ready  (tx_ready),
+      .tx_beat   (tx_beat),
+      .tx_pkt    (tx_pkt),
+      .drop      (drop)
+  );
 
   assign fl_busy = 1'b0;
 
   // ASSERTIONS
-  a_tx_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    tx_valid && !tx_ready |=> tx_valid && $stable(
-      tx_beat
-  ))
-  else $error("gr_egress: tx beat changed or dropped before tready");
-
   a_rd_phase :
   assert property (@(posedge clk) disable iff (!rst_n) rd.valid |-> slot_phase_q)
   else $error("gr_egress: rd outside the second cycle of a slot");
@@ -920,11 +445,6 @@ module gr_egress #(
   assert property (@(posedge clk) disable iff (!rst_n) rd.valid |=> !rd.valid)
   else $error("gr_egress: two rd in one slot");
 
-  a_credit_cover :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    start_q |-> credit_q[pick_vc_q] >= CREDIT_W'(start_cells))
-  else $error("gr_egress: packet started without credits for all its cells");
-
   for (genvar vc = 0; vc < VCS; vc++) begin : g_head_checks
     a_head_held :
     assert property (@(posedge clk) disable iff (!rst_n)
@@ -932,38 +452,7 @@ module gr_egress #(
         head[vc]
     ))
     else $error("gr_egress: head of VC %0d moved before its start was taken", vc);
-
-    for (genvar cells = 1; cells <= MAX_CELLS; cells++) begin : g_cover
-      a_cover_matches :
-      assert property (@(posedge clk) disable iff (!rst_n)
-        cover_q[vc][cells] == (credit_q[vc] >= CREDIT_W'(cells)))
-      else $error("gr_egress: credit cover bit disagrees with the counter of VC %0d", vc);
-    end
   end
-
-  a_credit_no_wrap :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    tx_crd.valid && link_up && (tx_crd.vc < GR_VC_W'(VCS)) |->
-        ({1'b0, credit_q[tx_crd.vc[VC_INDEX_W-1:0]]} + (CREDIT_W + 1)'(tx_crd.count)) <
-        (CREDIT_W + 1)'(2 ** CREDIT_W))
-  else $error("gr_egress: credit counter overflow");
-
-  a_crd_fields :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    tx_crd.valid |-> (tx_crd.vc < GR_VC_W'(VCS)) && (tx_crd.count != '0) &&
-        (tx_crd.count <= GR_CRD_COUNT_W'(GR_CRD_MAX)))
-  else $error("gr_egress: credit return with a bad VC or count");
-
-  a_release_fields :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    tx_rls.valid |-> (tx_rls.count != '0) && (tx_rls.count <= GR_CRD_COUNT_W'(GR_CRD_MAX)))
-  else $error("gr_egress: credit release with a bad count");
-
-  a_release_idle :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    release_go |-> (credit_q[release_vc_q] >= CREDIT_W'(release_count_q)) &&
-        !(start_q && (pick_vc_q == release_vc_q)))
-  else $error("gr_egress: credits released from a VC with a packet waiting");
 
   a_head_size :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -978,29 +467,6 @@ module gr_egress #(
   a_start_enabled :
   assert property (@(posedge clk) disable iff (!rst_n) start |-> enabled_q && !cut_q)
   else $error("gr_egress: packet started on a disabled port");
-
-  a_beat_expected :
-  assert property (@(posedge clk) disable iff (!rst_n) rd_beat.valid == rx_valid)
-  else $error("gr_egress: rd_beat out of step with the reads issued");
-
-  a_beat_order :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    rx_valid |-> (rd_beat.beat == rx_beat_index) && (rd_beat.sb.first == rx_tag.first) &&
-        (rd_beat.sb.last == rx_tag.last))
-  else $error("gr_egress: returning beat does not match its read");
-
-  a_room :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    ({1'b0, out_count} + {1'b0, pending_q}) <= (OUT_COUNT_W + 1)'(OUT_DEPTH))
-  else $error("gr_egress: output FIFO overcommitted");
-
-  a_push_room :
-  assert property (@(posedge clk) disable iff (!rst_n) rx_push |-> !out_full)
-  else $error("gr_egress: beat arrived with the output FIFO full");
-
-  a_slot_open :
-  assert property (@(posedge clk) disable iff (!rst_n) rx_push |-> open_q[rx_tag.slot])
-  else $error("gr_egress: beat of a packet that is not open");
 
   a_ctrl_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(

@@ -1,0 +1,99 @@
+// Byte deficits of the egress classes for deficit round robin.
+module gr_egress_deficit #(
+    parameter gr_pkg::gr_cfg_t CFG = gr_pkg::GR_CFG_FULL,
+    localparam int unsigned CLASSES = CFG.classes,
+    localparam int unsigned CLASS_INDEX_W = gr_pkg::gr_clog2(CLASSES),
+    localparam int unsigned QUANTUM_W = gr_pkg::GR_EGRESS_QUANTUM_W,
+    localparam int unsigned LEN_W = gr_pkg::GR_LEN_W
+) (
+    input  logic                                    clk,
+    input  logic                                    rst_n,
+    input  logic                                    slot_phase,
+    input  logic [      CLASSES-1:0][QUANTUM_W-1:0] egress_quantum,
+    input  logic [      CLASSES-1:0]                refill_mask,
+    input  logic                                    start,
+    input  logic                                    start_drr,
+    input  logic [CLASS_INDEX_W-1:0]                start_class,
+    input  logic [        LEN_W-1:0]                start_bytes,
+    output logic [      CLASSES-1:0]                deficit_ok,
+    output logic [      CLASSES-1:0]                refill_ok
+);
+
+  localparam int unsigned DEFICIT_W = QUANTUM_W + 3;  // signed bytes, two quanta
+
+  typedef logic signed [DEFICIT_W-1:0] deficit_t;
+
+  // QUANTA
+  deficit_t [CLASSES-1:0] quantum;
+  deficit_t [CLASSES-1:0] double_quantum;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      quantum        <= '0;
+      double_quantum <= '0;
+    end else begin
+      for (int cls = 0; cls < CLASSES; cls++) begin
+        quantum[cls] <= (egress_quantum[cls] == '0) ? deficit_t'(1) :
+            deficit_t'({1'b0, egress_quantum[cls]});
+        double_quantum[cls] <= (egress_quantum[cls] == '0) ? deficit_t'(2) :
+            deficit_t'({1'b0, egress_quantum[cls], 1'b0});
+      end
+    end
+  end
+
+  // DEFICITS
+  // A class may be picked while its deficit is not negative and pays the packet's bytes
+  // at its start, so the deficit can go below zero by up to one packet. When no eligible
+  // class is left with a deficit, every class gets its quantum, capped at one quantum so
+  // a class that cannot send does not bank rounds.
+  deficit_t [CLASSES-1:0] deficit_q;
+  logic     [CLASSES-1:0] deficit_ok_q;
+  logic     [CLASSES-1:0] refill_ok_q;
+
+  // The refilled deficit and both deficits plus a quantum are registered in the first
+  // cycle of a slot, while the deficits hold still, so the second cycle only subtracts the
+  // packet and compares.
+  deficit_t [CLASSES-1:0] topped_q;
+  deficit_t [CLASSES-1:0] topped_plus_q;
+  deficit_t [CLASSES-1:0] deficit_plus_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      topped_q       <= '0;
+      topped_plus_q  <= '0;
+      deficit_plus_q <= '0;
+    end else begin
+      for (int cls = 0; cls < CLASSES; cls++) begin
+        topped_q[cls] <= (deficit_q[cls] > 0) ? quantum[cls] : deficit_q[cls] + quantum[cls];
+        topped_plus_q[cls] <= (deficit_q[cls] > 0) ? double_quantum[cls] :
+            deficit_q[cls] + double_quantum[cls];
+        deficit_plus_q[cls] <= deficit_q[cls] + quantum[cls];
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      deficit_q    <= '0;
+      deficit_ok_q <= '1;
+      refill_ok_q  <= '1;
+    end else if (slot_phase) begin
+      for (int cls = 0; cls < CLASSES; cls++) begin
+        deficit_t base;
+        deficit_t base_plus;
+        deficit_t charge;
+        base = refill_mask[cls] ? topped_q[cls] : deficit_q[cls];
+        base_plus = refill_mask[cls] ? topped_plus_q[cls] : deficit_plus_q[cls];
+        charge    = (start && start_drr && (start_class == CLASS_INDEX_W'(cls))) ?
+            deficit_t'({1'b0, start_bytes}) : '0;
+        deficit_q[cls]    <= base - charge;
+        deficit_ok_q[cls] <= (base >= charge);
+        refill_ok_q[cls]  <= (base_plus >= charge);
+      end
+    end
+  end
+
+  assign deficit_ok = deficit_ok_q;
+  assign refill_ok  = refill_ok_q;
+
+endmodule
