@@ -1473,7 +1473,8 @@ module tb;
   // A tail word lost under the announce pick of a VOQ held at the announce depth with
   // one more packet pending. The VOQ is fenced from the announce side, so the announced
   // packets still leave from the RAM, and the pending one keeps its cells for good.
-  task automatic run_tail_error_test();
+  task automatic run_tail_error_test(bit flush_fenced);
+    string   name;
     int      port;
     int      voq;
     int      wait_cycles;
@@ -1481,16 +1482,22 @@ module tb;
     int      first_bit;
     int      stuck       [VCS];
     packet_c pending;
-    start("tail_error");
-    load_pct      = 50;
-    drop_pct      = 0;
-    cut_pct       = 0;
-    deq_pct       = 60;
-    max_cells     = MAX_CELLS;
-    voq_span      = 12;
-    generate_on   = 1'b1;
-    enable_gap    = 0;
-    port          = $urandom_range(PORTS - 1);
+    packet_c behind      [  $];
+    name = flush_fenced ? "tail_error_flush" : "tail_error";
+    start(name);
+    load_pct    = 50;
+    drop_pct    = 0;
+    cut_pct     = 0;
+    deq_pct     = 60;
+    max_cells   = MAX_CELLS;
+    voq_span    = 12;
+    generate_on = 1'b1;
+    enable_gap  = 0;
+    port        = $urandom_range(PORTS - 1);
+    // A flush of the own port would be a reinit.
+    if (flush_fenced && port == int'(PORT_INDEX)) begin
+      port = 0;
+    end
     gen_off[port] = 1'b1;
     deq_off[port] = 1'b1;
     voq           = voq_of(port, $urandom_range(VCS - 1));
@@ -1512,8 +1519,8 @@ module tb;
       wait_cycles++;
     end
     run_cycles(4);
-    check(announced[voq].size() == ANN_DEPTH && unannounced[voq].size() == 1,
-          "tail_error: VOQ at the announce depth with one packet pending");
+    check(announced[voq].size() == ANN_DEPTH && unannounced[voq].size() == 1, {
+          name, ": VOQ at the announce depth with one packet pending"});
     if (unannounced[voq].size() != 1) begin
       return;
     end
@@ -1526,28 +1533,65 @@ module tb;
         !u_dut.u_enq.u_tail_ram.u_mem.mem[voq][(first_bit+1)%width];
 
     // The announced packets leave from the RAM, and the pick after the first one finds
-    // the tail lost.
+    // the tail lost. With flush_fenced the output is flushed while the other two are
+    // still announced, so only the flush can have the VOQ's cells counted.
     deq_off[port] = 1'b0;
     wait_cycles = 0;
-    while (announced[voq].size() != 0 && wait_cycles < 4000) begin
+    while (announced[voq].size() > (flush_fenced ? ANN_DEPTH - 1 : 0) && wait_cycles < 4000) begin
       run_cycles(1);
       wait_cycles++;
     end
-    run_cycles(GR_DEQ_LAT + 20);
-    check(announced[voq].size() == 0 && unannounced[voq].size() == 1,
-          "tail_error: announced packets sent, the pending one kept");
-    check(fenced === 1'b1 && ecc_seen[1][GR_MEM_PTR] == 1,
-          "tail_error: VOQ fenced and the lost tail reported once");
-    unannounced[voq].delete();
+    if (flush_fenced) begin
+      deq_off[port] = 1'b1;
+      wait_cycles   = 0;
+      while (fenced !== 1'b1 && wait_cycles < 400) begin
+        run_cycles(1);
+        wait_cycles++;
+      end
+      run_cycles(GR_DEQ_LAT + 20);
+      check(
+          fenced === 1'b1 && ecc_seen[1][GR_MEM_PTR] == 1 && announced[voq].size() == ANN_DEPTH - 1,
+          "tail_error_flush: VOQ fenced with two packets still announced");
+      foreach (announced[voq][index]) begin
+        behind.push_back(announced[voq][index]);
+      end
+      voq_fenced[voq]    = 1'b1;
+      flush_counted_seen = 0;
+      flush_request      = port;
+      run_cycles(1);
+      flush_masked = port;
+      run_cycles(2);
+      wait_cycles = 0;
+      while (fl_busy === 1'b1 && wait_cycles < 4 * CFG.ibuf_cells + 2 * VOQS + 200) begin
+        run_cycles(1);
+        wait_cycles++;
+      end
+      flush_masked = -1;
+      run_cycles(2);
+      check(fl_busy === 1'b0 && fenced === 1'b0,
+            "tail_error_flush: flush ends and clears the fence");
+      check(flush_counted_seen == 1, $sformatf(
+            "tail_error_flush: the flush waited for the fenced VOQ %0d times", flush_counted_seen));
+    end else begin
+      run_cycles(GR_DEQ_LAT + 20);
+      check(announced[voq].size() == 0 && unannounced[voq].size() == 1,
+            "tail_error: announced packets sent, the pending one kept");
+      check(fenced === 1'b1 && ecc_seen[1][GR_MEM_PTR] == 1,
+            "tail_error: VOQ fenced and the lost tail reported once");
+      unannounced[voq].delete();
+    end
     stuck = '{default: 0};
-    stuck[pending.in_vc] = pending.cells;
-    check_out_of_use("tail_error", stuck);
+    stuck[pending.in_vc] += pending.cells;
+    foreach (behind[index]) begin
+      stuck[behind[index].in_vc] += behind[index].cells;
+    end
+    check_out_of_use(name, stuck);
     reinit_own();
-    check(fenced === 1'b0, "tail_error: reinit clears the fence");
+    check(fenced === 1'b0, {name, ": reinit clears the fence"});
     gen_off[port] = 1'b0;
     deq_off[port] = 1'b0;
     run_cycles(random_cycles / 16);
-    drain("tail_error");
+    drain(name);
   endtask
 
   // A free list entry lost once the bump allocator is used up: the cell leaves use and
@@ -1682,7 +1726,8 @@ module tb;
     run_cell_error_test();
     run_pointer_error_test(1'b0);
     run_pointer_error_test(1'b1);
-    run_tail_error_test();
+    run_tail_error_test(1'b0);
+    run_tail_error_test(1'b1);
     run_free_error_test();
 
     // Output disables and flushes with traffic to the other outputs going on
