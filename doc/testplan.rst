@@ -366,12 +366,12 @@ a long loop, and ``top_isolation_rtt256`` runs it with 256 cycles.
   ``tx_tvalid`` falls in the window. The limits are relative, so a share of
   1/N must lie between 0.9/N and 1.1/N, and a class weight ``w`` of 15
   between 0.97 w/15 and 1.03 w/15.
-- Isolation measures latency as the scoreboard does, from beat 0 accepted
-  to the first ``tx_tvalid``. It also prints the latency from the cycle the
-  packet was offered to the partner, which includes waiting for the input
-  link, but does not check it. With the hotspot the input links run near
-  full load, so a class 0 packet can wait behind a class 1 packet on its own
-  link before the core sees it.
+- Isolation measures class 0 latency from the cycle the packet is offered
+  to its partner, so waiting for credits and for the input link counts.
+  The hotspot inputs offer class 1 at 40 % beside the 50 % of class 0, so
+  their own links are not oversubscribed, and the partners serve the
+  classes in ``CLASS_STRICT`` first. The latency inside the core, from beat
+  0 accepted, is printed beside it.
 
 When the window of a saturating test (``fairness``, ``isolation``'s
 hotspot, ``converge``, ``lone``, ``ordered``) ends, the partners stop
@@ -388,7 +388,7 @@ The window is 200,000 cycles in all three, which is 100,000 slots. ``pacing``
 measures over 100,000 cycles per rate and length mix, and ``credits`` over
 50,000 cycles per VC. At R8 each test takes under two minutes in the
 simulator, so the test list runs the full window. The table gives the
-figures of seed 1 at R8 with the test list's options.
+figures of seed 1 at R8 with the test list's options, on commit ``5a6f0a6``.
 
 .. list-table::
    :header-rows: 1
@@ -399,32 +399,41 @@ figures of seed 1 at R8 with the test list's options.
      - Result
    * - ``throughput``
      - delivered over offered at least 0.995, no drop
-     - 471,372 of 471,390 (1.000), no drop
+     - 471,374 of 471,390 (1.000), no drop
      - pass
    * - ``fairness``, inputs
      - each share 0.9 to 1.1 of 1/7
-     - 1.500, 1.000, 0.750, 1.000, 1.000, 0.750, 1.000, 62,007 packets
-     - fail
+     - every share 1.000, 62,007 packets
+     - pass
    * - ``fairness``, classes
      - byte shares 0.533, 0.267, 0.133, 0.067 within 3 %
      - 0.533, 0.267, 0.133, 0.067
      - pass
    * - ``isolation``
-     - 99th percentile ratio at most 1.2
-     - 36 and 36 cycles (1.000). From the offer, 42 and 50.
+     - 99th percentile ratio from the offer at most 1.2
+     - 43 cycles with the hotspot, 42 without (1.024). Inside the core, 36
+       and 36.
      - pass
    * - ``isolation``, 256-cycle credit loop
-     - 99th percentile ratio at most 1.2
-     - 36 and 36 cycles (1.000)
+     - 99th percentile ratio from the offer at most 1.2
+     - 43 and 42 cycles (1.024)
+     - pass
+   * - ``converge``
+     - every input and class served, output at line rate, no loss
+     - every pair served, output at 1.000 of 100 Gb/s
+     - pass
+   * - ``lone``
+     - each lone packet within 2,370 cycles
+     - worst 34 cycles, hotspot output at 0.998 of 100 Gb/s
      - pass
    * - ``pacing``, 100, 50 and 25 Gb/s
      - 26.042, 13.021 and 6.510 bytes per cycle within 0.5 %
-     - 26.043, 13.019, 6.512 with 64-byte packets and 26.045, 13.016,
-       6.502 with mixed lengths
+     - 26.043, 13.019, 6.512 with 64-byte packets and 26.028, 13.021,
+       6.505 with mixed lengths
      - pass
    * - ``credits``
      - delivered over offered at least 0.995 on one VC
-     - 14,573 of 14,583 and 14,589 of 14,606, at most 432 credits
+     - 14,574 of 14,583 and 14,590 of 14,606, at most 432 credits
        outstanding
      - pass
 
