@@ -19,24 +19,30 @@ The unit is split into seven modules:
    * - Module
      - Contents
    * - ``gr_ibuf``
-     - the cell, head, tail, link and descriptor RAMs and their port schedule,
-       fences, memory error reports, drop and packet records
+     - the cell and link RAMs, the slot phase, flush command decode, memory
+       error reports and the connections of the units below
    * - ``gr_ibuf_enq``
-     - cell arrival, packet assembly, packet records, link-time drops and the
-       link register
+     - cell arrival, packet assembly, packet records, link-time drops, the link
+       register, the tail RAM, link RAM writes, the cell RAM port, and the
+       ``drop`` and ``rx_pkt`` records
    * - ``gr_ibuf_deq``
-     - dequeue pipeline, filler and crossbar output
-   * - ``gr_ibuf_account``
-     - held cells per arrival VC, the reinit hand-back, the accounting counters
-       and cells out of use
+     - dequeue pipeline, the head and descriptor RAMs, link RAM reads, filler
+       and crossbar output
    * - ``gr_ibuf_announce``
-     - per-VOQ packet state, the announce pick and pipeline, the announce
-       pointer RAM
+     - per-VOQ packet state, fence and filler flags, the announce pick and
+       pipeline, the announce pointer RAM and the link RAM scrub gap
    * - ``gr_ibuf_free``
      - bump allocator, free list FIFO RAM, arrival log, the release of
        dropped packets, the flush walk and the own-port reinit
+   * - ``gr_ibuf_account``
+     - held cells per arrival VC and per VOQ, the scan of fenced VOQs, cells
+       out of use, the reinit hand-back and the accounting counters, with the
+       credit module inside
    * - ``gr_ibuf_credit``
      - per arrival VC occupancy and outstanding credits, the grant policy
+
+The cell, link and free list RAMs keep the instance paths that the error
+injection of the specification names.
 
 Every cell moves in a fixed slot phase. We call the first cycle of a slot
 phase 0 (the cycle in which ``deq`` is valid) and the second phase 1. The
@@ -106,8 +112,9 @@ Ports
      - out
      - high while any VOQ is fenced
 
-The pointer RAM wrappers write every word with valid check bits after reset,
-so the scrubber never reads an unwritten word. The largest of them has 1,024
+The pointer RAM wrappers and the VOQ cell count RAM write every word with
+valid check bits after reset, so no unwritten word is ever read. The largest
+of them has 1,024
 words at full size, and ``init_done`` rises in the 1,024th cycle after reset.
 The cell and descriptor RAMs are not initialized, because no word of them is
 read before it is written.
@@ -151,6 +158,10 @@ scrubbed (see Memory errors).
    * - free list
      - 1,024 x (10 + 5)
      - free cell addresses (FIFO)
+   * - VOQ cell count
+     - 768 x (34 + 7)
+     - a valid flag and the cells of the VOQ per arrival VC of its class
+       (three counts of 11 bits), indexed by VOQ
    * - arrival log
      - 128 x (10 + 5)
      - cell addresses in arrival order (FIFO)
@@ -205,8 +216,13 @@ those of the pipelines below (D for dequeue, K for link, A for announce).
    * - arrival log
      - write of the arriving cell, read by the drop walk
      - read by the drop walk
+   * - VOQ cell count
+     - read for a link (K0) or by the scan, write by dequeue (D2)
+     - read for dequeue (D1), write by a link (K1) or clear by the scan
 
-The free list is also read in any cycle to refill its prefetched head.
+The free list is also read in any cycle to refill its prefetched head. The
+scan of fenced VOQs holds the record intake for the phase 0 of its read, so
+that neither a link's read nor its write in the next phase 1 meets it.
 
 Enqueue
 -------
@@ -226,15 +242,15 @@ an 8-entry queue for their records, and records wait in an 8-entry queue.
 Records are taken in phase 0, one per slot:
 
 - K0 (phase 0): the record is matched with the oldest closed packet and the
-  tail of its VOQ is read. A record may arrive while the packet's last cell
+  tail and cell count word of its VOQ are read. A record may arrive while the packet's last cell
   is still in the holding register, so the open packet is taken only when no
   cell is held.
 - K1 (phase 1): if the VOQ is empty (nothing pending and nothing announced),
   the head is written. Otherwise the link of the old tail is written with the
-  packet's first cell, cell count and last cell. The tail and descriptor are
-  written. If nothing was pending, the packet is announced directly (see
-  Announce) or, when the VOQ is at its announce depth, becomes the VOQ's announce
-  pointer.
+  packet's first cell, cell count and last cell. The tail, descriptor and
+  cell count word are written. If nothing was pending, the packet is
+  announced directly (see Announce) or, when the VOQ is at its announce
+  depth, becomes the VOQ's announce pointer.
 
 A dropped packet is not linked. Its log entries go to a drop job queue
 (32 entries) and are walked back to the free list, one per cycle in which the
@@ -305,11 +321,12 @@ Dequeue
 -------
 
 - D0 (phase 0): the head RAM is read at ``{deq.port, deq.vc}``.
-- D1 (phase 1): the cell and its link are read. If the head cell ends its
-  packet, the VOQ's ``announced`` count drops.
+- D1 (phase 1): the cell, its link and the VOQ's cell count word are read.
+  If the head cell ends its packet, the VOQ's ``announced`` count drops.
 - D2 (phase 0): the new head (the link) is written unless the VOQ is now
   empty. The descriptor of the cell's packet is read at the first cell address
-  from the head word, and the cell is freed.
+  from the head word, and the cell is freed. The cell count word is written
+  with the freed cells taken off, when any cell is freed.
 - D3 (phase 1): the cell, its flags from the head word and its descriptor
   are staged.
 - D4 (phase 0): beat 0 is loaded into the output register.
@@ -347,7 +364,10 @@ For another output ``p`` we flush the 12 VOQs of ``p``:
    other VOQs go on.
 #. After 8 cycles, in which links and announce stages begun before the
    command finish, the VOQs are taken in VC order. The announce state and
-   the fences of each are cleared. An empty or fenced VOQ is skipped.
+   the fences of each are cleared. An empty VOQ is skipped. A fenced VOQ is
+   not walked, because its links cannot be trusted. Its cells are first
+   counted out of use (see Cells out of use), which holds the flush on that
+   VOQ for two to four cycles, and it is then cleared.
 #. Otherwise its tail is read in a phase 0 in which no record is taken, and
    its head in the next phase 1. If the head cell is not the first of its
    packet (the scheduler stopped part way), the packet's first cell, which
@@ -363,8 +383,8 @@ for as long as ``cfg.port_en`` of ``p`` is low, so nothing is queued for a
 disabled output after its flush.
 
 The flushed cells reach the credit module as freed cells, so their credits
-are granted again. A flush of an output with nothing queued takes 21 cycles,
-and each queued cell adds one slot.
+are granted again. A flush of an output with nothing queued and nothing
+fenced takes 21 cycles, and each queued cell adds one slot.
 
 For the own port we reinitialize. A one-cycle reinit pulse resets the bump
 allocator, the free list and arrival log pointers, the announce state and
@@ -374,8 +394,10 @@ popped empty. The credit module is not told of the discarded cells as freed
 cells. Instead its per-VC occupancy is handed back one cell per cycle from a
 copy of the occupancy per arrival VC kept here, which takes as many cycles as
 cells were held. This happens while ``crd_enable`` is low (the port is
-disabled), so no credit is granted for them. RAM contents are left as they
-are, because the VOQ state in flops says every VOQ is empty.
+disabled), so no credit is granted for them. The same pulse restores the
+credit module's cells out of use to its free count and its shared pool to
+full size. RAM contents are left as they are, because the VOQ state in flops
+says every VOQ is empty.
 
 Memory errors
 -------------
@@ -383,8 +405,8 @@ Memory errors
 Every RAM wrapper corrects a single-bit error and reports it, and reports a
 double-bit error as uncorrectable, in the cycle its read data arrives. We OR
 the reports into ``ecc`` by kind. The cell and descriptor RAMs are of the cell
-kind, the others of the pointer kind. The effect of an uncorrectable word
-depends on where it was read:
+kind, the others (the VOQ cell count RAM included) of the pointer kind. The
+effect of an uncorrectable word depends on where it was read:
 
 .. list-table::
    :header-rows: 1
@@ -415,13 +437,17 @@ depends on where it was read:
      - fence and filler, the link word is not written
    * - free list
      - refill of the prefetched head
-     - the entry is dropped and the next one read, the cell counts as fenced
+     - the entry is dropped and the next one read, the cell goes out of use
    * - arrival log
      - drop walk
-     - the cell is not freed and counts as fenced
+     - the cell is not freed and goes out of use
    * - head or link
      - flush walk
      - the walk of that VOQ stops there
+   * - VOQ cell count
+     - link (K0), dequeue (D1) or scan
+     - the word is written back invalid, and the VOQ's cells are never
+       counted out of use
    * - any pointer RAM
      - scrubber
      - counted only, the word is found again when traffic reads it
@@ -469,6 +495,20 @@ the ingress note, section "Input buffer credit policy". It sees every
 presented cell, every cell freed after a dequeue, and every dropped, deferred
 or flushed cell freed.
 
+The credit module sits inside ``gr_ibuf_account``. Cells out of use reach it
+on its fence and lost-free inputs (see Cells out of use), and the reinit pulse
+restores them.
+
+A fence takes all its cells off the shared pool but only the VC's cells above
+its reserve off the shared use. A fence near a full pool can therefore leave
+the shared use above the pool, and the cells a VC below its reserve would be
+granted are then held by other VCs. The credit module holds every grant below
+the reserve (the top-up included) while the shared use is above the pool, and
+for three cycles after any shrink, because the registered shared use follows
+a shrink that late. Shared grants stop by themselves, since the free shared
+space is then zero. Departures of the other VCs bring the shared use back
+within the pool, and the held VC is topped up then.
+
 The free and outstanding credit counts come from the credit module. The
 buffer keeps these counters itself:
 
@@ -484,79 +524,82 @@ buffer keeps these counters itself:
    * - queued
      - a link
      - a dequeued cell freed, a deferred first cell freed, a flushed cell
-       freed
-   * - fenced
-     - a free list or arrival log entry lost
-     - reinit
-   * - lost
-     - a free list entry lost (the cell is still free for the credit module)
+       freed, cells of a fenced VOQ counted out of use
+   * - stranded
+     - cells of a fenced VOQ counted out of use, a dropped cell lost with its
+       arrival log entry
+     - cells handed to the credit module
+   * - out of use
+     - cells handed to the credit module, a lost free list entry
      - reinit
    * - discarded
      - reinit, by the cells held
      - a cell handed back to the credit module after a reinit
    * - held, per arrival VC
      - a presented cell of the VC
-     - a cell of the VC freed or handed back
-
-Cells left in a fenced VOQ stay in the queued count until the reinit. The
-flush walk cannot reach them, and counting them apart would need a cell count
-per VOQ, which we do not keep.
+     - a cell of the VC freed, handed out of use or handed back
 
 Cells out of use
 ~~~~~~~~~~~~~~~~
 
-A cell that can no longer be freed should leave the held count of its arrival
-VC, so that the VC keeps its reserve for every other output. ``gr_ibuf_account``
-finds two such cases: every cell of a packet linked behind a lost tail, and a
-dropped cell lost with its arrival log entry. The cells are gathered per VC
-and handed out one VC per cycle, lowest VC first, with all cells gathered for
-it. A free cell lost with its free list entry leaves the free count instead.
+A cell that can no longer be freed leaves the held count of its arrival VC and
+shrinks the shared pool, so that the VC keeps its reserve for every other
+output. There are three cases:
 
-.. list-table::
-   :header-rows: 1
+- the cells left in a fenced VOQ, including the first cell of a packet cut
+  by the fence, which holds its descriptor, and packets linked behind a lost
+  tail;
+- a dropped cell lost with its arrival log entry;
+- a free cell lost with its free list entry, which leaves the free count
+  instead of a held count.
 
-   * - Signal
-     - Width
-     - Meaning
-   * - ``out_of_use_valid``
-     - 1
-     - cells of one VC go out of use in this cycle
-   * - ``out_of_use_vc``
-     - ``GR_VC_W``
-     - their arrival VC
-   * - ``out_of_use_cells``
-     - ``COUNT_W``
-     - their number, never more than the VC holds
-   * - ``out_of_use_free``
-     - 1
-     - one free cell is lost, the cycle after its list entry was read
+The cells of each VOQ are counted per arrival VC in the VOQ cell count RAM.
+Only the three arrival VCs of the VOQ's class are counted, because the
+ingress passes only packets whose arrival VC has the class of the output VC
+(an assertion checks this at every link). A link adds its cells to the word,
+a dequeue takes off each cell as it is freed, and a deferred first cell when
+it is freed. Both updates read the word a cycle before they write it (K0 and
+K1, D1 and D2), and the RAM returns the word being written to a read of the
+same address, so each update sees the one before. A link into an empty VOQ
+writes a fresh word, so the stale words a flush or reinit leaves are never
+read. The flush walk therefore does not update the counts.
 
-Every signal is valid for one cycle and must be subtracted in that cycle. A
-lost tail or log entry reaches the outputs one cycle after it is read, or
-later when other VCs are waiting. The credit module has no input for them yet,
-so they are not connected, and the accounting above still carries these cells
-in ``fenced`` and ``lost``. Once they are taken, ``held`` per VC must drop with
-them. The cells already queued in a VOQ when it is fenced are not covered,
-because their arrival VCs are only known through the lost pointers. Covering
-them needs a cell count per VOQ and arrival VC.
+A scanner in ``gr_ibuf_account`` walks the VOQs, one per cycle. A VOQ keeps
+its cells for good once it is fenced, no dequeue or link is on its way, and
+either it is in filler mode (its dequeues read nothing) or it has no packet
+announced. The scanner then reads its word in the next phase 0, holding the
+record intake for that slot, hands the counts out in phase 1 and clears the
+word in the same cycle. A later visit finds the word cleared. A flush that
+reaches a fenced VOQ waits in its query step until the scanner has done this
+for that VOQ, because the flush clears the fence. A fenced VOQ's cells go out
+of use within one walk over the VOQs (768 cycles at full size) and three more
+cycles after its last announced packet has gone.
 
-No test loses a tail or arrival log word yet, so only the invariant on them
-below checks these outputs.
+Cells of a fenced VOQ and lost log entries are gathered per VC and handed to
+the credit module one VC per cycle, lowest VC first, with all cells gathered
+for it. A lost free list entry reaches the credit module one cycle after it
+leaves the list. Nothing is handed out in the cycle of a reinit, which brings
+every cell back.
 
 Invariants
 ----------
 
 These hold in every cycle and are concurrent assertions in the RTL:
 
-- Free - lost + queued + in assembly + outstanding credits + fenced +
-  discarded = ``ibuf_cells``.
+- Free + queued + in assembly + stranded + out of use + outstanding credits +
+  discarded = ``ibuf_cells``, and in the credit module free + held + owed +
+  outstanding + out of use = ``ibuf_cells``.
 - The cells in the bump region, the free list and its prefetched head, plus
-  lost, equal free plus outstanding credits plus a cell in the holding
-  register plus discarded.
-- The credit module's occupancy equals queued + in assembly + fenced - lost
-  + discarded, and equals the sum of the held counts.
+  a free list entry lost in the last two cycles, equal free plus outstanding
+  credits plus a cell in the holding register plus discarded.
+- The credit module's occupancy equals queued + in assembly + stranded +
+  discarded, and equals the sum of the held counts.
 - Discarded cells are handed back only while ``crd_enable`` is low.
-- Cells out of use are never more than their VC holds.
+- Cells out of use are never more than their VC holds, and a VOQ never frees
+  more cells of a VC than its count holds.
+- A packet is linked only into a VOQ of its arrival VC's class.
+- Credits promised never exceed the free cells, and the restore meets no cell
+  going out of use.
 - At most one ``drop`` record per cycle, and no traffic while a reinit runs
   or before ``init_done``.
 - The scrubbers of the head and link RAMs never hold their reads.
@@ -608,6 +651,14 @@ Timing notes
   every input, met the clock with 21 ps to spare.
 - The announce pick reads 2,304 flops through a two-level round robin
   (12-input, then 64-input with lookahead) in one cycle.
+- The scan reads the fence, filler and announced state of the scanned VOQ
+  through 768-to-1 multiplexers from its registered pointer, and the VOQ
+  cell count updates add or subtract one count of 11 bits between a RAM read
+  and the write a cycle later.
+- Every read by a signal index whose range passes the end of its array (a VC
+  index of 4 bits into 12 flags, a VOQ index of 10 bits into 768 entries) is
+  written as a compare against each constant index, so an index past the end
+  reads 0 in simulation and in the netlist alike.
 
 Verification
 ------------
@@ -624,13 +675,21 @@ in VOQ order at ``GR_DEQ_LAT``, every ``drop`` and ``rx_pkt`` record against
 the packets the model dropped or linked, the cell error counts on ``ecc``, the
 outstanding credit total and the accounting sum in every cycle, and at the end
 of each test an empty buffer, every cell on the free list, at least the
-reserve granted to every VC, and nothing fenced or flushing. Twenty-one corner
-cases are counted from the RTL and each must occur (among them a link and a
-dequeue of one VOQ in one cycle, a VOQ refilled right after it empties, a
-repeated pick of one VOQ, drops part way, the drop walk, a flush that meets a
-started packet, a record dropped because its output is being flushed, one
-dropped because its output is disabled, a reinit with cells queued and in assembly, a packet finished as filler, a link
-RAM scrub gap and a scrub hold on the tail RAM).
+reserve granted to every VC, and nothing fenced or flushing. Every packet
+has an arrival VC of its output VC's class, as the ingress guarantees.
+Twenty-two corner cases are counted from the RTL and each must occur (among
+them a link and a dequeue of one VOQ in one cycle, a VOQ refilled right after
+it empties, a repeated pick of one VOQ, drops part way, the drop walk, a flush
+that meets a started packet, a record dropped because its output is being
+flushed, one dropped because its output is disabled, a reinit with cells
+queued and in assembly, a packet finished as filler, a link RAM scrub gap, a
+scrub hold on the tail RAM and a flush held on a fenced VOQ).
+
+The cells handed out of use are summed per VC from the RTL and compared with
+the cells the model knows can no longer leave. When a test expects cells out
+of use, it stops new packets, waits until every other packet has left, and
+checks that each VC with cells out of use holds no cell in the credit module
+and still has its reserve granted.
 
 The tests are:
 
@@ -640,8 +699,9 @@ The tests are:
 - fenced outputs: six output VCs in use are fenced at a time, changed six
   times while no record is on its way, and every packet for them is expected
   as a FENCED drop;
-- cell errors, with scrubbing at an interval of 2 cycles: 200 times a queued cell is found by its data
-  in the cell RAM and one or two bits of its stored word are flipped, and
+- cell errors, with scrubbing at an interval of 2 cycles: 200 times a queued
+  cell is found by its data in the cell RAM and one or two bits of its stored
+  word are flipped, and
   every third time one bit of its link word. A single flip must leave the data
   intact, a double flip must poison that cell alone, the cell error counts must
   match exactly, and link flips must be corrected without a lost word;
@@ -650,8 +710,26 @@ The tests are:
   link word of its next cell gets a double flip, and the rest of the packet and
   both packets behind it must come out as filler with their own boundaries
   (poisoned, first and last flags, cell counts). The VOQ must be fenced, three
-  later packets for it dropped as FENCED, and a reinit must clear the fence and
-  return every stranded cell;
+  later packets for it dropped as FENCED, the first cell of the broken
+  packet, the cells after the lost link and both packets behind (15 cells,
+  6 at the formal size) must go out of use on their arrival VCs, and a
+  reinit must clear the fence and return every cell;
+- the same pointer error with the output flushed as soon as the VOQ is
+  fenced: the flush must wait once for the fenced VOQ, clear the fence
+  without a FLUSH record for its packets, and leave the same cells out of
+  use;
+- a lost tail: a VOQ is held at the announce depth with one more packet
+  pending, and the tail word gets a double flip. The announced packets must
+  still leave from the RAM intact, the pending packet's cells must go out of
+  use on its arrival VC, and the error must be reported once;
+- the same lost tail with the output flushed once the first packet has left
+  and the VOQ is fenced. The two packets still announced keep the scan from
+  the VOQ, so the flush must wait once and have their cells and the pending
+  packet's counted out of use (9 cells);
+- a lost free list entry: once every cell has been used, the next list entry
+  to be read gets a double flip. Exactly one cell must go out of use, the
+  error must be reported once, traffic must go on, and the reinit must return
+  the cell;
 - output flushes: four times an output is masked in the scheduler model while
   one of its packets is part way out, records for it are held back over the
   command, and every packet in its VOQs or arriving during the flush is
@@ -663,8 +741,23 @@ The tests are:
   in flight, after which every cell must be free and the traffic must resume;
 - two rate tests with one-cell packets offered every slot (one VOQ, and four
   VOQs in rotation) and the scrubbers on at an interval of 40 cycles, which
-  must deliver at least 0.99 cells per slot without a credit stall. The rate tests need a reserve of 16 cells to cover the credit
-  return trip, so they are not run at the formal size.
+  must deliver at least 0.99 cells per slot without a credit stall. The rate
+  tests need a reserve of 16 cells to cover the credit return trip, so they
+  are not run at the formal size.
+
+The credit module's own test (``ingress_credit_full`` and
+``ingress_credit_layout``) has two phases for the pool. In the first, VC 11
+holds a whole reserve of 16 cells while the nine VCs of classes 0 to 2 fill
+the pool at the largest alpha with no cell leaving, until no grant comes for
+a round trip (813 of 819 shared cells in the full build, 45 of 51 in the
+layout build). The 16 cells are then fenced. VC 11 must be granted nothing
+while the shared use is above the pool, and exactly 16 credits once the other
+cells have left. Without the hold the top-up promises cells that are not free,
+and the credit module's free cover and capacity assertions fire. In the
+second phase the port is restored with credits off: the free count must
+return to the whole buffer, and after the link rises the pool must fill to
+within 16 cells of its full size. The per-cycle checks allow the shared use
+above the shrunk pool only after a shrink, and then it must never grow.
 
 .. list-table::
    :header-rows: 1
@@ -676,23 +769,23 @@ The tests are:
      - Failed
    * - R8 (``ibuf_r8``)
      - the simulator
-     - 1, 2, 5
-     - 1,630,000 to 1,659,000
+     - 1, 2, 5, 7
+     - 1,885,000 to 1,897,000
      - 0
    * - LAYOUT
      - the simulator
      - 1, 2, 5, 7
-     - 1,514,000 to 1,562,000
+     - 1,706,000 to 1,713,000
      - 0
    * - FULL, 20,000 random cycles (``ibuf_full``)
      - the simulator
      - 1
-     - 986,683
+     - 1,188,926
      - 0
    * - FORMAL, no rate tests (``ibuf_formal``)
      - the simulator
-     - 1, 4
-     - 1,387,297 and 1,393,305
+     - 1, 2, 5, 7
+     - 1,555,000 to 1,564,000
      - 0
    * - R8, LAYOUT, FORMAL, 20,000 random cycles
      - the simulator
@@ -702,25 +795,27 @@ The tests are:
    * - LAYOUT (``ibuf_layout_vl``)
      - Verilator
      - 1
-     - 1,522,715
+     - 1,704,664
      - 0
 
 The single-VOQ and four-VOQ rate tests measured 1.000 cells per slot in every
-run. In the R8 run of seed 1 the cell error test flipped 144 cell words and
-48 link words. The 72 corrected and 72 uncorrectable cell words were each
-reported once, as expected. The link words gave 91 corrections, counting
+run. In the R8 run of seed 1 the cell error test flipped 153 cell words and
+49 link words. The 74 corrected and 79 uncorrectable cell words were each
+reported once, as expected. The link words gave 99 corrections, counting
 scrub reads, and no lost word.
 
 Limitations
 -----------
 
-- A free list entry that cannot be corrected takes its cell out of use, but
-  the credit module still counts the cell as free, because it has no input to
-  take a free cell out of its count (see Cells out of use). The accounting assertions carry the
-  difference as ``lost``. Near a full buffer a grant could then count on a
-  cell that no longer exists.
-- Cells left in a fenced VOQ stay in the queued count, and a flush does not
-  walk a fenced VOQ. Both return at the next reinit of the own port.
+- A flush walk that stops at a lost head or link leaves the rest of that
+  VOQ's cells held (not out of use) until the next reinit of the own port, and
+  so does a fenced VOQ whose count word was lost. Their VC's credits are
+  reduced by those cells until then.
+- A dropped cell lost with its arrival log entry is the only case no unit
+  test reaches. Its hand-out shares the path of the fenced VOQ cells, and the
+  accounting assertions cover it.
+- The scanner reads the count word of a fenced VOQ again on every walk while
+  the fence lasts, which holds the record intake for one slot each time.
 - Filler lengths are tracked for one VOQ at a time and only after a lost
   link. The other cases send one-cell filler packets, which the obuf counts
   one drop each.
