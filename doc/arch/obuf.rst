@@ -84,6 +84,9 @@ Structures
    * - context RAM
      - ``u_context.u_context_ram``, ``gr_ram_1r1w``, ``ports x VCS`` words
      - poison, ECT, packet cell count, cells arrived, head and tail
+   * - cell count RAM
+     - ``u_context.u_cells_ram``, ``gr_ram_1r1w``, ``ports x VCS`` words
+     - a copy of the packet cell count of each context, zero when idle
    * - free FIFO RAM
      - ``gr_ram_1r1w`` in ``gr_obuf_free``
      - returned cells, behind a bump pointer over cells never used
@@ -98,21 +101,23 @@ Structures
      - the first two packets of each queue, fetch pointer, tail, count
 
 Every RAM is protected by SECDED in its wrapper. The four pointer RAMs other
-than the context RAM are scrubbed. A packet is named by its first cell, so the
-packet RAMs need no allocator of their own. The first two packets of every
-queue sit in flops, which lets ``head[v]`` move to the second packet in the
-cycle after the first ``rd`` of a packet. Packets behind the front are linked
-in the next packet RAM, and a round-robin arbiter refills one front per cycle
-from the packet RAMs. A splice goes straight into the front when nothing is
-linked behind it and the front has room before this cycle's pop, which keeps the egress ``rd`` off
-the packet RAM write enable.
+than the context and cell count RAMs are scrubbed. A packet is named by its
+first cell, so the packet RAMs need no allocator of their own. The first two
+packets of every queue sit in flops, which lets ``head[v]`` move to the second
+packet in the cycle after the first ``rd`` of a packet. Packets behind the
+front are linked in the next packet RAM, and a round-robin arbiter refills one
+front per cycle from the packet RAMs. A splice goes straight into the front
+when nothing is linked behind it and the front has room before this cycle's
+pop, which keeps the egress ``rd`` off the packet RAM write enable.
 
 Modules
 -------
 
 The unit is split so that no file holds much more than 600 lines of logic.
 The cell and link RAMs stay in ``gr_obuf``, where the top-level testbench
-reaches them.
+reaches them. ``gr_obuf.sv`` is the longest file at about 610 lines of code
+before its assertions, and 210 of these connect the ports of its eight
+instances, so it is not split further.
 
 .. list-table::
    :header-rows: 1
@@ -175,8 +180,13 @@ in different cycles. The next cell of the same context is read no earlier than
 a+2, and the first read of a new link word comes no earlier than its write, so
 both meet the wrappers' write-first bypass. A cell for a fenced VC is not
 stored: it takes no cell and no link, and only its context count moves on. A
-cell whose context word is uncorrectable takes a cell without waiting for the
-decode, and that cell leaves use.
+cell other than its packet's first whose context word is uncorrectable takes a
+cell without waiting for the decode, and that cell leaves use. A first cell
+needs nothing from the old word, so it is stored as usual. The packet cell
+count is written from the sideband of every cell, never from the old word, so
+a context rewritten after a lost read still holds the right count. The cell
+count RAM is written with the context RAM, at the same address and with the
+same count.
 
 A packet that lands on an empty queue is shown in a+2, a cycle before it is in
 the front. An ``rd`` in a+2 starts it from the splice register, and the splice
@@ -235,6 +245,9 @@ RAM port use per cycle
    * - context
      - beat-1 cycle, flush walk, clear walk
      - beat-0 cycle, otherwise the flush walk
+   * - cell count
+     - with the context RAM
+     - flush walk
    * - free FIFO
      - cycle after a return, unless the return is handed straight to allocation
      - refill of the allocation registers
@@ -254,7 +267,8 @@ the previous cycle read the link RAM nor the present ``rd`` will read it next
 cycle, so it frees at most one cell every two cycles. The packet RAMs obey the
 hold by skipping a refill. The context RAM is not scrubbed, because the flush
 walk reads it between arrival reads and an arrival read cannot wait. Every
-context in use is rewritten on each of its cells.
+context in use is rewritten on each of its cells. The cell count RAM is
+rewritten with it and is not scrubbed either.
 
 Free list and allocation
 ------------------------
@@ -286,8 +300,9 @@ is reinitialized.
 ``ob_free`` carries two kinds of record. A read or walked cell gives a record
 of count 1 in the cycle after, in step with the free list. Cells reserved for
 a packet that never took a cell here (the rest of a flushed packet, or a
-packet completed on a fenced VC) are queued per VC and sent in cycles without
-such a record, up to a largest packet per record, lowest VC first. That pick
+packet completed or flushed on a fenced VC) are queued per VC and sent in
+cycles without such a record, up to a largest packet per record, lowest VC
+first. That pick
 is registered and used in the next cycle, and a cycle that sends one makes
 the next pick invalid, so such records go out at most every other cycle. They
 also wait in cycles with an ``rd`` or a walker step, filler reads included.
@@ -300,7 +315,10 @@ that is gone:
   egress has started, are not reported (filler reads report nothing);
 - cells in reassembly when their VC is fenced, and a cell taken for an arrival
   whose context word is lost, are withheld from the whole-packet record sent
-  when their packet completes;
+  when their packet completes or is flushed. The withheld count is kept per
+  VC, so one packet's record can carry another's shortfall, and the returns
+  of the VC are exact once all of its packets in reassembly have been
+  reported;
 - the cells a drop walker or drop queue error leaves unreached are not
   reported;
 - a lost free list entry belongs to no VC, so one cell is withheld from the
@@ -333,8 +351,9 @@ Each dropped packet gives one ``drop`` record, with the class of its VC:
      - a packet with ``sb.poison`` on any beat is spliced, or a flushed context
        had already taken a poisoned cell
    * - FENCED
-     - a packet completes or is flushed while its VC is fenced, or it was queued
-       on a VC queue when the fence was set
+     - a packet completes or is flushed while its VC is fenced, it was queued
+       on a VC queue when the fence was set, or the flush walk lost its context
+       word
    * - FLUSH
      - a clean context of a disabled input is flushed
 
@@ -363,10 +382,30 @@ must have stopped sending before the command, which the scheduler's drain
 guarantees and an assertion checks. ``fl_busy`` falls when the walk is done
 and the drop queue, walker and pending returns are empty.
 
+When the flush walk finds a context word uncorrectable, it reads the packet
+cell count from the cell count RAM in the same cycle:
+
+- A count of zero means the context was idle. The error is only counted, and
+  the word is cleared like any other.
+- A nonzero count means a packet was open. Its VC is fenced, which moves the
+  packet's stored cells out of use with the VC's other stored cells and
+  withholds them. The packet is then spliced as a packet flushed on a fenced
+  VC: it is dropped (FENCED), and its whole cell count is reported less the
+  withheld cells, so the cells that never arrived are returned and the stored
+  ones stay in the VC's admission count until the port is reinitialized.
+- When the cell count word is uncorrectable as well, nothing is known about
+  the packet. The VC is fenced, no drop is reported, and the packet's cells
+  that never arrived are not returned. Its stored cells stay in the VC's
+  withheld count, so later packets of that VC are reported short by as many
+  cells.
+
+An uncorrectable cell count word under a readable context word is only
+counted.
+
 For the own port, every structure is cleared at once: free list,
 queues, fronts, walker, read state, fences, counts, pending returns and
-reports. A clear walk then writes every context to zero, one per cycle
-(768 cycles at full size), and ``fl_busy`` falls when it ends. Nothing is
+reports. A clear walk then writes every context and its cell count copy to
+zero, one per cycle (768 cycles at full size), and ``fl_busy`` falls when it ends. Nothing is
 counted and nothing is reported on ``ob_free``, because the scheduler clears its
 own counts. No cell and no ``rd`` may come while this runs.
 
@@ -387,10 +426,17 @@ an uncorrectable word depends on where it is read.
      - VC v is fenced, the rest of the packet is filler
    * - link RAM, read by the walker
      - the rest of that packet leaves use
-   * - context RAM, read for an arrival or the flush walk
-     - the VC is fenced, and an arrival's cell leaves use
+   * - context RAM, read for a packet's first cell
+     - only counted
+   * - context RAM, read for any other cell
+     - the VC is fenced, and the cell leaves use
+   * - context RAM, read by the flush walk
+     - as described under Flush
+   * - cell count RAM
+     - only counted, unless the context word is lost too
    * - packet RAMs, front refill of VC queue v
-     - VC v is fenced
+     - VC v is fenced. The next packet word of the last linked packet is not
+       followed, so an error there is only counted
    * - packet RAMs, front refill of the drop queue
      - the linked part of the drop queue leaves use
    * - free FIFO RAM
@@ -419,9 +465,9 @@ be a power of two, which elaboration checks.
 Initialization
 --------------
 
-After reset the wrappers clear their words (the context RAM 768 cycles at full
-size, the others 512), and ``init_done`` rises in the cycle after the last of
-them is done. Cells must not arrive before that.
+After reset the wrappers clear their words (the context and cell count RAMs
+768 cycles at full size, the others 512), and ``init_done`` rises in the cycle
+after the last of them is done. Cells must not arrive before that.
 
 Invariants
 ----------
@@ -455,8 +501,15 @@ reason the fence drop counts and the reassembly counts are prepared with and
 without a new fence, and the splice stage keeps the VC queue a packet joins
 (one-hot) and its drop flag in registers of their own. A queue cleared by a
 fence can still win a refill, whose fetch is then dropped, so the clear stays
-off the packet RAM read address. The ``out_slice`` unit meets 480 MHz in
-synthesis with these changes (worst slack +1.7 ps).
+off the packet RAM read address.
+
+The flush walk's handling of a lost context word adds the cell count decode
+beside the context decode. That word has 5 data bits and settles before the
+context word's error flag, which still only selects the fence and the splice
+total. Synthesis of the ``out_slice`` unit at commit ``3dcc95f`` gives -21.2
+ps worst slack before repair and +21.3 ps in the layout estimate. The failing
+paths start in the egress (``rd`` into the withheld counts, and the release
+into the credit cover), and none runs through the context or cell count RAM.
 
 Contract decisions
 ------------------
@@ -468,16 +521,14 @@ Contract decisions
   list. Cells that never took a cell here are returned in larger records.
 - The unit does not keep a slot phase flop. Cells and reads are accepted at
   either phase, and the assertions check the spacing instead.
-- A context word found uncorrectable by the flush walk fences its VC. Its
-  packet's cell count is unknown, so its cells are not returned and stay in
-  the VC's admission count until the port is reinitialized. No drop record is
-  given, because the lost word may have belonged to an idle context.
-- Known issue: the stored cells of that lost context also stay in the VC's
-  withheld count, which was meant for packets that complete later. Whole
-  packets that then complete on the fenced VC are returned short by that
-  many cells, so the VC keeps more cells in its admission count than the
-  specification allows (8 where 6 are expected in ``obuf_lost_context_r8``).
-  An exact return needs the stored cell count of every context.
+- An uncorrectable word of an idle context is only counted, whether the
+  flush walk or a packet's first cell finds it, because nothing is lost with
+  it. The specification's rule that a pointer error fences its queue is
+  applied to open contexts only.
+- A context word lost at the flush walk is handled from the cell count copy
+  (see Flush). The copy costs a 768-word RAM of 5 data bits at full size and
+  is read only by the flush walk, so it adds nothing to the arrival path.
+  Only the loss of both words of one context leaves the accounting short.
 - The drop walker waits while the egress reads the link RAM in every other
   cycle, which happens when it streams multi-cell packets at full rate.
   Dropped cells are then freed once the egress pauses, and they stay in their
@@ -545,12 +596,33 @@ The phases are:
   in the VC's admission count, the two cells that never arrived are
   returned, and no VC is fenced,
 - a flush of input 0 with a six-cell packet two cells in and two flipped
-  bits in its context word: the VC is fenced and all six reserved cells stay
-  in its admission count (with ``+lost_context_traffic``, three-cell packets
+  bits in its context word: the VC is fenced, the packet is dropped (FENCED),
+  its two cells stay in the VC's admission count and the four that never
+  arrived are returned (with ``+lost_context_traffic``, three-cell packets
   from other inputs then complete on the fenced VC and must be returned in
   full),
-- a reinitialization after each of these, which clears the fence, and a fresh
-  run,
+- two flipped bits in the packet cell count of a context word, found by the
+  third cell of a six-cell packet, then a flush of its input: the VC is fenced
+  at the arrival, the packet is dropped (FENCED) at the flush, three cells
+  stay in the admission count and three are returned, and three-cell packets
+  from other inputs on the fenced VC are returned in full,
+- the same with a fourth cell arriving on the fenced VC and the rewritten
+  context word lost again before the flush, which then works from the cell
+  count copy on a VC that is already fenced,
+- two flipped bits in the context words of two idle contexts, one found by a
+  flush and one by a packet's first cell, and in the cell count copy of a
+  flushed open packet: nothing is fenced, the flush drops its packet (FLUSH)
+  as usual, and exactly three lost words are seen,
+- an egress that streams largest packets at full rate, holding the walker
+  off while twelve poisoned packets pile up on the drop queue, and two flipped
+  bits in the packet info word of the first linked one: the linked packets
+  leave use when the front is refilled and stay in their VC's admission
+  count, and nothing is fenced,
+- two flipped bits in the next packet word of the last packet linked behind a
+  VC queue's front, which is not followed: the packet is delivered and
+  nothing is fenced,
+- a reinitialization after each case that fences a VC or takes cells out of
+  use, and a fresh run,
 - a reset in mid-traffic, followed by a fresh run.
 
 .. list-table::
@@ -563,23 +635,23 @@ The phases are:
    * - ``obuf_r8``
      - R8
      - 1
-     - 10,759,557 passed, 0 failed
-   * - ``obuf_r8``, ``obuf_full``
-     - R8, FULL
+     - 10,991,346 passed, 0 failed
+   * - ``obuf_r8``, ``obuf_full``, ``obuf_lost_context_r8``
+     - R8, FULL, R8
      - 2 to 13
      - passed, 0 failed
    * - ``obuf_full``
      - FULL
      - 1
-     - 17,313,986 passed, 0 failed
+     - 18,078,896 passed, 0 failed
    * - ``obuf_r8_vl`` (Verilator)
      - R8
      - 1
-     - 10,918,718 passed, 0 failed
+     - 11,151,904 passed, 0 failed
    * - ``obuf_lost_context_r8``
      - R8
      - 1
-     - 3 failed (known issue above)
+     - 11,017,708 passed, 0 failed
 
 Mutants M020 to M024 are killed by ``obuf_r8``. The line of M020 is in
 ``gr_obuf_context.sv``.
