@@ -1368,6 +1368,39 @@ module tb;
           ));
   endtask
 
+  // Two flipped bits in the context word of a packet are found by its last
+  // cell. The VC is fenced, the packet is dropped as fenced, its three cells
+  // stay in the VC's admission count, and packets from other inputs on the
+  // fenced VC are returned in full.
+  task automatic last_cell_context_directed(int vc);
+    clear_phase_counts();
+    set_knobs(0, 0, 0, 0, 0);
+    depth_checks = 1'b0;
+    model_checks = 1'b0;
+    open_packet(vc, 3, 2, -1);
+    dut.u_context.u_context_ram.u_mem.mem[vc][2] = ~dut.u_context.u_context_ram.u_mem.mem[vc][2];
+    dut.u_context.u_context_ram.u_mem.mem[vc][6] = ~dut.u_context.u_context_ram.u_mem.mem[vc][6];
+    out_of_use = 3;
+    charged_vc = vc;
+    fenced_model[vc] = 1'b1;
+    input_stopped[0] = 1'b0;
+    send_pending();
+    repeat (4) step();
+    check(fence === VCS'(1) << vc, $sformatf("last cell context error: fence %b", fence));
+    for (int src = 2; src < 5; src++) begin
+      pending[src*VCS+vc].push_back(make_packet(src, vc, 2, 1'b0));
+    end
+    send_pending();
+    other_vc_traffic(vc);
+    drain($sformatf("context word lost at the last cell on VC %0d", vc));
+    check(
+        drop_seen[gr_pkg::GR_DROP_FENCED] == 4, $sformatf(
+        "last cell context error: %0d packets dropped as fenced", drop_seen[gr_pkg::GR_DROP_FENCED]
+        ));
+    check(context_uncorr_seen == 1, $sformatf(
+          "last cell context error: %0d lost words found", context_uncorr_seen));
+  endtask
+
   // Two flipped bits in the context word of an idle context, found by a flush
   // of input 0, and in another, found by the first cell of a packet, are only
   // counted. Two flipped bits in the cell count copy of an open packet are
@@ -1581,6 +1614,8 @@ module tb;
     reinit_directed("reinit after a flush after a lost context word");
     arrival_context_flush_directed(4, 1'b1);
     reinit_directed("reinit after a flush through a context word lost twice");
+    last_cell_context_directed(11);
+    reinit_directed("reinit after a context word lost at the last cell");
     idle_context_error_directed(5);
     drop_queue_error_directed(7);
     reinit_directed("reinit after a drop queue error");
