@@ -1313,7 +1313,7 @@ module tb;
     check(int'(u_dut.u_account.out_of_use_q) == stuck_total && stuck_total > 0, $sformatf(
           "%s: %0d cells out of use, %0d expected", name, u_dut.u_account.out_of_use_q, stuck_total
           ));
-    $display("%s: %0d cells of the fenced VOQ out of use", name, stuck_total);
+    $display("%s: %0d cells out of use", name, stuck_total);
     generate_on = 1'b1;
   endtask
 
@@ -1594,6 +1594,85 @@ module tb;
     drain(name);
   endtask
 
+  // An arrival log entry lost under a dropped packet whose record waits: the cell is
+  // never freed and goes out of use on the packet's arrival VC.
+  task automatic run_log_error_test();
+    localparam int LOG_DEPTH = 8 * CFG.max_pkt_cells;
+    int      wait_cycles;
+    int      addr;
+    int      entry;
+    int      width;
+    int      first_bit;
+    int      stuck       [VCS];
+    packet_c victim;
+    start("log_error");
+    load_pct    = 70;
+    drop_pct    = 10;
+    cut_pct     = 0;
+    deq_pct     = 60;
+    max_cells   = MAX_CELLS;
+    voq_span    = 24;
+    generate_on = 1'b1;
+    enable_gap  = 0;
+    run_cycles(400);
+
+    // Hold the records until a dropped packet with all its cells written waits. From
+    // here on every new packet is dropped.
+    drop_pct        = 100;
+    record_hold_pct = 100;
+    victim          = null;
+    wait_cycles     = 0;
+    while (victim == null && wait_cycles < 4000) begin
+      run_cycles(1);
+      wait_cycles++;
+      foreach (waiting[index]) begin
+        if (victim == null && waiting[index].drop && waiting[index].presented != 0) begin
+          victim = waiting[index];
+        end
+      end
+    end
+    generate_on = 1'b0;
+    run_cycles(4);
+    check(victim != null, "log_error: a dropped packet waits for its record");
+    if (victim == null) begin
+      record_hold_pct = 0;
+      return;
+    end
+    addr  = find_cell(victim.data[0]);
+    entry = -1;
+    for (int index = 0; index < LOG_DEPTH; index++) begin
+      int position;
+      position = (int'(u_dut.u_free.log_record_ptr_q) + index) % LOG_DEPTH;
+      if (entry < 0 && addr >= 0
+          && (int'(u_dut.u_free.log_wr_ptr_q) - int'(u_dut.u_free.log_record_ptr_q)
+              + 2 * LOG_DEPTH) % (2 * LOG_DEPTH) > index
+          && int'(u_dut.u_free.u_log_ram.u_mem.mem[position][$clog2(
+              CFG.ibuf_cells
+          )-1:0]) == addr) begin
+        entry = position;
+      end
+    end
+    check(entry >= 0, "log_error: the log entry of the dropped cell found");
+    if (entry >= 0) begin
+      width = $bits(u_dut.u_free.u_log_ram.u_mem.mem[0]);
+      first_bit = $urandom_range(width - 1);
+      u_dut.u_free.u_log_ram.u_mem.mem[entry][first_bit] =
+          !u_dut.u_free.u_log_ram.u_mem.mem[entry][first_bit];
+      u_dut.u_free.u_log_ram.u_mem.mem[entry][(first_bit+1)%width] =
+          !u_dut.u_free.u_log_ram.u_mem.mem[entry][(first_bit+1)%width];
+    end
+    record_hold_pct = 0;
+    stuck = '{default: 0};
+    stuck[victim.in_vc] = 1;
+    // The model let every cell of the dropped packet go with its record.
+    occupied[victim.in_vc] += 1;
+    check_out_of_use("log_error", stuck);
+    check(ecc_seen[1][GR_MEM_PTR] == 1, "log_error: the lost log entry reported once");
+    reinit_own();
+    run_cycles(random_cycles / 16);
+    drain("log_error");
+  endtask
+
   // A free list entry lost once the bump allocator is used up: the cell leaves use and
   // the free count, traffic goes on, and a reinit brings the cell back.
   task automatic run_free_error_test();
@@ -1728,6 +1807,7 @@ module tb;
     run_pointer_error_test(1'b1);
     run_tail_error_test(1'b0);
     run_tail_error_test(1'b1);
+    run_log_error_test();
     run_free_error_test();
 
     // Output disables and flushes with traffic to the other outputs going on
