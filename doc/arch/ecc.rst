@@ -309,3 +309,31 @@ Verification
      - counts against a model at low rates and at every event every cycle,
        reads and clears back to back, a clear meeting an event, saturation,
        unmapped addresses, interrupt pulses
+
+The move of the code into ``rtl/ecc`` left the logic of the wrappers as it
+was. We synthesized six wrapper configurations from the old and the new
+sources with the storage modules as black boxes: single-port at 554 bits, at
+57 bits with ``READ_STAGE`` and at 57 bits without ``ECC``, and two-port at
+57 bits with the scrubber, at 57 bits with ``READ_STAGE`` and at 554 bits.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Check on the new sources
+     - Result
+   * - ``ecc_ram``
+     - 46,469 passed, 0 failed, as before the move
+   * - ``ecc_ram_vl``
+     - 46,638 passed, 0 failed
+   * - ``secded.sby`` tasks ``sp_11`` and ``tp_11``
+     - proved
+   * - ``mem_macros``, ``mem_flops``
+     - 35,100 and 36,166 passed, 0 failed
+   * - ``ibuf_r8``, ``obuf_r8``, ``stats_r8``, ``ecc_count_r8``
+     - passed
+   * - ``top_ecc_cells``, ``top_ecc_pointers``
+     - 18,561 and 18,854 passed, 0 failed
+   * - synthesis of the six configurations
+     - the same netlist from the old and the new sources
+   * - equivalence of the new netlist with the old RTL, from reset
+     - equivalent

@@ -444,6 +444,15 @@ It runs these phases on one seed:
      - 2,731,813
      - 0
 
+The split into submodules left every count of this table unchanged on the
+same seed. We also proved the split RTL equal to the single module it
+replaced, at full parameters, with Yosys's equivalence passes: both designs
+flattened, registers and nets matched by name, asynchronous resets taken as
+synchronous, and an induction of two steps. All 11,874 compare points were
+proved. With mutant M031 applied to the split RTL the same proof fails at
+``class_eligible``. The netlist check of the synthesis flow did not finish within 25
+minutes, because every moved register changed its name.
+
 With ``release_keep`` used as given, the FULL run fails 20 checks in the
 release phase, and without the LINK record it fails at the first packet sent
 with ``err`` after a link drop.
