@@ -93,11 +93,6 @@ module gr_ibuf #(
     addr_t           next;
   } link_word_t;
 
-  // Head RAM index of a VOQ, port and VC side by side
-  function automatic head_index_t head_index_of(logic [PORT_W-1:0] port, logic [VC_IDX_W-1:0] vc);
-    return {port, vc};
-  endfunction
-
   // SLOT PHASE
   logic phase_q;
   logic slot_start;
@@ -154,12 +149,10 @@ module gr_ibuf #(
   addr_t             ann_link_rd_addr;
 
   // Flush and fences
-  logic              flush_busy;
   logic              reinit;
   logic              discard;
   logic              own_command;
-  logic              flush_mask_valid;
-  port_index_t       flush_mask_port;
+  port_index_t       flush_port;
   logic              mask_valid;
   port_index_t       mask_port;
   logic              flush_pick_hold;
@@ -185,11 +178,14 @@ module gr_ibuf #(
   // Cells of fenced VOQs counted out of use
   logic              flush_query;
   logic              flush_counted;
+  logic              flush_wait;
+  logic              flushed;
+  vc_num_t           flushed_vc;
+  logic              flush_lost;
   logic              scan_hold;
   logic              scan_stuck;
   port_index_t       scan_port;
   vc_index_t         scan_vc;
-  voq_t              scan_voq;
   logic        [1:0] count_err;
   logic              count_ready;
 
@@ -218,32 +214,27 @@ module gr_ibuf #(
   logic              release_valid;
   logic              defer_valid;
 
-  // A command for another output masks that output's VOQs from its own cycle on, so
-  // nothing for them is linked or announced after the scheduler has cleared them.
-  assign own_command = fl_cmd.valid && (fl_cmd.port == port_index);
-  assign mask_valid  = flush_mask_valid || (fl_cmd.valid && !own_command);
-  assign mask_port   = flush_mask_valid ? flush_mask_port : fl_cmd.port;
 
   // ENQUEUE
-  logic        hold_valid;
-  logic        write_go;
-  logic        alloc_valid;
-  addr_t       alloc_addr;
-  logic        rec_go;
-  logic        rec_read;
-  voq_t        rec_voq;
-  logic        rec_drop;
-  cells_t      rec_cells;
-  vc_num_t     rec_in_vc;
-  logic        enq_idle;
-  logic        link_valid;
-  voq_t        link_voq;
-  head_index_t link_head_index;
-  vc_num_t     link_in_vc;
-  addr_t       link_first;
-  addr_t       link_last;
-  desc_t       link_desc;
-  logic        link_empty;
+  logic              hold_valid;
+  logic              write_go;
+  logic              alloc_valid;
+  addr_t             alloc_addr;
+  logic              rec_go;
+  logic              rec_read;
+  voq_t              rec_voq;
+  logic              rec_drop;
+  cells_t            rec_cells;
+  vc_num_t           rec_in_vc;
+  logic              enq_idle;
+  logic              link_valid;
+  voq_t              link_voq;
+  head_index_t       link_head_index;
+  vc_num_t           link_in_vc;
+  addr_t             link_first;
+  addr_t             link_last;
+  desc_t             link_desc;
+  logic              link_empty;
 
   gr_ibuf_enq #(
       .CFG        (CFG),
@@ -333,7 +324,7 @@ module gr_ibuf #(
       .scrub_enable      (cfg.scrub_enable),
       .scrub_interval    (cfg.scrub_interval),
       .flush_head_rd_en  (flush_head_rd_en),
-      .flush_head_index  (head_index_of(flush_mask_port, flush_vc)),
+      .flush_head_index  ({flush_port, flush_vc}),
       .link_valid        (link_valid),
       .link_empty        (link_empty),
       .link_head_index   (link_head_index),
@@ -438,11 +429,10 @@ module gr_ibuf #(
       .query_fenced        (flush_fenced),
       .scan_port           (scan_port),
       .scan_vc             (scan_vc),
-      .scan_voq            (scan_voq),
       .scan_stuck          (scan_stuck),
       .clear_valid         (flush_clear),
       .clear_voq           (flush_voq),
-      .clear_port          (flush_mask_port),
+      .clear_port          (flush_port),
       .clear_vc            (flush_vc),
       .head_lost           (head_lost),
       .head_lost_index     (deq1_head_index),
@@ -506,19 +496,21 @@ module gr_ibuf #(
       .port_index     (port_index),
       .cmd_valid      (fl_cmd.valid),
       .cmd_port       (fl_cmd.port),
-      .busy           (flush_busy),
+      .busy           (fl_busy),
       .reinit         (reinit),
       .discard        (discard),
       .drain_done     (drain_done),
-      .mask_valid     (flush_mask_valid),
-      .mask_port      (flush_mask_port),
+      .own_command    (own_command),
+      .mask_valid     (mask_valid),
+      .mask_port      (mask_port),
+      .voq_port       (flush_port),
       .pick_hold      (flush_pick_hold),
       .tail_slot      (flush_tail_slot),
       .voq            (flush_voq),
       .voq_vc         (flush_vc),
       .voq_busy       (flush_voq_busy),
       .voq_fenced     (flush_fenced),
-      .voq_wait       (flush_query && flush_fenced && !flush_counted),
+      .voq_wait       (flush_wait),
       .query          (flush_query),
       .clear_valid    (flush_clear),
       .tail_rd_en     (flush_tail_rd_en),
@@ -537,6 +529,9 @@ module gr_ibuf #(
       .link_uncorr    (link_err[1]),
       .drop_valid     (flush_drop_valid),
       .drop_in_vc     (flush_drop_in_vc),
+      .flushed        (flushed),
+      .flushed_vc     (flushed_vc),
+      .flush_lost     (flush_lost),
       .tail_ok        (!tail_wait),
       .head_ok        (1'b1),
       .link_ok        (!link_gap && !filler_read),
@@ -610,9 +605,13 @@ module gr_ibuf #(
       .defer_valid         (defer_valid),
       .scan_port           (scan_port),
       .scan_vc             (scan_vc),
-      .scan_voq            (scan_voq),
       .scan_stuck          (scan_stuck),
-      .flush_fenced        (flush_query && flush_fenced),
+      .flush_query         (flush_query),
+      .flush_fenced        (flush_fenced),
+      .flushed             (flushed),
+      .flushed_vc          (flushed_vc),
+      .flush_lost          (flush_lost),
+      .flush_wait          (flush_wait),
       .flush_vc            (flush_vc),
       .flush_voq           (flush_voq),
       .flush_counted       (flush_counted),
@@ -642,8 +641,6 @@ module gr_ibuf #(
   assign init_done = head_ready && tail_ready && link_ready && ann_ptr_ready && free_rams_ready
       && count_ready;
 
-  assign fl_busy = flush_busy;
-
   // The head and link RAMs are scrubbed only in cycles their dequeue reads leave free.
   a_no_scrub_hold :
   assert property (@(posedge clk) disable iff (!rst_n) !head_hold && !link_hold)
@@ -658,11 +655,6 @@ module gr_ibuf #(
   assert property (@(posedge clk) disable iff (!rst_n)
     discard |-> !deq.valid && !ib_cell.valid && !deq1_valid && !deq2_valid)
   else $error("gr_ibuf: traffic during a reinit");
-
-  a_deq_slot :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    deq.valid |-> slot_start && (deq.vc < VC_W'(VCS)))
-  else $error("gr_ibuf: dequeue outside the first cycle of a slot");
 
   a_cell_port :
   assert property (@(posedge clk) disable iff (!rst_n) !(write_go && deq1_valid))

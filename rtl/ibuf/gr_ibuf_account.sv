@@ -52,11 +52,15 @@ module gr_ibuf_account #(
     // Fenced VOQs whose cells are handed out
     output logic     [  PORT_W-1:0] scan_port,
     output logic     [VC_IDX_W-1:0] scan_vc,
-    output logic     [   VOQ_W-1:0] scan_voq,
     input  logic                    scan_stuck,            // fenced, cells kept for good
-    input  logic                    flush_fenced,          // the flush queries a fenced VOQ
+    input  logic                    flush_query,           // the flush queries a VOQ
+    input  logic                    flush_fenced,          // and it is fenced
     input  logic     [VC_IDX_W-1:0] flush_vc,
     input  logic     [   VOQ_W-1:0] flush_voq,
+    input  logic                    flushed,               // cell freed by the flush walk
+    input  logic     [    VC_W-1:0] flushed_vc,
+    input  logic                    flush_lost,            // flush walk stopped by a lost word
+    output logic                    flush_wait,            // the query waits for the count
     output logic                    flush_counted,         // its cells are handed out
     output logic                    scan_hold,             // no record taken this cycle
     output logic     [         1:0] count_err,             // {uncorrectable, corrected}
@@ -196,17 +200,22 @@ module gr_ibuf_account #(
     SCAN_DATA
   } scan_state_e;
 
-  scan_state_e                scan_state_q;
-  logic        [  PORT_W-1:0] scan_port_q;
-  logic        [VC_IDX_W-1:0] scan_vc_q;
-  logic        [   VOQ_W-1:0] scan_voq_q;
-  logic        [VC_IDX_W-1:0] target_vc_q;
-  logic        [   VOQ_W-1:0] target_voq_q;
-  logic                       target_flush_q;
-  logic                       scan_read;
-  logic                       scan_clear;
-  logic                       hand_out;
-  logic                       in_flight;
+  scan_state_e                             scan_state_q;
+  logic        [  PORT_W-1:0]              scan_port_q;
+  logic        [VC_IDX_W-1:0]              scan_vc_q;
+  logic        [   VOQ_W-1:0]              scan_voq_q;
+  logic        [VC_IDX_W-1:0]              target_vc_q;
+  logic        [   VOQ_W-1:0]              target_voq_q;
+  logic                                    target_flush_q;
+  logic                                    target_walked_q;
+  logic        [     VPC-1:0][COUNT_W-1:0] walk_count_q;
+  logic        [     VPC-1:0][COUNT_W-1:0] walk_count;
+  logic        [     VPC-1:0][COUNT_W-1:0] walk_stop_count_q;
+  logic                                    walk_stop_q;
+  logic                                    scan_read;
+  logic                                    scan_clear;
+  logic                                    hand_out;
+  logic                                    in_flight;
 
   assign count_rd_ok = !count_err[1] && count_rd_data.valid;
   assign deq_cells   = COUNT_W'(release_valid) + COUNT_W'(defer_valid);
@@ -294,28 +303,31 @@ module gr_ibuf_account #(
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      scan_state_q   <= SCAN_LOOK;
-      scan_port_q    <= '0;
-      scan_vc_q      <= '0;
-      scan_voq_q     <= '0;
-      target_vc_q    <= '0;
-      target_voq_q   <= '0;
-      target_flush_q <= 1'b0;
+      scan_state_q    <= SCAN_LOOK;
+      scan_port_q     <= '0;
+      scan_vc_q       <= '0;
+      scan_voq_q      <= '0;
+      target_vc_q     <= '0;
+      target_voq_q    <= '0;
+      target_flush_q  <= 1'b0;
+      target_walked_q <= 1'b0;
     end else if (reinit) begin
       scan_state_q <= SCAN_LOOK;
     end else begin
       case (scan_state_q)
         SCAN_LOOK: begin
-          if (flush_fenced) begin
-            target_vc_q    <= flush_vc;
-            target_voq_q   <= flush_voq;
-            target_flush_q <= 1'b1;
-            scan_state_q   <= SCAN_READ;
+          if (flush_query && (flush_fenced || walk_stop_q)) begin
+            target_vc_q     <= flush_vc;
+            target_voq_q    <= flush_voq;
+            target_flush_q  <= 1'b1;
+            target_walked_q <= walk_stop_q;
+            scan_state_q    <= SCAN_READ;
           end else begin
             if (scan_stuck && !in_flight) begin
               target_vc_q    <= scan_vc_q;
               target_voq_q   <= scan_voq_q;
-              target_flush_q <= 1'b0;
+              target_flush_q  <= 1'b0;
+              target_walked_q <= 1'b0;
               scan_state_q   <= SCAN_READ;
             end
             scan_voq_q <= (scan_voq_q == VOQ_W'(gr_pkg::gr_voqs(CFG) - 1)) ? '0 : scan_voq_q + 1'b1;
@@ -343,9 +355,41 @@ module gr_ibuf_account #(
 
   assign scan_port     = scan_port_q;
   assign scan_vc       = scan_vc_q;
-  assign scan_voq      = scan_voq_q;
   assign hand_out      = (scan_state_q == SCAN_DATA) && count_rd_ok;
   assign flush_counted = scan_clear && target_flush_q;
+  assign flush_wait    = flush_query && (flush_fenced || walk_stop_q) && !flush_counted;
+
+  // FLUSH WALK STOPPED
+  // A walk stopped by a lost head or link word leaves the rest of its VOQ's cells
+  // where they are. The cells the walk freed are counted per slot, taken at the stop,
+  // and taken off the VOQ's word when the flush query of the same VOQ has it counted.
+  always_comb begin
+    walk_count = walk_count_q;
+    for (int slot = 0; slot < VPC; slot++) begin
+      if (flushed && (slot_of(flushed_vc) == SLOT_W'(slot))) begin
+        walk_count[slot] = walk_count_q[slot] + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      walk_count_q      <= '0;
+      walk_stop_count_q <= '0;
+      walk_stop_q       <= 1'b0;
+    end else if (reinit) begin
+      walk_count_q <= '0;
+      walk_stop_q  <= 1'b0;
+    end else begin
+      walk_count_q <= flush_query ? '0 : walk_count;
+      if (flush_lost) begin
+        walk_stop_q       <= 1'b1;
+        walk_stop_count_q <= walk_count;
+      end else if (flush_counted) begin
+        walk_stop_q <= 1'b0;
+      end
+    end
+  end
 
   // CELLS OUT OF USE
   // The cells of a fenced VOQ, and a dropped cell lost with its log entry, are never
@@ -360,6 +404,13 @@ module gr_ibuf_account #(
   logic                            out_free_q;
 
   logic [COUNT_W-1:0]              fenced_cells;
+  logic [    VPC-1:0][COUNT_W-1:0] kept_cells;  // cells of the VOQ no walk freed
+
+  always_comb begin
+    for (int slot = 0; slot < VPC; slot++) begin
+      kept_cells[slot] = count_rd_data.cells[slot] - (target_walked_q ? walk_stop_count_q[slot] : '0);
+    end
+  end
 
   always_comb begin
     fenced_cells = '0;
@@ -370,10 +421,10 @@ module gr_ibuf_account #(
       for (int slot = 0; slot < VPC; slot++) begin
         for (int vc = 0; vc < VCS; vc++) begin
           if (class_base(target_vc_q) + VC_W'(slot) == VC_W'(vc)) begin
-            out_new[vc] += count_rd_data.cells[slot];
+            out_new[vc] += kept_cells[slot];
           end
         end
-        fenced_cells += count_rd_data.cells[slot];
+        fenced_cells += kept_cells[slot];
       end
     end
   end
@@ -507,6 +558,20 @@ module gr_ibuf_account #(
   assert property (@(posedge clk) disable iff (!rst_n)
     !(scan_read && rec_read) && !(scan_clear && link_valid))
   else $error("gr_ibuf_account: the scan meets a link on the VOQ counts");
+
+  logic walk_covered;
+
+  always_comb begin
+    walk_covered = 1'b1;
+    for (int slot = 0; slot < VPC; slot++) begin
+      walk_covered &= (count_rd_data.cells[slot] >= walk_stop_count_q[slot]);
+    end
+  end
+
+  a_walk_cover :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (hand_out && target_walked_q) |-> walk_covered)
+  else $error("gr_ibuf_account: a flush walk freed more cells than its VOQ held");
 
   a_count_writes :
   assert property (@(posedge clk) disable iff (!rst_n) !(link_valid && deq_write))

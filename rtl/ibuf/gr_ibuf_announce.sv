@@ -24,7 +24,6 @@ module gr_ibuf_announce #(
     output logic query_fenced,
     input logic [PORT_W-1:0] scan_port,  // fenced VOQ whose cells can no longer leave
     input logic [gr_pkg::gr_clog2(VCS)-1:0] scan_vc,
-    input logic [VOQ_W-1:0] scan_voq,
     output logic scan_stuck,
     input logic clear_valid,  // VOQ emptied by a flush
     input logic [VOQ_W-1:0] clear_voq,
@@ -190,7 +189,7 @@ CFG.ann_depth+1
   assign remain_announced = announced_at(announced_q, remain_voq);
   assign scan_fenced      = flag_at(fence_q, scan_port, scan_vc);
   assign scan_filler      = flag_at(filler_q, scan_port, scan_vc);
-  assign scan_announced   = announced_at(announced_q, scan_voq);
+  assign scan_announced   = announced_at(announced_q, voq_of(scan_port, scan_vc));
   assign stage2_fenced    = flag_at(fence_q, stage2_q.port, stage2_q.vc);
   assign pick_pending     = pending_at(pending_q, pick.voq);
   assign stage2_announced = announced_at(announced_q, stage2_q.voq);

@@ -491,6 +491,11 @@ module gr_ibuf_deq #(
   end
 
   // ASSERTIONS
+  a_deq_slot :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    deq.valid |-> slot_start && (deq.vc < VC_W'(VCS)))
+  else $error("gr_ibuf_deq: dequeue outside the first cycle of a slot");
+
   a_one_link_read :
   assert property (@(posedge clk) disable iff (!rst_n)
     (2'(ann_link_rd_en) + 2'(flush_link_rd_en) + 2'(filler_read) + 2'(deq1_read)) <= 2'd1)

@@ -23,8 +23,10 @@ module gr_ibuf_free #(
     output logic                          discard,
     input  logic                          drain_done,
     // Another output: its VOQs are masked, then walked one after the other
+    output logic                          own_command,
     output logic                          mask_valid,
     output logic [            PORT_W-1:0] mask_port,
+    output logic [            PORT_W-1:0] voq_port,
     output logic                          pick_hold,
     output logic                          tail_slot,        // record intake held for the tail read
     output logic [             VOQ_W-1:0] voq,
@@ -50,6 +52,9 @@ module gr_ibuf_free #(
     input  logic                          link_uncorr,      // uncorrectable link word
     output logic                          drop_valid,       // one per packet removed
     output logic [              VC_W-1:0] drop_in_vc,
+    output logic                          flushed,          // cell freed by the flush walk
+    output logic [              VC_W-1:0] flushed_vc,
+    output logic                          flush_lost,       // flush walk stopped by a lost word
     input  logic                          tail_ok,          // tail and head RAMs free for the walk
     input  logic                          head_ok,
     input  logic                          link_ok,
@@ -428,6 +433,7 @@ module gr_ibuf_free #(
   logic                        last_vc;
   logic                        link_read_q;
   logic                        tail_taken_q;
+  logic                        flushing;
 
   function automatic logic [VOQ_W-1:0] voq_of(logic [PORT_W-1:0] port, logic [VC_IDX_W-1:0] vc);
     return VOQ_W'(port) * VOQ_W'(VCS) + VOQ_W'(vc);
@@ -439,6 +445,10 @@ module gr_ibuf_free #(
   assign last_vc = (flush_vc_q == VC_IDX_W'(VCS - 1));
   assign flush_valid = (flush_state_q == FLUSH_WALK) && !slot_start && flush_ready
       && (first_held_q || at_tail || link_read_q);
+
+  // A lost head word, or a lost link word short of the tail, stops the walk.
+  assign flush_lost = ((flush_state_q == FLUSH_FIRST) && head_lost)
+      || (flush_valid && !first_held_q && !at_tail && link_read_q && link_uncorr);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -519,23 +529,22 @@ module gr_ibuf_free #(
           flush_in_vc_q <= head_in_vc;
           first_held_q  <= (head_addr != head_first);
           first_addr_q  <= head_first;
-          if (head_lost) begin
-            flush_vc_q    <= flush_vc_q + 1'b1;
-            flush_state_q <= last_vc ? FLUSH_IDLE : FLUSH_QUERY;
-          end else begin
-            flush_state_q <= FLUSH_WALK;
-          end
+          flush_state_q <= head_lost ? FLUSH_QUERY : FLUSH_WALK;
         end
 
         // One cell per slot: its link is read in the first cycle and the cell freed in
         // the second. A packet the scheduler has started still holds its first cell.
+        // A lost word takes the walk back to the query of the same VOQ, which waits
+        // there until the cells it did not reach are counted out of use.
         FLUSH_WALK: begin
           if (flush_valid) begin
             if (first_held_q) begin
               first_held_q <= 1'b0;
-            end else if (at_tail || (link_read_q && link_uncorr)) begin
+            end else if (at_tail) begin
               flush_vc_q    <= flush_vc_q + 1'b1;
               flush_state_q <= last_vc ? FLUSH_IDLE : FLUSH_QUERY;
+            end else if (link_read_q && link_uncorr) begin
+              flush_state_q <= FLUSH_QUERY;
             end else begin
               flush_cell_q  <= link_next;
               flush_last_q  <= link_next_last;
@@ -557,9 +566,9 @@ module gr_ibuf_free #(
 
   assign busy         = (flush_state_q != FLUSH_IDLE);
   assign discard      = (flush_state_q == FLUSH_DRAIN);
-  assign mask_valid   = busy && !discard;
-  assign mask_port    = flush_port_q;
-  assign pick_hold    = mask_valid;
+  assign flushing     = busy && !discard;
+  assign voq_port     = flush_port_q;
+  assign pick_hold    = flushing;
   assign query        = (flush_state_q == FLUSH_QUERY);
   assign clear_valid  = query && !voq_wait;
 
@@ -573,6 +582,14 @@ module gr_ibuf_free #(
   assign flush_in_vc  = flush_in_vc_q;
   assign drop_valid   = flush_valid && !first_held_q && flush_last_q;
   assign drop_in_vc   = flush_in_vc_q;
+  assign flushed      = flush_valid;
+  assign flushed_vc   = flush_in_vc;
+
+  // A command for another output masks that output's VOQs from its own cycle on, so
+  // nothing for them is linked or announced after the scheduler has cleared them.
+  assign own_command  = cmd_valid && (cmd_port == port_index);
+  assign mask_valid   = flushing || (cmd_valid && !own_command);
+  assign mask_port    = flushing ? flush_port_q : cmd_port;
 
   // ASSERTIONS
   log_ptr_t log_oldest;

@@ -1594,6 +1594,93 @@ module tb;
     drain(name);
   endtask
 
+  // A flush walk stopped by a lost link word: the walk frees the cells up to the lost
+  // word, the VOQ gives no FLUSH record, and the cells it did not reach go out of use.
+  task automatic run_flush_walk_error_test();
+    int      port;
+    int      voq;
+    int      wait_cycles;
+    int      addr;
+    int      stuck       [VCS];
+    packet_c first;
+    packet_c second;
+    start("flush_walk_error");
+    load_pct      = 50;
+    drop_pct      = 0;
+    cut_pct       = 0;
+    deq_pct       = 60;
+    max_cells     = MAX_CELLS;
+    voq_span      = 12;
+    generate_on   = 1'b1;
+    enable_gap    = 0;
+    port          = $urandom_range(PORTS - 2);
+    voq           = voq_of(port, $urandom_range(VCS - 1));
+    gen_off[port] = 1'b1;
+    deq_off[port] = 1'b1;
+    run_cycles(300);
+    for (int index = 0; index < 2; index++) begin
+      force_port  = port;
+      force_vc    = voq % VCS;
+      force_cells = 3 + index;
+      wait_cycles = 0;
+      while ((force_port >= 0 || current != null) && wait_cycles < 4000) begin
+        run_cycles(1);
+        wait_cycles++;
+      end
+    end
+    wait_cycles = 0;
+    while (announced[voq].size() < 2 && wait_cycles < 2000) begin
+      run_cycles(1);
+      wait_cycles++;
+    end
+    check(announced[voq].size() == 2, "flush_walk_error: two packets announced");
+    if (announced[voq].size() != 2) begin
+      return;
+    end
+    first  = announced[voq][0];
+    second = announced[voq][1];
+    addr   = find_cell(first.data[1]);
+    check(addr >= 0, "flush_walk_error: second cell found");
+    if (addr < 0) begin
+      return;
+    end
+    flip_link(addr, 2);
+
+    // The walk frees the first two cells and stops at the lost link of the second.
+    // The model takes no record for the VOQ, as for a fenced one.
+    voq_fenced[voq]    = 1'b1;
+    flush_counted_seen = 0;
+    flush_request      = port;
+    run_cycles(1);
+    flush_masked = port;
+    run_cycles(2);
+    wait_cycles = 0;
+    while (fl_busy === 1'b1 && wait_cycles < 4 * CFG.ibuf_cells + 2 * VOQS + 200) begin
+      run_cycles(1);
+      wait_cycles++;
+    end
+    flush_masked = -1;
+    run_cycles(2);
+    check(fl_busy === 1'b0 && fenced === 1'b0, "flush_walk_error: flush ends with nothing fenced");
+    // The walk reads the link again while its free list push waits, so the lost word
+    // can be reported more than once.
+    check(flush_counted_seen == 1 && ecc_seen[1][GR_MEM_PTR] >= 1, $sformatf(
+          "flush_walk_error: the flush waited %0d times for its stopped walk, %0d lost words",
+          flush_counted_seen,
+          ecc_seen[1][GR_MEM_PTR]
+          ));
+    occupied[first.in_vc] -= 2;
+    stuck = '{default: 0};
+    stuck[first.in_vc] += first.cells - 2;
+    stuck[second.in_vc] += second.cells;
+    check_out_of_use("flush_walk_error", stuck);
+    reinit_own();
+    gen_off[port] = 1'b0;
+    deq_off[port] = 1'b0;
+    run_cycles(random_cycles / 16);
+    drain("flush_walk_error");
+  endtask
+
   // An arrival log entry lost under a dropped packet whose record waits: the cell is
   // never freed and goes out of use on the packet's arrival VC.
   task automatic run_log_error_test();
@@ -1807,6 +1894,7 @@ module tb;
     run_pointer_error_test(1'b1);
     run_tail_error_test(1'b0);
     run_tail_error_test(1'b1);
+    run_flush_walk_error_test();
     run_log_error_test();
     run_free_error_test();
 
