@@ -609,6 +609,9 @@ The phases are:
 - the same with a fourth cell arriving on the fenced VC and the rewritten
   context word lost again before the flush, which then works from the cell
   count copy on a VC that is already fenced,
+- two flipped bits in the context word of a three-cell packet, found by its
+  last cell: the VC is fenced, the packet is dropped (FENCED) and its three
+  cells stay in the VC's admission count,
 - two flipped bits in the context words of two idle contexts, one found by a
   flush and one by a packet's first cell, and in the cell count copy of a
   flushed open packet: nothing is fenced, the flush drops its packet (FLUSH)
@@ -635,7 +638,7 @@ The phases are:
    * - ``obuf_r8``
      - R8
      - 1
-     - 10,991,346 passed, 0 failed
+     - 10,996,837 passed, 0 failed
    * - ``obuf_r8``, ``obuf_full``, ``obuf_lost_context_r8``
      - R8, FULL, R8
      - 2 to 13
@@ -643,15 +646,15 @@ The phases are:
    * - ``obuf_full``
      - FULL
      - 1
-     - 18,078,896 passed, 0 failed
+     - 18,119,977 passed, 0 failed
    * - ``obuf_r8_vl`` (Verilator)
      - R8
      - 1
-     - 11,151,904 passed, 0 failed
+     - 11,181,710 passed, 0 failed
    * - ``obuf_lost_context_r8``
      - R8
      - 1
-     - 11,017,708 passed, 0 failed
+     - 10,969,318 passed, 0 failed
 
 Mutants M020 to M024 are killed by ``obuf_r8``. The line of M020 is in
 ``gr_obuf_context.sv``.
