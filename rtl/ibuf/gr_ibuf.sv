@@ -177,7 +177,6 @@ module gr_ibuf #(
 
   // Cells of fenced VOQs counted out of use
   logic              flush_query;
-  logic              flush_counted;
   logic              flush_wait;
   logic              flushed;
   vc_num_t           flushed_vc;
@@ -614,7 +613,6 @@ module gr_ibuf #(
       .flush_wait          (flush_wait),
       .flush_vc            (flush_vc),
       .flush_voq           (flush_voq),
-      .flush_counted       (flush_counted),
       .scan_hold           (scan_hold),
       .count_err           (count_err),
       .count_ready         (count_ready),

@@ -61,7 +61,6 @@ module gr_ibuf_account #(
     input  logic     [    VC_W-1:0] flushed_vc,
     input  logic                    flush_lost,            // flush walk stopped by a lost word
     output logic                    flush_wait,            // the query waits for the count
-    output logic                    flush_counted,         // its cells are handed out
     output logic                    scan_hold,             // no record taken this cycle
     output logic     [         1:0] count_err,             // {uncorrectable, corrected}
     output logic                    count_ready,
@@ -215,6 +214,7 @@ module gr_ibuf_account #(
   logic                                    scan_read;
   logic                                    scan_clear;
   logic                                    hand_out;
+  logic                                    flush_counted;  // queried VOQ counted out of use
   logic                                    in_flight;
 
   assign count_rd_ok = !count_err[1] && count_rd_data.valid;
