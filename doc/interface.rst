@@ -550,11 +550,19 @@ affected. A double-bit error is detected and counted, with these effects:
   traffic continues.
 - A flush that meets an uncorrectable pointer stops walking that list. The
   cells it could not reach stay out of use, counted as fenced, until their
-  port is reinitialized, and only the cells actually freed are returned.
+  port is reinitialized. Only the cells actually freed, and the reserved
+  cells of an open packet that never arrived, are returned.
+- A reassembly context of an open packet that a flush finds uncorrectable
+  fences its output VC. The packet is dropped (FENCED, counted at the
+  output), its stored cells stay out of use until reinitialization, and the
+  cells it had reserved but not received are returned.
+- An uncorrectable word that holds no packet (an idle reassembly context, or
+  a next-packet word that no queue follows) is only counted.
 - A scrubber reads the pointer memories in cycles without a traffic read and
   corrects single-bit errors it finds. When no such cycle comes for
   ``ECC_CTRL.interval`` cycles it takes one. Scrubbing is on while
-  ``ECC_CTRL.scrub`` is set.
+  ``ECC_CTRL.scrub`` is set. An uncorrectable word stays in memory until it
+  is written again, so the scrubber counts it on every pass.
 
 Each error is counted in ``ECC_COUNT`` and raises ``IRQ_STATUS`` bit 16
 (corrected) or 17 (uncorrectable). A new fence raises bit 18.
