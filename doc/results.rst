@@ -5,12 +5,15 @@ Every figure below was measured on this design and names the make target
 (and the row of ``dv/tests.list`` or ``dv/targets.list``) that measured it.
 Targets are the specification's limits. The radix-64 target runs
 (``make targets``) use the full build with a 256-cycle link credit round trip
-and the setups of the specification. They take 20 to 90 minutes each on this
+and the setups of the specification. They take up to 40 minutes each on this
 machine, so each gives the commit it ran on. The same tests run in CI at
 radix 8 (the R8 build, full 512-bit beats and full buffers) on every commit.
 
 Targets at radix 64
 -------------------
+
+All six target runs were made on commit ``5a6f0a6``, three at a time, with
+seed 1.
 
 .. list-table::
    :header-rows: 1
@@ -22,58 +25,114 @@ Targets at radix 64
      - Measured by
    * - Idle-switch latency, 64-byte packet, port to port
      - at most 32 cycles
-     - 28 cycles at 1 and 3 iterations
-     - every commit
-     - ``make test`` (``top_latency_full``, ``top_latency_full_i3``)
+     - 28 cycles for each of four port pairs
+     - ``5a6f0a6``, and every commit at 1 and 3 iterations
+     - ``make targets`` (``target_latency``), ``make test``
+       (``top_latency_full``, ``top_latency_full_i3``)
    * - Throughput, uniform Bernoulli 64-byte packets on all 64 ports at 95 %
        of 100 Gb/s, 3 iterations, 200,000 cycles after 20,000 of warm-up
      - at least 99.5 % delivered, no drops
-     - 3,769,266 of 3,769,281 offered in the window delivered (99.9996 %),
-       no drops
-     - ``59c7338``
+     - 3,769,320 packets delivered in the window against 3,769,281 offered in
+       it (ratio 1.000), no drops
+     - ``5a6f0a6``
      - ``make targets`` (``target_throughput``)
    * - Class fairness, 32 inputs saturate one output in four classes with
        quanta 8:4:2:1, 200,000 cycles
      - byte shares within 3 % of the weights
      - 0.533, 0.267, 0.133, 0.067 against 0.533, 0.267, 0.133, 0.067
-     - ``8b634f7``
+     - ``5a6f0a6``
      - ``make targets`` (``target_fairness_classes``)
    * - Per-input fairness, 32 inputs saturate one output in one class,
        100,000 slots
      - each share within 10 % of 1/32
-     - not measured: the run had not ended after 90 minutes on the loaded
-       machine
-     - ``577065b``
+     - every share 1.000 of 1/32, 62,008 packets in the window
+     - ``5a6f0a6``
      - ``make targets`` (``target_fairness_inputs``)
    * - Isolation, 32 inputs offer class 1 at 40 % to one output while class 0
        runs uniform at 50 % to the other outputs, latency from the offer
      - class 0 99th percentile within 1.2 times its value without the hotspot
-     - not measured: the run had not ended after 100 minutes on the loaded
-       machine
-     - ``577065b``
+     - 43 cycles with the hotspot, 42 without (1.024), over 992,914 class 0
+       packets in each run. Inside the core, 36 and 36 cycles.
+     - ``5a6f0a6``
      - ``make targets`` (``target_isolation``)
    * - All 64 inputs converge on one output in all four classes at once
      - every input and class served, output at line rate, no loss
-     - not measured: the run had not ended after 75 minutes on the loaded
-       machine, most of it draining the backlog of 64 saturated inputs
-       through one 100 Gb/s output
-     - ``577065b``
+     - all 256 input and class pairs served, output at 1.000 of 100 Gb/s,
+       37,248 packets accepted and every one delivered
+     - ``5a6f0a6``
      - ``make targets`` (``target_converge``)
+
+Every run checks each accepted packet out intact and in order and reads the
+drop counters, and none counted a drop. After their drains the five load runs
+find every partner VC holding exactly its reserve of input credits and every
+output VC left with ``RELEASE.keep`` credits.
 
 The isolation setup counts class 0 latency from the moment a packet is
 offered to the link partner, so the wait for credits and for the input link
 counts. The hotspot inputs offer class 1 at 40 % beside the 50 % of class 0,
 so their own links are not oversubscribed. The link partners serve the
-classes in ``CLASS_STRICT`` first, as the sending switch's egress does. The
-hotspot packets still waiting at the partners when the window ends never
-entered the core and are withdrawn before the drain.
+classes in ``CLASS_STRICT`` first, as the sending switch's egress does.
 
-Commits after the radix-64 runs reworked the scheduler's timing structure,
-split the input and output buffers, and added the credit top-up of the third
-design review. The R8 runs of the same tests pass on the final commit.
+When the window of a saturating run ends, the link partners stop offering
+and take back what they have not started to send. Those packets never
+reached the core, so the drain empties only the core and the links. Every
+64 cycles the drain asks whether any accepted packet is still owed, with a
+scan that stops at the first one. It used to evaluate every undelivered
+packet against the reference model at each of those checks. The earlier
+runs of these three targets (on ``577065b``) had not ended after 75 to 100
+minutes, and on ``5a6f0a6`` they took 29 to 37 minutes. A short run at radix
+64 showed about 200 cycles per second both in the window and in the drain,
+so the drain length is set by what the input buffers hold. The drain of the
+convergence run is still about five times its window, because 64 input
+buffers empty through one 100 Gb/s output.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Cycles
+     - Wall time (s)
+     - Window, cycles per second
+     - Drain, cycles and seconds
+   * - ``target_throughput``
+     - 223,425
+     - 2,034
+     - 112 (220,000 cycles in 1,959 s)
+     - 634 in 2
+   * - ``target_fairness_inputs``
+     - 268,055
+     - 2,209
+     - 125 (220,000 cycles in 1,749 s)
+     - 45,264 in 280
+   * - ``target_fairness_classes``
+     - 322,414
+     - 1,576
+     - 216 (220,279 cycles in 1,018 s)
+     - 99,344 in 507
+   * - ``target_isolation``
+     - 274,247
+     - 1,950
+     - 166 without the hotspot and 126 with it (120,000 cycles each)
+     - 464 in 1 and 30,992 in 168
+   * - ``target_converge``
+     - 261,214
+     - 1,738
+     - 97 (42,000 cycles in 429 s)
+     - 216,144 in 1,218
+
+``target_latency`` took 76 s. The runs shared the machine's 8 cores with
+other builds and tests, at load averages of 13 to 34. The first isolation and
+convergence runs met two large lint jobs and were stopped by the kernel for
+lack of memory, and were started again. Each full-size run holds 4 to 6 GB.
+
+Commits after ``5a6f0a6`` change the scheduler's timing, the input buffer's
+fence handling, the output buffer's context flush and the egress structure.
+They have not been run at radix 64.
 
 Targets at radix 8
 ------------------
+
+These rows are from the test list on commit ``5a6f0a6``, seed 1.
 
 .. list-table::
    :header-rows: 1
@@ -84,7 +143,8 @@ Targets at radix 8
      - Measured by
    * - Throughput, 8 ports, 95 % load, 200,000 cycles
      - at least 99.5 % delivered, no drops
-     - THR_R8
+     - 471,374 of 471,390 offered in the window delivered (99.997 %), no
+       drops
      - ``make test`` (``top_throughput``)
    * - Per-input fairness, 7 inputs on one output
      - within 10 % of 1/7
@@ -102,6 +162,11 @@ Targets at radix 8
      - every input and class served, line rate
      - output at 1.000 of 100 Gb/s, every pair served
      - ``make test`` (``top_converge``)
+   * - A lone packet beside a 6-input hotspot at 3 iterations
+     - within the scheduling bound (1,157 slots) and the idle-switch path,
+       2,370 cycles in all
+     - 34 cycles at worst over 8 packets
+     - ``make test`` (``top_lone``)
 
 Checks
 ------
@@ -158,9 +223,13 @@ Simulation speed
      - Measured by
    * - the team's simulator
      - full (radix 64), 95 % uniform load
-     - about 180, with about 20 other jobs on the machine's 8 cores
-     - ``make targets`` (``target_throughput``: 220,000 cycles and the drain
-       in 1,244 s)
+     - 112, three runs at a time at load averages of 13 to 34
+     - ``make targets`` (``target_throughput`` on ``5a6f0a6``)
+   * - the team's simulator
+     - full (radix 64), saturated hot output and drains
+     - 97 to 216 in the target windows and about 200 in the drains, three
+       runs at a time at load averages of 13 to 34
+     - ``make targets`` (the other target runs on ``5a6f0a6``)
    * - the team's simulator
      - full (radix 64), light load
      - 97, with the test list running on six cores
