@@ -1915,7 +1915,7 @@ module gr_tb #(
     set_pacing(1);
     write_quanta(quantum, 2048, quantum, 2048, quantum, 2048, quantum, 2048);
 
-    // Scheduling bound for class 1 with class 0 strict: N first-iteration accepts, W slots to the dequeue
+    // Scheduling bound of class 1 beside strict class 0
     others = 2 * quantum;
     accepts = VCS_PER_CLASS * P * (1 + others);
     bound_slots = 2 * P * accepts + iterations + 2;
@@ -1999,7 +1999,7 @@ module gr_tb #(
     receivers[ORDERED_PRIMARY].round_trip_min = 100;
     receivers[ORDERED_PRIMARY].round_trip_max = 150;
 
-    // inputs 0 and 1 carry class 3 at phases 0 and 1, inputs 2 and 3 load the group in class 1
+    // ordered class 3 from inputs 0 and 1, adaptive class 1 from inputs 2 and 3
     repeat (8000) begin
       @(posedge clk);
       for (int s = 0; s < 4; s++) begin
@@ -2033,7 +2033,7 @@ module gr_tb #(
     gr_tb_log::check(on_alternate[3] == 0, $sformatf("%0d ordered packets routed adaptively", on_alternate[3]));
     gr_tb_log::check(on_alternate[1] > 0, "no adaptive packet left by the alternate port, so the depths never differed");
 
-    // each input and VC of the ordered class leaves in the order it was sent
+    // sending order per input and VC
     order_kept = 1;
     for (int s = 0; s < 2; s++) begin
       for (int k = 0; k < 2; k++) begin
@@ -3270,11 +3270,11 @@ module gr_tb #(
     axil_write(REG_THRESHOLD + 4 * (FENCE_VC / VCS_PER_CLASS), 32'h0000_0300);
     axil_write(REG_IRQ_STATUS, IRQ_ALL);
 
-    // the output VC and the VOQ fill, the rest waits at the partner and is taken back
+    // fill, then take back what still waits at the partner
     fill_until_stall(FENCE_OUTPUT, fill, accepted_before);
     partners[0].queue[FENCE_VC].delete();
 
-    // the first packet that has not reached the output buffer heads the VOQ
+    // VOQ head, the first packet not yet in the output buffer
     victim_index = -1;
     foreach (fill[i]) begin
       if (victim_index >= 0 || !fill[i].complete) continue;
@@ -3304,7 +3304,7 @@ module gr_tb #(
     axil_read(REG_PORT_STATUS, status);
     gr_tb_log::check(status[3] === 1'b1, $sformatf("PORT_STATUS[0] %h does not show the fenced VOQ", status));
 
-    // the fenced VC at 50 % load to every other output over a 256-cycle credit loop
+    // fenced VC at 50 % to the other outputs
     set_credit_loop(256);
     set_pacing(1);
     begin
@@ -3343,7 +3343,7 @@ module gr_tb #(
     drain(200000);
     check_reserve_held("while the VOQ is fenced");
 
-    // a disable and enable of the port returns the fenced cells, so the VC takes as much as before
+    // port reinitialized, same fill towards the spare output
     set_pacing(0);
     set_credit_loop(0);
     link_want[0] = 0;
