@@ -19,8 +19,8 @@ The unit is split into seven modules:
    * - Module
      - Contents
    * - ``gr_ibuf``
-     - the cell and link RAMs, the slot phase, flush command decode, memory
-       error reports and the connections of the units below
+     - the cell and link RAMs, the slot phase, memory error reports and the
+       connections of the units below
    * - ``gr_ibuf_enq``
      - cell arrival, packet assembly, packet records, link-time drops, the link
        register, the tail RAM, link RAM writes, the cell RAM port, and the
@@ -33,7 +33,8 @@ The unit is split into seven modules:
        pipeline, the announce pointer RAM and the link RAM scrub gap
    * - ``gr_ibuf_free``
      - bump allocator, free list FIFO RAM, arrival log, the release of
-       dropped packets, the flush walk and the own-port reinit
+       dropped packets, the flush command, mask and walk, and the own-port
+       reinit
    * - ``gr_ibuf_account``
      - held cells per arrival VC and per VOQ, the scan of fenced VOQs, cells
        out of use, the reinit hand-back and the accounting counters, with the
@@ -375,7 +376,9 @@ For another output ``p`` we flush the 12 VOQs of ``p``:
 #. The list is walked at one cell per slot: the link is read in phase 0 and
    the cell is freed in phase 1, in a cycle in which no other free list push
    is due. A ``drop`` record (FLUSH) is sent at each cell that ends a packet.
-   The walk stops at the tail.
+   The walk stops at the tail. A walk that meets a lost head or link word
+   stops there and goes back to the query of the same VOQ, which waits until
+   the cells it did not reach are counted out of use.
 
 A packet routed to ``p`` before it was disabled can come from a slow sender
 and have its record taken after the flush has ended. K0 drops it as DISABLED
@@ -443,7 +446,8 @@ effect of an uncorrectable word depends on where it was read:
      - the cell is not freed and goes out of use
    * - head or link
      - flush walk
-     - the walk of that VOQ stops there
+     - the walk of that VOQ stops there, and the cells it did not reach go out
+       of use
    * - VOQ cell count
      - link (K0), dequeue (D1) or scan
      - the word is written back invalid, and the VOQ's cells are never
@@ -544,11 +548,12 @@ Cells out of use
 
 A cell that can no longer be freed leaves the held count of its arrival VC and
 shrinks the shared pool, so that the VC keeps its reserve for every other
-output. There are three cases:
+output. There are four cases:
 
 - the cells left in a fenced VOQ, including the first cell of a packet cut
   by the fence, which holds its descriptor, and packets linked behind a lost
   tail;
+- the cells a flush walk could not reach after a lost head or link word;
 - a dropped cell lost with its arrival log entry;
 - a free cell lost with its free list entry, which leaves the free count
   instead of a held count.
@@ -562,7 +567,7 @@ it is freed. Both updates read the word a cycle before they write it (K0 and
 K1, D1 and D2), and the RAM returns the word being written to a read of the
 same address, so each update sees the one before. A link into an empty VOQ
 writes a fresh word, so the stale words a flush or reinit leaves are never
-read. The flush walk therefore does not update the counts.
+read.
 
 A scanner in ``gr_ibuf_account`` walks the VOQs, one per cycle. A VOQ keeps
 its cells for good once it is fenced, no dequeue or link is on its way, and
@@ -575,7 +580,12 @@ for that VOQ, because the flush clears the fence. A fenced VOQ's cells go out
 of use within one walk over the VOQs (768 cycles at full size) and three more
 cycles after its last announced packet has gone.
 
-Cells of a fenced VOQ and lost log entries are gathered per VC and handed to
+The flush walk does not update the VOQ's word. While it walks a VOQ, the
+cells it frees are counted per arrival VC instead. When it stops at a lost word, the
+counts are kept, and the query of the same VOQ waits as for a fenced VOQ. The
+scanner then hands out the word's counts less the cells the walk freed.
+
+Cells from the scanner and lost log entries are gathered per VC and handed to
 the credit module one VC per cycle, lowest VC first, with all cells gathered
 for it. A lost free list entry reaches the credit module one cycle after it
 leaves the list. Nothing is handed out in the cycle of a reinit, which brings
@@ -595,8 +605,8 @@ These hold in every cycle and are concurrent assertions in the RTL:
 - The credit module's occupancy equals queued + in assembly + stranded +
   discarded, and equals the sum of the held counts.
 - Discarded cells are handed back only while ``crd_enable`` is low.
-- Cells out of use are never more than their VC holds, and a VOQ never frees
-  more cells of a VC than its count holds.
+- Cells out of use are never more than their VC holds, and neither a VOQ's
+  frees nor a flush walk take more cells of a VC than the VOQ's count holds.
 - A packet is linked only into a VOQ of its arrival VC's class.
 - Credits promised never exceed the free cells, and the restore meets no cell
   going out of use.
@@ -726,6 +736,14 @@ The tests are:
   and the VOQ is fenced. The two packets still announced keep the scan from
   the VOQ, so the flush must wait once and have their cells and the pending
   packet's counted out of use (9 cells);
+- a flush walk stopped by a lost link: two packets of 3 and 4 cells are
+  queued in a VOQ, the link word of the second cell gets a double flip, and
+  the output is flushed. The walk must free the first two cells, give no
+  FLUSH record for the VOQ, wait once, and leave the other 5 cells out of use;
+- a lost arrival log entry: records are held until a dropped packet with all
+  its cells written waits, and the log entry of its first cell gets a double
+  flip. That one cell must go out of use on the packet's arrival VC, and the
+  error must be reported once;
 - a lost free list entry: once every cell has been used, the next list entry
   to be read gets a double flip. Exactly one cell must go out of use, the
   error must be reported once, traffic must go on, and the reinit must return
@@ -770,22 +788,22 @@ above the shrunk pool only after a shrink, and then it must never grow.
    * - R8 (``ibuf_r8``)
      - the simulator
      - 1, 2, 5, 7
-     - 1,885,000 to 1,897,000
+     - 1,962,000 to 1,973,000
      - 0
    * - LAYOUT
      - the simulator
      - 1, 2, 5, 7
-     - 1,706,000 to 1,713,000
+     - 1,780,000 to 1,787,000
      - 0
    * - FULL, 20,000 random cycles (``ibuf_full``)
      - the simulator
      - 1
-     - 1,188,926
+     - 1,268,546
      - 0
    * - FORMAL, no rate tests (``ibuf_formal``)
      - the simulator
      - 1, 2, 5, 7
-     - 1,555,000 to 1,564,000
+     - 1,620,000 to 1,628,000
      - 0
    * - R8, LAYOUT, FORMAL, 20,000 random cycles
      - the simulator
@@ -795,7 +813,7 @@ above the shrunk pool only after a shrink, and then it must never grow.
    * - LAYOUT (``ibuf_layout_vl``)
      - Verilator
      - 1
-     - 1,704,664
+     - 1,783,717
      - 0
 
 The single-VOQ and four-VOQ rate tests measured 1.000 cells per slot in every
@@ -807,13 +825,11 @@ scrub reads, and no lost word.
 Limitations
 -----------
 
-- A flush walk that stops at a lost head or link leaves the rest of that
-  VOQ's cells held (not out of use) until the next reinit of the own port, and
-  so does a fenced VOQ whose count word was lost. Their VC's credits are
+- A fenced VOQ whose count word was lost keeps its cells held (not out of
+  use) until the next reinit of the own port, and its VCs' credits are
   reduced by those cells until then.
-- A dropped cell lost with its arrival log entry is the only case no unit
-  test reaches. Its hand-out shares the path of the fenced VOQ cells, and the
-  accounting assertions cover it.
+- A flush walk that waits for a free list push slot reads the same link word
+  again, so a lost word there can be reported more than once.
 - The scanner reads the count word of a fenced VOQ again on every walk while
   the fence lasts, which holds the record intake for one slot each time.
 - Filler lengths are tracked for one VOQ at a time and only after a lost
