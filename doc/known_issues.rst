@@ -12,14 +12,11 @@ Failing tests
 - ``top_ecc_free``: a double-bit error injected into an input free-list entry
   is not seen in ``ECC_COUNT`` (pointer kinds read 0) after 1,536 cells pass
   through the port, while the same test on the output free list passes. The
-  test cannot tell whether the input buffer read that entry again.
-
-- ``obuf_lost_context_r8``: a reassembly context word lost (double-bit
-  error) during a flush walk leaves its stored cells held twice: with two
-  cells of a 6-cell packet stored on VC 3, later packets on VC 3 find 8 cells
-  held instead of 6. An exact fix needs a stored-cell count per context. A
-  lost context also gives no drop record, because the word may have belonged
-  to an idle context.
+  input free list reads its head entry ahead as soon as it holds one, and
+  the test flips the word at the head (word 0, read about 600 cycles before
+  the flip). That word is overwritten when the write pointer wraps and is
+  never read again, so no error can be seen. The test must flip a word the
+  list has not read yet.
 
 Targets not yet met
 -------------------
@@ -37,13 +34,6 @@ Targets not yet met
   estimate (+59 ps and +4 ps). The worst paths run through the SECDED
   encoders and the write selects of the pointer RAMs. Only a layout run can
   show whether repair closes them, and ``make pnr`` is not wired.
-- Per-input fairness, isolation and the convergence case have no radix-64
-  figure yet. Their ``make targets`` runs (``target_fairness_inputs``,
-  ``target_isolation``, ``target_converge``) had not ended after 75 to 100
-  minutes on the loaded machine, most of it in the drain after the window.
-  The same tests pass at radix 8 in ``make test``. Throughput and class
-  fairness were measured at radix 64 on earlier commits
-  (``doc/results.rst``).
 - Paths between units are not timed. Each unit is synthesized alone with a
   fifth of the period on its ports, because a flat or hierarchical run of the
   whole core does not fit the machine's memory.
@@ -51,16 +41,6 @@ Targets not yet met
 Features not built yet
 ----------------------
 
-- Cells that go out of use in the input buffer (a fenced VOQ, a lost tail,
-  arrival-log or free-list entry) are not handed to the credit module yet.
-  Both sides have the ports, and the credit module's inputs are tied to zero
-  in ``gr_ibuf``. Until they are connected, a fenced VOQ's cells stay in its
-  VC's held count, which can hold that VC's credits at that input for every
-  output (third design review, sixth row). The input buffer also does not
-  count the cells already queued in a VOQ at the moment it is fenced.
-- The credit module does not return cells out of use at an own-port
-  reinitialization through a port of its own; the input buffer hands its
-  held cells back one per cycle instead.
 - ``make pnr``, coverage and formal proofs are not wired.
 
 Weaknesses found
@@ -70,17 +50,18 @@ Weaknesses found
   low see no reset edge and keep random values until the first clock edge.
   Silicon clears them at once because the reset is level-sensitive. The
   testbench checks the quiet ports from the first clock edge in reset.
-- ``gr_ibuf.sv`` (about 860 lines of logic), ``gr_egress.sv`` (about 740)
-  and ``gr_csr.sv`` (about 690) are above the team's split guideline of about
-  600. The input buffer keeps its cell and link RAMs in ``gr_ibuf`` because
-  the error injection paths of the specification name them there.
-- A fence that shrinks the shared input pool while the pool is nearly full
-  can let the reserve top-up promise cells that are not free. The credit
-  module's assertion would fire. No test reaches it while the fence inputs
-  are tied off.
-- ``PORT_STATUS.ready`` changes one cycle before ``port_ready`` when a port is
-  enabled or a disable sequence ends, because the register file rebuilds it
-  from the enable instead of reading ``port_ready``.
+- A fenced input VOQ whose per-VOQ cell count word is also lost keeps its
+  cells in its VC's held count until the port is reinitialized.
+- A flush walk that waits for a free-list push slot reads the same link word
+  again, so an uncorrectable word there can be counted twice in
+  ``ECC_COUNT``.
+- The input buffer's scanner reads a fenced VOQ's count again on every pass
+  and holds the arrival record intake for one slot each time.
+- If a reassembly context word and its cell count copy are lost at once, the
+  output VC keeps the packet's whole reservation and its stored cells until
+  the port is reinitialized.
+- The output buffer's drop walker waits while the egress streams multi-cell
+  packets at full rate.
 - The full build holds about 3.3 M flops (1.98 M of them in the port
   slices), against the architecture's estimate of 1.3 M.
 - The macro-mapped build (``GR_ASAP7_MACROS``) runs only in its own memory
@@ -109,10 +90,6 @@ Weaknesses found
   the whole run is expected to pass 30 minutes. It has not been timed there.
 - The SECDED code functions are written out in both RAM wrappers
   (``gr_ram_sp`` and ``gr_ram_1r1w``) instead of one shared codec.
-- Synthesis lint warns that the input buffer reads its 12-entry fence flags
-  with a 4-bit VC index, which can pass the end of the array for VC codes 12
-  to 15. The ingress drops such packets before they reach the buffer, but
-  the read itself is not guarded.
 - Mutant M011 (input free list) stays waived: the shared credit rule stops
   granting while free shared cells remain, so the cleared list head is never
   the last cell and the mutant cannot be reached.
