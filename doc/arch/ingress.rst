@@ -369,16 +369,19 @@ saturating at zero), so the VC keeps its reserve and every other VC keeps its
 credits. Only ``release`` and ``recycle`` count as departures, so the input
 buffer must report neither for filler, which then earns nothing.
 
-Two cases are not covered yet:
+A fence shrinks the pool by all its cells but the shared use only by the
+VC's part above the reserve. When the pool is nearly full, a fence can
+therefore leave the shared use above the smaller pool, and the cells a VC
+below its reserve would be granted are then held by other VCs. While the
+registered shared use is above the pool, and for three cycles after any
+shrink (the shared use follows a shrink that late), every grant below the
+reserve is held, the top-up included. Shared grants stop by themselves,
+because the free shared space is then zero. Departures of the other VCs bring
+the shared use back within the pool, and the held VC is topped up then.
 
-- A fence shrinks the pool by all its cells but the shared use only by the
-  VC's part above the reserve. When the pool is within that difference of
-  full, it is overdrawn, and the top-up to the reserve can promise cells that
-  are not free (``a_free_cover`` fires). Holding top-ups while the pool is
-  overdrawn would close this.
-- Cells out of use stay counted until reset. The module has no input that
-  returns them when the port is reinitialized, so the input buffer cannot
-  connect fences until one is added.
+The ``restore`` input comes with the reinit of the own port. It returns every
+cell out of use to the free count and the pool to full size in one cycle. No
+cell may leave use in that cycle, which an assertion checks.
 
 Owed credits go out merged. In the second cycle of each slot a round robin over
 the VCs that are owed credits picks one and registers the smaller of what it
@@ -409,7 +412,9 @@ capacity.
    * - ``a_capacity``
      - free + held + owed + outstanding + out of use equals the buffer
    * - ``a_pool``
-     - the shared use of all VCs never exceeds the pool before any shrink
+     - the shared use of all VCs never exceeds the full pool
+   * - ``a_restore_alone``
+     - no cell leaves use in the cycle of a restore
    * - ``a_free_cover``
      - no credit is promised and no free cell is lost beyond the free cells
    * - ``a_fence_held``
@@ -449,12 +454,16 @@ cycles, and a buffer that holds each cell for 40 cycles. Its own accounting of
 held and outstanding cells, written from the ports, checks in every cycle that
 the shared use stays within the pool and that no VC's shared use exceeds
 alpha times the free shared space by more than one merged grant and the
-margin. The phases are the reserves at link-up, VC 4 at line rate with the
-other eleven idle (each must hold exactly its reserve), the sender giving
-back everything above the reserve once traffic stops (after which no grant
-may follow), and a link drop in the middle of traffic, after which every VC
-must be granted its reserve less the cells still held and VC 4 must reach line
-rate again. Four phases follow on the idle buffer.
+margin. The pool in these checks is reduced by the cells out of use. The
+shared use may exceed that pool only after a shrink, and from 12 cycles after
+the last shrink on it must never grow while it is above the pool.
+
+The phases are the reserves at link-up, VC 4 at line rate with the other
+eleven idle (each must hold exactly its reserve), the sender giving back
+everything above the reserve once traffic stops (after which no grant may
+follow), and a link drop in the middle of traffic, after which every VC must
+be granted its reserve less the cells still held and VC 4 must reach line
+rate again. Six phases follow on the idle buffer.
 
 - Releases below the reserve: the sender gives back all 16 credits of VC 2
   and 5 of VC 3, and within 10 cycles each must be granted exactly as many
@@ -466,12 +475,23 @@ rate again. Four phases follow on the idle buffer.
 - Lost free cells: three single ``lost_free`` pulses must lower the free
   count by three and earn no grant.
 - Traffic on VC 4 again over the smaller pool, at line rate in the full
-  build, with the pool in the per-cycle checks reduced by the cells out of
-  use. At the end free + held + outstanding + out of use must equal the
+  build. At the end free + held + outstanding + out of use must equal the
   buffer.
+- Fence at a full pool: VC 11 holds a whole reserve of 16 cells while the
+  nine VCs of classes 0 to 2 fill the pool at the largest alpha with no cell
+  leaving, until no grant comes for a round trip (813 of 819 shared cells in
+  the full build, 45 of 51 in the layout build). The 16 cells are then
+  fenced. VC 11 must be granted nothing while the shared use is above the
+  pool, and exactly 16 credits once the other cells have left.
+- Restore: with credits off, a ``restore`` pulse must bring the free count
+  back to the whole buffer. After the link rises every VC must be granted its
+  reserve, and the fill VCs must take the pool to within 16 cells of its full
+  size.
 
-With the top-up limited to the rise of ``crd_enable``, as before, the first of
-these phases fails (VC 2 and VC 3 are granted nothing back).
+With the top-up limited to the rise of ``crd_enable``, the first of these
+phases fails (VC 2 and VC 3 are granted nothing back). Without the reserve
+hold, the fence at a full pool promises cells that are not free, and
+``a_free_cover`` and ``a_capacity`` fire.
 
 .. list-table::
    :header-rows: 1
@@ -480,9 +500,9 @@ these phases fails (VC 2 and VC 3 are granted nothing back).
      - Result (seed 1)
    * - FULL, simulator
      - 1.000 cells per slot before and after the link drop and with 13 cells
-       out of use, 1,237,507 checks passed, 0 failed
-   * - FULL, Verilator
-     - 1,237,507 checks passed, 0 failed
+       out of use, pool filled to 813 of 819 shared cells at the fence and to
+       826 of 832 after the restore, 1,488,645 checks passed, 0 failed
    * - LAYOUT, simulator
      - line rate not checked, because a 64-cell pool cannot cover the round
-       trip; 865,038 checks passed, 0 failed
+       trip, pool filled to 45 of 51 and to 58 of 64, 966,379 checks passed,
+       0 failed
