@@ -88,8 +88,9 @@ Weaknesses found
   list about 25, and the two Verilator builds of the output buffer and
   top-level testbenches take 12 minutes or more each. On a two-core machine
   the whole run is expected to pass 30 minutes. It has not been timed there.
-- The SECDED code functions are written out in both RAM wrappers
-  (``gr_ram_sp`` and ``gr_ram_1r1w``) instead of one shared codec.
+- The SECDED proof finishes at 11 data bits. At 26 bits its base case
+  passes and the induction had not finished after 45 minutes
+  (``doc/arch/ecc.rst``).
 - Mutant M011 (input free list) stays waived: the shared credit rule stops
   granting while free shared cells remain, so the cleared list head is never
   the last cell and the mutant cannot be reached.
