@@ -435,6 +435,19 @@ module gr_ibuf_free #(
   logic                        tail_taken_q;
   logic                        flushing;
 
+  // Link word of the walked cell, kept while its push waits
+  logic                        link_held_q;
+  logic         [  ADDR_W-1:0] held_next_q;
+  logic                        held_next_last_q;
+  logic         [    VC_W-1:0] held_next_in_vc_q;
+  logic                        held_uncorr_q;
+  logic                        link_known;
+  logic                        link_wanted;
+  logic         [  ADDR_W-1:0] walk_next;
+  logic                        walk_next_last;
+  logic         [    VC_W-1:0] walk_next_in_vc;
+  logic                        walk_uncorr;
+
   function automatic logic [VOQ_W-1:0] voq_of(logic [PORT_W-1:0] port, logic [VC_IDX_W-1:0] vc);
     return VOQ_W'(port) * VOQ_W'(VCS) + VOQ_W'(vc);
   endfunction
@@ -443,12 +456,38 @@ module gr_ibuf_free #(
   assign voq_vc = flush_vc_q;
   assign at_tail = (flush_cell_q == flush_tail_q);
   assign last_vc = (flush_vc_q == VC_IDX_W'(VCS - 1));
+  assign link_known = link_read_q || link_held_q;
+  assign link_wanted = !at_tail && !link_held_q;
+  assign walk_next = link_held_q ? held_next_q : link_next;
+  assign walk_next_last = link_held_q ? held_next_last_q : link_next_last;
+  assign walk_next_in_vc = link_held_q ? held_next_in_vc_q : link_next_in_vc;
+  assign walk_uncorr = link_held_q ? held_uncorr_q : link_uncorr;
   assign flush_valid = (flush_state_q == FLUSH_WALK) && !slot_start && flush_ready
-      && (first_held_q || at_tail || link_read_q);
+      && (first_held_q || at_tail || link_known);
 
   // A lost head word, or a lost link word short of the tail, stops the walk.
   assign flush_lost = ((flush_state_q == FLUSH_FIRST) && head_lost)
-      || (flush_valid && !first_held_q && !at_tail && link_read_q && link_uncorr);
+      || (flush_valid && !first_held_q && !at_tail && link_known && walk_uncorr);
+
+  // The link word is read once per cell. Reading it again while the push waits, or
+  // after the deferred first cell, would report a lost word once per read.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      link_held_q       <= 1'b0;
+      held_next_q       <= '0;
+      held_next_last_q  <= 1'b0;
+      held_next_in_vc_q <= '0;
+      held_uncorr_q     <= 1'b0;
+    end else if ((flush_state_q != FLUSH_WALK) || (flush_valid && !first_held_q)) begin
+      link_held_q <= 1'b0;
+    end else if (link_read_q) begin
+      link_held_q       <= 1'b1;
+      held_next_q       <= link_next;
+      held_next_last_q  <= link_next_last;
+      held_next_in_vc_q <= link_next_in_vc;
+      held_uncorr_q     <= link_uncorr;
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -543,12 +582,12 @@ module gr_ibuf_free #(
             end else if (at_tail) begin
               flush_vc_q    <= flush_vc_q + 1'b1;
               flush_state_q <= last_vc ? FLUSH_IDLE : FLUSH_QUERY;
-            end else if (link_read_q && link_uncorr) begin
+            end else if (walk_uncorr) begin
               flush_state_q <= FLUSH_QUERY;
             end else begin
-              flush_cell_q  <= link_next;
-              flush_last_q  <= link_next_last;
-              flush_in_vc_q <= link_next_in_vc;
+              flush_cell_q  <= walk_next;
+              flush_last_q  <= walk_next_last;
+              flush_in_vc_q <= walk_next_in_vc;
             end
           end
         end
@@ -575,7 +614,7 @@ module gr_ibuf_free #(
   assign tail_slot    = (flush_state_q == FLUSH_TAIL) && slot_start && tail_ok;
   assign tail_rd_en   = tail_slot;
   assign head_rd_en   = (flush_state_q == FLUSH_HEAD) && !slot_start && head_ok;
-  assign link_rd_en   = (flush_state_q == FLUSH_WALK) && slot_start && !at_tail && link_ok;
+  assign link_rd_en   = (flush_state_q == FLUSH_WALK) && slot_start && link_wanted && link_ok;
   assign link_rd_addr = flush_cell_q;
 
   assign flush_addr   = first_held_q ? first_addr_q : flush_cell_q;

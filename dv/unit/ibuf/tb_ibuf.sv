@@ -1662,9 +1662,7 @@ module tb;
     flush_masked = -1;
     run_cycles(2);
     check(fl_busy === 1'b0 && fenced === 1'b0, "flush_walk_error: flush ends with nothing fenced");
-    // The walk reads the link again while its free list push waits, so the lost word
-    // can be reported more than once.
-    check(flush_counted_seen == 1 && ecc_seen[1][GR_MEM_PTR] >= 1, $sformatf(
+    check(flush_counted_seen == 1 && ecc_seen[1][GR_MEM_PTR] == 1, $sformatf(
           "flush_walk_error: the flush waited %0d times for its stopped walk, %0d lost words",
           flush_counted_seen,
           ecc_seen[1][GR_MEM_PTR]
@@ -1679,6 +1677,142 @@ module tb;
     deq_off[port] = 1'b0;
     run_cycles(random_cycles / 16);
     drain("flush_walk_error");
+  endtask
+
+  // A flush walk held at a lost link word: the link of a VOQ's head cell is lost, and
+  // dropped packets on the drop walk take the free list push slots while the flush walk
+  // stands on that cell. The lost word must be reported once however long the walk
+  // waits, and only the head cell is freed.
+  task automatic run_flush_wait_error_test();
+    int      port;
+    int      voq;
+    int      wait_cycles;
+    int      addr;
+    int      held_slots;
+    int      stuck           [VCS];
+    int      dropped_waiting;
+    packet_c first;
+    packet_c second;
+    start("flush_wait_error");
+    load_pct      = 50;
+    drop_pct      = 0;
+    cut_pct       = 0;
+    deq_pct       = 60;
+    max_cells     = MAX_CELLS;
+    voq_span      = 12;
+    generate_on   = 1'b1;
+    enable_gap    = 0;
+    port          = $urandom_range(PORTS - 2);
+    voq           = voq_of(port, 0);
+    gen_off[port] = 1'b1;
+    deq_off[port] = 1'b1;
+    run_cycles(300);
+
+    // Two packets queued in the VOQ
+    for (int index = 0; index < 2; index++) begin
+      force_port  = port;
+      force_vc    = 0;
+      force_cells = 3 + index;
+      wait_cycles = 0;
+      while ((force_port >= 0 || current != null) && wait_cycles < 4000) begin
+        run_cycles(1);
+        wait_cycles++;
+      end
+    end
+    wait_cycles = 0;
+    while (announced[voq].size() < 2 && wait_cycles < 2000) begin
+      run_cycles(1);
+      wait_cycles++;
+    end
+    check(announced[voq].size() == 2, "flush_wait_error: two packets announced");
+    if (announced[voq].size() != 2) begin
+      return;
+    end
+    first  = announced[voq][0];
+    second = announced[voq][1];
+
+    // Full-length dropped packets wait for their records
+    drop_pct    = 100;
+    generate_on = 1'b0;
+    wait_cycles = 0;
+    while ((current != null || waiting.size() != 0) && wait_cycles < 4000) begin
+      run_cycles(1);
+      wait_cycles++;
+    end
+    generate_on     = 1'b1;
+    record_hold_pct = 100;
+    dropped_waiting = 0;
+    wait_cycles     = 0;
+    while (dropped_waiting < RECORD_LAG && wait_cycles < 4000) begin
+      if (current == null) begin
+        force_port  = (port + 1) % (PORTS - 1);
+        force_vc    = VCS - 1;
+        force_cells = MAX_CELLS;
+      end
+      run_cycles(1);
+      wait_cycles++;
+      dropped_waiting = 0;
+      foreach (waiting[index]) begin
+        dropped_waiting += waiting[index].drop;
+      end
+    end
+    generate_on = 1'b0;
+    force_port  = -1;
+    force_cells = 0;
+    deq_pct     = 0;
+    run_cycles(4);
+    check(dropped_waiting != 0, "flush_wait_error: dropped packets wait for their records");
+    addr = find_cell(first.data[0]);
+    check(addr >= 0, "flush_wait_error: head cell found");
+    if (addr < 0) begin
+      record_hold_pct = 0;
+      return;
+    end
+    flip_link(addr, 2);
+
+    // The records go when the flush reaches the VOQ, so the drop walk runs while the
+    // flush walk stands on the head cell.
+    voq_fenced[voq]    = 1'b1;
+    flush_counted_seen = 0;
+    flush_request      = port;
+    run_cycles(1);
+    flush_masked = port;
+    run_cycles(2);
+    held_slots  = 0;
+    wait_cycles = 0;
+    while (fl_busy === 1'b1 && wait_cycles < 4 * CFG.ibuf_cells + 2 * VOQS + 200) begin
+      if (u_dut.u_free.flush_state_q == u_dut.u_free.FLUSH_QUERY) begin
+        record_hold_pct = 0;
+      end
+      run_cycles(1);
+      wait_cycles++;
+      if (u_dut.u_free.flush_state_q == u_dut.u_free.FLUSH_WALK && !u_dut.slot_start
+          && int'(u_dut.u_free.flush_cell_q) == addr && !u_dut.u_free.flush_ready) begin
+        held_slots++;
+      end
+    end
+    flush_masked    = -1;
+    record_hold_pct = 0;
+    run_cycles(2);
+    check(fl_busy === 1'b0 && fenced === 1'b0, "flush_wait_error: flush ends with nothing fenced");
+    check(held_slots != 0, "flush_wait_error: the walk waited for a push slot on the lost word");
+    check(flush_counted_seen == 1 && ecc_seen[1][GR_MEM_PTR] == 1, $sformatf(
+          "flush_wait_error: the flush waited %0d times for its stopped walk, %0d lost words",
+          flush_counted_seen,
+          ecc_seen[1][GR_MEM_PTR]
+          ));
+    occupied[first.in_vc] -= 1;
+    stuck = '{default: 0};
+    stuck[first.in_vc] += first.cells - 1;
+    stuck[second.in_vc] += second.cells;
+    deq_pct = 60;
+    check_out_of_use("flush_wait_error", stuck);
+    reinit_own();
+    gen_off[port] = 1'b0;
+    deq_off[port] = 1'b0;
+    drop_pct      = 0;
+    run_cycles(random_cycles / 16);
+    drain("flush_wait_error");
   endtask
 
   // An arrival log entry lost under a dropped packet whose record waits: the cell is
@@ -1895,6 +2029,7 @@ module tb;
     run_tail_error_test(1'b0);
     run_tail_error_test(1'b1);
     run_flush_walk_error_test();
+    run_flush_wait_error_test();
     run_log_error_test();
     run_free_error_test();
 
