@@ -216,6 +216,7 @@ module gr_ibuf_account #(
   logic                                    hand_out;
   logic                                    flush_counted;  // queried VOQ counted out of use
   logic                                    in_flight;
+  logic                                    scan_done;
 
   assign count_rd_ok = !count_err[1] && count_rd_data.valid;
   assign deq_cells   = COUNT_W'(release_valid) + COUNT_W'(defer_valid);
@@ -301,6 +302,40 @@ module gr_ibuf_account #(
       || (link_valid && (link_voq == scan_voq_q))
       || (rec_read && (rec_voq == scan_voq_q));
 
+  // VOQs already handed out
+  // A fenced VOQ takes no link, and its dequeues free nothing once it is stuck, so its
+  // cleared word stays empty. The scan skips it until a link or dequeue writes the word
+  // again, which keeps the record intake free of reads that would find nothing.
+  localparam int unsigned VOQS = gr_pkg::gr_voqs(CFG);
+
+  logic [VOQS-1:0] counted_q;
+
+  always_comb begin
+    scan_done = 1'b0;
+    for (int voq = 0; voq < VOQS; voq++) begin
+      if (scan_voq_q == VOQ_W'(voq)) begin
+        scan_done = counted_q[voq];
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      counted_q <= '0;
+    end else if (reinit) begin
+      counted_q <= '0;
+    end else begin
+      for (int voq = 0; voq < VOQS; voq++) begin
+        if (scan_clear && (target_voq_q == VOQ_W'(voq))) begin
+          counted_q[voq] <= 1'b1;
+        end else if ((link_valid && (link_voq == VOQ_W'(voq)))
+            || (deq_write && (deq2_voq == VOQ_W'(voq)))) begin
+          counted_q[voq] <= 1'b0;
+        end
+      end
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       scan_state_q    <= SCAN_LOOK;
@@ -323,7 +358,7 @@ module gr_ibuf_account #(
             target_walked_q <= walk_stop_q;
             scan_state_q    <= SCAN_READ;
           end else begin
-            if (scan_stuck && !in_flight) begin
+            if (scan_stuck && !in_flight && !scan_done) begin
               target_vc_q    <= scan_vc_q;
               target_voq_q   <= scan_voq_q;
               target_flush_q  <= 1'b0;
@@ -572,6 +607,21 @@ module gr_ibuf_account #(
   assert property (@(posedge clk) disable iff (!rst_n)
     (hand_out && target_walked_q) |-> walk_covered)
   else $error("gr_ibuf_account: a flush walk freed more cells than its VOQ held");
+
+  logic deq_counted;
+
+  always_comb begin
+    deq_counted = 1'b0;
+    for (int voq = 0; voq < VOQS; voq++) begin
+      if (deq2_voq == VOQ_W'(voq)) begin
+        deq_counted = counted_q[voq];
+      end
+    end
+  end
+
+  a_counted_frees :
+  assert property (@(posedge clk) disable iff (!rst_n) deq_write |-> !deq_counted)
+  else $error("gr_ibuf_account: a VOQ already handed out frees a cell");
 
   a_count_writes :
   assert property (@(posedge clk) disable iff (!rst_n) !(link_valid && deq_write))

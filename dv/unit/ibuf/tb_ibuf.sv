@@ -187,6 +187,7 @@ module tb;
   longint ecc_seen[2][GR_MEM_KINDS];  // [uncorrectable][kind]
   int out_of_use_seen[VCS];  // held cells handed to the credit module as out of use
   int flush_counted_seen;  // fenced VOQs a flush waited for
+  longint scan_reads;  // VOQ count words read by the scanner
   int lost_free_seen;  // free list entries lost
   longint drop_records;
   int flush_request;  // port to flush in the next cycle, or -1
@@ -850,6 +851,12 @@ module tb;
     end
   endtask
 
+  always @(posedge clk) begin
+    if (rst_n && u_dut.u_account.scan_read) begin
+      scan_reads++;
+    end
+  end
+
   // COVERAGE OF CORNER CASES
   always @(posedge clk) begin
     if (rst_n) begin
@@ -1288,6 +1295,13 @@ module tb;
       wait_cycles++;
     end
     run_cycles(2 * VOQS + 200);
+
+    // A VOQ already handed out is not read again while nothing writes its word.
+    scan_reads = 0;
+    run_cycles(2 * VOQS);
+    check(scan_reads == 0, $sformatf(
+          "%s: %0d VOQ count reads by the scan after the cells left use", name, scan_reads));
+
     stuck_total = 0;
     for (int vc = 0; vc < VCS; vc++) begin
       check(out_of_use_seen[vc] == stuck[vc], $sformatf(
