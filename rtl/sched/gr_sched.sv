@@ -229,26 +229,24 @@ module gr_sched #(
   end
 
   // FLUSH
-  // fl_cmd is registered and applied in the next cycle, in parallel over the row and the
-  // column of the port. The port has been masked for the drain time, so no accept of it is
-  // in flight.
-  logic          flush_valid_q;
-  logic [PW-1:0] flush_port_q;
-  logic [ P-1:0] flush_port;
+  // fl_cmd is applied in the next cycle, in parallel over the row and the column of the
+  // port. The port has been masked for the drain time, so no accept of it is in flight. The
+  // command is decoded here and registered in every crosspoint and output, because one
+  // decoded register would drive some 17,000 clear loads across the whole array.
+  logic         flush_valid_q;
+  logic [P-1:0] flush_port;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       flush_valid_q <= 1'b0;
-      flush_port_q  <= '0;
     end else begin
       flush_valid_q <= fl_cmd.valid;
-      flush_port_q  <= fl_cmd.port;
     end
   end
 
   always_comb begin
     for (int p = 0; p < P; p++) begin
-      flush_port[p] = flush_valid_q && (flush_port_q == PW'(p));
+      flush_port[p] = fl_cmd.valid && (fl_cmd.port == PW'(p));
     end
   end
 
@@ -269,9 +267,8 @@ module gr_sched #(
   logic [ P-1:0]                          out_single;
 
   // GRANT AND ACCEPT MATRIX
-  logic [ P-1:0][NE-1:0][ P-1:0]          col_grant;  // [output][engine][input]
-  logic [ P-1:0][NE-1:0][ P-1:0]          row_grant;  // [input][engine][output]
-  logic [ P-1:0][NE-1:0][ C-1:0]          grant_class;  // [output][engine], one-hot
+  logic [ P-1:0][NE-1:0][ P-1:0][  C-1:0] col_grant;  // [output][engine][input][class]
+  logic [ P-1:0][NE-1:0][ P-1:0][  C-1:0] row_grant;  // [input][engine][output][class]
   logic [ P-1:0][NE-1:0][ P-1:0]          col_grant_room;  // [output][engine][input]
   logic [ P-1:0][NE-1:0][ P-1:0]          row_grant_room;  // [input][engine][output]
   logic [ P-1:0][NE-1:0][ P-1:0]          row_accept;  // [input][engine][output]
@@ -347,7 +344,6 @@ module gr_sched #(
         .order_old_next    (order_old_next),
         .in_matched        (row_in_matched[in]),
         .grant             (row_grant[in]),
-        .grant_class       (grant_class),
         .grant_room        (row_grant_room[in]),
         .accept            (row_accept[in]),
         .accept_start      (row_accept_start[in]),
@@ -401,7 +397,6 @@ module gr_sched #(
         .engine_offset_next(engine_offset_next),
         .in_matched        (in_matched),
         .grant             (col_grant[out]),
-        .grant_class       (grant_class[out]),
         .grant_room        (col_grant_room[out]),
         .accept            (col_accept[out]),
         .accept_start      (col_accept_start[out]),

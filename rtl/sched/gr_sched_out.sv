@@ -15,19 +15,19 @@ module gr_sched_out #(
     localparam int unsigned CW = gr_pkg::gr_cells_w(CFG),
     localparam int unsigned OCW = gr_pkg::gr_obuf_count_w(CFG)
 ) (
-    input logic                                         clk,
+    input logic clk,
     // rst_n also disables the assertions, which lint counts as a synchronous use
     /* verilator lint_off SYNCASYNCNET */
-    input logic                                         rst_n,
+    input logic rst_n,
     /* verilator lint_on SYNCASYNCNET */
-    input logic                                         accept_phase,
-    input logic [P-1:0]                                 in_enable,
-    input logic                                         out_enable,
-    input logic [C-1:0]                                 class_strict,
-    input logic [C-1:0][        gr_pkg::GR_ALPHA_W-1:0] alpha,
+    input logic accept_phase,
+    input logic [P-1:0] in_enable,
+    input logic out_enable,
+    input logic [C-1:0] class_strict,
+    input logic [C-1:0][gr_pkg::GR_ALPHA_W-1:0] alpha,
     input logic [C-1:0][gr_pkg::GR_SCHED_QUANTUM_W-1:0] quantum,
-    input logic [V-1:0]                                 fence,
-    input logic                                         flush,         // zero the admission counts
+    input logic [V-1:0] fence,
+    input logic flush,  // flush command for this output
 
     // REQUEST COLUMN
     input  logic [P-1:0][C-1:0]          req_next,
@@ -46,11 +46,10 @@ module gr_sched_out #(
     input logic [NE-1:0][  P-1:0] in_matched,
 
     // GRANT AND ACCEPT
-    output logic [NE-1:0][P-1:0] grant,
-    output logic [NE-1:0][C-1:0] grant_class,  // one-hot
-    output logic [NE-1:0][P-1:0] grant_room,   // room of each input's VC in the granted class
-    input  logic [NE-1:0][P-1:0] accept,
-    input  logic [NE-1:0][P-1:0] accept_start, // accepts that may start a packet
+    output logic [NE-1:0][P-1:0][C-1:0] grant,  // one-hot class per granted input
+    output logic [NE-1:0][P-1:0] grant_room,  // room of each input's VC in the granted class
+    input logic [NE-1:0][P-1:0] accept,
+    input logic [NE-1:0][P-1:0] accept_start,  // accepts that may start a packet
 
     // FOLD AND FREE
     input  logic [  P-1:0][ NE-1:0]          fold_valid,
@@ -133,6 +132,18 @@ module gr_sched_out #(
     end
   end
 
+  // The flush command is registered here rather than once for all outputs, so that each
+  // clear flop drives one output's counters.
+  logic flush_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      flush_q <= 1'b0;
+    end else begin
+      flush_q <= flush;
+    end
+  end
+
   gr_sched_admit #(
       .CFG(CFG)
   ) u_admit (
@@ -140,7 +151,7 @@ module gr_sched_out #(
       .rst_n        (rst_n),
       .alpha        (alpha),
       .fence        (fence),
-      .clear        (flush),
+      .clear        (flush_q),
       .reserve_valid(reserve_valid),
       .reserve_vc   (reserve_vc),
       .reserve_cells(reserve_cells),
@@ -361,9 +372,16 @@ module gr_sched_out #(
     assign out_matched[e] = match_q[e].valid;
   end
 
-  assign grant       = grant_q;
-  assign grant_class = grant_class_hot_q;
-  assign grant_room  = grant_room_q;
+  // Each input gets its own class bits with the grant, so the class is not sent to every row.
+  always_comb begin
+    for (int e = 0; e < NE; e++) begin
+      for (int in = 0; in < P; in++) begin
+        grant[e][in] = grant_q[e][in] ? grant_class_hot_q[e] : '0;
+      end
+    end
+  end
+
+  assign grant_room = grant_room_q;
 
   // ACCEPT RESULT
   logic   [NE-1:0] accepted;

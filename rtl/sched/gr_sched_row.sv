@@ -20,8 +20,8 @@ module gr_sched_row #(
     input logic         in_enable,
     input logic [P-1:0] out_enable,
     input logic [C-1:0] class_strict,
-    input logic         flush_in,      // clear the request state of this input
-    input logic [P-1:0] flush_out,     // clear the request state for these outputs
+    input logic         flush_in,      // flush command for this input
+    input logic [P-1:0] flush_out,     // flush command for these outputs
 
     // ANNOUNCE
     input logic           ann_valid,
@@ -46,11 +46,10 @@ module gr_sched_row #(
     output logic [NE-1:0]         in_matched,
 
     // GRANT AND ACCEPT
-    input  logic [NE-1:0][ P-1:0]        grant,
-    input  logic [ P-1:0][NE-1:0][C-1:0] grant_class,  // one-hot
-    input  logic [NE-1:0][ P-1:0]        grant_room,
-    output logic [NE-1:0][ P-1:0]        accept,
-    output logic [NE-1:0][ P-1:0]        accept_start, // accepts that may start a packet
+    input  logic [NE-1:0][P-1:0][C-1:0] grant,        // one-hot class of each grant
+    input  logic [NE-1:0][P-1:0]        grant_room,
+    output logic [NE-1:0][P-1:0]        accept,
+    output logic [NE-1:0][P-1:0]        accept_start, // accepts that may start a packet
 
     // FOLD
     output logic [P-1:0][NE-1:0]          fold_valid,
@@ -111,7 +110,7 @@ module gr_sched_row #(
   logic [ P-1:0][NE-1:0][VIW-1:0] claim_vc;
   logic [ P-1:0][NE-1:0]          claim_ok_xp;
   logic [ P-1:0][NE-1:0]          claim_first_xp;
-  logic [ P-1:0][NE-1:0]          grant_xp;
+  logic [ P-1:0][NE-1:0][  C-1:0] grant_xp;
   logic [ P-1:0][NE-1:0]          grant_room_xp;
   logic [ P-1:0][NE-1:0]          accept_xp;
   logic                           in_single_q;
@@ -133,7 +132,7 @@ module gr_sched_row #(
         .rst_n        (rst_n),
         .accept_phase (accept_phase),
         .port_ok      (in_enable && out_enable[out]),
-        .clear        (flush_in || flush_out[out]),
+        .flush        (flush_in || flush_out[out]),
         .room_first   (room_first[out]),
         .ann_valid    (ann_valid && (ann_port == PW'(out))),
         .ann_vc       (ann_vc),
@@ -143,7 +142,6 @@ module gr_sched_row #(
         .req_first    (req_first[out]),
         .req_vc_offset(req_vc_offset[out]),
         .grant        (grant_xp[out]),
-        .grant_class  (grant_class[out]),
         .grant_room   (grant_room_xp[out]),
         .order_young  (order_young),
         .order_old    (order_old),
@@ -275,8 +273,8 @@ module gr_sched_row #(
 
     always_comb begin
       for (int out = 0; out < P; out++) begin
-        candidate[out]        = accept_phase && grant[e][out] && claim_ok[e][out];
-        strict_candidate[out] = candidate[out] && |(class_strict & grant_class[out][e]);
+        candidate[out]        = accept_phase && (grant[e][out] != '0) && claim_ok[e][out];
+        strict_candidate[out] = candidate[out] && |(class_strict & grant[e][out]);
       end
     end
 

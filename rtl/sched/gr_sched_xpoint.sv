@@ -17,7 +17,7 @@ module gr_sched_xpoint #(
     /* verilator lint_on SYNCASYNCNET */
     input logic         accept_phase,
     input logic         port_ok,
-    input logic         clear,         // flush of the input or the output
+    input logic         flush,         // flush command for the input or the output
     input logic [V-1:0] room_first,    // rank-1 room per output VC
 
     // ANNOUNCE
@@ -32,8 +32,7 @@ module gr_sched_xpoint #(
     output logic [C-1:0][VPW-1:0] req_vc_offset, // candidate VC within its class
 
     // CLAIM
-    input  logic [NE-1:0]          grant,
-    input  logic [NE-1:0][  C-1:0] grant_class,  // one-hot
+    input  logic [NE-1:0][  C-1:0] grant,        // one-hot class of the grant, 0 without
     input  logic [NE-1:0]          grant_room,   // room of the VC of the granted class
     input  logic [NE-1:0][ NE-1:0] order_young,  // one-hot engine at each claim priority
     input  logic [NE-1:0][ NE-1:0] order_old,
@@ -76,16 +75,28 @@ module gr_sched_xpoint #(
   endfunction
 
   // VOQ STATE
-  voq_t [ V-1:0]             voq_q;
-  voq_t [ V-1:0]             voq_d;
-  logic [ C-1:0][   VPW-1:0] vc_pointer_q;
-  logic [ C-1:0][   VPW-1:0] vc_pointer_d;
+  voq_t [V-1:0]          voq_q;
+  voq_t [V-1:0]          voq_d;
+  logic [C-1:0][VPW-1:0] vc_pointer_q;
+  logic [C-1:0][VPW-1:0] vc_pointer_d;
 
   // Registered request, loaded once per slot at the end of the accept cycle
-  logic [ C-1:0]             req_q;
-  logic [ C-1:0]             req_first_q;
-  logic [ C-1:0][   VPW-1:0] req_vc_offset_q;
-  logic [ C-1:0][ CNT_W-1:0] req_count_q;
+  logic [C-1:0]          req_q;
+  logic [C-1:0]          req_first_q;
+  logic [C-1:0][VPW-1:0] req_vc_offset_q;
+  logic [C-1:0]          req_spent_q;
+
+  // The flush command is registered in every crosspoint, so each clear flop drives one
+  // crosspoint instead of a whole row and column.
+  logic                  clear;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      clear <= 1'b0;
+    end else begin
+      clear <= flush;
+    end
+  end
 
   // Accepts of the last accept cycle, folded in the grant cycle
   logic [NE-1:0]             accept_q;
@@ -295,49 +306,59 @@ module gr_sched_xpoint #(
 
   assign req_next = cand_valid;
 
+  // STALE REQUEST MASK
+  // The request register misses the accepts of the cycle that loads it, which are folded
+  // in the next one. A request whose whole count those accepts take is marked spent as it
+  // loads, and no output grants a VOQ it knows to be empty. The VC compare is made before
+  // the accepts arrive, and the accepts are only counted against the saturated count.
+  logic [C-1:0] cand_spent;
+
+  always_comb begin
+    for (int c = 0; c < C; c++) begin
+      logic [ VIW-1:0] vc;
+      logic [  NE-1:0] hit;
+      logic [TAKE_W:0] hits;
+      vc   = VIW'(c * VPC) + VIW'(cand_vc_offset[c]);
+      hits = '0;
+      for (int e = 0; e < NE; e++) begin
+        hit[e] = accept[e] && (claim_vc[e] == vc);
+        hits   = hits + (TAKE_W + 1)'(hit[e]);
+      end
+      cand_spent[c] = (cand_count[c] != CNT_SAT) && ((TAKE_W + 1)'(cand_count[c]) <= hits);
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       req_q           <= '0;
       req_first_q     <= '0;
       req_vc_offset_q <= '0;
-      req_count_q     <= '0;
+      req_spent_q     <= '0;
     end else if (accept_phase) begin
       req_q           <= cand_valid;
       req_first_q     <= cand_first;
       req_vc_offset_q <= cand_vc_offset;
-      req_count_q     <= cand_count;
+      req_spent_q     <= cand_spent;
     end
   end
 
   // REQUESTED VC
   // The candidate VC is kept as its offset within the class, so every select by it picks
   // one of VPC VCs.
-  logic [C-1:0][   VIW-1:0] req_vc;
-  logic [C-1:0][TAKE_W-1:0] req_takes;
+  logic [C-1:0][VIW-1:0] req_vc;
 
   always_comb begin
     for (int c = 0; c < C; c++) begin
-      req_vc[c]    = VIW'(c * VPC);
-      req_takes[c] = takes[c*VPC];
+      req_vc[c] = VIW'(c * VPC);
       for (int j = 1; j < VPC; j++) begin
         if (req_vc_offset_q[c] == VPW'(j)) begin
-          req_vc[c]    = VIW'(c * VPC + j);
-          req_takes[c] = takes[c*VPC+j];
+          req_vc[c] = VIW'(c * VPC + j);
         end
       end
     end
   end
 
-  // STALE REQUEST MASK
-  // The request register misses the accepts being folded this cycle. A request whose whole
-  // count was just taken is dropped here, so no output grants a VOQ it knows to be empty.
-  always_comb begin
-    for (int c = 0; c < C; c++) begin
-      logic spent;
-      spent  = (req_count_q[c] != CNT_SAT) && (TAKE_W'(req_count_q[c]) <= req_takes[c]);
-      req[c] = req_q[c] && !spent;
-    end
-  end
+  assign req           = req_q & ~req_spent_q;
 
   assign req_first     = req_first_q;
   assign req_vc_offset = req_vc_offset_q;
@@ -419,8 +440,8 @@ module gr_sched_xpoint #(
     for (int e = 0; e < NE; e++) begin
       claim_vc[e] = '0;
       for (int c = 0; c < C; c++) begin
-        claim_vc[e] = claim_vc[e] | (grant_class[e][c] ? req_vc[c] : '0);
-        class_grant[e][c] = grant[e] && grant_class[e][c];
+        claim_vc[e] = claim_vc[e] | (grant[e][c] ? req_vc[c] : '0);
+        class_grant[e][c] = grant[e][c];
         for (int k = 0; k < NE; k++) begin
           class_ok[e][c][k] = exists[c][k] && (!any_first[c][k] || grant_room[e]);
         end
@@ -490,7 +511,7 @@ module gr_sched_xpoint #(
   end
 
   for (genvar e = 0; e < NE; e++) begin : g_assert_claim
-    assert property (@(posedge clk) disable iff (!rst_n) accept[e] |-> grant[e] && claim_ok[e])
+    assert property (@(posedge clk) disable iff (!rst_n) accept[e] |-> (grant[e] != '0) && claim_ok[e])
     else $error("accept without a valid claim");
   end
 
