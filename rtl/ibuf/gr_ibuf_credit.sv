@@ -89,7 +89,8 @@ module gr_ibuf_credit #(
   // cells, credits and owed credits stay within the reserve, and otherwise while its
   // shared use is below alpha times the free shared space. A VC whose used count is
   // below the reserve after those grants for any other reason (a link rise, a release, a
-  // fence) is topped up to the reserve.
+  // fence) is topped up to the reserve. While reserve grants are held, a departure below
+  // the reserve still earns its one credit, because the cell it frees pays for it.
   logic [        VCS-1:0][ COUNT_W-1:0] earned;
 
   // The limit per class (free shared space scaled by alpha and by 8) is registered with
@@ -136,7 +137,9 @@ module gr_ibuf_credit #(
     logic               top_up;
 
     assign used = used_q[vc];
-    assign room = shared_room(used, limit_q[vc/CFG.vcs_per_class], reserve_open, shared_open_q);
+    assign room = shared_room(
+        used, limit_q[vc/CFG.vcs_per_class], reserve_open || departed_q[vc], shared_open_q
+    );
     assign room_next = shared_room(
         used + 1'b1, limit_q[vc/CFG.vcs_per_class], reserve_open, shared_open_q
     );
@@ -363,7 +366,8 @@ module gr_ibuf_credit #(
   // cells a VC below its reserve would be granted are then held by other VCs, so reserve
   // grants wait until departures bring the shared use back within the pool. The shared use
   // follows a shrink three cycles late, counting the grants of the stale open flag, so
-  // reserve grants also wait for those cycles.
+  // reserve grants also wait for those cycles. More cells out of use than the pool leave
+  // too few cells for the reserves, so reserve grants then wait for the restore.
   logic [2:0] shrink_recent_q;
   logic       overdrawn_q;
 
@@ -373,7 +377,7 @@ module gr_ibuf_credit #(
       overdrawn_q     <= 1'b0;
     end else begin
       shrink_recent_q <= {shrink_recent_q[1:0], (shrink_cells != '0) && !restore};
-      overdrawn_q     <= (shared_used > pool_q);
+      overdrawn_q     <= (shared_used > pool_q) || (out_of_use_q > POOL);
     end
   end
 

@@ -22,6 +22,8 @@ module tb_ibuf_credit;
   localparam int FILL_VCS = 3 * VPC;  // VCs of the first three classes fill the pool
   localparam int SIDE_VC = VCS - 1;  // sends a few cells that stay until fenced
   localparam int SIDE_CELLS = 10;
+  localparam int PROBE_VC = VCS - 2;  // sends through a held buffer below its reserve
+  localparam int PROBE_CELLS = 2 * RESERVE + 8;
   localparam int GRANT_SLACK = GR_CRD_MAX + 6;  // one merged record and a few cells
   localparam int SHRINK_GRACE = 12;  // grants decided before a shrink may still appear
 
@@ -118,6 +120,7 @@ module tb_ibuf_credit;
   event_t grant_wire[$];  // grants on their way to the sender
   event_t cell_wire[$];  // cells on their way to the buffer
   event_t in_buffer[$];  // cells held, in departure order
+  event_t probe_buffer[$];  // probe cells, which leave even while others are held
   int sender[VCS];  // credits the sender holds
   int held[VCS];  // cells held, seen at the ports
   int outstanding[VCS];  // credits granted and neither used nor given back
@@ -131,6 +134,7 @@ module tb_ibuf_credit;
   int release_pending_count;
   int out_of_use;  // fenced and lost cells, which shrink the pool
   int side_to_send;
+  int probe_to_send;
   bit filling;
   int fill_turn;
   bit holding;  // cells stay in the buffer
@@ -251,6 +255,11 @@ module tb_ibuf_credit;
         side_to_send--;
         cell_wire.push_back('{cycle + HALF_TRIP, SIDE_VC, 1});
       end
+      if (probe_to_send > 0 && crd_enable && !phase_q && sender[PROBE_VC] > 0) begin
+        sender[PROBE_VC]--;
+        probe_to_send--;
+        cell_wire.push_back('{cycle + HALF_TRIP, PROBE_VC, 1});
+      end
       if (filling && crd_enable) begin
         for (int step = 0; step < FILL_VCS; step++) begin
           int vc;
@@ -272,8 +281,12 @@ module tb_ibuf_credit;
         take_valid <= 1'b1;
         take_vc    <= GR_VC_W'(item.vc);
         // Cells of the side VC stay until the test fences them
-        in_buffer.push_back('{(item.vc == SIDE_VC) ? 64'h7fff_ffff_ffff : cycle + STAY, item.vc, 1
-                            });
+        if (item.vc == PROBE_VC) begin
+          probe_buffer.push_back('{cycle + STAY, item.vc, 1});
+        end else begin
+          in_buffer.push_back('{(item.vc == SIDE_VC) ? 64'h7fff_ffff_ffff : cycle + STAY, item.vc, 1
+                              });
+        end
       end
       release_valid <= 1'b0;
       recycle_valid <= 1'b0;
@@ -287,6 +300,11 @@ module tb_ibuf_credit;
           release_valid <= 1'b1;
           release_vc    <= GR_VC_W'(item.vc);
         end
+      end else if (probe_buffer.size() > 0 && probe_buffer[0].due <= cycle) begin
+        event_t item;
+        item = probe_buffer.pop_front();
+        release_valid <= 1'b1;
+        release_vc    <= GR_VC_W'(item.vc);
       end
 
       // Sender gives back credits when asked to
@@ -408,23 +426,53 @@ module tb_ibuf_credit;
           ));
   endtask
 
-  // Cells of the side VC still in the buffer leave use in one fence.
-  task automatic fence_side();
+  // Cells of one VC still in the buffer leave use in one fence.
+  task automatic fence_held(int vc);
     int count;
     @(negedge clk);
     count = 0;
     for (int index = in_buffer.size() - 1; index >= 0; index--) begin
-      if (in_buffer[index].vc == SIDE_VC) begin
+      if (in_buffer[index].vc == vc) begin
         in_buffer.delete(index);
         count++;
       end
     end
     fence_valid = 1'b1;
-    fence_vc    = GR_VC_W'(SIDE_VC);
+    fence_vc    = GR_VC_W'(vc);
     fence_cells = COUNT_W'(count);
     @(negedge clk);
     fence_valid = 1'b0;
     fence_cells = '0;
+  endtask
+
+  task automatic fence_side();
+    fence_held(SIDE_VC);
+  endtask
+
+  // The probe VC sends more cells than its reserve, which only its own departures can
+  // pay for, and must end holding its reserve.
+  task automatic send_probe(string when);
+    int wait_cycles;
+    probe_to_send = PROBE_CELLS;
+    wait_cycles   = 0;
+    while ((probe_to_send > 0 || sender[PROBE_VC] < RESERVE)
+        && wait_cycles < 8 * (2 * HALF_TRIP + STAY)) begin
+      @(posedge clk);
+      wait_cycles++;
+    end
+    check(
+        probe_to_send == 0 && sender[PROBE_VC] == RESERVE && outstanding[PROBE_VC] == RESERVE
+          && held[PROBE_VC] == 0,
+        $sformatf(
+        "%s: VC %0d sent %0d of %0d cells and holds %0d credits and %0d cells",
+        when,
+        PROBE_VC,
+        PROBE_CELLS - probe_to_send,
+        PROBE_CELLS,
+        outstanding[PROBE_VC],
+        held[PROBE_VC]
+        ));
+    probe_to_send = 0;
   endtask
 
   task automatic check_idle_reserves(string when);
@@ -512,6 +560,7 @@ module tb_ibuf_credit;
     release_pending_vc    = 0;
     out_of_use            = 0;
     side_to_send          = 0;
+    probe_to_send         = 0;
     filling               = 1'b0;
     fill_turn             = 0;
     holding               = 1'b0;
@@ -682,6 +731,14 @@ module tb_ibuf_credit;
             SIDE_VC,
             granted[SIDE_VC] - granted_start
             ));
+
+      // Departures below the reserve pay for their own credits, so another VC keeps
+      // sending while the shared use stays above the pool.
+      send_probe("probe over an overdrawn pool");
+      check(shared_total() > POOL - out_of_use, "the probe left the shared use within the pool");
+      check(granted[SIDE_VC] == granted_start, $sformatf(
+            "VC %0d granted %0d credits during the probe", SIDE_VC, granted[SIDE_VC] - granted_start
+            ));
       empty_pool();
       check_topped_up("fence at a full pool", SIDE_VC, granted_start, RESERVE);
       check_free("after a fence at a full pool");
@@ -713,6 +770,43 @@ module tb_ibuf_credit;
           "only %0d shared cells of the whole pool of %0d after the restore", shared_total(), POOL
           ));
     empty_pool();
+    check_free("after the restore and a full pool");
+
+    // More cells out of use than the pool leave too few cells for every reserve. No
+    // credit may be promised beyond the free cells, and VCs with no cells out of use
+    // still send on their own departures.
+    $display("phase: out of use beyond the pool");
+    begin
+      int fenced_total;
+      fill_pool();
+      fenced_total = 0;
+      for (int vc = 0; vc < FILL_VCS; vc++) begin
+        fenced_total += held[vc];
+        fence_held(vc);
+      end
+      $display("%0d cells out of use with a pool of %0d", out_of_use, POOL);
+      check(out_of_use > POOL, "more cells out of use than the pool");
+      holding = 1'b0;
+      wait_cycles(2 * HALF_TRIP);
+      send_probe("probe with the pool used up");
+      for (int cls = 0; cls < FILL_VCS / VPC; cls++) begin
+        cfg.ibuf_alpha[cls] = GR_ALPHA_ONE;
+      end
+      check(int'(free_count) + int'(occupied_count) + int'(credit_count) + out_of_use == CAPACITY,
+            "free, held, outstanding and out of use add up to the buffer");
+    end
+
+    // A reinit returns every cell again.
+    link_down();
+    wait_cycles(4);
+    @(negedge clk);
+    restore = 1'b1;
+    @(negedge clk);
+    restore = 1'b0;
+    wait_cycles(4);
+    link_up();
+    wait_cycles(100);
+    check_reserves("after the second restore");
     check_free("at the end");
 
     $display("%0d passed, %0d failed", pass_count, fail_count);
