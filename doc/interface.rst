@@ -478,7 +478,10 @@ The bound applies while all of these hold:
 
 A swap changes the quanta at its slot boundary and the deficits carry over,
 so the bound holds for the new quanta once every class has ended the turn it
-was in at the swap.
+was in at the swap. A new iteration count in ``CTRL`` is used for the matches
+that start from the second slot boundary after it reaches the scheduler, and
+the bound holds for the new ``I`` once the matches started with the old count
+have been dequeued.
 
 The VOQ then has a cell accepted within ``N = K * P * (1 + S_c)``
 first-iteration accepts at output ``o``. With one iteration every match is a

@@ -247,9 +247,10 @@ logic outside it. Arrays over 4,096 bits are placed on the ASAP7 macros. The
 synthesis notes in ``syn/`` give the constraints, the memory mapping and how
 the units make up the core. The figures below are for commit ``699b21e``,
 except the ``in_slice`` and ``out_slice`` rows and their failing paths, which
-are for commit ``185b923``, and the ``sched``, ``sched_row`` and ``sched_out``
-rows and their failing paths, which are for commit ``3b772e4``. The run times
-were taken on a busy machine.
+are for commit ``185b923``, the ``sched`` row and its failing paths, which are
+for commit ``eaf0080``, and the ``sched_row``, ``sched_out`` and ``sched_glue``
+rows, which are for commit ``3ef8c69``. The run times were taken on a busy
+machine.
 
 Two slacks are given. The worst slack is from static timing with ideal clocks
 and wires estimated by fan-out, before any repair. The estimate slack is
@@ -294,48 +295,48 @@ sizes that repair will add. A unit that fails both needs a change in the RTL.
      - 298
    * - ``sched``
      - 1
-     - -407.8
-     - -125.4
-     - 22,869
-     - 18,317,601
-     - 2,096,226
-     - 1,055,892
+     - -628.6
+     - -66.9
+     - 100,135
+     - 21,330,271
+     - 2,404,132
+     - 1,146,866
      - 0
-     - 957
-     - 8,576
+     - 428
+     - 10,470
    * - ``sched_row``
      - 64
-     - 5.8
-     - 42.8
+     - 113.7
+     - 27.6
      - 0
-     - 233,251
-     - 27,286
-     - 15,600
+     - 289,482
+     - 33,444
+     - 16,815
      - 0
-     - 66
-     - 918
+     - 58
+     - 1,116
    * - ``sched_out``
      - 64
-     - 18.5
-     - 9.7
+     - -47.6
+     - 6.3
+     - 7
+     - 23,097
+     - 2,537
+     - 886
      - 0
-     - 29,807
-     - 3,244
-     - 863
-     - 0
-     - 29
-     - 231
+     - 6
+     - 195
    * - ``sched_glue``
      - 1
-     - 1,240.0
-     - 274.1
+     - 1,172.1
+     - 341.7
      - 0
-     - 4,831
-     - 972
-     - 2,260
+     - 4,895
+     - 984
+     - 2,286
      - 0
-     - 36
-     - 1,324
+     - 26
+     - 1,346
    * - ``xbar``
      - 1
      - 794.3
@@ -403,9 +404,16 @@ cell RAM macros, 4,502 flops of route tables in each input slice and a
 The statistics counters add 160,000 flops, because each counter RAM is just
 under the 4,096-bit macro limit.
 
-The whole scheduler fails by both figures (-408 ps before repair, -125 ps in
-the estimate), on the wires between its rows and columns, while its row and
-output units meet both on their own. The slices meet the estimate and fail
+The whole scheduler fails by both figures (-629 ps before repair, -67 ps in
+the estimate, on commit ``eaf0080``), on nets that cross its rows and columns,
+while its row and output units meet the estimate on their own. The output
+unit fails before repair by 48 ps, on 64-input arbiters that synthesis builds
+as chains of AND gates once it trades the spare time for area. Commit
+``3ef8c69`` registers the flush command in every crosspoint and output, sends
+the grant class with each grant instead of to every row, and marks stale
+requests as they load, which takes the logic named in the first three groups
+of scheduler paths below off those paths. The whole scheduler has not been
+synthesized on that commit. The slices meet the estimate and fail
 only before repair, and ``stats`` meets both with 1 ps of estimate margin. In the slices the RAM wrappers now encode the owner's word
 before the write select, so the SECDED encoders no longer fail by over 1 ns.
 What is left on the wrapper paths is the owner's select logic, an encoder tree
@@ -425,26 +433,55 @@ start register (or port) and one end register, with bit indexes removed.
      - Endpoints
      - Logic on the path
    * - ``sched``
-     - ``unfolded_q`` (every ``gr_sched_out``)
-     - ``grant_next_q``, ``grant_index_q`` (same ``gr_sched_out``)
-     - -408
-     - 2,304
-     - ranked room selected by the unfolded accept count (fan-out 44 before
-       repair), grant arbiters over 64 inputs
+     - ``flush_port_q``, ``flush_valid_q``
+     - ``g_xpoint.u_xpoint.voq_q``, ``exists``, ``any_first`` (every
+       ``gr_sched_row``), ``u_admit.count_q`` (every ``gr_sched_out``)
+     - -629
+     - 78,482
+     - flush decode driving the clear of every crosspoint and output (an
+       AND3 with a fan-out of 110 and 1.7 ns slew before repair)
    * - ``sched``
-     - port ``cfg``
-     - ``order_young`` (every ``gr_sched_row``), ``search_start_q`` (every
+     - ``grant_class_hot_q`` (every ``gr_sched_out``)
+     - ``engine_rank``, ``search_start_q``, ``grant_pointer_q``, ``match_q``,
+       ``sel_q`` (another ``gr_sched_out``), ``match_q``, ``issue_q``,
+       ``accept_pointer_q`` (every ``gr_sched_row``)
+     - -426
+     - 11,840
+     - grant class sent to all 64 rows, claim walk, accept arbiters over 64
+       outputs, accept count back at the output
+   * - ``sched``
+     - ``g_xpoint.u_xpoint.accept_vc_q``, ``accept_q`` (every
+       ``gr_sched_row``)
+     - ``grant_index_q``, ``grant_next_q``, ``grant_q`` (every
        ``gr_sched_out``)
-     - -367
-     - 3,702
-     - iteration clamp, next engine state and its decodes, sent to all rows
-       and outputs
+     - -216
+     - 4,243
+     - stale-request mask from the takes of the last accepts, grant arbiters
+       over 64 inputs
+   * - ``sched``
+     - ``u_admit.count_q`` (every ``gr_sched_out``)
+     - ``u_admit.room`` (same ``gr_sched_out``)
+     - -205
+     - 4,608
+     - sum of 12 shared parts against the room limits of every VC and rank
    * - ``sched``
      - ``g_xpoint.u_xpoint.voq_q`` (every ``gr_sched_row``)
-     - ``accept_pointer_q`` (same ``gr_sched_row``)
-     - -296
-     - 384
-     - claim positions, claim walk, accept arbiter over 64 outputs
+     - ``u_admit.count_q`` (every ``gr_sched_out``)
+     - -98
+     - 956
+     - fold sizes, reserve OR over 64 inputs, admission counter add
+   * - ``sched``
+     - ``engine_rank`` (every ``gr_sched_out``)
+     - ``grant_next_q``, ``grant_index_q`` (same ``gr_sched_out``)
+     - -8
+     - 6
+     - ranked room, grant arbiters over 64 inputs
+   * - ``sched_out``
+     - port ``req_vc_offset``
+     - ``grant_index_q``, ``grant_next_q``
+     - -48
+     - 7
+     - room select, grant arbiters over 64 inputs, class select
    * - ``in_slice``
      - port ``fl_cmd``
      - ``u_announce.stage1_q``, ``port_ptr_q``, ``vc_ptr_q``

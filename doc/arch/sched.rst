@@ -97,8 +97,9 @@ is later, so an announcement always finds an empty entry. An announcement is
 appended after the cycle's takes.
 
 At FULL size the request state is 64 x 64 x 12 VOQs of 16 bits (0.79 M flops).
-The rest of the crosspoint (request registers, VC pointers, registered accepts)
-adds 0.23 M flops.
+The rest of the crosspoint (request registers, VC pointers, registered accepts
+and claim positions) adds 0.32 M flops, of which the claim positions are
+0.1 M.
 
 Pipeline
 --------
@@ -180,7 +181,8 @@ turn, which only happens with more than one iteration. After reset every
 deficit is 1, because the quanta are not known then.
 
 The request registers miss the accepts being folded in the grant cycle. A
-request whose whole unscheduled count was taken by those accepts is masked
+request whose whole unscheduled count was taken by those accepts is marked
+spent as it loads, from the accepts of the same accept cycle, and masked
 before the grant arbiters, so an output does not grant a VOQ it knows to be
 empty. Anything else the registers got wrong is caught by the claim check.
 
@@ -198,6 +200,14 @@ count of ``I`` or more after the boundary. So no two matches ever issue in one
 slot. After ``I`` drops, slots without a match run until the older engines have
 issued. After it rises, up to ``I - 1`` idle slots pass before the first match
 of the new depth issues.
+
+``cfg.iterations`` is sampled at the end of every accept cycle, and the sample
+sets the depth of the match that starts at the end of the next slot. A new
+iteration count therefore reaches the engines one slot after it reaches
+``cfg``. The interface specification sets no time for a change of ``CTRL`` to
+take effect, and the scheduling bound is stated for the count in force. We
+took the slot because it lets the next engine state and all its decodes come
+from flops (see Timing).
 
 Grant, claim and accept
 -----------------------
@@ -295,7 +305,8 @@ grant, so the request registers loaded before the mask cannot grant a
 continuation. Matches accepted before the mask still issue, within ``I``
 slots, and the drain time before the flush covers them.
 
-``fl_cmd`` is registered. In the next cycle ``fl_busy`` is high, and every
+``fl_cmd`` is decoded per port and registered in every crosspoint and every
+output. In the next cycle ``fl_busy`` is high, and every
 crosspoint of the row and of the column of the port clears its request state
 (an announcement in that cycle is dropped with it), and the admission counts
 of the output are cleared. The clear is parallel, so ``fl_busy`` is high for
@@ -305,35 +316,54 @@ command, because the flush of their own queues removes them.
 Timing
 ------
 
-The engine state changes only at the end of an accept cycle, so everything
-decoded from it is known a cycle ahead. ``gr_sched`` decodes the rank, the
-search offset, the issuing engine and the two claim orders from the next
-engine state, and every row and every column registers its own copy. The claim
+The engine state changes only at the end of an accept cycle and depends on
+nothing but its own flops and the sampled iteration count, so its next value
+is known during the whole slot. ``gr_sched`` decodes the rank, the search
+offset, the issuing engine, the first-iteration engine and the two claim
+orders from the next engine state and registers them. Every row and every
+column copies these registers at the end of the accept cycle, so the long
+wires to the 128 copies start at a flop and have a whole cycle. The claim
 orders are kept as one-hot engine selects per priority. No decode drives more
 than one row or column, and none is in series with the grant or accept loop.
+The flush command is treated the same way. It is decoded per port and
+registered in every crosspoint and output, so no flop drives the clears of a
+whole row and column.
 
 The grant cycle runs from registered requests, summaries, room and engine
-decodes through a VC-select of the room bit, the 64-input lookahead arbiters and
-a 4:1 class select into the grant registers. The class pick reads the
-registered summaries and the turn pointer and runs beside the arbiters. Two
-things are prepared a cycle ahead for it:
+decodes through a VC select of the room bit, the 64-input arbiters and a 4:1
+class select into the grant registers. Each arbiter finds the first request at
+or after its start and the first request overall by prefix OR, in log depth.
+The class pick reads the registered summaries and the turn pointer and runs
+beside the arbiters. These things are prepared a cycle ahead for it:
 
-- The rank of each engine is kept one-hot, so the ranked room is an AND-OR of
-  registered bits with no adder.
+- The rank of each engine is kept one-hot, and the accepts of the last accept
+  cycle that admission has not folded yet are added before the rank register.
+  The ranked room is then an AND-OR of flops in front of the grant arbiters.
+- A request carries its VC as the offset within its class, so the room select
+  at the output picks one of ``VPC`` bits, and each room bit drives only the
+  requests of its own class.
 - The search start of each engine and class is formed in the accept cycle
   before, for the grant pointer kept and for every pointer an accept can move
   it to, and the accept only selects.
+- Whether each class is spent by each accept count is registered in the accept
+  cycle, because the deficits hold through it. The turn update of the grant
+  cycle selects a flag instead of waiting for a subtract.
 
 The accept cycle runs from the grant registers through the claim check and the
 two accept arbiters into the match, pointer and registered accept flops. These
 steps keep it short:
 
+- The claim positions of each crosspoint (which cells exist and whether a
+  packet starts at or before each position) are formed in the grant cycle for
+  the state after its takes and announcement, and registered for the VC each
+  class requests. They are read from the counts of the request state, not by
+  taking cells one at a time. The request register holds through the slot, so
+  the registered positions are those of the requested VCs.
 - The claim check judges every engine's claim for every class and cell
-  position in parallel, and the grant's class, sent one-hot, only selects.
-  Each class is then walked in priority order through the registered one-hot
-  selects. The cell positions are read from the counts of the request state
-  directly, not by taking cells one at a time, so only the walk is in series
-  with the grants.
+  position in parallel, and the grant's class only selects. Each class is
+  then walked in priority order through the registered one-hot selects. The
+  output sends each grant as one-hot class bits for its own input, so no class
+  signal is broadcast to all rows.
 - With each grant the output sends the room of the granted input's VC, one
   bit per input and engine, wired like the grants. The crosspoint reads no
   room vector of the output.
@@ -342,6 +372,9 @@ steps keep it short:
 - The lone flag of each crosspoint (alone at its input and at its output) is
   registered in the grant cycle from the two single-request flags, which hold
   for the whole slot.
+- The stale-request mask is formed from the accepts as the request register
+  loads, with the VC compare made before the accepts arrive, so the grant
+  cycle reads it from a flop.
 - The accepted VC is picked by the one-hot accept, not by the encoded index.
 - The accept result of an output is registered, and the turn and deficits are
   updated from it in the following grant cycle. The class pick of that cycle
@@ -353,8 +386,10 @@ steps keep it short:
 The fold, the request formation, the summaries and the room arithmetic each
 have a cycle of their own, outside the grant and accept loop. Within them:
 
-- The fold forms the state after every take count from the registered state,
-  and the accepted VCs only select one.
+- The fold reads the size of the packet starting at each position from the
+  counts of the registered state, beside the takes.
+- The state after every take count is formed from the registered state, and
+  the accepted VCs only select one.
 - The single-request flags and the summaries are reduced as trees.
 - The unscheduled count of each VOQ is saturated at every step, and the
   request rotation only selects it.
@@ -362,12 +397,14 @@ have a cycle of their own, outside the grant and accept loop. Within them:
   the carry selects between two high parts formed early.
 - The room rules are turned into two limits on the sum of shared parts,
   ``S - need`` and ``S - ceil(8 * (s + need) / 2 ** code)``, formed from each
-  VC's own count beside the sum. Only a compare is in series with it.
+  VC's own count beside the sum. Whenever ``need`` is above 0, ``s + need`` is
+  the count plus ``r * M - R``, so each limit is one constant add and a shift
+  away from the count. Only a compare is in series with the sum.
 
 None of this adds a cycle. Announce to ``deq`` is still 4 or 5 cycles in an
-idle switch, and the ports behave as before. The synthesis figures of
-``sched_row`` and ``sched_out`` are in the measured results (Synthesis). Both
-meet the 480 MHz clock before and after repair.
+idle switch, and the ports behave as before, except that an iteration change
+takes effect a slot later. The synthesis figures are in the measured results
+(Synthesis).
 
 Invariants and assertions
 -------------------------
@@ -427,6 +464,14 @@ holds the VC's returns. Every cycle it checks:
   slot before the wait). A wait starts again whenever the bound's conditions
   do not hold, with room taken from the model obuf's counts.
 
+The model obuf takes a return off its counts in the cycle it drives
+``ob_free``, and the scheduler's room registers see it two cycles later. The
+room of the bound is therefore judged with the returns of the last three
+cycles still counted. Without that, the check started waits on room the
+scheduler could not yet see, and a VOQ could be counted one cell over ``N + 1``
+at one iteration (FORMAL, iteration change test, on the design before and
+after the timing changes).
+
 At the end of the random, fence and flush tests, once every return has been
 made, ``adm_count`` must equal the model obuf's counts.
 
@@ -470,6 +515,14 @@ made, ``adm_count`` must equal the model obuf's counts.
        I = 1, 2 and 3
    * - iteration change under load
      - 3, 1, 2, 3, 0 and 3 while traffic runs
+   * - admission at alpha 8 (``sched_admit_alpha8``)
+     - every alpha code 6, returns of output 0 held: one-cell packets on six
+       VCs fill the shared pool until nothing more is admitted, which must
+       leave fewer free shared cells than one largest packet while the
+       threshold alone would still admit one. A VC whose reserve is full then
+       offers a largest packet, which must stay waiting, and the other VCs
+       fill their reserves. No output may be overbooked, and everything drains
+       once returns resume, I = 1 and 3
 
 Each test reports six checks (the five above and the drain), and the latency,
 fairness, strict-class, share, fence and flush tests add their own.
@@ -492,13 +545,19 @@ fairness, strict-class, share, fence and flush tests add their own.
    * - FULL (lone request, 100 slots of random load)
      - 21 passed, 0 failed
      - not run
+   * - R8, admission at alpha 8 (``sched_admit_alpha8``)
+     - 20 passed, 0 failed
+     - not run
 
 Seed 2 gives the same counts. The class shares came out at 0.5333, 0.2667,
 0.1333 and 0.0667 at both iteration counts. At one iteration the longest wait
 was 95 cells of the output with quanta 1 (``N`` is 96) and 239 with quanta
 4:3:2:1 (``N`` is 240 for class 3) at every seed from 1 to 7, so the bound in
-accepts is reached and not passed. The longest waits in slots were 136 to 200
-with quanta 1 and 275 to 408 with 4:3:2:1, well inside ``W``.
+accepts is reached and not passed. The longest waits in slots were 142 to 200
+with quanta 1 and 275 to 408 with 4:3:2:1, well inside ``W``. The admission
+test left 15 free shared cells after the fill at both iteration counts, below
+the 16 cells of a largest packet. With the pool check removed from the room
+rule, the same test fails on an output holding 520 cells with 328 shared.
 
 The random tests also print the share of linked cells that left while traffic
 ran. The share stays below 100 % by the few cells in flight at the end, so it
@@ -521,13 +580,14 @@ is only a rough throughput figure (R8, seed 1).
      - 97.5 %
    * - mixed sizes, 95 %, round robin
      - 67.2 %
-     - 87.4 %
-     - 92.4 %
+     - 87.0 %
+     - 92.0 %
 
 The pipeline model (``dv/model/gr_sched_pipe.m``, one class, two ports, two
 VCs) holds its watched VOQ to 7 slots, inside the bound of 21 slots at that
-size. It has no classes, so the class terms of the bound are checked only in
-simulation.
+size. It takes a written iteration count a slot late, as the RTL does, and
+found no error in 5,699,628 states. It has no classes, so the class terms of
+the bound are checked only in simulation.
 
 Lint
 ----
@@ -551,16 +611,23 @@ Known issues
   classes reached 87 %, but the requirements keep the pointers per class.
 * At three iterations the scheduler kept up with 97.5 % of 95 % one-cell load
   at R8 in this testbench. The architecture's target (99.5 % delivered over
-  200,000 cycles) has not been measured and may not be met.
+  200,000 cycles) was met at radix 64 on a commit before this round's timing
+  changes (measured results) and has not been measured since.
 * The stale-request mask before the grant arbiters only saves grants. No test
   fails when it is removed.
-* The whole scheduler (``sched``) still misses the clock, before repair and
-  in the estimate, although its row and output units meet it alone (measured
-  results, Synthesis). Three groups of paths remain. The unfolded accept
-  count selects the ranked room with a fan-out of 44 in front of the grant
-  arbiters. The iteration count from ``cfg`` passes through the next engine
-  state and its decodes to every row and output. The claim positions, the
-  claim walk and the accept arbiter still fill the accept cycle of a row.
+* The whole scheduler (``sched``) still misses the clock, by -629 ps before
+  repair and -67 ps in the estimate on the last commit it was synthesized on
+  (measured results, Synthesis). The paths named for the unfolded accept
+  count, the iteration count and the claim positions are gone from it. The
+  flush clear, the grant class sent to every row and the stale-request mask
+  took their place and were changed afterwards, and the room arithmetic and
+  the fold into the admission counters remain. Whether the change closes the
+  first three groups is known only from the row and output units, which meet
+  the estimate alone.
+* Synthesis trades the spare time of the 64-input arbiters for area, and then
+  builds them as chains of AND gates. The output unit fails before repair by
+  48 ps that way, although synthesis's own guess for a build for speed
+  leaves it about 1.1 ns to spare.
 * The slot form of the scheduling bound assumes that no request appears ahead
   of the granted input. The accept form has no such assumption but can be
   checked from outside only at one iteration.

@@ -84,6 +84,7 @@ var
   snap     : array [port_t] of array [port_t] of array [vc_t] of snap_t;
   engine   : array [eng_t] of engine_t;
   iters    : iter_t;
+  iters_q  : iter_t;          -- sampled at the end of an accept cycle for the next start
   changes  : 0..ITER_CHANGES;
 
   grant_ptr  : array [port_t] of port_t;
@@ -547,12 +548,13 @@ begin
   idle_engine(engine[MAXITER - 1]);
   start := MAXITER;
   for k : eng_t do
-    if engine[k].active & k >= iters - 1 then start := 0; endif;
+    if engine[k].active & k >= iters_q - 1 then start := 0; endif;
   endfor;
   if start = MAXITER then
-    if engine[iters - 1].active then error "two matches for one slot" endif;
-    engine[iters - 1].active := true;
+    if engine[iters_q - 1].active then error "two matches for one slot" endif;
+    engine[iters_q - 1].active := true;
   endif;
+  iters_q := iters;
 
   -- Parity only matters while packets of a VOQ are in flight. Resetting it when the VOQ and its
   -- reassembly are idle keeps equivalent states apart from their history.
@@ -617,6 +619,7 @@ begin
     idle_engine(engine[e]);
   endfor;
   iters := MAXITER;
+  iters_q := MAXITER;
   changes := ITER_CHANGES;
   waited := 0;
   claimed := false;
