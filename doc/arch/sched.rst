@@ -615,15 +615,15 @@ Known issues
   changes (measured results) and has not been measured since.
 * The stale-request mask before the grant arbiters only saves grants. No test
   fails when it is removed.
-* The whole scheduler (``sched``) still misses the clock, by -629 ps before
-  repair and -67 ps in the estimate on the last commit it was synthesized on
-  (measured results, Synthesis). The paths named for the unfolded accept
-  count, the iteration count and the claim positions are gone from it. The
-  flush clear, the grant class sent to every row and the stale-request mask
-  took their place and were changed afterwards, and the room arithmetic and
-  the fold into the admission counters remain. Whether the change closes the
-  first three groups is known only from the row and output units, which meet
-  the estimate alone.
+* The whole scheduler (``sched``) still misses the clock, by 629 ps before
+  repair and 67 ps in the estimate on the last commit it was synthesized on
+  (measured results, Synthesis). The paths of the unfolded accept count, the
+  iteration count and the claim positions are gone from it. The flush clear,
+  the grant class sent to every row and the stale-request mask took their
+  place and were changed afterwards, and the room arithmetic and the fold into
+  the admission counters remain. The change was checked only on the row and
+  output units, which meet the estimate alone, so whether it closes those
+  three groups in the whole scheduler is not known.
 * Synthesis trades the spare time of the 64-input arbiters for area, and then
   builds them as chains of AND gates. The output unit fails before repair by
   48 ps that way, although synthesis's own guess for a build for speed
