@@ -1795,13 +1795,15 @@ module tb;
     held_slots  = 0;
     wait_cycles = 0;
     while (fl_busy === 1'b1 && wait_cycles < 4 * CFG.ibuf_cells + 2 * VOQS + 200) begin
-      if (u_dut.u_free.flush_state_q == u_dut.u_free.FLUSH_QUERY) begin
+      if (u_dut.u_free.query) begin
         record_hold_pct = 0;
       end
       run_cycles(1);
       wait_cycles++;
-      if (u_dut.u_free.flush_state_q == u_dut.u_free.FLUSH_WALK && !u_dut.slot_start
-          && int'(u_dut.u_free.flush_cell_q) == addr && !u_dut.u_free.flush_ready) begin
+      // The walk has the head cell's link word and no push slot.
+      if (!u_dut.slot_start && !u_dut.u_free.flush_ready
+          && (u_dut.u_free.link_read_q || u_dut.u_free.link_held_q)
+          && int'(u_dut.u_free.flush_cell_q) == addr) begin
         held_slots++;
       end
     end
