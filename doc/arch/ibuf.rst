@@ -175,7 +175,8 @@ dequeue addresses it with ``{port, vc}`` directly.
 Per VOQ we keep four fields in flops, 3,840 in all at full size:
 ``pending`` (the VOQ has linked packets not yet announced), ``announced``
 (packets announced and not fully dequeued, 0 to 3), ``fence`` and ``filler``
-(see Memory errors). All are reset, so the state of every VOQ is defined
+(see Memory errors). The accounting unit adds a handed-out flag per VOQ (see
+Cells out of use). All are reset, so the state of every VOQ is defined
 without touching a RAM.
 
 Port use per cycle
@@ -375,7 +376,10 @@ For another output ``p`` we flush the 12 VOQs of ``p``:
    holds the descriptor, is freed first.
 #. The list is walked at one cell per slot: the link is read in phase 0 and
    the cell is freed in phase 1, in a cycle in which no other free list push
-   is due. A ``drop`` record (FLUSH) is sent at each cell that ends a packet.
+   is due. The link word is read once per cell and kept in registers while
+   the push waits, and across the step that frees a started packet's first
+   cell, so a lost word is reported once. A ``drop`` record (FLUSH) is sent
+   at each cell that ends a packet.
    The walk stops at the tail. A walk that meets a lost head or link word
    stops there and goes back to the query of the same VOQ, which waits until
    the cells it did not reach are counted out of use.
@@ -513,6 +517,15 @@ a shrink that late. Shared grants stop by themselves, since the free shared
 space is then zero. Departures of the other VCs bring the shared use back
 within the pool, and the held VC is topped up then.
 
+Two exceptions keep the hold safe and the other VCs moving:
+
+- A departure of a VC below its reserve still earns that VC one credit
+  during the hold. The cell it frees pays for the credit, so the VCs that
+  lost no cells keep sending at their reserve to every output.
+- Once more cells are out of use than the pool holds, the reserves no longer
+  fit in the buffer. Reserve grants are then held until the reinit restores
+  the cells, and only departures below the reserve earn credits.
+
 The free and outstanding credit counts come from the credit module. The
 buffer keeps these counters itself:
 
@@ -574,16 +587,24 @@ its cells for good once it is fenced, no dequeue or link is on its way, and
 either it is in filler mode (its dequeues read nothing) or it has no packet
 announced. The scanner then reads its word in the next phase 0, holding the
 record intake for that slot, hands the counts out in phase 1 and clears the
-word in the same cycle. A later visit finds the word cleared. A flush that
-reaches a fenced VOQ waits in its query step until the scanner has done this
-for that VOQ, because the flush clears the fence. A fenced VOQ's cells go out
-of use within one walk over the VOQs (768 cycles at full size) and three more
-cycles after its last announced packet has gone.
+word in the same cycle. A flag per VOQ (768 flops at full size) then marks
+the VOQ as handed out. The scanner passes over a flagged VOQ without a read
+until a link or a dequeue writes its word again, or a reinit clears every
+flag. A fenced VOQ takes no link and a stuck one frees no cell (an assertion
+checks this), so its word stays empty while the flag is set.
+
+A flush that reaches a fenced VOQ waits in its query step until the scanner
+has read and cleared that VOQ's word, because the flush clears the fence. The
+query has the word read even when the flag is set, which costs one slot per
+fenced VOQ of the flushed output. A fenced VOQ's cells go out of use within
+one walk over the VOQs (768 cycles at full size) and three more cycles after
+its last announced packet has gone.
 
 The flush walk does not update the VOQ's word. While it walks a VOQ, the
-cells it frees are counted per arrival VC instead. When it stops at a lost word, the
-counts are kept, and the query of the same VOQ waits as for a fenced VOQ. The
-scanner then hands out the word's counts less the cells the walk freed.
+cells it frees are counted per arrival VC instead. When it stops at a lost
+word, the counts are kept, and the query of the same VOQ waits as for a
+fenced VOQ. The scanner then hands out the word's counts less the cells the
+walk freed.
 
 Cells from the scanner and lost log entries are gathered per VC and handed to
 the credit module one VC per cycle, lowest VC first, with all cells gathered
@@ -607,6 +628,7 @@ These hold in every cycle and are concurrent assertions in the RTL:
 - Discarded cells are handed back only while ``crd_enable`` is low.
 - Cells out of use are never more than their VC holds, and neither a VOQ's
   frees nor a flush walk take more cells of a VC than the VOQ's count holds.
+- A VOQ flagged as handed out frees no cell.
 - A packet is linked only into a VOQ of its arrival VC's class.
 - Credits promised never exceed the free cells, and the restore meets no cell
   going out of use.
@@ -699,7 +721,8 @@ The cells handed out of use are summed per VC from the RTL and compared with
 the cells the model knows can no longer leave. When a test expects cells out
 of use, it stops new packets, waits until every other packet has left, and
 checks that each VC with cells out of use holds no cell in the credit module
-and still has its reserve granted.
+and still has its reserve granted. The scanner must then read no VOQ count
+word during a further walk over the VOQs.
 
 The tests are:
 
@@ -739,7 +762,15 @@ The tests are:
 - a flush walk stopped by a lost link: two packets of 3 and 4 cells are
   queued in a VOQ, the link word of the second cell gets a double flip, and
   the output is flushed. The walk must free the first two cells, give no
-  FLUSH record for the VOQ, wait once, and leave the other 5 cells out of use;
+  FLUSH record for the VOQ, wait once, leave the other 5 cells out of use,
+  and report the lost word once;
+- a flush walk held at a lost link: the same two packets, queued in VC 0 of
+  their output, with a double flip in the link word of the head cell. Records
+  of four dropped packets of full length are held and let go when the flush
+  query reaches the VOQ, so the drop walk takes the free list push slots
+  while the flush walk stands on the head cell. The walk must wait at least
+  one slot there, free the head cell alone, leave 6 cells out of use and
+  report the lost word once;
 - a lost arrival log entry: records are held until a dropped packet with all
   its cells written waits, and the log entry of its first cell gets a double
   flip. That one cell must go out of use on the packet's arrival VC, and the
@@ -764,18 +795,8 @@ The tests are:
   are not run at the formal size.
 
 The credit module's own test (``ingress_credit_full`` and
-``ingress_credit_layout``) has two phases for the pool. In the first, VC 11
-holds a whole reserve of 16 cells while the nine VCs of classes 0 to 2 fill
-the pool at the largest alpha with no cell leaving, until no grant comes for
-a round trip (813 of 819 shared cells in the full build, 45 of 51 in the
-layout build). The 16 cells are then fenced. VC 11 must be granted nothing
-while the shared use is above the pool, and exactly 16 credits once the other
-cells have left. Without the hold the top-up promises cells that are not free,
-and the credit module's free cover and capacity assertions fire. In the
-second phase the port is restored with credits off: the free count must
-return to the whole buffer, and after the link rises the pool must fill to
-within 16 cells of its full size. The per-cycle checks allow the shared use
-above the shrunk pool only after a shrink, and then it must never grow.
+``ingress_credit_layout``) is described in the ingress note, section "Input
+buffer credit policy".
 
 .. list-table::
    :header-rows: 1
@@ -788,22 +809,22 @@ above the shrunk pool only after a shrink, and then it must never grow.
    * - R8 (``ibuf_r8``)
      - the simulator
      - 1, 2, 5, 7
-     - 1,962,000 to 1,973,000
+     - 2,020,000 to 2,034,000
      - 0
    * - LAYOUT
      - the simulator
      - 1, 2, 5, 7
-     - 1,780,000 to 1,787,000
+     - 1,855,000 to 1,859,000
      - 0
    * - FULL, 20,000 random cycles (``ibuf_full``)
      - the simulator
      - 1
-     - 1,268,546
+     - 1,386,191
      - 0
    * - FORMAL, no rate tests (``ibuf_formal``)
      - the simulator
      - 1, 2, 5, 7
-     - 1,620,000 to 1,628,000
+     - 1,684,000 to 1,693,000
      - 0
    * - R8, LAYOUT, FORMAL, 20,000 random cycles
      - the simulator
@@ -828,10 +849,12 @@ Limitations
 - A fenced VOQ whose count word was lost keeps its cells held (not out of
   use) until the next reinit of the own port, and its VCs' credits are
   reduced by those cells until then.
-- A flush walk that waits for a free list push slot reads the same link word
-  again, so a lost word there can be reported more than once.
-- The scanner reads the count word of a fenced VOQ again on every walk while
-  the fence lasts, which holds the record intake for one slot each time.
+- While a sender keeps shared credits it does not use, a fence can leave the
+  shared use above the shrunk pool for as long as it keeps them. The fenced
+  VC then gets no credit back, for any output, until that sender uses or
+  gives back its credits, because the cells of its reserve are promised to
+  the other sender. The same holds for every VC that lost cells once more
+  cells are out of use than the pool holds, until the reinit.
 - Filler lengths are tracked for one VOQ at a time and only after a lost
   link. The other cases send one-cell filler packets, which the obuf counts
   one drop each.

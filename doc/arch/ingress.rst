@@ -379,6 +379,15 @@ reserve is held, the top-up included. Shared grants stop by themselves,
 because the free shared space is then zero. Departures of the other VCs bring
 the shared use back within the pool, and the held VC is topped up then.
 
+During the hold a departure of a VC below its reserve still earns that VC
+one credit, because the cell it frees pays for it. VCs that lost no cells
+therefore keep their reserves flowing to every output. Once more cells are
+out of use than the pool holds (``out_of_use_q`` above the pool), the
+reserves no longer fit in the buffer, and reserve grants are held until the
+restore. A sender that keeps unused shared credits can hold the shared use
+above a shrunk pool for as long as it keeps them, and the VC that lost cells
+waits for its reserve until then.
+
 The ``restore`` input comes with the reinit of the own port. It returns every
 cell out of use to the free count and the pool to full size in one cycle. No
 cell may leave use in that cycle, which an assertion checks.
@@ -463,7 +472,7 @@ eleven idle (each must hold exactly its reserve), the sender giving back
 everything above the reserve once traffic stops (after which no grant may
 follow), and a link drop in the middle of traffic, after which every VC must
 be granted its reserve less the cells still held and VC 4 must reach line
-rate again. Six phases follow on the idle buffer.
+rate again. Seven phases follow on the idle buffer.
 
 - Releases below the reserve: the sender gives back all 16 credits of VC 2
   and 5 of VC 3, and within 10 cycles each must be granted exactly as many
@@ -482,16 +491,27 @@ rate again. Six phases follow on the idle buffer.
   leaving, until no grant comes for a round trip (813 of 819 shared cells in
   the full build, 45 of 51 in the layout build). The 16 cells are then
   fenced. VC 11 must be granted nothing while the shared use is above the
-  pool, and exactly 16 credits once the other cells have left.
+  pool, and exactly 16 credits once the other cells have left. Before they
+  leave, VC 10 sends 40 cells, whose departures alone may pay for its
+  credits. It must send them all and end with exactly its reserve, while the
+  shared use stays above the pool.
 - Restore: with credits off, a ``restore`` pulse must bring the free count
   back to the whole buffer. After the link rises every VC must be granted its
   reserve, and the fill VCs must take the pool to within 16 cells of its full
   size.
+- Out of use beyond the pool: the fill VCs fill the pool again and all their
+  cells are fenced (970 cells in the full build, 202 in the layout build).
+  No credit may be promised beyond the buffer, VC 10 must again send 40
+  cells and end with its reserve, and a second restore must bring every
+  reserve back.
 
 With the top-up limited to the rise of ``crd_enable``, the first of these
 phases fails (VC 2 and VC 3 are granted nothing back). Without the reserve
 hold, the fence at a full pool promises cells that are not free, and
-``a_free_cover`` and ``a_capacity`` fire.
+``a_free_cover`` and ``a_capacity`` fire. Without the credit paid by a
+departure, VC 10 sends only its 16 reserve cells in both probes. Without the
+hold beyond the pool, the fill VCs are topped up to 1,162 cells held,
+granted or out of use in the full build.
 
 .. list-table::
    :header-rows: 1
@@ -501,8 +521,8 @@ hold, the fence at a full pool promises cells that are not free, and
    * - FULL, simulator
      - 1.000 cells per slot before and after the link drop and with 13 cells
        out of use, pool filled to 813 of 819 shared cells at the fence and to
-       826 of 832 after the restore, 1,488,645 checks passed, 0 failed
+       826 of 832 after the restore, 1,579,592 checks passed, 0 failed
    * - LAYOUT, simulator
      - line rate not checked, because a 64-cell pool cannot cover the round
-       trip, pool filled to 45 of 51 and to 58 of 64, 966,379 checks passed,
-       0 failed
+       trip, pool filled to 45 of 51 and to 58 of 64, 1,022,659 checks
+       passed, 0 failed
