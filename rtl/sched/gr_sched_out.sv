@@ -250,45 +250,6 @@ module gr_sched_out #(
     end
   end
 
-  // ROUND ROBIN
-  // The first request at or after the start, found among the requests at or after it and
-  // among all of them in parallel. Each search is a prefix OR of log depth, because the
-  // carry chain of a subtract is too long for 64 requests at this clock.
-  typedef struct packed {
-    logic          valid;
-    logic [P-1:0]  grant;
-    logic [PW-1:0] index;
-    logic [PW-1:0] next;
-  } pick_t;
-
-  function automatic logic [P-1:0] lowest_one(logic [P-1:0] request);
-    logic [P-1:0] below;
-    below = request << 1;
-    for (int step = 1; step < P; step = step * 2) begin
-      below = below | (below << step);
-    end
-    return request & ~below;
-  endfunction
-
-  function automatic pick_t round_robin(logic [P-1:0] request, logic [PW-1:0] start);
-    logic  [P-1:0] upper;
-    pick_t         pick;
-    for (int i = 0; i < P; i++) begin
-      upper[i] = request[i] && (PW'(i) >= start);
-    end
-    pick.valid = (request != '0);
-    pick.grant = (upper != '0) ? lowest_one(upper) : lowest_one(request);
-    pick.index = '0;
-    pick.next  = '0;
-    for (int i = 0; i < P; i++) begin
-      if (pick.grant[i]) begin
-        pick.index = pick.index | PW'(i);
-        pick.next  = pick.next | PW'((i + 1) % P);
-      end
-    end
-    return pick;
-  endfunction
-
   // GRANT ARBITERS
   // Older engines start their search a fixed share of the ports past the pointers. All
   // engines grant from the same request bits in the same cycle, and with one start they
@@ -337,15 +298,17 @@ module gr_sched_out #(
       end
     end
 
-    always_comb begin
-      for (int c = 0; c < C; c++) begin
-        pick_t pick;
-        pick         = round_robin(eligible[c], search_start_q[e][c]);
-        arb_valid[c] = pick.valid;
-        arb_grant[c] = pick.grant;
-        arb_index[c] = pick.index;
-        arb_next[c]  = pick.next;
-      end
+    for (genvar c = 0; c < C; c++) begin : g_class
+      gr_rr_arb #(
+          .N(P)
+      ) u_grant_arb (
+          .request     (eligible[c]),
+          .pointer     (search_start_q[e][c]),
+          .valid       (arb_valid[c]),
+          .grant       (arb_grant[c]),
+          .index       (arb_index[c]),
+          .next_pointer(arb_next[c])
+      );
     end
 
     assign grant_valid = !accept_phase && out_enable && engine_active[e] && !out_matched[e] &&

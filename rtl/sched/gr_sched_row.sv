@@ -198,45 +198,6 @@ module gr_sched_row #(
     end
   end
 
-  // ROUND ROBIN
-  // The first request at or after the start, found among the requests at or after it and
-  // among all of them in parallel. Each search is a prefix OR of log depth, because the
-  // carry chain of a subtract is too long for 64 requests at this clock.
-  typedef struct packed {
-    logic          valid;
-    logic [P-1:0]  grant;
-    logic [PW-1:0] index;
-    logic [PW-1:0] next;
-  } pick_t;
-
-  function automatic logic [P-1:0] lowest_one(logic [P-1:0] request);
-    logic [P-1:0] below;
-    below = request << 1;
-    for (int step = 1; step < P; step = step * 2) begin
-      below = below | (below << step);
-    end
-    return request & ~below;
-  endfunction
-
-  function automatic pick_t round_robin(logic [P-1:0] request, logic [PW-1:0] start);
-    logic  [P-1:0] upper;
-    pick_t         pick;
-    for (int i = 0; i < P; i++) begin
-      upper[i] = request[i] && (PW'(i) >= start);
-    end
-    pick.valid = (request != '0);
-    pick.grant = (upper != '0) ? lowest_one(upper) : lowest_one(request);
-    pick.index = '0;
-    pick.next  = '0;
-    for (int i = 0; i < P; i++) begin
-      if (pick.grant[i]) begin
-        pick.index = pick.index | PW'(i);
-        pick.next  = pick.next | PW'((i + 1) % P);
-      end
-    end
-    return pick;
-  endfunction
-
   // ACCEPT ARBITERS
   // Strict-priority grants first, then round robin from the accept pointer. The two
   // arbiters run in parallel and the strict one wins when it has anything.
@@ -288,20 +249,27 @@ module gr_sched_row #(
       end
     end
 
-    always_comb begin
-      pick_t strict_pick;
-      pick_t all_pick;
-      strict_pick  = round_robin(strict_candidate, start);
-      all_pick     = round_robin(candidate, start);
-      strict_valid = strict_pick.valid;
-      strict_grant = strict_pick.grant;
-      strict_index = strict_pick.index;
-      strict_next  = strict_pick.next;
-      all_valid    = all_pick.valid;
-      all_grant    = all_pick.grant;
-      all_index    = all_pick.index;
-      all_next     = all_pick.next;
-    end
+    gr_rr_arb #(
+        .N(P)
+    ) u_strict_arb (
+        .request     (strict_candidate),
+        .pointer     (start),
+        .valid       (strict_valid),
+        .grant       (strict_grant),
+        .index       (strict_index),
+        .next_pointer(strict_next)
+    );
+
+    gr_rr_arb #(
+        .N(P)
+    ) u_all_arb (
+        .request     (candidate),
+        .pointer     (start),
+        .valid       (all_valid),
+        .grant       (all_grant),
+        .index       (all_index),
+        .next_pointer(all_next)
+    );
 
     assign accept[e]       = strict_valid ? strict_grant : all_grant;
     assign accept_valid[e] = all_valid;
