@@ -5,8 +5,8 @@ The plan was reviewed before design work by reviewers who had only the
 requirements and the plan, and a second time later by reading the plan and
 the requirements. Each row is a failing case they showed, the fix taken into
 the plan, and the test or run that covers it. Rows whose cover is marked
-"planned" name a test that is not in the suite yet, and the known-issues list
-carries them.
+"planned" name a check that is not in the suite yet, and the known-issues
+list carries them.
 
 First review
 ------------
@@ -30,9 +30,9 @@ First review
        inputs on one output), ``sched_claim`` (claim order at 3 iterations),
        ``top_latency_layout_i3`` (idle layout switch at 3 iterations),
        ``top_throughput`` at 3 iterations, and the wait bound of 7 slots in
-       the scheduler pipeline model (``make model``). A hotspot test with a
-       lone packet at 3 iterations and a SymbiYosys bounded-wait proof are
-       planned.
+       the scheduler pipeline model (``make model``), and ``top_lone`` (a
+       lone packet beside a hotspot at 3 iterations, served within the
+       scheduling bound). A SymbiYosys bounded-wait proof is planned.
    * - A younger match claims a VOQ's first cell and an older one its second,
        so the claims issue out of order.
      - none
@@ -87,8 +87,8 @@ First review
      - Order is kept per input, output and VC, which keeps every flow of an
        ordered class in order end to end.
      - Scoreboard order check per input, output and VC in every top-level
-       test. A directed test of phase-0 and phase-1 traffic of one ordered
-       class over one link is planned.
+       test, and ``top_ordered`` (hop phases 0 and 1 of an ordered class over
+       one global link beside an adaptive class).
    * - One enqueue and one dequeue per slot need more accesses per slot on the
        link and head/tail RAMs than a single-port RAM gives.
      - high
@@ -142,8 +142,9 @@ Second review
        packets need beyond the VC's unused reserve.
      - The scheduler's admission assertions in every scheduler and
        top-level run, and the pipeline model (``make model``), whose naive
-       rule variant reproduces the overbooking. A directed unit test at alpha
-       8 is planned.
+       rule variant reproduces the overbooking, and ``sched_admit_alpha8``
+       (the overbooking case built at alpha 8, checked against the unit
+       model).
    * - Class and VC are picked before room is checked, so a full output VC
        (or class) hides other VCs and classes behind it and can close a
        dependency cycle.
@@ -241,18 +242,20 @@ below was worked out on a concrete case.
      - The walk stops at an uncorrectable pointer. Cells it cannot reach stay
        out of use, counted as fenced, until their port is reinitialized.
      - ``obuf_r8`` (a bad link met by a flush walk stops it, unreached
-       cells stay counted). A context word lost during a flush walk is still
-       counted twice (``obuf_lost_context_r8``, known issue). The input
-       buffer does not walk a fenced VOQ in a flush.
+       cells stay counted), ``obuf_lost_context_r8`` (a context word lost
+       during a flush walk), ``ibuf_r8`` (a flush walk stopped by a lost
+       link or head word hands the unreached cells out of use).
    * - Cells stuck in a fenced VOQ stay in their VC's held count, so the VC
        earns no credits at that input for any output while other VCs are
        busy.
      - high
      - Cells out of use leave the VC's held count and shrink the shared pool.
        Filler is not a departure.
-     - Not covered: the credit module has the inputs and the input buffer
-       computes the cells, but they are not connected yet (known issue).
-       ``ingress_credit_full`` tests the credit module side alone.
+     - ``ibuf_r8`` (a fenced VOQ's queued cells counted out of use, lost
+       tail, link, arrival-log and free-list entries), ``ingress_credit_full``
+       (the pool shrinking while nearly full, the restore at reinit) and
+       ``top_ecc_fence`` (a fenced VC keeps its credits for other outputs
+       over a 256-cycle credit loop).
    * - A long packet routed to port p before p was disabled is linked after
        the flush and waits for p after the port is reported flushed.
        Packets in p's own buffers vanish without a count.
