@@ -834,7 +834,7 @@ buffer credit policy".
    * - LAYOUT (``ibuf_layout_vl``)
      - Verilator
      - 1
-     - 1,783,717
+     - 1,853,757
      - 0
 
 The single-VOQ and four-VOQ rate tests measured 1.000 cells per slot in every
