@@ -522,6 +522,8 @@ granted or out of use in the full build.
      - 1.000 cells per slot before and after the link drop and with 13 cells
        out of use, pool filled to 813 of 819 shared cells at the fence and to
        826 of 832 after the restore, 1,579,592 checks passed, 0 failed
+   * - FULL, Verilator
+     - 1,579,592 checks passed, 0 failed
    * - LAYOUT, simulator
      - line rate not checked, because a 64-cell pool cannot cover the round
        trip, pool filled to 45 of 51 and to 58 of 64, 1,022,659 checks
