@@ -537,8 +537,13 @@ affected. A double-bit error is detected and counted, with these effects:
   in a fenced VOQ are not delivered, and their cells stay out of use until
   the input port is disabled and enabled again. Cells out of use leave their
   VC's ``held`` count and shrink the shared pool instead, so the VC keeps its
-  reserve and its credits for every other output. Filler is not a departure
-  and earns no credit.
+  reserve and its credits for every other output. A reserve left short is
+  topped up only from cells that no sender has been promised. While another
+  sender holds unused shared credits above the shrunk pool, or once more
+  cells are out of use than the pool holds, the top-up waits until those
+  credits are used or released, or until the port is reinitialized. Every
+  VC still earns one credit for each cell that leaves. Filler is not a
+  departure and earns no credit.
 - An uncorrectable error in an output buffer pointer fences that output VC
   queue. Its packets, and every later packet for it, are dropped (FENCED,
   counted at the output). The scheduler stops checking room for it but keeps

@@ -52,11 +52,11 @@ Weaknesses found
   testbench checks the quiet ports from the first clock edge in reset.
 - A fenced input VOQ whose per-VOQ cell count word is also lost keeps its
   cells in its VC's held count until the port is reinitialized.
-- A flush walk that waits for a free-list push slot reads the same link word
-  again, so an uncorrectable word there can be counted twice in
-  ``ECC_COUNT``.
-- The input buffer's scanner reads a fenced VOQ's count again on every pass
-  and holds the arrival record intake for one slot each time.
+- The reserve of an input VC that lost cells to a fence is topped up again
+  only from cells no sender has been promised. While another sender keeps
+  unused shared credits above the shrunk pool it waits, and once more cells
+  are out of use than the pool holds it waits until the port is
+  reinitialized. The VC still earns a credit for each departure.
 - If a reassembly context word and its cell count copy are lost at once, the
   output VC keeps the packet's whole reservation and its stored cells until
   the port is reinitialized.
