@@ -148,12 +148,10 @@ module gr_ibuf_account #(
   // Each VOQ's word counts its cells by arrival VC within the class of its output VC,
   // which is the class of every packet the ingress passes for it. A deferred first
   // cell stays counted until it is freed. Updates are read-modify-write: a link reads
-  // in the first cycle of a slot and writes in the second, a dequeue reads in the
-  // second and writes in the next first cycle. The RAM returns the word being written
-  // to a read of the same address, so each update sees the one before. A link into
-  // an empty VOQ writes a fresh word, so stale words after a flush or reinit are
-  // never read. A word that cannot be corrected is marked invalid, and its cells are
-  // then not handed out.
+  // in the first cycle of a slot, a dequeue in the second and the scan in the first,
+  // and each takes the word in the cycle after its read. A link into an empty VOQ
+  // writes a fresh word, so stale words after a flush or reinit are never read. A word
+  // that cannot be corrected is marked invalid, and its cells are then not handed out.
   localparam int unsigned VPC = CFG.vcs_per_class;
   localparam int unsigned SLOT_W = gr_pkg::gr_clog2(VPC);
 
@@ -185,7 +183,9 @@ module gr_ibuf_account #(
   voq_count_t               count_wr_data;
   logic                     count_rd_en;
   logic       [  VOQ_W-1:0] count_rd_addr;
-  voq_count_t               count_rd_data;
+  voq_count_t               ram_rd_data;
+  logic       [        1:0] ram_rd_err;
+  voq_count_t               count_rd_data;  // read word, with the staged write forwarded
   logic                     count_rd_ok;
   logic                     deq_write;
   logic       [COUNT_W-1:0] deq_cells;
@@ -239,34 +239,88 @@ module gr_ibuf_account #(
     end
   end
 
+  // UPDATE STAGE
+  // An update is taken into a register in the cycle after its read and written one
+  // cycle later, which keeps the link record, the add and the SECDED encoder in
+  // separate cycles. A read of the VOQ being taken misses the word in the RAM, so the
+  // next cycle forwards the staged word to it instead.
+  logic                     update_take;
+  logic                     update_valid_q;
+  logic       [  VOQ_W-1:0] update_voq_q;
+  voq_count_t               update_base_q;
+  logic       [ SLOT_W-1:0] update_slot_q;
+  logic                     update_add_q;  // cells added, else taken off
+  logic       [COUNT_W-1:0] update_cells_q;
+  logic       [  VOQ_W-1:0] read_voq_q;
+  logic                     read_q;
+  logic                     forward;
+  logic       [  VOQ_W-1:0] update_voq;
+  voq_count_t               update_base;
+  logic       [ SLOT_W-1:0] update_slot;
+  logic       [COUNT_W-1:0] update_cells;
+
+  assign update_take = link_valid || deq_write || scan_clear;
+
   always_comb begin
-    count_wr_en   = 1'b0;
-    count_wr_addr = target_voq_q;
-    count_wr_data = '{valid: 1'b1, cells: '0};
+    update_voq   = target_voq_q;
+    update_base  = '{valid: 1'b1, cells: '0};
+    update_slot  = slot_of(release_in_vc);
+    update_cells = deq_cells;
     if (link_valid) begin
-      count_wr_en   = 1'b1;
-      count_wr_addr = link_voq;
+      update_voq = link_voq;
       if (!link_empty) begin
-        count_wr_data = count_rd_ok ? count_rd_data : '0;
+        update_base = count_rd_ok ? count_rd_data : '0;
       end
-      for (int slot = 0; slot < VPC; slot++) begin
-        if (slot_of(link_in_vc) == SLOT_W'(slot)) begin
-          count_wr_data.cells[slot] = count_wr_data.cells[slot] + COUNT_W'(link_cells);
-        end
-      end
+      update_slot  = slot_of(link_in_vc);
+      update_cells = COUNT_W'(link_cells);
     end else if (deq_write) begin
-      count_wr_en   = 1'b1;
-      count_wr_addr = deq2_voq;
-      count_wr_data = count_rd_ok ? count_rd_data : '0;
-      for (int slot = 0; slot < VPC; slot++) begin
-        if (slot_of(release_in_vc) == SLOT_W'(slot)) begin
-          count_wr_data.cells[slot] = count_wr_data.cells[slot] - deq_cells;
-        end
-      end
-    end else if (scan_clear) begin
-      count_wr_en = 1'b1;
+      update_voq  = deq2_voq;
+      update_base = count_rd_ok ? count_rd_data : '0;
+    end else begin
+      update_cells = '0;
     end
   end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      update_valid_q <= 1'b0;
+      read_q         <= 1'b0;
+    end else begin
+      update_valid_q <= update_take;
+      read_q         <= count_rd_en;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (update_take) begin
+      update_voq_q   <= update_voq;
+      update_base_q  <= update_base;
+      update_slot_q  <= update_slot;
+      update_add_q   <= link_valid;
+      update_cells_q <= update_cells;
+    end
+    if (count_rd_en) begin
+      read_voq_q <= count_rd_addr;
+    end
+  end
+
+  always_comb begin
+    count_wr_en   = update_valid_q;
+    count_wr_addr = update_voq_q;
+    count_wr_data = update_base_q;
+    for (int slot = 0; slot < VPC; slot++) begin
+      if (update_slot_q == SLOT_W'(slot)) begin
+        count_wr_data.cells[slot] = update_add_q ? update_base_q.cells[slot] + update_cells_q
+            : update_base_q.cells[slot] - update_cells_q;
+      end
+    end
+  end
+
+  // A forwarded read drops the error of the array word, because that stale word is
+  // overwritten in the same cycle.
+  assign forward       = read_q && update_valid_q && (read_voq_q == update_voq_q);
+  assign count_rd_data = forward ? count_wr_data : ram_rd_data;
+  assign count_err     = forward ? 2'b00 : ram_rd_err;
 
   /* verilator lint_off PINCONNECTEMPTY */
   gr_ram_1r1w #(
@@ -281,8 +335,8 @@ module gr_ibuf_account #(
       .wr_data       (count_wr_data),
       .rd_en         (count_rd_en),
       .rd_addr       (count_rd_addr),
-      .rd_data       (count_rd_data),
-      .rd_err        (count_err),
+      .rd_data       (ram_rd_data),
+      .rd_err        (ram_rd_err),
       .scrub_en      (1'b0),
       .scrub_interval('0),
       .scrub_err     (),

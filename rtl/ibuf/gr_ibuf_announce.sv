@@ -209,7 +209,7 @@ CFG.ann_depth+1
         voq = port * VCS + vc;
         in_flight = stage2_q.valid && (stage2_q.voq == VOQ_W'(voq));
         eligible[port][vc] = pending_q[voq] && ((announced_q[voq] + ANN_W'(in_flight)) < ANN_DEPTH);
-        if (fence_q[port][vc] || (mask_valid && (mask_port == PORT_W'(port)))) begin
+        if (fence_q[port][vc]) begin
           eligible[port][vc] = 1'b0;
         end
       end

@@ -607,7 +607,7 @@ module gr_ibuf_free #(
   assign discard      = (flush_state_q == FLUSH_DRAIN);
   assign flushing     = busy && !discard;
   assign voq_port     = flush_port_q;
-  assign pick_hold    = flushing;
+  assign pick_hold    = flushing || cmd_valid;
   assign query        = (flush_state_q == FLUSH_QUERY);
   assign clear_valid  = query && !voq_wait;
 
@@ -625,7 +625,9 @@ module gr_ibuf_free #(
   assign flushed_vc   = flush_in_vc;
 
   // A command for another output masks that output's VOQs from its own cycle on, so
-  // nothing for them is linked or announced after the scheduler has cleared them.
+  // nothing for them is linked or announced after the scheduler has cleared them. The
+  // announce pick is held in the command's cycle rather than masked by port, because
+  // the late command cannot go through the round robin in time.
   assign own_command  = cmd_valid && (cmd_port == port_index);
   assign mask_valid   = flushing || (cmd_valid && !own_command);
   assign mask_port    = flushing ? flush_port_q : cmd_port;

@@ -234,6 +234,7 @@ module tb;
     COVER_TAIL_HOLD,
     COVER_DISABLED_DROP,
     COVER_FLUSH_FENCED_WAIT,
+    COVER_COUNT_FORWARD,
     COVER_COUNT
   } cover_e;
 
@@ -854,6 +855,97 @@ module tb;
   always @(posedge clk) begin
     if (rst_n && u_dut.u_account.scan_read) begin
       scan_reads++;
+    end
+  end
+
+  // VOQ COUNT WORDS
+  // Each count update must see the word left by every update before it, also while the
+  // one before is still on its way to the RAM, and each is written once, in the next
+  // cycle. A VOQ's word is known from its first link into an empty VOQ on.
+  localparam int unsigned VPC = CFG.vcs_per_class;
+
+  typedef struct {
+    int voq;
+    bit known;
+    int cells[VPC];
+  } count_write_t;
+
+  bit           count_known [VOQS];
+  int           count_model [VOQS] [VPC];
+  count_write_t count_writes[   $];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      count_writes.delete();
+      foreach (count_known[voq]) begin
+        count_known[voq] = 1'b0;
+      end
+    end else begin
+      bit link;
+      bit dequeue;
+      bit scan;
+      int voq;
+
+      // Written words
+      if (u_dut.u_account.count_wr_en) begin
+        check(count_writes.size() != 0, "VOQ count written without an update");
+        if (count_writes.size() != 0) begin
+          count_write_t expected;
+          expected = count_writes.pop_front();
+          check(int'(u_dut.u_account.count_wr_addr) == expected.voq, "VOQ count write address");
+          if (expected.known) begin
+            check(u_dut.u_account.count_wr_data.valid === 1'b1, "VOQ count word written valid");
+            for (int slot = 0; slot < VPC; slot++) begin
+              check(int'(u_dut.u_account.count_wr_data.cells[slot]) == expected.cells[slot],
+                    $sformatf(
+                    "VOQ %0d count of slot %0d written as %0d, %0d expected",
+                    expected.voq,
+                    slot,
+                    u_dut.u_account.count_wr_data.cells[slot],
+                    expected.cells[slot]
+                    ));
+            end
+          end
+        end
+      end
+      check(count_writes.size() == 0, "VOQ count update not written in the next cycle");
+
+      // Updates taken
+      link = u_dut.u_account.link_valid;
+      dequeue = u_dut.u_account.deq_write;
+      scan = u_dut.u_account.scan_clear;
+      voq     = link ? int'(u_dut.u_account.link_voq)
+          : dequeue ? int'(u_dut.u_account.deq2_voq) : int'(u_dut.u_account.target_voq_q);
+      if (link || dequeue || scan) begin
+        count_write_t update;
+        if (!(link && u_dut.u_account.link_empty) && count_known[voq]) begin
+          bit same;
+          same = (u_dut.u_account.count_rd_ok === 1'b1);
+          for (int slot = 0; slot < VPC; slot++) begin
+            same &= (int'(u_dut.u_account.count_rd_data.cells[slot]) == count_model[voq][slot]);
+          end
+          check(same, $sformatf("VOQ %0d count word read back", voq));
+        end
+        cover_hits[COVER_COUNT_FORWARD] += (u_dut.u_account.forward === 1'b1);
+
+        if (scan || (link && u_dut.u_account.link_empty)) begin
+          count_known[voq] = 1'b1;
+          for (int slot = 0; slot < VPC; slot++) begin
+            count_model[voq][slot] = 0;
+          end
+        end
+        if (link) begin
+          count_model[voq][int'(u_dut.u_account.link_in_vc) % VPC] +=
+              int'(u_dut.u_account.link_cells);
+        end else if (dequeue) begin
+          count_model[voq][int'(u_dut.u_account.release_in_vc) % VPC] -=
+              int'(u_dut.u_account.deq_cells);
+        end
+        update.voq   = voq;
+        update.known = count_known[voq];
+        update.cells = count_model[voq];
+        count_writes.push_back(update);
+      end
     end
   end
 
