@@ -13,7 +13,9 @@ Targets at radix 64
 -------------------
 
 All six target runs were made on commit ``5a6f0a6``, three at a time, with
-seed 1.
+seed 1. They were repeated on ``eaefc88``, after the scheduler timing, input
+buffer fence, output buffer flush and egress changes, and every figure below
+came out the same.
 
 .. list-table::
    :header-rows: 1
@@ -26,7 +28,7 @@ seed 1.
    * - Idle-switch latency, 64-byte packet, port to port
      - at most 32 cycles
      - 28 cycles for each of four port pairs
-     - ``5a6f0a6``, and every commit at 1 and 3 iterations
+     - ``5a6f0a6``, ``eaefc88``, and every commit at 1 and 3 iterations
      - ``make targets`` (``target_latency``), ``make test``
        (``top_latency_full``, ``top_latency_full_i3``)
    * - Throughput, uniform Bernoulli 64-byte packets on all 64 ports at 95 %
@@ -34,32 +36,32 @@ seed 1.
      - at least 99.5 % delivered, no drops
      - 3,769,320 packets delivered in the window against 3,769,281 offered in
        it (ratio 1.000), no drops
-     - ``5a6f0a6``
+     - ``5a6f0a6``, ``eaefc88``
      - ``make targets`` (``target_throughput``)
    * - Class fairness, 32 inputs saturate one output in four classes with
        quanta 8:4:2:1, 200,000 cycles
      - byte shares within 3 % of the weights
      - 0.533, 0.267, 0.133, 0.067 against 0.533, 0.267, 0.133, 0.067
-     - ``5a6f0a6``
+     - ``5a6f0a6``, ``eaefc88``
      - ``make targets`` (``target_fairness_classes``)
    * - Per-input fairness, 32 inputs saturate one output in one class,
        100,000 slots
      - each share within 10 % of 1/32
      - every share 1.000 of 1/32, 62,008 packets in the window
-     - ``5a6f0a6``
+     - ``5a6f0a6``, ``eaefc88``
      - ``make targets`` (``target_fairness_inputs``)
    * - Isolation, 32 inputs offer class 1 at 40 % to one output while class 0
        runs uniform at 50 % to the other outputs, latency from the offer
      - class 0 99th percentile within 1.2 times its value without the hotspot
      - 43 cycles with the hotspot, 42 without (1.024), over 992,914 class 0
        packets in each run. Inside the core, 36 and 36 cycles.
-     - ``5a6f0a6``
+     - ``5a6f0a6``, ``eaefc88``
      - ``make targets`` (``target_isolation``)
    * - All 64 inputs converge on one output in all four classes at once
      - every input and class served, output at line rate, no loss
      - all 256 input and class pairs served, output at 1.000 of 100 Gb/s,
        37,248 packets accepted and every one delivered
-     - ``5a6f0a6``
+     - ``5a6f0a6``, ``eaefc88``
      - ``make targets`` (``target_converge``)
 
 Every run checks each accepted packet out intact and in order and reads the
@@ -85,6 +87,8 @@ minutes, and on ``5a6f0a6`` they took 29 to 37 minutes. A short run at radix
 so the drain length is set by what the input buffers hold. The drain of the
 convergence run is still about five times its window, because 64 input
 buffers empty through one 100 Gb/s output.
+
+The run times on ``5a6f0a6`` are below.
 
 .. list-table::
    :header-rows: 1
@@ -125,9 +129,10 @@ other builds and tests, at load averages of 13 to 34. The first isolation and
 convergence runs met two large lint jobs and were stopped by the kernel for
 lack of memory, and were started again. Each full-size run holds 4 to 6 GB.
 
-Commits after ``5a6f0a6`` change the scheduler's timing, the input buffer's
-fence handling, the output buffer's context flush and the egress structure.
-They have not been run at radix 64.
+On ``eaefc88`` the load runs took 817 s (class fairness) to 2,311 s
+(throughput) and the latency run 32 s, on a machine that grew quieter towards
+the end, and the first isolation run
+was again stopped for lack of memory and started again.
 
 Targets at radix 8
 ------------------
