@@ -9,14 +9,7 @@ are reported on every run but do not fail it.
 Failing tests
 -------------
 
-- ``top_ecc_free``: a double-bit error injected into an input free-list entry
-  is not seen in ``ECC_COUNT`` (pointer kinds read 0) after 1,536 cells pass
-  through the port, while the same test on the output free list passes. The
-  input free list reads its head entry ahead as soon as it holds one, and
-  the test flips the word at the head (word 0, read about 600 cycles before
-  the flip). That word is overwritten when the write pointer wraps and is
-  never read again, so no error can be seen. The test must flip a word the
-  list has not read yet.
+None at present.
 
 Targets not yet met
 -------------------

@@ -270,8 +270,9 @@ Tests
        in the input link word of cell 8 of a 16-cell packet, then two bits
        in the output link word of the second of five packets queued on a
        VC. ``free``: one and two bits in a free-list entry of input 0 and of
-       output 5, found after a first burst wrote the list, then three times
-       the buffer in largest packets. ``fence``: input 0 fills output 5 VC 7
+       output 5, the entry a first burst wrote last (the head entry is
+       read ahead, so an error put there later is never read), then three
+       times the buffer in largest packets. ``fence``: input 0 fills output 5 VC 7
        (no downstream credits) and then its VOQ with largest packets, with
        the input alpha of class 2 at 1/8, and two bits flip in the link word
        of cell 8 of the packet at the head of the VOQ. VC 7 of input 0 then

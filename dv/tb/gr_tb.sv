@@ -2956,11 +2956,12 @@ module gr_tb #(
     address = (found_count == 1) ? found_address : -1;
   endtask
 
-  // The first free-list entry whose buffer address no other entry holds. Address 0 is skipped, because words
-  // the list has never written read 0 after initialization.
+  // The last-written free-list entry whose buffer address no other entry holds. Address 0 is skipped, because
+  // words the list has never written read 0 after initialization. The list's head entry is read ahead as soon
+  // as it is written, so an error flipped there later is never read, and the entry farthest from it is taken.
   task automatic find_free(input int kind, input int port, input int cells, output int address);
     address = -1;
-    for (int value = 1; value < cells && address < 0; value++) begin
+    for (int value = 1; value < cells; value++) begin
       inject_pattern = 128'(value);
       inject_mask = 128'(cells - 1);
       inject_search = 1;
@@ -2969,7 +2970,7 @@ module gr_tb #(
       found_count = 0;
       found_address = -1;
       serve_inject();
-      if (found_count == 1) address = found_address;
+      if ((found_count == 1) && (found_address > address)) address = found_address;
     end
     gr_tb_log::check(address >= 0, $sformatf("no free-list entry of memory %0d of port %0d found", kind, port));
   endtask
