@@ -219,12 +219,13 @@ those of the pipelines below (D for dequeue, K for link, A for announce).
      - write of the arriving cell, read by the drop walk
      - read by the drop walk
    * - VOQ cell count
-     - read for a link (K0) or by the scan, write by dequeue (D2)
-     - read for dequeue (D1), write by a link (K1) or clear by the scan
+     - read for a link (K0) or by the scan, write by a link (K2) or clear by
+       the scan
+     - read for dequeue (D1), write by dequeue (D3)
 
 The free list is also read in any cycle to refill its prefetched head. The
 scan of fenced VOQs holds the record intake for the phase 0 of its read, so
-that neither a link's read nor its write in the next phase 1 meets it.
+that no link reads or updates the count word beside it.
 
 Enqueue
 -------
@@ -249,10 +250,11 @@ Records are taken in phase 0, one per slot:
   cell is held.
 - K1 (phase 1): if the VOQ is empty (nothing pending and nothing announced),
   the head is written. Otherwise the link of the old tail is written with the
-  packet's first cell, cell count and last cell. The tail, descriptor and
-  cell count word are written. If nothing was pending, the packet is
-  announced directly (see Announce) or, when the VOQ is at its announce
-  depth, becomes the VOQ's announce pointer.
+  packet's first cell, cell count and last cell. The tail and descriptor
+  are written, and the new cell count word is registered. If nothing was
+  pending, the packet is announced directly (see Announce) or, when the VOQ
+  is at its announce depth, becomes the VOQ's announce pointer.
+- K2 (phase 0): the cell count word is written.
 
 A dropped packet is not linked. Its log entries go to a drop job queue
 (32 entries) and are walked back to the free list, one per cycle in which the
@@ -327,10 +329,10 @@ Dequeue
   If the head cell ends its packet, the VOQ's ``announced`` count drops.
 - D2 (phase 0): the new head (the link) is written unless the VOQ is now
   empty. The descriptor of the cell's packet is read at the first cell address
-  from the head word, and the cell is freed. The cell count word is written
-  with the freed cells taken off, when any cell is freed.
+  from the head word, and the cell is freed. When any cell is freed, the
+  cell count word with the freed cells taken off is registered.
 - D3 (phase 1): the cell, its flags from the head word and its descriptor
-  are staged.
+  are staged, and the cell count word is written.
 - D4 (phase 0): beat 0 is loaded into the output register.
 - D5 (phase 1): beat 0 at ``xb_out``.
 - D6 (phase 0): beat 1 at ``xb_out``.
@@ -361,9 +363,9 @@ For another output ``p`` we flush the 12 VOQs of ``p``:
 #. From the cycle of the command, records for ``p`` are dropped at K0
    (FLUSH), and nothing for ``p`` is loaded into ``ann``, so the scheduler,
    which clears its state for ``p`` at the command, never hears of a packet
-   of ``p`` again. The announce pick is held for the whole flush, which frees
-   the first cycle of every slot on the link RAM. Direct announcements of
-   other VOQs go on.
+   of ``p`` again. The announce pick is held from the command's cycle to the
+   end of the flush, which frees the first cycle of every slot on the link
+   RAM. Direct announcements of other VOQs go on.
 #. After 8 cycles, in which links and announce stages begun before the
    command finish, the VOQs are taken in VC order. The announce state and
    the fences of each are cleared. An empty VOQ is skipped. A fenced VOQ is
@@ -576,19 +578,28 @@ Only the three arrival VCs of the VOQ's class are counted, because the
 ingress passes only packets whose arrival VC has the class of the output VC
 (an assertion checks this at every link). A link adds its cells to the word,
 a dequeue takes off each cell as it is freed, and a deferred first cell when
-it is freed. Both updates read the word a cycle before they write it (K0 and
-K1, D1 and D2), and the RAM returns the word being written to a read of the
-same address, so each update sees the one before. A link into an empty VOQ
-writes a fresh word, so the stale words a flush or reinit leaves are never
-read.
+it is freed. Both updates read the word a cycle before they compute it (K0
+and K1, D1 and D2). The new word is held in an update register and written
+in the next cycle (K2, D3), as is the scanner's clear. We register the word
+because the link record, the add, the SECDED encoder and the RAM bypass do
+not fit in one cycle.
+
+Because of the register, a read in the cycle in which an update is
+registered returns the old word. The update register and the address of
+that read are compared in the next cycle, and on a match the registered word
+is used in place of the RAM data, with its error flags dropped. A read in the
+cycle of the write gets the new word from the RAM bypass. Each update and
+each scan read thus sees every update taken before it. A link into an empty
+VOQ writes a fresh word, so the stale words a flush or reinit leaves are
+never read.
 
 A scanner in ``gr_ibuf_account`` walks the VOQs, one per cycle. A VOQ keeps
 its cells for good once it is fenced, no dequeue or link is on its way, and
 either it is in filler mode (its dequeues read nothing) or it has no packet
 announced. The scanner then reads its word in the next phase 0, holding the
-record intake for that slot, hands the counts out in phase 1 and clears the
-word in the same cycle. A flag per VOQ (768 flops at full size) then marks
-the VOQ as handed out. The scanner passes over a flagged VOQ without a read
+record intake for that slot, hands the counts out in phase 1 and registers
+the cleared word, which is written in the next phase 0. A flag per VOQ (768
+flops at full size) then marks the VOQ as handed out. The scanner passes over a flagged VOQ without a read
 until a link or a dequeue writes its word again, or a reinit clears every
 flag. A fenced VOQ takes no link and a stuck one frees no cell (an assertion
 checks this), so its word stays empty while the flag is set.
@@ -684,9 +695,14 @@ Timing notes
 - The announce pick reads 2,304 flops through a two-level round robin
   (12-input, then 64-input with lookahead) in one cycle.
 - The scan reads the fence, filler and announced state of the scanned VOQ
-  through 768-to-1 multiplexers from its registered pointer, and the VOQ
-  cell count updates add or subtract one count of 11 bits between a RAM read
-  and the write a cycle later.
+  through 768-to-1 multiplexers from its registered pointer. The VOQ cell
+  count updates add or subtract one count of 11 bits between the RAM read and
+  the update register. The SECDED encoder runs from that register in the
+  cycle of the write.
+- ``fl_cmd`` crosses the core from the statistics unit and arrives late at
+  the input slice. It holds the announce pick as a whole in its cycle rather
+  than masking its port, so it only gates the pick's valid. Only the link and
+  announce stages compare its port.
 - Every read by a signal index whose range passes the end of its array (a VC
   index of 4 bits into 12 flags, a VOQ index of 10 bits into 768 entries) is
   written as a compare against each constant index, so an index past the end
@@ -708,10 +724,15 @@ the packets the model dropped or linked, the cell error counts on ``ecc``, the
 outstanding credit total and the accounting sum in every cycle, and at the end
 of each test an empty buffer, every cell on the free list, at least the
 reserve granted to every VC, and nothing fenced or flushing. Every packet
-has an arrival VC of its output VC's class, as the ingress guarantees.
-Twenty-two corner cases are counted from the RTL and each must occur (among
-them a link and a dequeue of one VOQ in one cycle, a VOQ refilled right after
-it empties, a repeated pick of one VOQ, drops part way, the drop walk, a flush
+has an arrival VC of its output VC's class, as the ingress guarantees. The
+testbench also keeps every VOQ's cell counts from the link, dequeue and scan
+events and checks the word each update reads and the word it writes in the
+next cycle.
+
+Twenty-three corner cases are counted from the RTL and each must occur (among
+them a link and a dequeue of one VOQ in one cycle, a count word read in the
+cycle its previous update is registered, a VOQ refilled right after it
+empties, a repeated pick of one VOQ, drops part way, the drop walk, a flush
 that meets a started packet, a record dropped because its output is being
 flushed, one dropped because its output is disabled, a reinit with cells
 queued and in assembly, a packet finished as filler, a link RAM scrub gap, a
@@ -809,22 +830,22 @@ buffer credit policy".
    * - R8 (``ibuf_r8``)
      - the simulator
      - 1, 2, 5, 7
-     - 2,020,000 to 2,034,000
+     - 2,696,000 to 2,716,000
      - 0
    * - LAYOUT
      - the simulator
      - 1, 2, 5, 7
-     - 1,855,000 to 1,859,000
+     - 2,453,000 to 2,461,000
      - 0
    * - FULL, 20,000 random cycles (``ibuf_full``)
      - the simulator
      - 1
-     - 1,386,191
+     - 1,830,500
      - 0
    * - FORMAL, no rate tests (``ibuf_formal``)
      - the simulator
      - 1, 2, 5, 7
-     - 1,684,000 to 1,693,000
+     - 2,122,000 to 2,136,000
      - 0
    * - R8, LAYOUT, FORMAL, 20,000 random cycles
      - the simulator
@@ -834,7 +855,7 @@ buffer credit policy".
    * - LAYOUT (``ibuf_layout_vl``)
      - Verilator
      - 1
-     - 1,853,757
+     - 2,455,418
      - 0
 
 The single-VOQ and four-VOQ rate tests measured 1.000 cells per slot in every
