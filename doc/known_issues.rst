@@ -14,19 +14,24 @@ None at present.
 Targets not yet met
 -------------------
 
-- Timing of the whole scheduler at radix 64 is missed after two rounds of
-  RTL changes: best figures -408 ps worst slack before repair and -125 ps in
-  synthesis's layout estimate, on 22,869 endpoints (from -4,260 ps and
-  -2,540 ps). The row and output units meet 480 MHz on their own. The
-  remaining paths are the ranked-room select of every output (fan-out 44),
-  the iteration count into the claim order decode (registering it would
-  delay an iteration change by a slot), and the claim walk into the accept
-  arbiter of every row. See the Synthesis section of ``doc/results.rst``.
-- The port slices fail static timing before repair (input slice -213 ps,
-  output slice -241 ps at the slow corner) and pass synthesis's layout
-  estimate (+59 ps and +4 ps). The worst paths run through the SECDED
-  encoders and the write selects of the pointer RAMs. Only a layout run can
-  show whether repair closes them, and ``make pnr`` is not wired.
+- Timing of the whole scheduler at radix 64 is missed after three rounds of
+  RTL changes. The best figures are -289 ps worst slack before repair and
+  -99 ps in synthesis's layout estimate, on 15,355 endpoints (commit
+  ``82d0068``), from -4,260 ps and -2,540 ps at the start. The second round
+  gave -408 ps and -125 ps, and the third -629 ps and -67 ps before its last
+  change. The row unit meets 480 MHz on its own and the output unit meets
+  the estimate (-41 ps before repair). The remaining paths run from the
+  admission counts through the room check of every output into its grant
+  arbiters over 64 inputs, and from the engine rank into the same grant
+  registers. See the Synthesis section of ``doc/results.rst``.
+- The port slices fail static timing before repair (input slice -259 ps on
+  commit ``086dc5c``, output slice -45 ps on ``7f97761``, at the slow
+  corner) and pass synthesis's layout estimate (+22 ps and +15 ps). In the
+  input slice the worst paths are the announce round robin's port pointer
+  into its first stage, and the link record into the head RAM's write data
+  and bypass. In the output slice they run from the egress read into the
+  output buffer's withheld-cell accounting. Only a layout run can show
+  whether repair closes them, and ``make pnr`` is not wired.
 - Paths between units are not timed. Each unit is synthesized alone with a
   fifth of the period on its ports, because a flat or hierarchical run of the
   whole core does not fit the machine's memory.
