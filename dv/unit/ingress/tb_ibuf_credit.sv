@@ -449,6 +449,15 @@ module tb_ibuf_credit;
     fence_held(SIDE_VC);
   endtask
 
+  // The side VC sends cells that stay held, and spare is what it holds beyond its reserve.
+  task automatic send_side(int cells, output int spare);
+    side_to_send = cells;
+    wait_cycles(2 * HALF_TRIP + 4 * cells + 50);
+    check(held[SIDE_VC] == cells, $sformatf(
+          "side VC holds %0d cells, want %0d", held[SIDE_VC], cells));
+    spare = sender[SIDE_VC] - (RESERVE - held[SIDE_VC]);
+  endtask
+
   // The probe VC sends more cells than its reserve, which only its own departures can
   // pay for, and must end holding its reserve.
   task automatic send_probe(string when);
@@ -495,6 +504,16 @@ module tb_ibuf_credit;
         free_count,
         out_of_use
         ));
+  endtask
+
+  task automatic restore_with_link_down();
+    link_down();
+    wait_cycles(4);
+    @(negedge clk);
+    restore = 1'b1;
+    @(negedge clk);
+    restore = 1'b0;
+    wait_cycles(4);
   endtask
 
   function automatic int shared_total();
@@ -651,11 +670,7 @@ module tb_ibuf_credit;
     begin
       int granted_start;
       int count;
-      side_to_send = SIDE_CELLS;
-      wait_cycles(2 * HALF_TRIP + 4 * SIDE_CELLS + 50);
-      check(held[SIDE_VC] == SIDE_CELLS, $sformatf(
-            "side VC holds %0d cells, want %0d", held[SIDE_VC], SIDE_CELLS));
-      count = sender[SIDE_VC] - (RESERVE - held[SIDE_VC]);
+      send_side(SIDE_CELLS, count);
       check(count > 0, "side VC earned shared credits for its cells");
       give_back(SIDE_VC, count);
       wait_cycles(10);
@@ -705,11 +720,7 @@ module tb_ibuf_credit;
     begin
       int granted_start;
       int count;
-      side_to_send = RESERVE;
-      wait_cycles(2 * HALF_TRIP + 4 * RESERVE + 50);
-      check(held[SIDE_VC] == RESERVE, $sformatf(
-            "side VC holds %0d cells, want %0d", held[SIDE_VC], RESERVE));
-      count = sender[SIDE_VC] - (RESERVE - held[SIDE_VC]);
+      send_side(RESERVE, count);
       if (count > 0) begin
         give_back(SIDE_VC, count);
       end
@@ -746,13 +757,7 @@ module tb_ibuf_credit;
 
     // Reinitialization brings every cell out of use back, so the whole pool can be filled.
     $display("phase: restore");
-    link_down();
-    wait_cycles(4);
-    @(negedge clk);
-    restore = 1'b1;
-    @(negedge clk);
-    restore = 1'b0;
-    wait_cycles(4);
+    restore_with_link_down();
     check(int'(free_count) == CAPACITY && int'(occupied_count) == 0 && int'(credit_count) == 0,
           $sformatf(
           "after the restore with credits off: %0d free, %0d held, %0d credits",
@@ -797,13 +802,7 @@ module tb_ibuf_credit;
     end
 
     // A reinit returns every cell again.
-    link_down();
-    wait_cycles(4);
-    @(negedge clk);
-    restore = 1'b1;
-    @(negedge clk);
-    restore = 1'b0;
-    wait_cycles(4);
+    restore_with_link_down();
     link_up();
     wait_cycles(100);
     check_reserves("after the second restore");
