@@ -1095,10 +1095,7 @@ module tb;
     int queued;
     string name;
     name = (source == FENCE_LINK) ? "link word" : "packet RAM word";
-    clear_phase_counts();
-    set_knobs(0, 0, 0, 0, 0);
-    model_checks = 1'b0;
-    depth_checks = 1'b0;
+    start_error_case();
     pending[0*VCS+vc].push_back(make_packet(0, vc, 4, 1'b0));
     pending[0*VCS+vc].push_back(make_packet(0, vc, 3, 1'b0));
     pending[0*VCS+vc].push_back(make_packet(0, vc, 2, 1'b0));
@@ -1162,6 +1159,22 @@ module tb;
     return int'(word[2*ADDR_W-1:ADDR_W]);
   endfunction
 
+  // Directed error cases run alone, without the model and depth checks.
+  task automatic start_error_case();
+    clear_phase_counts();
+    set_knobs(0, 0, 0, 0, 0);
+    depth_checks = 1'b0;
+    model_checks = 1'b0;
+  endtask
+
+  // Two flipped bits make a context word uncorrectable.
+  task automatic flip_context_bits(int row, int first_bit, int second_bit);
+    dut.u_context.u_context_ram.u_mem.mem[row][first_bit] =
+        ~dut.u_context.u_context_ram.u_mem.mem[row][first_bit];
+    dut.u_context.u_context_ram.u_mem.mem[row][second_bit] =
+        ~dut.u_context.u_context_ram.u_mem.mem[row][second_bit];
+  endtask
+
   // Sends the first cells of a packet from input 0 and holds the rest back.
   task automatic open_packet(int vc, int cells, int sent, int poison_cell);
     packet_t pkt;
@@ -1178,15 +1191,23 @@ module tb;
     repeat (6) step();
   endtask
 
+  // Opens a packet on input 0 and breaks its context word. The cells already in,
+  // given as lost, leave use and stay charged to the VC.
+  task automatic open_lost_context(int vc, int cells, int sent, int first_bit, int second_bit,
+                                   int lost);
+    start_error_case();
+    open_packet(vc, cells, sent, -1);
+    flip_context_bits(vc, first_bit, second_bit);
+    out_of_use = lost;
+    charged_vc = vc;
+  endtask
+
   // Two flipped bits in the context word of a packet part way in fence its VC
   // when its next cell arrives.
   task automatic context_fence_directed(int vc);
     int waited;
     int queued;
-    clear_phase_counts();
-    set_knobs(0, 0, 0, 0, 0);
-    model_checks = 1'b0;
-    depth_checks = 1'b0;
+    start_error_case();
     pending[3*VCS+vc].push_back(make_packet(3, vc, 3, 1'b0));
     pending[4*VCS+vc].push_back(make_packet(4, vc, 2, 1'b0));
     send_pending();
@@ -1194,8 +1215,7 @@ module tb;
     // The two cells in, the five queued, and the cell that meets the error.
     out_of_use = 2 + 3 + 2 + 1;
     charged_vc = vc;
-    dut.u_context.u_context_ram.u_mem.mem[vc][1] = ~dut.u_context.u_context_ram.u_mem.mem[vc][1];
-    dut.u_context.u_context_ram.u_mem.mem[vc][5] = ~dut.u_context.u_context_ram.u_mem.mem[vc][5];
+    flip_context_bits(vc, 1, 5);
     input_stopped[0] = 1'b0;
     waited = 0;
     while ((fence[vc] !== 1'b1) && (waited < 400)) begin
@@ -1220,10 +1240,7 @@ module tb;
   // walker after one cell, and the rest of the packet leaves use.
   task automatic walker_error_directed(int vc);
     int first;
-    clear_phase_counts();
-    set_knobs(0, 0, 0, 0, 0);
-    depth_checks = 1'b0;
-    model_checks = 1'b0;
+    start_error_case();
     open_packet(vc, 4, 2, 3);
     first = context_head(0, vc);
     dut.u_link_ram.u_mem.mem[first][1] = ~dut.u_link_ram.u_mem.mem[first][1];
@@ -1257,10 +1274,7 @@ module tb;
   // use, and the two cells that never arrived are still returned.
   task automatic flush_walker_error_directed(int vc);
     int first;
-    clear_phase_counts();
-    set_knobs(0, 0, 0, 0, 0);
-    depth_checks = 1'b0;
-    model_checks = 1'b0;
+    start_error_case();
     open_packet(vc, 6, 4, -1);
     first = context_head(0, vc);
     dut.u_link_ram.u_mem.mem[first][2] = ~dut.u_link_ram.u_mem.mem[first][2];
@@ -1282,15 +1296,7 @@ module tb;
   // arrived are returned. With lost_context_traffic, other inputs then send
   // whole packets on the fenced VC, which must be returned in full.
   task automatic flush_context_error_directed(int vc);
-    clear_phase_counts();
-    set_knobs(0, 0, 0, 0, 0);
-    depth_checks = 1'b0;
-    model_checks = 1'b0;
-    open_packet(vc, 6, 2, -1);
-    dut.u_context.u_context_ram.u_mem.mem[vc][1] = ~dut.u_context.u_context_ram.u_mem.mem[vc][1];
-    dut.u_context.u_context_ram.u_mem.mem[vc][5] = ~dut.u_context.u_context_ram.u_mem.mem[vc][5];
-    out_of_use = 2;
-    charged_vc = vc;
+    open_lost_context(vc, 6, 2, 1, 5, 2);
     forget_open(vc, gr_pkg::GR_DROP_FENCED);
     flush_port(0, 1'b0);
     input_stopped[0] = 1'b0;
@@ -1331,24 +1337,13 @@ module tb;
     localparam int unsigned ADDR_W = $clog2(CELLS);
     localparam int unsigned CELLS_W = $clog2(MAX_CELLS + 1);
     localparam int unsigned PKT_CELLS_LSB = 2 * ADDR_W + CELLS_W;
-    clear_phase_counts();
-    set_knobs(0, 0, 0, 0, 0);
-    depth_checks = 1'b0;
-    model_checks = 1'b0;
-    open_packet(vc, 6, 2, -1);
-    dut.u_context.u_context_ram.u_mem.mem[vc][PKT_CELLS_LSB+1] =
-        ~dut.u_context.u_context_ram.u_mem.mem[vc][PKT_CELLS_LSB+1];
-    dut.u_context.u_context_ram.u_mem.mem[vc][PKT_CELLS_LSB+2] =
-        ~dut.u_context.u_context_ram.u_mem.mem[vc][PKT_CELLS_LSB+2];
-    out_of_use = 3;
-    charged_vc = vc;
+    open_lost_context(vc, 6, 2, PKT_CELLS_LSB + 1, PKT_CELLS_LSB + 2, 3);
     continue_packet(vc, 3);
     check(fence === VCS'(1) << vc, $sformatf("arrival context error: fence %b", fence));
     fenced_model[vc] = 1'b1;
     if (lose_at_flush) begin
       continue_packet(vc, 4);
-      dut.u_context.u_context_ram.u_mem.mem[vc][1] = ~dut.u_context.u_context_ram.u_mem.mem[vc][1];
-      dut.u_context.u_context_ram.u_mem.mem[vc][5] = ~dut.u_context.u_context_ram.u_mem.mem[vc][5];
+      flip_context_bits(vc, 1, 5);
     end
     forget_open(vc, gr_pkg::GR_DROP_FENCED);
     flush_port(0, 1'b0);
@@ -1373,15 +1368,7 @@ module tb;
   // stay in the VC's admission count, and packets from other inputs on the
   // fenced VC are returned in full.
   task automatic last_cell_context_directed(int vc);
-    clear_phase_counts();
-    set_knobs(0, 0, 0, 0, 0);
-    depth_checks = 1'b0;
-    model_checks = 1'b0;
-    open_packet(vc, 3, 2, -1);
-    dut.u_context.u_context_ram.u_mem.mem[vc][2] = ~dut.u_context.u_context_ram.u_mem.mem[vc][2];
-    dut.u_context.u_context_ram.u_mem.mem[vc][6] = ~dut.u_context.u_context_ram.u_mem.mem[vc][6];
-    out_of_use = 3;
-    charged_vc = vc;
+    open_lost_context(vc, 3, 2, 2, 6, 3);
     fenced_model[vc] = 1'b1;
     input_stopped[0] = 1'b0;
     send_pending();
@@ -1406,17 +1393,11 @@ module tb;
   // counted. Two flipped bits in the cell count copy of an open packet are
   // counted as the flush reads it, and the flush goes on from the context word.
   task automatic idle_context_error_directed(int vc);
-    clear_phase_counts();
-    set_knobs(0, 0, 0, 0, 0);
-    depth_checks = 1'b0;
-    model_checks = 1'b0;
+    start_error_case();
     open_packet(vc, 6, 2, -1);
     dut.u_context.u_cells_ram.u_mem.mem[vc][0] = ~dut.u_context.u_cells_ram.u_mem.mem[vc][0];
     dut.u_context.u_cells_ram.u_mem.mem[vc][2] = ~dut.u_context.u_cells_ram.u_mem.mem[vc][2];
-    dut.u_context.u_context_ram.u_mem.mem[vc+1][1] =
-        ~dut.u_context.u_context_ram.u_mem.mem[vc+1][1];
-    dut.u_context.u_context_ram.u_mem.mem[vc+1][5] =
-        ~dut.u_context.u_context_ram.u_mem.mem[vc+1][5];
+    flip_context_bits(vc + 1, 1, 5);
     forget_open(vc, gr_pkg::GR_DROP_FLUSH);
     flush_port(0, 1'b0);
     input_stopped[0] = 1'b0;
@@ -1426,10 +1407,7 @@ module tb;
           context_uncorr_seen,
           ecc_uncorr_seen[gr_pkg::GR_MEM_PTR]
           ));
-    dut.u_context.u_context_ram.u_mem.mem[vc+2][3] =
-        ~dut.u_context.u_context_ram.u_mem.mem[vc+2][3];
-    dut.u_context.u_context_ram.u_mem.mem[vc+2][7] =
-        ~dut.u_context.u_context_ram.u_mem.mem[vc+2][7];
+    flip_context_bits(vc + 2, 3, 7);
     pending[vc+2].push_back(make_packet(0, vc + 2, 3, 1'b0));
     send_pending();
     other_vc_traffic(vc);
@@ -1452,10 +1430,7 @@ module tb;
     int stream_vc;
     int linked;
     int pid;
-    clear_phase_counts();
-    set_knobs(0, 0, 0, 0, 0);
-    depth_checks = 1'b0;
-    model_checks = 1'b0;
+    start_error_case();
     stream_vc = (vc + 1) % VCS;
     for (int src = 1; src < 5; src++) begin
       for (int n = 0; n < 3; n++) begin
