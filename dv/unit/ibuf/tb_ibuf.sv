@@ -29,6 +29,7 @@ module tb;
   localparam int unsigned ANN_DEPTH = CFG.ann_depth;
   localparam int unsigned RECORD_LAG = 4;  // packets between last cell and record
   localparam port_t PORT_INDEX = port_t'(PORTS - 1);
+  localparam int unsigned FLIP_WORD_MAX = 64;  // widest RAM word for flip_adjacent
 
   // CLOCK AND DUT
   logic                            clk;
@@ -1240,17 +1241,22 @@ module tb;
     input_off = 1'b0;
   endtask
 
+  // Random traffic with every packet length allowed and no credit enable falls
+  task automatic set_traffic(int load, int drop, int cut, int dequeue, int span);
+    load_pct    = load;
+    drop_pct    = drop;
+    cut_pct     = cut;
+    deq_pct     = dequeue;
+    max_cells   = MAX_CELLS;
+    voq_span    = span;
+    generate_on = 1'b1;
+    enable_gap  = 0;
+  endtask
+
   // Fences on outputs in use, changed while no record is on its way
   task automatic run_fence_test();
     start("fenced_outputs");
-    load_pct    = 70;
-    drop_pct    = 10;
-    cut_pct     = 40;
-    deq_pct     = 70;
-    max_cells   = MAX_CELLS;
-    voq_span    = 24;
-    generate_on = 1'b1;
-    enable_gap  = 0;
+    set_traffic(70, 10, 40, 70, 24);
     for (int round = 0; round < 6; round++) begin
       run_cycles(random_cycles / 16);
       generate_on = 1'b0;
@@ -1308,6 +1314,20 @@ module tb;
     end
   endfunction
 
+  // Inverts a random bit of a RAM word and the bit above it, wrapping at the top, so
+  // that the word can not be corrected.
+  function automatic logic [FLIP_WORD_MAX-1:0] flip_adjacent(logic [FLIP_WORD_MAX-1:0] word,
+                                                             int width);
+    int first_bit;
+    if (width > FLIP_WORD_MAX) begin
+      $fatal(1, "flip_adjacent: a %0d-bit word is wider than %0d bits", width, FLIP_WORD_MAX);
+    end
+    first_bit = $urandom_range(width - 1);
+    word[first_bit] = !word[first_bit];
+    word[(first_bit+1)%width] = !word[(first_bit+1)%width];
+    return word;
+  endfunction
+
   function automatic void default_cfg();
     cfg = '0;
     cfg.port_en = '1;
@@ -1322,16 +1342,9 @@ module tb;
     start("cell_errors");
     cfg.scrub_enable   = 1'b1;
     cfg.scrub_interval = 16'd2;
-    load_pct           = 70;
-    drop_pct           = 10;
-    cut_pct            = 40;
-    deq_pct            = 50;
-    max_cells          = MAX_CELLS;
-    voq_span           = 12;
-    generate_on        = 1'b1;
-    enable_gap         = 0;
-    link_flips         = 0;
-    flips              = 0;
+    set_traffic(70, 10, 40, 50, 12);
+    link_flips = 0;
+    flips      = 0;
     for (int round = 0; round < 200; round++) begin
       int voq;
       run_cycles(40);
@@ -1423,6 +1436,115 @@ module tb;
     generate_on = 1'b1;
   endtask
 
+  // A flush of the own port would be a reinit, so a test that flushes moves to port 0
+  // when it picks the own port.
+  function automatic int pick_port(bit flush_fenced);
+    int port;
+    port = $urandom_range(PORTS - 1);
+    if (flush_fenced && port == int'(PORT_INDEX)) begin
+      port = 0;
+    end
+    return port;
+  endfunction
+
+  // New packets and dequeues stop on the port while the others keep running.
+  task automatic hold_port(int port);
+    gen_off[port] = 1'b1;
+    deq_off[port] = 1'b1;
+    run_cycles(300);
+  endtask
+
+  task automatic release_port(int port, string name);
+    gen_off[port] = 1'b0;
+    deq_off[port] = 1'b0;
+    run_cycles(random_cycles / 16);
+    drain(name);
+  endtask
+
+  // The next new packet goes to the port and output VC given, with the cell count given
+  // unless it is 0.
+  task automatic force_packet(int port, int vc, int cells, int limit);
+    int wait_cycles;
+    force_port  = port;
+    force_vc    = vc;
+    force_cells = cells;
+    wait_cycles = 0;
+    while ((force_port >= 0 || current != null) && wait_cycles < limit) begin
+      run_cycles(1);
+      wait_cycles++;
+    end
+  endtask
+
+  task automatic wait_announced(int voq, int count, int limit);
+    int wait_cycles;
+    wait_cycles = 0;
+    while (announced[voq].size() < count && wait_cycles < limit) begin
+      run_cycles(1);
+      wait_cycles++;
+    end
+  endtask
+
+  // Flush of an output, with the records for it masked
+  task automatic start_flush(int port);
+    flush_counted_seen = 0;
+    flush_request      = port;
+    run_cycles(1);
+    flush_masked = port;
+    run_cycles(2);
+  endtask
+
+  task automatic finish_flush();
+    int wait_cycles;
+    wait_cycles = 0;
+    while (fl_busy === 1'b1 && wait_cycles < 4 * CFG.ibuf_cells + 2 * VOQS + 200) begin
+      run_cycles(1);
+      wait_cycles++;
+    end
+    flush_masked = -1;
+    run_cycles(2);
+  endtask
+
+  // Two packets of three and four cells wait announced in a VOQ of a port other than the
+  // own one, with new packets and dequeues stopped on that port. Both handles stay null
+  // if they are not announced.
+  task automatic queue_two_packets(string name, bit random_vc, output int port, output int voq,
+                                   output packet_c first, output packet_c second);
+    start(name);
+    set_traffic(50, 0, 0, 60, 12);
+    port = $urandom_range(PORTS - 2);
+    voq  = voq_of(port, random_vc ? $urandom_range(VCS - 1) : 0);
+    hold_port(port);
+    for (int index = 0; index < 2; index++) begin
+      force_packet(port, voq % VCS, 3 + index, 4000);
+    end
+    wait_announced(voq, 2, 2000);
+    check(announced[voq].size() == 2, {name, ": two packets announced"});
+    first  = null;
+    second = null;
+    if (announced[voq].size() == 2) begin
+      first  = announced[voq][0];
+      second = announced[voq][1];
+    end
+  endtask
+
+  // A flush walk stopped at a lost link word frees the first cells of the head packet.
+  // The rest of it and the packet behind go out of use.
+  task automatic check_stopped_walk(string name, packet_c first, packet_c second, int freed);
+    int stuck[VCS];
+    check(flush_counted_seen == 1 && ecc_seen[1][GR_MEM_PTR] == 1, $sformatf(
+          "%s: the flush waited %0d times for its stopped walk, %0d lost words",
+          name,
+          flush_counted_seen,
+          ecc_seen[1][GR_MEM_PTR]
+          ));
+    occupied[first.in_vc] -= freed;
+    stuck = '{default: 0};
+    stuck[first.in_vc] += first.cells - freed;
+    stuck[second.in_vc] += second.cells;
+    check_out_of_use(name, stuck);
+    reinit_own();
+  endtask
+
   // A link word lost in the middle of a long packet: the packet ends as filler, the
   // VOQ is fenced and later packets for it are dropped. A reinit clears it. With
   // flush_fenced the output is flushed as soon as the VOQ is fenced instead, and the
@@ -1440,21 +1562,9 @@ module tb;
     start(name);
     cfg.scrub_enable   = 1'b1;
     cfg.scrub_interval = 16'd2;
-    load_pct           = 50;
-    drop_pct           = 0;
-    deq_pct            = 60;
-    max_cells          = MAX_CELLS;
-    voq_span           = 12;
-    generate_on        = 1'b1;
-    enable_gap         = 0;
-    port               = $urandom_range(PORTS - 1);
-    // A flush of the own port would be a reinit.
-    if (flush_fenced && port == int'(PORT_INDEX)) begin
-      port = 0;
-    end
-    gen_off[port] = 1'b1;
-    deq_off[port] = 1'b1;
-    run_cycles(300);
+    set_traffic(50, 0, cut_pct, 60, 12);
+    port = pick_port(flush_fenced);
+    hold_port(port);
     force_port  = port;
     force_cells = MAX_CELLS;
     wait_cycles = 0;
@@ -1471,20 +1581,9 @@ module tb;
     voq = voq_of(target.port, target.vc);
     // Two short packets behind it, announced before the error
     for (int index = 0; index < 2; index++) begin
-      force_port  = port;
-      force_vc    = target.vc;
-      force_cells = 1 + index * 2;
-      wait_cycles = 0;
-      while ((force_port >= 0 || current != null) && wait_cycles < 2000) begin
-        run_cycles(1);
-        wait_cycles++;
-      end
+      force_packet(port, target.vc, 1 + index * 2, 2000);
     end
-    wait_cycles = 0;
-    while (announced[voq].size() < 3 && wait_cycles < 4000) begin
-      run_cycles(1);
-      wait_cycles++;
-    end
+    wait_announced(voq, 3, 4000);
     check(announced[voq].size() == 3 && announced[voq][0] == target,
           "pointer_error: long packet announced with two behind it");
     if (announced[voq].size() == 3) begin
@@ -1516,18 +1615,8 @@ module tb;
       deq_off[port] = 1'b1;
       run_cycles(GR_DEQ_LAT + 4);
       check(fenced === 1'b1 && voq_fenced[voq], "pointer_error_flush: VOQ fenced");
-      flush_counted_seen = 0;
-      flush_request      = port;
-      run_cycles(1);
-      flush_masked = port;
-      run_cycles(2);
-      wait_cycles = 0;
-      while (fl_busy === 1'b1 && wait_cycles < 4 * CFG.ibuf_cells + 2 * VOQS + 200) begin
-        run_cycles(1);
-        wait_cycles++;
-      end
-      flush_masked = -1;
-      run_cycles(2);
+      start_flush(port);
+      finish_flush();
       check(fl_busy === 1'b0 && fenced === 1'b0,
             "pointer_error_flush: flush ends and clears the fence");
       check(flush_counted_seen == 1, $sformatf(
@@ -1545,13 +1634,7 @@ module tb;
 
     // Later packets for the fenced VOQ are dropped at link time.
     for (int index = 0; index < (flush_fenced ? 0 : 3); index++) begin
-      force_port  = port;
-      force_vc    = target.vc;
-      wait_cycles = 0;
-      while ((force_port >= 0 || current != null) && wait_cycles < 2000) begin
-        run_cycles(1);
-        wait_cycles++;
-      end
+      force_packet(port, target.vc, 0, 2000);
     end
     run_cycles(200);
 
@@ -1569,10 +1652,7 @@ module tb;
     check_out_of_use(name, stuck);
     reinit_own();
     check(fenced === 1'b0, {name, ": reinit clears the fence"});
-    gen_off[port] = 1'b0;
-    deq_off[port] = 1'b0;
-    run_cycles(random_cycles / 16);
-    drain(name);
+    release_port(port, name);
     default_cfg();
   endtask
 
@@ -1584,39 +1664,17 @@ module tb;
     int      port;
     int      voq;
     int      wait_cycles;
-    int      width;
-    int      first_bit;
     int      stuck       [VCS];
     packet_c pending;
     packet_c behind      [  $];
     name = flush_fenced ? "tail_error_flush" : "tail_error";
     start(name);
-    load_pct    = 50;
-    drop_pct    = 0;
-    cut_pct     = 0;
-    deq_pct     = 60;
-    max_cells   = MAX_CELLS;
-    voq_span    = 12;
-    generate_on = 1'b1;
-    enable_gap  = 0;
-    port        = $urandom_range(PORTS - 1);
-    // A flush of the own port would be a reinit.
-    if (flush_fenced && port == int'(PORT_INDEX)) begin
-      port = 0;
-    end
-    gen_off[port] = 1'b1;
-    deq_off[port] = 1'b1;
-    voq           = voq_of(port, $urandom_range(VCS - 1));
-    run_cycles(300);
+    set_traffic(50, 0, 0, 60, 12);
+    port = pick_port(flush_fenced);
+    voq  = voq_of(port, $urandom_range(VCS - 1));
+    hold_port(port);
     for (int index = 0; index <= ANN_DEPTH; index++) begin
-      force_port  = port;
-      force_vc    = voq % VCS;
-      force_cells = 1 + index;
-      wait_cycles = 0;
-      while ((force_port >= 0 || current != null) && wait_cycles < 4000) begin
-        run_cycles(1);
-        wait_cycles++;
-      end
+      force_packet(port, voq % VCS, 1 + index, 4000);
     end
     // The pending packet must be linked before its tail word is spoiled.
     wait_cycles = 0;
@@ -1631,12 +1689,8 @@ module tb;
       return;
     end
     pending = unannounced[voq][0];
-    width = $bits(u_dut.u_enq.u_tail_ram.u_mem.mem[0]);
-    first_bit = $urandom_range(width - 1);
-    u_dut.u_enq.u_tail_ram.u_mem.mem[voq][first_bit] =
-        !u_dut.u_enq.u_tail_ram.u_mem.mem[voq][first_bit];
-    u_dut.u_enq.u_tail_ram.u_mem.mem[voq][(first_bit+1)%width] =
-        !u_dut.u_enq.u_tail_ram.u_mem.mem[voq][(first_bit+1)%width];
+    u_dut.u_enq.u_tail_ram.u_mem.mem[voq] = flip_adjacent(
+        u_dut.u_enq.u_tail_ram.u_mem.mem[voq], $bits(u_dut.u_enq.u_tail_ram.u_mem.mem[0]));
 
     // The announced packets leave from the RAM, and the pick after the first one finds
     // the tail lost. With flush_fenced the output is flushed while the other two are
@@ -1661,19 +1715,9 @@ module tb;
       foreach (announced[voq][index]) begin
         behind.push_back(announced[voq][index]);
       end
-      voq_fenced[voq]    = 1'b1;
-      flush_counted_seen = 0;
-      flush_request      = port;
-      run_cycles(1);
-      flush_masked = port;
-      run_cycles(2);
-      wait_cycles = 0;
-      while (fl_busy === 1'b1 && wait_cycles < 4 * CFG.ibuf_cells + 2 * VOQS + 200) begin
-        run_cycles(1);
-        wait_cycles++;
-      end
-      flush_masked = -1;
-      run_cycles(2);
+      voq_fenced[voq] = 1'b1;
+      start_flush(port);
+      finish_flush();
       check(fl_busy === 1'b0 && fenced === 1'b0,
             "tail_error_flush: flush ends and clears the fence");
       check(flush_counted_seen == 1, $sformatf(
@@ -1694,10 +1738,7 @@ module tb;
     check_out_of_use(name, stuck);
     reinit_own();
     check(fenced === 1'b0, {name, ": reinit clears the fence"});
-    gen_off[port] = 1'b0;
-    deq_off[port] = 1'b0;
-    run_cycles(random_cycles / 16);
-    drain(name);
+    release_port(port, name);
   endtask
 
   // A flush walk stopped by a lost link word: the walk frees the cells up to the lost
@@ -1705,47 +1746,14 @@ module tb;
   task automatic run_flush_walk_error_test();
     int      port;
     int      voq;
-    int      wait_cycles;
     int      addr;
-    int      stuck       [VCS];
     packet_c first;
     packet_c second;
-    start("flush_walk_error");
-    load_pct      = 50;
-    drop_pct      = 0;
-    cut_pct       = 0;
-    deq_pct       = 60;
-    max_cells     = MAX_CELLS;
-    voq_span      = 12;
-    generate_on   = 1'b1;
-    enable_gap    = 0;
-    port          = $urandom_range(PORTS - 2);
-    voq           = voq_of(port, $urandom_range(VCS - 1));
-    gen_off[port] = 1'b1;
-    deq_off[port] = 1'b1;
-    run_cycles(300);
-    for (int index = 0; index < 2; index++) begin
-      force_port  = port;
-      force_vc    = voq % VCS;
-      force_cells = 3 + index;
-      wait_cycles = 0;
-      while ((force_port >= 0 || current != null) && wait_cycles < 4000) begin
-        run_cycles(1);
-        wait_cycles++;
-      end
-    end
-    wait_cycles = 0;
-    while (announced[voq].size() < 2 && wait_cycles < 2000) begin
-      run_cycles(1);
-      wait_cycles++;
-    end
-    check(announced[voq].size() == 2, "flush_walk_error: two packets announced");
-    if (announced[voq].size() != 2) begin
+    queue_two_packets("flush_walk_error", 1'b1, port, voq, first, second);
+    if (first == null) begin
       return;
     end
-    first  = announced[voq][0];
-    second = announced[voq][1];
-    addr   = find_cell(first.data[1]);
+    addr = find_cell(first.data[1]);
     check(addr >= 0, "flush_walk_error: second cell found");
     if (addr < 0) begin
       return;
@@ -1754,35 +1762,12 @@ module tb;
 
     // The walk frees the first two cells and stops at the lost link of the second.
     // The model takes no record for the VOQ, as for a fenced one.
-    voq_fenced[voq]    = 1'b1;
-    flush_counted_seen = 0;
-    flush_request      = port;
-    run_cycles(1);
-    flush_masked = port;
-    run_cycles(2);
-    wait_cycles = 0;
-    while (fl_busy === 1'b1 && wait_cycles < 4 * CFG.ibuf_cells + 2 * VOQS + 200) begin
-      run_cycles(1);
-      wait_cycles++;
-    end
-    flush_masked = -1;
-    run_cycles(2);
+    voq_fenced[voq] = 1'b1;
+    start_flush(port);
+    finish_flush();
     check(fl_busy === 1'b0 && fenced === 1'b0, "flush_walk_error: flush ends with nothing fenced");
-    check(flush_counted_seen == 1 && ecc_seen[1][GR_MEM_PTR] == 1, $sformatf(
-          "flush_walk_error: the flush waited %0d times for its stopped walk, %0d lost words",
-          flush_counted_seen,
-          ecc_seen[1][GR_MEM_PTR]
-          ));
-    occupied[first.in_vc] -= 2;
-    stuck = '{default: 0};
-    stuck[first.in_vc] += first.cells - 2;
-    stuck[second.in_vc] += second.cells;
-    check_out_of_use("flush_walk_error", stuck);
-    reinit_own();
-    gen_off[port] = 1'b0;
-    deq_off[port] = 1'b0;
-    run_cycles(random_cycles / 16);
-    drain("flush_walk_error");
+    check_stopped_walk("flush_walk_error", first, second, 2);
+    release_port(port, "flush_walk_error");
   endtask
 
   // A flush walk held at a lost link word: the link of a VOQ's head cell is lost, and
@@ -1795,47 +1780,13 @@ module tb;
     int      wait_cycles;
     int      addr;
     int      held_slots;
-    int      stuck           [VCS];
     int      dropped_waiting;
     packet_c first;
     packet_c second;
-    start("flush_wait_error");
-    load_pct      = 50;
-    drop_pct      = 0;
-    cut_pct       = 0;
-    deq_pct       = 60;
-    max_cells     = MAX_CELLS;
-    voq_span      = 12;
-    generate_on   = 1'b1;
-    enable_gap    = 0;
-    port          = $urandom_range(PORTS - 2);
-    voq           = voq_of(port, 0);
-    gen_off[port] = 1'b1;
-    deq_off[port] = 1'b1;
-    run_cycles(300);
-
-    // Two packets queued in the VOQ
-    for (int index = 0; index < 2; index++) begin
-      force_port  = port;
-      force_vc    = 0;
-      force_cells = 3 + index;
-      wait_cycles = 0;
-      while ((force_port >= 0 || current != null) && wait_cycles < 4000) begin
-        run_cycles(1);
-        wait_cycles++;
-      end
-    end
-    wait_cycles = 0;
-    while (announced[voq].size() < 2 && wait_cycles < 2000) begin
-      run_cycles(1);
-      wait_cycles++;
-    end
-    check(announced[voq].size() == 2, "flush_wait_error: two packets announced");
-    if (announced[voq].size() != 2) begin
+    queue_two_packets("flush_wait_error", 1'b0, port, voq, first, second);
+    if (first == null) begin
       return;
     end
-    first  = announced[voq][0];
-    second = announced[voq][1];
 
     // Full-length dropped packets wait for their records
     drop_pct    = 100;
@@ -1878,12 +1829,8 @@ module tb;
 
     // The records go when the flush reaches the VOQ, so the drop walk runs while the
     // flush walk stands on the head cell.
-    voq_fenced[voq]    = 1'b1;
-    flush_counted_seen = 0;
-    flush_request      = port;
-    run_cycles(1);
-    flush_masked = port;
-    run_cycles(2);
+    voq_fenced[voq] = 1'b1;
+    start_flush(port);
     held_slots  = 0;
     wait_cycles = 0;
     while (fl_busy === 1'b1 && wait_cycles < 4 * CFG.ibuf_cells + 2 * VOQS + 200) begin
@@ -1904,23 +1851,10 @@ module tb;
     run_cycles(2);
     check(fl_busy === 1'b0 && fenced === 1'b0, "flush_wait_error: flush ends with nothing fenced");
     check(held_slots != 0, "flush_wait_error: the walk waited for a push slot on the lost word");
-    check(flush_counted_seen == 1 && ecc_seen[1][GR_MEM_PTR] == 1, $sformatf(
-          "flush_wait_error: the flush waited %0d times for its stopped walk, %0d lost words",
-          flush_counted_seen,
-          ecc_seen[1][GR_MEM_PTR]
-          ));
-    occupied[first.in_vc] -= 1;
-    stuck = '{default: 0};
-    stuck[first.in_vc] += first.cells - 1;
-    stuck[second.in_vc] += second.cells;
     deq_pct = 60;
-    check_out_of_use("flush_wait_error", stuck);
-    reinit_own();
-    gen_off[port] = 1'b0;
-    deq_off[port] = 1'b0;
-    drop_pct      = 0;
-    run_cycles(random_cycles / 16);
-    drain("flush_wait_error");
+    check_stopped_walk("flush_wait_error", first, second, 1);
+    drop_pct = 0;
+    release_port(port, "flush_wait_error");
   endtask
 
   // An arrival log entry lost under a dropped packet whose record waits: the cell is
@@ -1930,19 +1864,10 @@ module tb;
     int      wait_cycles;
     int      addr;
     int      entry;
-    int      width;
-    int      first_bit;
     int      stuck       [VCS];
     packet_c victim;
     start("log_error");
-    load_pct    = 70;
-    drop_pct    = 10;
-    cut_pct     = 0;
-    deq_pct     = 60;
-    max_cells   = MAX_CELLS;
-    voq_span    = 24;
-    generate_on = 1'b1;
-    enable_gap  = 0;
+    set_traffic(70, 10, 0, 60, 24);
     run_cycles(400);
 
     // Hold the records until a dropped packet with all its cells written waits. From
@@ -1983,12 +1908,8 @@ module tb;
     end
     check(entry >= 0, "log_error: the log entry of the dropped cell found");
     if (entry >= 0) begin
-      width = $bits(u_dut.u_free.u_log_ram.u_mem.mem[0]);
-      first_bit = $urandom_range(width - 1);
-      u_dut.u_free.u_log_ram.u_mem.mem[entry][first_bit] =
-          !u_dut.u_free.u_log_ram.u_mem.mem[entry][first_bit];
-      u_dut.u_free.u_log_ram.u_mem.mem[entry][(first_bit+1)%width] =
-          !u_dut.u_free.u_log_ram.u_mem.mem[entry][(first_bit+1)%width];
+      u_dut.u_free.u_log_ram.u_mem.mem[entry] = flip_adjacent(
+          u_dut.u_free.u_log_ram.u_mem.mem[entry], $bits(u_dut.u_free.u_log_ram.u_mem.mem[0]));
     end
     record_hold_pct = 0;
     stuck = '{default: 0};
@@ -2007,18 +1928,9 @@ module tb;
   task automatic run_free_error_test();
     int wait_cycles;
     int entry;
-    int width;
-    int first_bit;
     int lost_before;
     start("free_list_error");
-    load_pct    = 70;
-    drop_pct    = 5;
-    cut_pct     = 40;
-    deq_pct     = 60;
-    max_cells   = MAX_CELLS;
-    voq_span    = 24;
-    generate_on = 1'b1;
-    enable_gap  = 0;
+    set_traffic(70, 5, 40, 60, 24);
     wait_cycles = 0;
     while ((int'(u_dut.u_free.bump_q) != CFG.ibuf_cells || u_dut.u_free.list_count_q < 4)
            && wait_cycles < 40 * CFG.ibuf_cells) begin
@@ -2027,12 +1939,8 @@ module tb;
     end
     check(int'(u_dut.u_free.bump_q) == CFG.ibuf_cells, "free_list_error: every cell used once");
     entry = int'(u_dut.u_free.list_rd_ptr_q);
-    width = $bits(u_dut.u_free.u_list_ram.u_mem.mem[0]);
-    first_bit = $urandom_range(width - 1);
-    u_dut.u_free.u_list_ram.u_mem.mem[entry][first_bit] =
-        !u_dut.u_free.u_list_ram.u_mem.mem[entry][first_bit];
-    u_dut.u_free.u_list_ram.u_mem.mem[entry][(first_bit+1)%width] =
-        !u_dut.u_free.u_list_ram.u_mem.mem[entry][(first_bit+1)%width];
+    u_dut.u_free.u_list_ram.u_mem.mem[entry] = flip_adjacent(
+        u_dut.u_free.u_list_ram.u_mem.mem[entry], $bits(u_dut.u_free.u_list_ram.u_mem.mem[0]));
     lost_before = lost_free_seen;
     wait_cycles = 0;
     while (lost_free_seen == lost_before && wait_cycles < 40 * CFG.ibuf_cells) begin
@@ -2143,14 +2051,7 @@ module tb;
 
     // Output disables and flushes with traffic to the other outputs going on
     start("flush_outputs");
-    load_pct    = 80;
-    drop_pct    = 10;
-    cut_pct     = 40;
-    deq_pct     = 50;
-    max_cells   = MAX_CELLS;
-    voq_span    = 24;
-    generate_on = 1'b1;
-    enable_gap  = 0;
+    set_traffic(80, 10, 40, 50, 24);
     for (int round = 0; round < 4; round++) begin
       int port;
       run_cycles(random_cycles / 16);
