@@ -1968,17 +1968,34 @@ module gr_tb #(
   localparam int ORDERED_PRIMARY = 4;
   localparam int ORDERED_ALTERNATE = 5;
 
-  function automatic gr_tb_packet ordered_packet(input int source, input int vc, input int length);
+  // A header to a random endpoint of another group, with ECN capability on 30 % of packets
+  function automatic fields_t group_fields(input int group, input int vc, input int length);
     fields_t f;
     f = '0;
-    f.group = 8'(ORDERED_GROUP);
+    f.group = 8'(group);
     f.switch_id = 6'(rng.below(64));
     f.endpoint = 6'(rng.below(64));
     f.cls = 2'(vc / VCS_PER_CLASS);
     f.vc = 4'(vc);
-    f.phase = 2'(vc % VCS_PER_CLASS);
     f.length = 12'(length);
     f.ect = rng.chance(30);
+    return f;
+  endfunction
+
+  // Half of the packets are 64 bytes long
+  function automatic int mixed_length();
+    return rng.chance(50) ? 64 : rng.range(16, 512);
+  endfunction
+
+  task automatic send_kept(input gr_tb_packet p, ref gr_tb_packet sent[$]);
+    send(p);
+    sent.push_back(p);
+  endtask
+
+  function automatic gr_tb_packet ordered_packet(input int source, input int vc, input int length);
+    fields_t f;
+    f = group_fields(ORDERED_GROUP, vc, length);
+    f.phase = 2'(vc % VCS_PER_CLASS);
     return make_packet(source, vc, f, length);
   endfunction
 
@@ -2006,12 +2023,7 @@ module gr_tb #(
         for (int k = 0; k < 2; k++) begin
           int vc;
           vc = (s < 2) ? 3 * VCS_PER_CLASS + k : VCS_PER_CLASS + k;
-          if (partners[s].queue[vc].size() < 3) begin
-            gr_tb_packet p;
-            p = ordered_packet(s, vc, rng.chance(50) ? 64 : rng.range(16, 512));
-            send(p);
-            sent.push_back(p);
-          end
+          if (partners[s].queue[vc].size() < 3) send_kept(ordered_packet(s, vc, mixed_length()), sent);
         end
       end
     end
@@ -2078,23 +2090,6 @@ module gr_tb #(
     end
   end
 
-  // Read PORT_STATUS back to back until the masked bits match, then a few reads more
-  task automatic poll_status(input int port, input logic [31:0] expect_value, input logic [31:0] mask,
-                             input string what);
-    logic [31:0] value;
-    longint start;
-    start = cycle;
-    value = ~expect_value;
-    while ((value & mask) !== (expect_value & mask) && cycle - start < 40000) begin
-      axil_read(REG_PORT_STATUS + 4 * port, value);
-      gr_tb_log::progress();
-    end
-    gr_tb_log::check((value & mask) === (expect_value & mask),
-                     $sformatf("port %0d %s: PORT_STATUS %h, expected %h under mask %h", port, what, value,
-                               expect_value, mask));
-    repeat (8) axil_read(REG_PORT_STATUS + 4 * port, value);
-  endtask
-
   task automatic test_port_ready();
     int longest;
     int fitted;
@@ -2119,13 +2114,13 @@ module gr_tb #(
       wait_cycles(round % 8);
       write_port(status_port, 1'b0, PORT_ENDPOINT);
       if (round < 8) begin
-        poll_status(status_port, 32'h4, 32'h7, "after the disable");
+        wait_port_status(status_port, 32'h4, 32'h7, "after the disable", 8);
       end else begin
         // enabled again while the disable sequence may still run
         wait_cycles(round % 4);
       end
       write_port(status_port, 1'b1, PORT_ENDPOINT);
-      poll_status(status_port, 32'h1, 32'h7, "after the enable");
+      wait_port_status(status_port, 32'h1, 32'h7, "after the enable", 8);
     end
     status_watch = 0;
     @(posedge clk);
@@ -2382,16 +2377,7 @@ module gr_tb #(
   endtask
 
   function automatic gr_tb_packet ugal_packet(input int source, input int cls, input int length);
-    fields_t f;
-    f = '0;
-    f.group = 8'(UGAL_DEST);
-    f.switch_id = 6'(rng.below(64));
-    f.endpoint = 6'(rng.below(64));
-    f.cls = 2'(cls);
-    f.vc = 4'(cls * VCS_PER_CLASS);
-    f.length = 12'(length);
-    f.ect = rng.chance(30);
-    return make_packet(source, cls * VCS_PER_CLASS, f, length);
+    return make_packet(source, cls * VCS_PER_CLASS, group_fields(UGAL_DEST, cls * VCS_PER_CLASS, length), length);
   endfunction
 
   // Keep every endpoint input and one global input busy towards the destination group
@@ -2402,12 +2388,7 @@ module gr_tb #(
         for (int cls = 0; cls < 4; cls++) begin
           int vc;
           vc = cls * VCS_PER_CLASS;
-          if (partners[s].queue[vc].size() < 3) begin
-            gr_tb_packet p;
-            p = ugal_packet(s, cls, rng.chance(50) ? 64 : rng.range(16, 512));
-            send(p);
-            sent.push_back(p);
-          end
+          if (partners[s].queue[vc].size() < 3) send_kept(ugal_packet(s, cls, mixed_length()), sent);
         end
       end
     end
@@ -2514,11 +2495,10 @@ module gr_tb #(
     end
   endtask
 
-  // One VC of input 0 at 95 % of the line rate in 64-byte packets over a long credit loop
-  task automatic credit_rate(input int vc, input int window, input int warmup, input string label);
-    int offered;
-    int delivered;
-    int peak;
+  // 64-byte packets from input 0 on one VC to the given outputs. Packets offered after the warmup are
+  // counted, and those delivered within 2000 cycles of the window's end.
+  task automatic offer_window(input int vc, input int load, input int targets[$], input int warmup,
+                              input int window, output int offered, output int delivered, output int peak);
     gr_tb_packet sent[$];
     longint first;
     longint last;
@@ -2528,9 +2508,9 @@ module gr_tb #(
     peak = 0;
     while (cycle < last) begin
       @(posedge clk);
-      if (offer_now(rng, 95)) begin
+      if (offer_now(rng, load)) begin
         gr_tb_packet p;
-        p = offer(0, vc, 1 + rng.below(P - 1), 64);
+        p = offer(0, vc, targets[rng.below(targets.size())], 64);
         if (cycle >= first) begin
           sent.push_back(p);
           offered++;
@@ -2540,6 +2520,16 @@ module gr_tb #(
     end
     delivered = 0;
     foreach (sent[i]) if (delivered_in(sent[i], first, last + 2000)) delivered++;
+  endtask
+
+  // One VC of input 0 at 95 % of the line rate in 64-byte packets over a long credit loop
+  task automatic credit_rate(input int vc, input int window, input int warmup, input string label);
+    int offered;
+    int delivered;
+    int peak;
+    int targets[$];
+    for (int o = 1; o < P; o++) targets.push_back(o);
+    offer_window(vc, 95, targets, warmup, window, offered, delivered, peak);
     $display("credits: %s, vc %0d, %0d offered, %0d delivered, most credits outstanding %0d", label, vc, offered,
              delivered, peak);
     gr_tb_log::check(offered > 0 && delivered * 1000 >= offered * 995,
@@ -2700,8 +2690,9 @@ module gr_tb #(
     end
   endfunction
 
+  // Read PORT_STATUS back to back until the masked bits match, then extra_reads reads more
   task automatic wait_port_status(input int port, input logic [31:0] expect_value, input logic [31:0] mask,
-                                  input string what);
+                                  input string what, input int extra_reads = 0);
     logic [31:0] value;
     longint start;
     start = cycle;
@@ -2713,6 +2704,7 @@ module gr_tb #(
     gr_tb_log::check((value & mask) === (expect_value & mask),
                      $sformatf("port %0d %s: PORT_STATUS %h, expected %h under mask %h", port, what, value,
                                expect_value, mask));
+    repeat (extra_reads) axil_read(REG_PORT_STATUS + 4 * port, value);
   endtask
 
   function automatic void uniform_load(input int packets_per_port, input int long_from);
@@ -3012,6 +3004,29 @@ module gr_tb #(
     receivers[out_port].ready_credits[vc] += 1000;
   endtask
 
+  // The blocked output takes its cells again, and the lost link word must have fenced the VOQ
+  task automatic check_voq_fenced(input int out_port, input int vc, input string what);
+    int unsigned count;
+    logic [31:0] status;
+    unblock(out_port, vc);
+    drain(200000);
+    read_ecc(0, 3, count);
+    gr_tb_log::check(count == 1, $sformatf("input pointer error counted %0d times", count));
+    check_irq_bits(32'h6_0000, what);
+    axil_read(REG_PORT_STATUS, status);
+    gr_tb_log::check(status[3] === 1'b1, $sformatf("PORT_STATUS[0] %h does not show the fenced VOQ", status));
+  endtask
+
+  // A disable and enable of input port 0 clears its fence
+  task automatic restart_input_port();
+    link_want[0] = 0;
+    write_port(0, 1'b0, PORT_ENDPOINT);
+    wait_port_status(0, 32'h4, 32'h7, "disable after a fence");
+    write_port(0, 1'b1, PORT_ENDPOINT);
+    link_want[0] = 1;
+    wait_port_status(0, 32'h1, 32'h0FFF_000F, "enable after a fence");
+  endtask
+
   task automatic check_irq_bits(input logic [31:0] bits, input string what);
     logic [31:0] status;
     axil_read(REG_IRQ_STATUS, status);
@@ -3135,13 +3150,7 @@ module gr_tb #(
     wait_cycles(1500);
     find_cell(MEM_IN_CELL, 0, held, 8, address);
     flip_bits(MEM_IN_LINK, 0, address, 0, 1);
-    unblock(out_port, vc);
-    drain(200000);
-    read_ecc(0, 3, count);
-    gr_tb_log::check(count == 1, $sformatf("input pointer error counted %0d times", count));
-    check_irq_bits(32'h6_0000, "input pointer error");
-    axil_read(REG_PORT_STATUS, status);
-    gr_tb_log::check(status[3] === 1'b1, $sformatf("PORT_STATUS[0] %h does not show the fenced VOQ", status));
+    check_voq_fenced(out_port, vc, "input pointer error");
 
     // later packets for the fenced VOQ are dropped at the input, and a disable clears the fence
     for (int i = 0; i < 2; i++) begin
@@ -3151,12 +3160,7 @@ module gr_tb #(
       send(p);
     end
     drain(50000);
-    link_want[0] = 0;
-    write_port(0, 1'b0, PORT_ENDPOINT);
-    wait_port_status(0, 32'h4, 32'h7, "disable after a fence");
-    write_port(0, 1'b1, PORT_ENDPOINT);
-    link_want[0] = 1;
-    wait_port_status(0, 32'h1, 32'h0FFF_000F, "enable after a fence");
+    restart_input_port();
     send(make_packet(0, vc, to_port(out_port, vc, 700), 700));
     drain(50000);
     check_counters(0);
@@ -3259,8 +3263,6 @@ module gr_tb #(
     int stuck;
     int accepted_before;
     int accepted_after;
-    int unsigned count;
-    logic [31:0] status;
 
     set_receivers(0, 8, 16, 32, 32);
     receivers[FENCE_OUTPUT].initial_grant[FENCE_VC] = 0;
@@ -3297,13 +3299,7 @@ module gr_tb #(
     end
     $display("fence: %0d cells accepted before the stall, packet %0d of the fill heads the VOQ, %0d cells behind it",
              accepted_before, victim_index, stuck);
-    unblock(FENCE_OUTPUT, FENCE_VC);
-    drain(200000);
-    read_ecc(0, 3, count);
-    gr_tb_log::check(count == 1, $sformatf("input pointer error counted %0d times", count));
-    check_irq_bits(32'h6_0000, "fenced VOQ");
-    axil_read(REG_PORT_STATUS, status);
-    gr_tb_log::check(status[3] === 1'b1, $sformatf("PORT_STATUS[0] %h does not show the fenced VOQ", status));
+    check_voq_fenced(FENCE_OUTPUT, FENCE_VC, "fenced VOQ");
 
     // fenced VC at 50 % to the other outputs
     set_credit_loop(256);
@@ -3313,28 +3309,8 @@ module gr_tb #(
       int delivered;
       int peak;
       int targets[$];
-      gr_tb_packet sent[$];
-      longint first;
-      longint last;
       for (int o = 1; o < P; o++) if (o != FENCE_OUTPUT && o != FENCE_SPARE_OUTPUT) targets.push_back(o);
-      first = cycle + 3000;
-      last = first + 20000;
-      offered = 0;
-      peak = 0;
-      while (cycle < last) begin
-        @(posedge clk);
-        if (offer_now(rng, 50)) begin
-          gr_tb_packet p;
-          p = offer(0, FENCE_VC, targets[rng.below(targets.size())], 64);
-          if (cycle >= first) begin
-            sent.push_back(p);
-            offered++;
-          end
-        end
-        if (partners[0].outstanding[FENCE_VC] > peak) peak = partners[0].outstanding[FENCE_VC];
-      end
-      delivered = 0;
-      foreach (sent[i]) if (delivered_in(sent[i], first, last + 2000)) delivered++;
+      offer_window(FENCE_VC, 50, targets, 3000, 20000, offered, delivered, peak);
       $display("fence: vc %0d of input 0 while fenced, %0d offered, %0d delivered, most credits outstanding %0d",
                FENCE_VC, offered, delivered, peak);
       gr_tb_log::check(offered > 0 && delivered * 1000 >= offered * 995,
@@ -3347,12 +3323,7 @@ module gr_tb #(
     // port reinitialized, same fill towards the spare output
     set_pacing(0);
     set_credit_loop(0);
-    link_want[0] = 0;
-    write_port(0, 1'b0, PORT_ENDPOINT);
-    wait_port_status(0, 32'h4, 32'h7, "disable after a fence");
-    write_port(0, 1'b1, PORT_ENDPOINT);
-    link_want[0] = 1;
-    wait_port_status(0, 32'h1, 32'h0FFF_000F, "enable after a fence");
+    restart_input_port();
     check_reserve_held("after the port was enabled again");
     fill.delete();
     fill_until_stall(FENCE_SPARE_OUTPUT, fill, accepted_after);
