@@ -17,16 +17,15 @@ Targets not yet met
 - Timing of the whole scheduler at radix 64 is missed after three rounds of
   RTL changes. The best figures are -289 ps worst slack before repair and
   -99 ps in synthesis's layout estimate, on 15,355 endpoints (commit
-  ``82d0068``), from -4,260 ps and -2,540 ps at the start. The second round
+  ``f7207a8``), from -4,260 ps and -2,540 ps at the start. The second round
   gave -408 ps and -125 ps, and the third -629 ps and -67 ps before its last
   change. The row unit meets 480 MHz on its own and the output unit meets
   the estimate (-41 ps before repair). The remaining paths run from the
   admission counts through the room check of every output into its grant
   arbiters over 64 inputs, and from the engine rank into the same grant
   registers. See the Synthesis section of ``doc/results.rst``.
-- The port slices fail static timing before repair (input slice -259 ps on
-  commit ``086dc5c``, output slice -45 ps on ``7f97761``, at the slow
-  corner) and pass synthesis's layout estimate (+22 ps and +15 ps). In the
+- The port slices fail static timing before repair (input slice -259 ps and
+  output slice -45 ps on commit ``f7207a8``, at the slow corner) and pass synthesis's layout estimate (+22 ps and +15 ps). In the
   input slice the worst paths are the announce round robin's port pointer
   into its first stage, and the link record into the head RAM's write data
   and bypass. In the output slice they run from the egress read into the
@@ -60,8 +59,9 @@ Weaknesses found
   the port is reinitialized.
 - The output buffer's drop walker waits while the egress streams multi-cell
   packets at full rate.
-- The full build holds about 3.3 M flops (1.98 M of them in the port
-  slices), against the architecture's estimate of 1.3 M.
+- The full build holds about 3.48 M flops (2.07 M of them in the port
+  slices and 1.14 M in the scheduler), against the architecture's estimate
+  of 1.3 M.
 - The macro-mapped build (``GR_ASAP7_MACROS``) runs only in its own memory
   test (``mem_macros``). The unit and top-level testbenches flip bits in the
   behavioral arrays by hierarchical path, so they compile without macros.

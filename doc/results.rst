@@ -250,12 +250,8 @@ parameters by ``make synth`` on ASAP7 RVT cells at the slow corner, against a
 2,083 ps clock (480 MHz). Each unit's ports get a fifth of the period for the
 logic outside it. Arrays over 4,096 bits are placed on the ASAP7 macros. The
 synthesis notes in ``syn/`` give the constraints, the memory mapping and how
-the units make up the core. The figures below are for commit ``699b21e``,
-except the ``in_slice`` and ``out_slice`` rows and their failing paths, which
-are for commit ``185b923``, the ``sched`` row and its failing paths, which are
-for commit ``eaf0080``, and the ``sched_row``, ``sched_out`` and ``sched_glue``
-rows, which are for commit ``3ef8c69``. The run times were taken on a busy
-machine.
+the units make up the core. Every figure below is for commit ``f7207a8``,
+from one ``make synth`` run on a machine that was running other jobs.
 
 Two slacks are given. The worst slack is from static timing with ideal clocks
 and wires estimated by fan-out, before any repair. The estimate slack is
@@ -278,70 +274,70 @@ sizes that repair will add. A unit that fails both needs a change in the RTL.
      - Peak memory (MB)
    * - ``in_slice``
      - 64
-     - -212.6
-     - 58.5
-     - 319
-     - 109,643
-     - 85,917
-     - 19,559
-     - 76
-     - 150
-     - 550
+     - -259.4
+     - 22.2
+     - 861
+     - 128,940
+     - 89,782
+     - 20,746
+     - 82
+     - 25
+     - 619
    * - ``out_slice``
      - 64
-     - -241.4
-     - 3.8
-     - 144
-     - 54,229
-     - 41,727
-     - 11,509
-     - 32
-     - 22
-     - 298
-   * - ``sched``
-     - 1
-     - -628.6
-     - -66.9
-     - 100,135
-     - 21,330,271
-     - 2,404,132
-     - 1,146,866
-     - 0
-     - 428
-     - 10,470
+     - -45.1
+     - 15.4
+     - 11
+     - 56,782
+     - 43,674
+     - 11,584
+     - 38
+     - 9
+     - 321
    * - ``sched_row``
      - 64
-     - 113.7
-     - 27.6
+     - 97.1
+     - 49.2
      - 0
-     - 289,482
-     - 33,444
+     - 289,300
+     - 33,436
      - 16,815
      - 0
-     - 58
-     - 1,116
+     - 48
+     - 1,097
    * - ``sched_out``
      - 64
-     - -47.6
-     - 6.3
-     - 7
-     - 23,097
-     - 2,537
+     - -40.9
+     - 17.0
+     - 10
+     - 22,799
+     - 2,507
      - 886
      - 0
-     - 6
-     - 195
+     - 5
+     - 191
    * - ``sched_glue``
      - 1
-     - 1,172.1
+     - 1172.1
      - 341.7
      - 0
      - 4,895
      - 984
      - 2,286
      - 0
-     - 26
-     - 1,346
+     - 17
+     - 1,345
+   * - ``sched``
+     - 1
+     - -289.4
+     - -98.5
+     - 15,355
+     - 20,557,671
+     - 2,353,209
+     - 1,135,150
+     - 0
+     - 355
+     - 10,029
    * - ``xbar``
      - 1
      - 794.3
@@ -351,8 +347,8 @@ sizes that repair will add. A unit that fails both needs a change in the RTL.
      - 199,212
      - 107,264
      - 0
-     - 178
-     - 5,842
+     - 167
+     - 5,848
    * - ``xbar_out``
      - 64
      - 720.7
@@ -362,71 +358,64 @@ sizes that repair will add. A unit that fails both needs a change in the RTL.
      - 2,494
      - 554
      - 0
-     - 5
-     - 239
+     - 3
+     - 240
    * - ``csr``
      - 1
-     - 229.7
-     - 247.2
+     - 444.0
+     - 449.2
      - 0
-     - 27,466
-     - 4,670
-     - 6,310
+     - 27,355
+     - 4,661
+     - 6,324
      - 0
      - 4
-     - 179
+     - 183
    * - ``stats``
      - 1
-     - 140.1
-     - 1.1
+     - 28.4
+     - 0.3
      - 0
-     - 587,072
-     - 86,158
+     - 591,856
+     - 86,472
      - 160,432
      - 0
-     - 28
-     - 1,273
+     - 22
+     - 1,259
    * - ``ecc``
      - 1
-     - 57.6
-     - 12.7
+     - 55.2
+     - 7.0
      - 0
-     - 24,035
-     - 4,425
+     - 23,389
+     - 4,412
      - 4,748
      - 4
      - 3
-     - 197
+     - 186
 
 ``sched`` contains ``sched_row``, ``sched_out`` and ``sched_glue``, and
 ``xbar`` contains ``xbar_out``. The core (``in_slice``, ``out_slice``,
 ``sched``, ``xbar``, ``csr``, ``stats`` and ``ecc`` with their copies) comes to
-30.6 M cells, 3.29 M flops, 6,916 macros and 10.6 mm² of cell and macro area.
-The flop count is more than twice the 1.3 M of the first estimate. The slices
-hold 1.98 M of it, among them about 1,050 flops of read hold behind each slice's
-cell RAM macros, 4,502 flops of route tables in each input slice and a
-4,083-flop output FIFO in each egress.
-The statistics counters add 160,000 flops, because each counter RAM is just
+34.4 M cells, 3.48 M flops, 7,684 macros and 11.2 mm² of cell and macro area.
+The flop count is well over twice the 1.3 M of the first estimate. The slices
+hold 2.07 M of it, among them about 1,050 flops of read hold behind each
+slice's cell RAM macros, 4,502 flops of route tables in each input slice and
+a 4,083-flop output FIFO in each egress. The scheduler holds 1.14 M. The
+statistics counters add 160,000 flops, because each counter RAM is just
 under the 4,096-bit macro limit.
 
-The whole scheduler fails by both figures (-629 ps before repair, -67 ps in
-the estimate, on commit ``eaf0080``), on nets that cross its rows and columns,
-while its row and output units meet the estimate on their own. The output
-unit fails before repair by 48 ps, on 64-input arbiters that synthesis builds
-as chains of AND gates once it trades the spare time for area. Commit
-``3ef8c69`` registers the flush command in every crosspoint and output, sends
-the grant class with each grant instead of to every row, and marks stale
-requests as they load, which takes the logic named in the first three groups
-of scheduler paths below off those paths. The whole scheduler has not been
-synthesized on that commit. The slices meet the estimate and fail
-only before repair, and ``stats`` meets both with 1 ps of estimate margin. In the slices the RAM wrappers now encode the owner's word
-before the write select, so the SECDED encoders no longer fail by over 1 ns.
-What is left on the wrapper paths is the owner's select logic, an encoder tree
-four cells deep and the write select driving every macro row, or on the read
-side the decoder in front of the owner's logic.
+The whole scheduler fails by both figures (-289 ps before repair, -99 ps in
+the estimate), while its row unit meets the clock and its output unit meets
+the estimate on their own. Its failing paths all end at the grant registers
+of an output, from the admission counts through the room check of every VC
+and rank, and from the engine rank through the ranked room select. The
+slices meet the estimate and fail only before repair, and ``stats`` meets
+both with under 1 ps of estimate margin. The crossbar, the register file and
+the memory error unit meet the clock by both figures.
 
-The failing paths, worst first within each unit, are below. A group is one
-start register (or port) and one end register, with bit indexes removed.
+The five worst groups of each failing unit are below. A group is one start
+register (or port) and one end register, with bit indexes removed.
 
 .. list-table::
    :header-rows: 1
@@ -438,117 +427,59 @@ start register (or port) and one end register, with bit indexes removed.
      - Endpoints
      - Logic on the path
    * - ``sched``
-     - ``flush_port_q``, ``flush_valid_q``
-     - ``g_xpoint.u_xpoint.voq_q``, ``exists``, ``any_first`` (every
-       ``gr_sched_row``), ``u_admit.count_q`` (every ``gr_sched_out``)
-     - -629
-     - 78,482
-     - flush decode driving the clear of every crosspoint and output (an
-       AND3 with a fan-out of 110 and 1.7 ns slew before repair)
-   * - ``sched``
-     - ``grant_class_hot_q`` (every ``gr_sched_out``)
-     - ``engine_rank``, ``search_start_q``, ``grant_pointer_q``, ``match_q``,
-       ``sel_q`` (another ``gr_sched_out``), ``match_q``, ``issue_q``,
-       ``accept_pointer_q`` (every ``gr_sched_row``)
-     - -426
-     - 11,840
-     - grant class sent to all 64 rows, claim walk, accept arbiters over 64
-       outputs, accept count back at the output
-   * - ``sched``
-     - ``g_xpoint.u_xpoint.accept_vc_q``, ``accept_q`` (every
-       ``gr_sched_row``)
-     - ``grant_index_q``, ``grant_next_q``, ``grant_q`` (every
-       ``gr_sched_out``)
-     - -216
-     - 4,243
-     - stale-request mask from the takes of the last accepts, grant arbiters
+     - ``u_admit.room`` (every ``gr_sched_out``)
+     - ``grant_index_q``, ``grant_next_q`` (same ``gr_sched_out``)
+     - -289, -266
+     - 576, 704
+     - room of every VC and rank into the eligible inputs, grant arbiters
        over 64 inputs
+   * - ``sched``
+     - ``engine_rank`` (every ``gr_sched_out``)
+     - ``grant_index_q``, ``grant_next_q`` (same ``gr_sched_out``)
+     - -212, -205
+     - 576, 384
+     - ranked room select, grant arbiters over 64 inputs
    * - ``sched``
      - ``u_admit.count_q`` (every ``gr_sched_out``)
      - ``u_admit.room`` (same ``gr_sched_out``)
-     - -205
+     - -180
      - 4,608
      - sum of 12 shared parts against the room limits of every VC and rank
-   * - ``sched``
-     - ``g_xpoint.u_xpoint.voq_q`` (every ``gr_sched_row``)
-     - ``u_admit.count_q`` (every ``gr_sched_out``)
-     - -98
-     - 956
-     - fold sizes, reserve OR over 64 inputs, admission counter add
-   * - ``sched``
-     - ``engine_rank`` (every ``gr_sched_out``)
-     - ``grant_next_q``, ``grant_index_q`` (same ``gr_sched_out``)
-     - -8
-     - 6
-     - ranked room, grant arbiters over 64 inputs
    * - ``sched_out``
      - port ``req_vc_offset``
-     - ``grant_index_q``, ``grant_next_q``
-     - -48
-     - 7
+     - ``grant_next_q``, ``grant_index_q``
+     - -41, -25
+     - 4, 5
      - room select, grant arbiters over 64 inputs, class select
-   * - ``in_slice``
-     - port ``fl_cmd``
-     - ``u_announce.stage1_q``, ``port_ptr_q``, ``vc_ptr_q``
-     - -213
-     - 22
-     - flush command into the announce stage and pointers
-   * - ``in_slice``
-     - ``u_ibuf.deq2_q``
-     - ``u_head_ram`` write data and bypass
-     - -109
-     - 45
-     - head word select of the dequeue, SECDED encode, write select to every
-       head RAM row
-   * - ``in_slice``
-     - ``u_credit.used_q``
-     - ``u_credit.owed_q``
-     - -96
-     - 3
-     - credit count update
-   * - ``in_slice``
-     - ``u_ibuf.deq2_q``
-     - ``u_head_ram`` write-back registers
-     - -38
-     - 29
-     - owner write address compare with the scrubbed address
-   * - ``in_slice``
-     - ``u_head_ram`` read
-     - ``u_cell_ram`` address
-     - -34
-     - 160
-     - SECDED decode of the head word, cell RAM address select
-   * - ``in_slice``
-     - port ``cfg``
-     - ``u_link_ram`` read address
-     - -27
-     - 56
-     - read address select
-   * - ``in_slice``
-     - ``u_ingress.hdr_raw_q``
-     - ``u_end_fifo.slots_q``
+   * - ``sched_out``
+     - ``engine_rank``
+     - ``grant_next_q``
      - -4
-     - 4
-     - header parse into the end FIFO
+     - 1
+     - ranked room select, grant arbiter
+   * - ``in_slice``
+     - ``u_announce.port_ptr_q``
+     - ``u_announce.stage1_q``, ``port_ptr_q``, ``vc_ptr_q``
+     - -259, -225, -207
+     - 12, 6, 4
+     - announce round robin over the ports, its pointer update and the VC
+       pick behind it
+   * - ``in_slice``
+     - ``u_enq.link_q``
+     - ``u_deq.u_head_ram`` bypass and write data
+     - -228, -195
+     - 6, 48
+     - link record into the head word select, SECDED encode, write select to
+       every head RAM row
    * - ``out_slice``
-     - ``u_obuf.u_link_ram`` read
-     - ``u_account.withhold_vc_q``, ``withhold_q``, ``ob_free_q``
-     - -241
-     - 72
-     - SECDED decode of the link word, accounting of the withheld cells
+     - ``u_egress.rd_q``
+     - ``u_obuf.u_account.withhold_vc_q``, ``ob_free_q``, ``withhold_q``
+     - -45, -20, -8
+     - 7, 1, 2
+     - egress read into the accounting of withheld cells
    * - ``out_slice``
-     - ``u_egress.release_vc_q``
-     - ``u_egress.cover_q``
-     - -100
-     - 8
+     - ``u_egress.u_credit.release_vc_q``
+     - ``u_egress.u_credit.cover_q``
+     - -11
+     - 1
      - release and credit cover
-   * - ``out_slice``
-     - ``u_queues.u_info_ram`` read
-     - ``u_next_ram``, ``u_info_ram`` bypass select and read address,
-       ``u_account.fence_drops_q``
-     - -69
-     - 63
-     - SECDED decode of the queue word, next read address
-
-The crossbar, the register file, the statistics unit and the memory error
-unit meet the clock by both figures.
