@@ -48,9 +48,19 @@ module gr_fifo #(
     end
   end
 
-  assign pop_data = slots_q[head_q];
-  assign empty    = (count == '0);
-  assign full     = (count == COUNT_W'(DEPTH));
+  // A DEPTH that is not a power of two leaves pointer codes past the array, so the read
+  // selects by constant compares and never indexes beyond it.
+  always_comb begin
+    pop_data = slots_q[0];
+    for (int slot = 1; slot < DEPTH; slot++) begin
+      if (head_q == PTR_W'(slot)) begin
+        pop_data = slots_q[slot];
+      end
+    end
+  end
+
+  assign empty = (count == '0);
+  assign full  = (count == COUNT_W'(DEPTH));
 
   // ASSERTIONS
   a_no_overflow : assert property (@(posedge clk) disable iff (!rst_n) push |-> (!full || pop))
