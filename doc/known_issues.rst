@@ -89,6 +89,12 @@ Weaknesses found
 - The SECDED proof finishes at 11 data bits. At 26 bits its base case
   passes and the induction had not finished after 45 minutes
   (``doc/arch/ecc.rst``).
+- Synthesis lint warns of ten reads that index an array whose size is not a
+  power of two with a wider index: the scheduler crosspoint's per-VC arrays
+  (12 entries, 4-bit VC), the egress credit cover and idle flags, and the
+  flop model of the 1R1W RAM at depths 12, 20 and 768. The indices stay
+  below the array size by construction, but the reads are not guarded as
+  the FIFO, egress head and input buffer reads now are.
 - Mutant M011 (input free list) stays waived: the shared credit rule stops
   granting while free shared cells remain, so the cleared list head is never
   the last cell and the mutant cannot be reached.
