@@ -69,8 +69,8 @@ Weaknesses found
   (``make lint-sched-full``). CI lints it at radix 16 inside the whole core.
 - Verilator cannot build the full-size top-level testbench in 24 GB of
   memory. Full-size top-level runs use the simulator only.
-- The radix-64 target runs (``make targets``) take 20 to 60 minutes each on
-  this machine and run outside CI.
+- The radix-64 target runs (``make targets``) take up to 40 minutes each on
+  this machine, and 4 to 6 GB each, so they run outside CI.
 - The protocol message model reaches an announce depth of two packets per
   VOQ, not three, at the size at which it completes in five minutes. The
   scheduler pipeline model takes about five minutes on a loaded machine and
@@ -81,11 +81,10 @@ Weaknesses found
   ``IRQ_STATUS`` bit, and an error meeting a write to ``ECC_COUNT``. The
   register file and error counter unit tests cover them.
 - A statistics count past 2^32 is tested in the statistics unit test only.
-- ``make ci`` no longer fits the aim of ten minutes: on this machine, with
-  six jobs and other work running, lint took about 8 minutes and the test
-  list about 25, and the two Verilator builds of the output buffer and
-  top-level testbenches take 12 minutes or more each. On a two-core machine
-  the whole run is expected to pass 30 minutes. It has not been timed there.
+- ``make ci`` takes about 17 minutes on two cores, above the aim of ten.
+  The Verilator builds of the unit and top-level testbenches and the slow
+  full-size runs moved out of CI to ``make test-long``, because the
+  top-level and output buffer builds alone take 10 to 30 minutes and 7 GB.
 - The SECDED proof finishes at 11 data bits. At 26 bits its base case
   passes and the induction had not finished after 45 minutes
   (``doc/arch/ecc.rst``).

@@ -192,25 +192,29 @@ Checks
      - ``make lint``
    * - Synthesis lint (latches, loops, undriven and multiply driven nets):
        full and layout builds
-     - clean, with warnings that the input buffer's fence flags (12 entries)
-       are read with a 4-bit VC index
+     - clean, with ten warnings of array reads whose index is wider than
+       the array (``doc/known_issues.rst``)
      - ``make elab``
    * - Unit and top-level tests
-     - on commit ``e557391``: 77 passed, 2 known issues failed
-       (``obuf_lost_context_r8``, ``top_ecc_free``), ``obuf_r8_vl`` stopped
-       by the 900 s wall-clock limit while Verilator built it on the loaded
-       machine (the limit is now 2,400 s), ``top_random_vl`` not finished
-       when the session ended
+     - on commit ``f7207a8``: 71 passed, 0 failed, none with the status
+       known-issue
      - ``make test``
+   * - Long tests (Verilator builds and slow full-size runs)
+     - on commit ``f7207a8``: 13 of the 15 passed, ``obuf_r8_vl`` and
+       ``top_random_vl`` still building when these results were written
+     - ``make test-long``
    * - Mutants: 34 rows (30 drawn first, two whose lines are gone removed,
        six drawn for the egress, statistics and error collection units)
-     - rows M001 to M030 on commit ``6decfac`` and the six new rows on
-       ``a19cf4b``: every active row killed, M014 and M019 proved
-       equivalent, M011 and M032 waived with their reasons
+     - on commit ``f7207a8``: all 30 active rows killed, M014 and M019
+       proved equivalent, M011 and M032 waived with their reasons
      - ``make mutants``
+   * - Whole CI run (lint, test, elab, mutants) on two cores, empty ``HOME``
+     - passed in 1,022 s on commit ``f7207a8``, with other jobs on the
+       machine's other cores
+     - ``.ci/run``
    * - Protocol model of the scheduler pipeline
-     - no error, 4,894,124 states, longest wait 7 slots (run before this
-       round's scheduler changes; the model has no classes)
+     - no error, 5,699,628 states (with the iteration count taken a slot
+       late; the model has no classes)
      - ``make model``
    * - Protocol model of the messages
      - no error, liveness holds, 1,353,721 states (run before this round)
