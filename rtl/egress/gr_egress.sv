@@ -241,24 +241,22 @@ module gr_egress #(
   // PICKED HEAD
   // head of the picked VC still shows the started packet in the second cycle, because
   // the obuf moves it only in the cycle after the first rd.
-  logic     [ CELLS_W-1:0] start_cells;
-  logic     [GR_LEN_W-1:0] start_bytes;
-  logic     [GR_LEN_W-1:0] start_final;
+  logic [ CELLS_W-1:0] start_cells;
+  logic [GR_LEN_W-1:0] start_bytes;
+  logic [GR_LEN_W-1:0] start_final;
 
   // The compares keep the read inside the array for VC codes past VCS.
-  ob_head_t                picked_head;
-
   always_comb begin
-    picked_head = head[0];
+    start_cells = head[0].cells;
+    start_bytes = head[0].bytes;
     for (int vc = 1; vc < VCS; vc++) begin
       if (pick_vc_q == VC_INDEX_W'(vc)) begin
-        picked_head = head[vc];
+        start_cells = head[vc].cells;
+        start_bytes = head[vc].bytes;
       end
     end
   end
 
-  assign start_cells = picked_head.cells;
-  assign start_bytes = picked_head.bytes;
   assign start_final = start_bytes - GR_LEN_W'(1);
 
   // READ CONTEXT
