@@ -81,10 +81,11 @@ Weaknesses found
   ``IRQ_STATUS`` bit, and an error meeting a write to ``ECC_COUNT``. The
   register file and error counter unit tests cover them.
 - A statistics count past 2^32 is tested in the statistics unit test only.
-- ``make ci`` takes about 17 minutes on two cores, above the aim of ten.
+- ``make ci`` takes 17 to 21 minutes on two cores, above the aim of ten.
   The Verilator builds of the unit and top-level testbenches and the slow
   full-size runs moved out of CI to ``make test-long``, because the
-  top-level and output buffer builds alone take 10 to 30 minutes and 7 GB.
+  top-level and output buffer builds alone take 10 to 45 minutes and 7 GB.
+  The top-level Verilator build has not finished on the present design.
 - The SECDED proof finishes at 11 data bits. At 26 bits its base case
   passes and the induction had not finished after 45 minutes
   (``doc/arch/ecc.rst``).

@@ -196,21 +196,21 @@ Checks
        the array (``doc/known_issues.rst``)
      - ``make elab``
    * - Unit and top-level tests
-     - on commit ``f7207a8``: 71 passed, 0 failed, none with the status
+     - on commit ``c43b478``: 71 passed, 0 failed, none with the status
        known-issue
      - ``make test``
    * - Long tests (Verilator builds and slow full-size runs)
-     - on commit ``f7207a8``: 13 of the 15 passed, ``obuf_r8_vl`` and
-       ``top_random_vl`` still building when these results were written
+     - on commit ``f7207a8``: 14 of the 15 passed, ``top_random_vl`` still
+       building after 45 minutes when these results were written
      - ``make test-long``
    * - Mutants: 34 rows (30 drawn first, two whose lines are gone removed,
        six drawn for the egress, statistics and error collection units)
-     - on commit ``f7207a8``: all 30 active rows killed, M014 and M019
+     - on commit ``c43b478``: all 30 active rows killed, M014 and M019
        proved equivalent, M011 and M032 waived with their reasons
      - ``make mutants``
    * - Whole CI run (lint, test, elab, mutants) on two cores, empty ``HOME``
-     - passed in 1,022 s on commit ``f7207a8``, with other jobs on the
-       machine's other cores
+     - passed in 1,253 s on commit ``c43b478`` and in 1,022 s on
+       ``f7207a8``, with other jobs on the machine's other cores
      - ``.ci/run``
    * - Protocol model of the scheduler pipeline
      - no error, 5,699,628 states (with the iteration count taken a slot
