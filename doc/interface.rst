@@ -410,16 +410,23 @@ Output buffer admission and ECN
 
 Each output buffer has 16 reserved cells per VC and a shared pool of the rest
 (320 cells in the full build). A packet is admitted to output VC ``v`` when
-its first cell is scheduled, and its whole cell count is reserved then. It is
-admitted only while ``v`` has room for a largest packet: either the largest
-packet fits in what is left of ``v``'s reserve, or ``v``'s shared use plus
-the part of a largest packet beyond its reserve is within ``alpha * free
-shared space`` (alpha from ``THRESHOLD.output_alpha`` of its class) and the
-free shared space itself covers that part. When several matches in flight
-can admit packets to one VC in the same slot, the room must cover one
-largest packet per match. The output buffer therefore never overflows and
-never drops for congestion. Continuation cells of an admitted packet need no
-room.
+its first cell is scheduled, and its whole cell count is reserved then. The
+count of ``v`` is the cells held plus the cells reserved, its shared use is
+the count above 16, and the free shared space is the pool less the shared use
+of every VC. The scheduler keeps the free shared space as a count of its own,
+changed by the same admissions, frees and flushes as the VC counts.
+
+A packet is admitted to ``v`` only while ``v`` has room for ``r`` largest
+packets: either they fit in what is left of ``v``'s reserve, or ``v``'s shared
+use plus their part beyond the reserve is within ``alpha * free shared
+space`` (alpha from ``THRESHOLD.output_alpha`` of its class) and the free
+shared space itself covers that part. ``r`` counts one packet for the match
+itself, one for each younger match in flight, and one for each grant the
+output made in the slot before that may start a packet on any of its VCs.
+The packets of those grants are not yet in the counts when the room is
+judged, and a grant is charged whether or not it is accepted. The output
+buffer therefore never overflows and never drops for congestion.
+Continuation cells of an admitted packet need no room.
 
 When a packet's last cell is written into the output buffer, the packet is
 marked if the cells of its output VC held in the output buffer (this packet's
@@ -490,7 +497,9 @@ VOQ's cell. In slots, the VOQ's cell is dequeued within
 ``W = 2 * P * N + I + 2`` slots. For the R8 build with every quantum 1 and
 one iteration, ``N`` is 96 and ``W`` is 1,539.
 
-The bound follows from the arbiters:
+The admission charge for the grants of the slot before is at most ``I``
+packets, so under the room condition above the first-iteration match always
+has room. The bound follows from the arbiters:
 
 - An input accepts the first valid grant at or after its accept pointer, and
   a first-iteration accept moves the pointer one past that output. An output

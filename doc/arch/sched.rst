@@ -114,9 +114,10 @@ The same pipeline runs every slot for all engines at once.
      - Work
    * - phase 1 (slot s-1)
      - request registers, class summaries and the single-request flags load
-       from the request state (once per slot); room registers load from the
-       admission counters; every row and column loads its copy of the engine
-       decodes for slot s
+       from the request state (once per slot); the room of every engine and
+       VC loads at its rank from the admission counters and the free shared
+       pool; every row and column loads its copy of the engine decodes for
+       slot s
    * - phase 0 (slot s)
      - every active engine grants. Per output, the class comes from the
        registered summaries and the input from that class's round-robin
@@ -254,31 +255,60 @@ subtract.
 With capacity ``C = CFG.obuf_cells``, reserve ``R = CFG.vc_reserve``, largest
 packet ``M = CFG.max_pkt_cells`` and shared pool ``S = C - VCS * R``:
 
-* the shared part of VC ``v`` is ``s = max(0, u - R)`` and the free shared pool
-  is ``SF = S - sum(s)``;
+* the shared part of VC ``v`` is ``s = max(0, u - R)``;
+* the free shared pool ``F`` is a register of its own. It changes with the
+  counts and by the same events (a first-cell fold adds the packet's cells to
+  its VC, an ``ob_free`` record subtracts, a flush clears), each of which
+  changes ``F`` by the change of the shared part of the VCs it touches. A
+  flush sets ``F`` to ``S``. An assertion checks in every cycle that ``F``
+  equals ``S - sum(s)``;
 * room at rank ``r`` needs ``need = max(0, r * M - (R - min(u, R)))`` to be 0,
-  or ``need <= SF`` and ``8 * (s + need) <= SF << code``, where ``code`` is
+  or ``need <= F`` and ``8 * (s + need) <= F << code``, where ``code`` is
   ``cfg.obuf_alpha`` of the VC's class (alpha = 2 ** (code - 3)).
 
 A packet therefore uses its VC's reserve first, and the shared pool only under
-the class's dynamic threshold. Room is registered for ranks 1 to
-``2 * CFG.max_iter`` a cycle ahead. An engine with ``k`` younger active
-engines uses rank ``k + 1 + a``, where ``a`` is the number of accepts at this
-output in the last accept cycle whose claims may start a packet, on any VC.
-Those accepts are not yet in the counters when the room registers load.
-Counting them on every VC is needed because a packet on another VC can still
-take up to one largest packet of the shared pool. The testbench found the
-shared pool overbooked when only same-VC accepts were counted. Accepts of
-continuations reserve nothing and are left out. We counted them at first, and
-under load every grant cycle then followed an accept, so first cells needed
-room for two largest packets while continuations went on, and a VOQ could wait
-for room far longer than the arbiters explain.
+the class's dynamic threshold. No cycle sums the shared parts of the VCs, so
+room is one add and compare per VC and rank.
+
+Each engine's room is registered per VC at the end of every accept cycle,
+from the counts and ``F`` of that cycle, at the engine's rank for the grant
+cycle that follows. An engine with ``k`` younger active engines uses rank
+``k + 1 + g``, where ``g`` is the number of grants this output made in the
+grant cycle just before that may start a packet, on any VC. A grant may start
+a packet if its room bit was set (the room of the granted input's VC at the
+engine's rank) and either the request's next cell starts a packet or another
+engine of the output granted the same input in the same cycle, because a
+later claim on the same VOQ can reach the next packet. The counts of that
+accept cycle hold every accept up to the accept cycle before, so the accepts
+of the current accept cycle are the ones left out, and each of them has one of
+these grants. A grant is charged whether or not it is accepted, because its
+accept is not known until the end of the cycle in which the room register
+loads. Ranks run from 1 to ``2 * CFG.max_iter``, and a rank past the last has
+no room.
+
+Charging every start on every VC is needed because a packet on another VC can
+still take up to one largest packet of the shared pool. The testbench found
+the shared pool overbooked when only same-VC accepts were counted. Grants to
+continuations reserve nothing and are left out. We counted every accept at
+first, and under load every grant cycle then followed an accept, so first
+cells needed room for two largest packets while continuations went on, and a
+VOQ could wait for room far longer than the arbiters explain.
+
+The charge is more than the earlier rule's only by grants that are refused or
+lose their claim, and like that rule it is at most ``I`` packets, so the
+youngest engine checks a rank of at most ``I + 1``. The scheduling bound and
+its room condition of ``I + 1`` largest packets are therefore unchanged.
+
+The crosspoints form their requests from rank-1 room (``room_first``), which
+is registered in every cycle from the counts and ``F`` without a charge.
 
 A fenced output VC (``ob_fence``) has room at every rank, so its waiting
 packets are granted without a room check and leave their VOQs. Its count goes
 on as for any VC, and the obuf returns every cell it frees there, so the count
 balances exactly. The capacity and shared-pool assertions hold only while no
-VC of the output is fenced.
+VC of the output is fenced. ``F`` is signed, because it goes below zero when a
+fenced VC takes more than the pool, and its equality with ``S - sum(s)`` holds
+at all times.
 
 ``adm_count[p][v]`` in ``gr_sched`` is the count ``u`` of output ``p`` and VC
 ``v``, for the top-level check against the obufs' ``held_count``:
@@ -336,9 +366,13 @@ or after its start and the first request overall by prefix OR, in log depth.
 The class pick reads the registered summaries and the turn pointer and runs
 beside the arbiters. These things are prepared a cycle ahead for it:
 
-- The rank of each engine is kept one-hot, and the accepts of the last accept
-  cycle that admission has not folded yet are added before the rank register.
-  The ranked room is then an AND-OR of flops in front of the grant arbiters.
+- Each engine's room is registered per VC in the accept cycle before, at the
+  engine's rank, so no rank select or room arithmetic is left in the grant
+  cycle. The charge for accepts not yet counted is taken from the grant
+  registers and the request registers, which hold through the accept cycle,
+  not from the accepts, which arrive at its end.
+- The room flops are kept in four copies, each driving the room selects of
+  16 inputs, because their fan-out to all 64 inputs was the cost.
 - A request carries its VC as the offset within its class, so the room select
   at the output picks one of ``VPC`` bits, and each room bit drives only the
   requests of its own class.
@@ -395,11 +429,10 @@ have a cycle of their own, outside the grant and accept loop. Within them:
   request rotation only selects it.
 - The admission counters add the reserves of a cycle to the low bits only, and
   the carry selects between two high parts formed early.
-- The room rules are turned into two limits on the sum of shared parts,
-  ``S - need`` and ``S - ceil(8 * (s + need) / 2 ** code)``, formed from each
-  VC's own count beside the sum. Whenever ``need`` is above 0, ``s + need`` is
-  the count plus ``r * M - R``, so each limit is one constant add and a shift
-  away from the count. Only a compare is in series with the sum.
+- The free shared pool is a register, so room is one add and compare per VC
+  and rank from the VC's own count. Whenever ``need`` is above 0, ``s +
+  need`` is the count plus ``r * M - R``, a constant add, and ``F << code``
+  is formed once per class.
 
 None of this adds a cycle. Announce to ``deq`` is still 4 or 5 cycles in an
 idle switch, and the ports behave as before, except that an iteration change
