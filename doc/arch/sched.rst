@@ -276,9 +276,17 @@ cycle that follows. An engine with ``k`` younger active engines uses rank
 ``k + 1 + g``, where ``g`` is the number of grants this output made in the
 grant cycle just before that may start a packet, on any VC. A grant may start
 a packet if its room bit was set (the room of the granted input's VC at the
-engine's rank) and either the request's next cell starts a packet or another
-engine of the output granted the same input in the same cycle, because a
-later claim on the same VOQ can reach the next packet. The counts of that
+engine's rank) and one of these holds:
+
+- the request's next cell starts a packet;
+- another engine of the output granted the same input in the same cycle,
+  because a later claim on the same VOQ can reach the next packet;
+- the output took a cell from the same input in the slot before, because the
+  request register misses the takes of that slot and its first flag can be
+  stale.
+
+An assertion in ``gr_sched_out`` checks that every accept whose claim may
+start a packet had its grant charged. The counts of that
 accept cycle hold every accept up to the accept cycle before, so the accepts
 of the current accept cycle are the ones left out, and each of them has one of
 these grants. A grant is charged whether or not it is accepted, because its
