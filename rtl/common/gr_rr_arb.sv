@@ -52,14 +52,20 @@ module gr_rr_arb #(
   end
 
   // ASSERTIONS
-  // The arbiter has no clock, so its checks are immediate.
+  // The arbiter has no clock, so its checks are immediate, and skipped while an input is
+  // unknown.
 `ifndef SYNTHESIS
   always_comb begin
     if (!$isunknown(request) && !$isunknown(pointer)) begin
-      a_one_grant : assert ($onehot0(grant) && (valid == (grant != '0)))
-      else $error("gr_rr_arb: grant not one-hot or valid without a grant");
-      a_grant_requested : assert ((grant & ~request) == '0)
+      a_grant_onehot :
+      assert ($onehot0(grant) && (valid == (grant != '0)))
+      else $error("gr_rr_arb: grant not one-hot");
+      a_grant_requested :
+      assert ((grant & ~request) == '0)
       else $error("gr_rr_arb: grant without a request");
+      a_valid_request :
+      assert (valid == (request != '0))
+      else $error("gr_rr_arb: valid does not match the requests");
     end
   end
 `endif
