@@ -187,10 +187,13 @@ module gr_sched_xpoint #(
       fold_valid[e] = accept_q[e];
       fold_first[e] = 1'b0;
       fold_cells[e] = '0;
-      for (int k = 0; k < NE; k++) begin
-        if (k == ahead) begin
-          fold_first[e] = accept_q[e] && start_at[accept_vc_q[e]][k];
-          fold_cells[e] = size_at[accept_vc_q[e]][k];
+      // The VC index is wider than the array, so the VC is selected by constant compares.
+      for (int v = 0; v < V; v++) begin
+        for (int k = 0; k < NE; k++) begin
+          if ((accept_vc_q[e] == VIW'(v)) && (k == ahead)) begin
+            fold_first[e] = accept_q[e] && start_at[v][k];
+            fold_cells[e] = size_at[v][k];
+          end
         end
       end
       fold_vc[e] = accept_vc_q[e];
@@ -284,21 +287,21 @@ module gr_sched_xpoint #(
       cand_first[c] = 1'b0;
       cand_vc_offset[c] = '0;
       cand_count[c] = '0;
+      // The rotated VC is matched against constants, so no read passes the arrays.
       for (int step = VPC - 1; step >= 0; step--) begin
-        int   j;
-        int   v;
-        logic ready;
-        j = int'(vc_pointer_q[c]) + step;
-        if (j >= VPC) begin
-          j = j - VPC;
+        logic [VPW:0] rotated;
+        rotated = (VPW + 1)'(vc_pointer_q[c]) + (VPW + 1)'(step);
+        if (rotated >= (VPW + 1)'(VPC)) begin
+          rotated = rotated - (VPW + 1)'(VPC);
         end
-        v = c * VPC + j;
-        ready = port_ok && (voq_q[v].cells[0] != '0) && (voq_q[v].started || room_first[v]);
-        if (ready) begin
-          cand_valid[c] = 1'b1;
-          cand_first[c] = !voq_q[v].started;
-          cand_vc_offset[c] = VPW'(j);
-          cand_count[c] = voq_count[v];
+        for (int j = 0; j < VPC; j++) begin
+          if ((rotated == (VPW + 1)'(j)) && port_ok && (voq_q[c*VPC+j].cells[0] != '0) &&
+              (voq_q[c*VPC+j].started || room_first[c*VPC+j])) begin
+            cand_valid[c] = 1'b1;
+            cand_first[c] = !voq_q[c*VPC+j].started;
+            cand_vc_offset[c] = VPW'(j);
+            cand_count[c] = voq_count[c*VPC+j];
+          end
         end
       end
     end
