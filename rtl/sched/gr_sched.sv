@@ -257,10 +257,12 @@ module gr_sched #(
   logic [ P-1:0][ P-1:0][ C-1:0]          row_req_next;
   logic [ P-1:0][ P-1:0][ C-1:0]          row_req;
   logic [ P-1:0][ P-1:0][ C-1:0]          row_req_first;
+  logic [ P-1:0][ P-1:0][ C-1:0]          row_req_ending;
   logic [ P-1:0][ P-1:0][ C-1:0][VPW-1:0] row_req_vc_offset;
   logic [ P-1:0][ P-1:0][ C-1:0]          col_req_next;
   logic [ P-1:0][ P-1:0][ C-1:0]          col_req;
   logic [ P-1:0][ P-1:0][ C-1:0]          col_req_first;
+  logic [ P-1:0][ P-1:0][ C-1:0]          col_req_ending;
   logic [ P-1:0][ P-1:0][ C-1:0][VPW-1:0] col_req_vc_offset;
 
   logic [ P-1:0][ V-1:0]                  room_first;
@@ -293,6 +295,7 @@ module gr_sched #(
       assign col_req_next[out][in]      = row_req_next[in][out];
       assign col_req[out][in]           = row_req[in][out];
       assign col_req_first[out][in]     = row_req_first[in][out];
+      assign col_req_ending[out][in]    = row_req_ending[in][out];
       assign col_req_vc_offset[out][in] = row_req_vc_offset[in][out];
       assign col_fold_valid[out][in]    = row_fold_valid[in][out];
       assign col_fold_first[out][in]    = row_fold_first[in][out];
@@ -335,6 +338,7 @@ module gr_sched #(
         .req_next          (row_req_next[in]),
         .req               (row_req[in]),
         .req_first         (row_req_first[in]),
+        .req_ending        (row_req_ending[in]),
         .req_vc_offset     (row_req_vc_offset[in]),
         .out_single        (out_single),
         .engine_first_next (engine_first_next),
@@ -387,6 +391,7 @@ module gr_sched #(
         .req_next          (col_req_next[out]),
         .req               (col_req[out]),
         .req_first         (col_req_first[out]),
+        .req_ending        (col_req_ending[out]),
         .req_vc_offset     (col_req_vc_offset[out]),
         .room_first        (room_first[out]),
         .out_single        (out_single[out]),

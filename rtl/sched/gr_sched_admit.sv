@@ -1,13 +1,15 @@
 // Output admission counters and ranked room of one output.
 module gr_sched_admit #(
     parameter gr_pkg::gr_cfg_t CFG = gr_pkg::GR_CFG_FULL,
+    parameter int unsigned COPIES = 1,  // copies of the engine room flops
     localparam int unsigned V = gr_pkg::gr_vcs(CFG),
     localparam int unsigned C = CFG.classes,
     localparam int unsigned NE = CFG.max_iter,
     localparam int unsigned RANKS = 2 * NE,
     localparam int unsigned VIW = gr_pkg::gr_clog2(V),
     localparam int unsigned CW = gr_pkg::gr_cells_w(CFG),
-    localparam int unsigned OCW = gr_pkg::gr_obuf_count_w(CFG)
+    localparam int unsigned OCW = gr_pkg::gr_obuf_count_w(CFG),
+    localparam int unsigned FREE_W = OCW + 5
 ) (
     input logic                                 clk,
     // rst_n also disables the assertions, which lint counts as a synchronous use
@@ -26,9 +28,14 @@ module gr_sched_admit #(
     input logic [VIW-1:0]          free_vc,
     input logic [ CW-1:0]          free_cells,
 
+    // ENGINE RANKS
+    input logic                     load,  // end of the accept cycle
+    input logic [NE-1:0][RANKS-1:0] rank,  // one-hot, empty past the last rank
+
     // COUNT AND ROOM
-    output logic [V-1:0][  OCW-1:0] count,
-    output logic [V-1:0][RANKS-1:0] room    // [v][r-1]: room for r largest packets
+    output logic [     V-1:0][OCW-1:0]        count,
+    output logic [     V-1:0]                 room_first,  // rank 1, without a charge
+    output logic [COPIES-1:0][ NE-1:0][V-1:0] room         // each engine at its rank
 );
 
   localparam int unsigned CAPACITY = CFG.obuf_cells;
@@ -37,6 +44,26 @@ module gr_sched_admit #(
   localparam int unsigned MAX_PKT = CFG.max_pkt_cells;
   localparam int unsigned WIDE = OCW + 8;
   localparam int unsigned VPC = CFG.vcs_per_class;
+
+  // FREE RECORD
+  // A record is applied in the cycle after it arrives, so the count and the free shared
+  // pool see it from a flop. A record that meets a flush is dropped, as it would be
+  // cleared with the counts.
+  logic           free_valid_q;
+  logic [VIW-1:0] free_vc_q;
+  logic [ CW-1:0] free_cells_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      free_valid_q <= 1'b0;
+      free_vc_q    <= '0;
+      free_cells_q <= '0;
+    end else begin
+      free_valid_q <= free_valid && !clear;
+      free_vc_q    <= free_vc;
+      free_cells_q <= free_cells;
+    end
+  end
 
   // COUNTERS
   // Occupied in the obuf plus reserved for admitted packets not yet arrived. A fenced VC
@@ -58,8 +85,8 @@ module gr_sched_admit #(
       logic [ NE-1:0][SUM_W-1:0] term;
       logic [SUM_W:0]            low;
       base = count_q[v];
-      if (free_valid && (free_vc == VIW'(v))) begin
-        base = base - OCW'(free_cells);
+      if (free_valid_q && (free_vc_q == VIW'(v))) begin
+        base = base - OCW'(free_cells_q);
       end
       base_up = base + (OCW'(1) << SUM_W);
       for (int e = 0; e < NE; e++) begin
@@ -92,71 +119,201 @@ module gr_sched_admit #(
     end
   end
 
-  // SHARED POOL
-  logic [   V-1:0][WIDE-1:0] shared_part;
-  logic [WIDE-1:0]           shared_used;
+  // FREE SHARED POOL
+  // Kept as a register, so no cycle sums the shared parts. A free leaves the shared part
+  // of its VC first and then its reserve. Each reserve fills what is left of its VC's
+  // reserve after the free and after the reserves of lower engines on the same VC, and
+  // only the rest is taken from the pool. The reserve left and the cells of one packet
+  // fit in a few bits, so the late reserves pass only a narrow select, add and compare,
+  // and a sum over the engines. A fenced VC can take more than the pool, so the register
+  // is signed.
+  localparam int unsigned SMALL_W = ((CW > $clog2(RESERVE + 1)) ? CW : $clog2(RESERVE + 1)) + 1;
+  localparam int unsigned TERM_W = SMALL_W + $clog2(NE + 1) + 1;
+
+  logic signed [FREE_W-1:0] free_pool_q;
+  logic signed [FREE_W-1:0] free_pool_d;
+
+  function automatic logic [OCW-1:0] shared_of(logic [OCW-1:0] cells);
+    return (cells >= OCW'(RESERVE)) ? cells - OCW'(RESERVE) : '0;
+  endfunction
+
+  logic [V-1:0][SMALL_W-1:0] gap;  // reserve left
+  logic [V-1:0][SMALL_W-1:0] shared_small;  // shared part, saturated
 
   always_comb begin
-    shared_used = '0;
     for (int v = 0; v < V; v++) begin
-      shared_part[v] = (count_q[v] >= OCW'(RESERVE)) ? WIDE'(count_q[v]) - WIDE'(RESERVE) : '0;
-      shared_used    = shared_used + shared_part[v];
+      shared_small[v] = (shared_of(count_q[v]) >= OCW'({SMALL_W{1'b1}})) ? '1 :
+          SMALL_W'(shared_of(count_q[v]));
+      gap[v] = (count_q[v] >= OCW'(RESERVE)) ? '0 : SMALL_W'(OCW'(RESERVE) - count_q[v]);
     end
   end
 
-  // RANKED ROOM
-  // Rank r needs room for r largest packets. Whatever the VC reserve cannot hold comes from
-  // the shared pool, which must cover it, and the VC's shared use with it must stay within
-  // the class's dynamic threshold, 8 * (s + need) <= SF << code, so that
-  // alpha = 2 ** (code - 3) needs no multiply. A fenced VC has room at every rank.
-  //
-  // The sum of the shared parts is the slow term. Both rules are turned into limits on it,
-  // used <= S - need and used <= S - ceil(8 * (s + need) / 2 ** code), which are formed
-  // from each VC's own count and the alpha beside the sum. Where the free pool would be 0
-  // the limits give the same answer, because need is then 0 or the rule fails either way.
-  // Whenever need is above 0, s + need is the count plus r * M - R, one constant add, and
-  // need is r * M above the reserve and s + need below it.
-  localparam int unsigned LIMIT_W = WIDE + 5;
+  // The free's VC is selected first and its new reserve left is formed on its own, so the
+  // free does not pass every VC's arithmetic.
+  logic [SMALL_W-1:0] freed;  // shared cells the free returns
+  logic [SMALL_W-1:0] free_gap;  // reserve left of the free's VC after the free
 
-  logic [V-1:0][RANKS-1:0] room_d;
+  always_comb begin
+    logic [SMALL_W-1:0] shared_here;
+    logic [SMALL_W-1:0] gap_here;
+    logic [SMALL_W-1:0] free_here;
+    shared_here = shared_small[0];
+    gap_here    = gap[0];
+    for (int v = 1; v < V; v++) begin
+      if (free_vc_q == VIW'(v)) begin
+        shared_here = shared_small[v];
+        gap_here    = gap[v];
+      end
+    end
+    free_here = free_valid_q ? SMALL_W'(free_cells_q) : '0;
+    freed     = (free_here <= shared_here) ? free_here : shared_here;
+    free_gap  = gap_here + free_here - freed;
+  end
+
+  // Reserve left of every VC after the free, early
+  logic [V-1:0][SMALL_W-1:0] gap_after_free;
 
   always_comb begin
     for (int v = 0; v < V; v++) begin
-      logic [gr_pkg::GR_ALPHA_W-1:0] code;
-      code = '0;
-      for (int c = 0; c < C; c++) begin
-        if (v / VPC == c) begin
-          code = alpha[c];
+      gap_after_free[v] = (free_valid_q && (free_vc_q == VIW'(v))) ? free_gap : gap[v];
+    end
+  end
+
+  logic [NE-1:0][TERM_W-1:0] spill;  // reserve cells taken from the pool
+
+  always_comb begin
+    for (int e = 0; e < NE; e++) begin
+      logic [SMALL_W-1:0] gap_here;
+      logic [ TERM_W-1:0] prior;
+      logic [ TERM_W-1:0] cells;
+      gap_here = '0;
+      for (int v = 0; v < V; v++) begin
+        if (reserve_vc[e] == VIW'(v)) begin
+          gap_here = gap_here | gap_after_free[v];
         end
       end
-      for (int r = 1; r <= RANKS; r++) begin
-        logic               need_zero;
-        logic [LIMIT_W-1:0] excess;  // s + need
-        logic [LIMIT_W-1:0] pool_limit;
-        logic [LIMIT_W-1:0] scaled_use;
-        logic               round_up;
-        logic [LIMIT_W-1:0] threshold_limit;
-        logic               pool_ok;
-        logic               threshold_ok;
-        need_zero = (LIMIT_W'(count_q[v]) + LIMIT_W'(r * MAX_PKT)) <= LIMIT_W'(RESERVE);
-        excess = LIMIT_W'(count_q[v]) + LIMIT_W'(r * MAX_PKT) - LIMIT_W'(RESERVE);
-        pool_limit = (count_q[v] >= OCW'(RESERVE)) ? LIMIT_W'(SHARED) - LIMIT_W'(r * MAX_PKT) :
-            LIMIT_W'(SHARED) - excess;
-        scaled_use = excess << 3;
-        round_up = (scaled_use & ~({LIMIT_W{1'b1}} << code)) != '0;
-        threshold_limit = LIMIT_W'(SHARED) - LIMIT_W'(round_up) - (scaled_use >> code);
-        pool_ok = !pool_limit[LIMIT_W-1] && (LIMIT_W'(shared_used) <= pool_limit);
-        threshold_ok = !threshold_limit[LIMIT_W-1] && (LIMIT_W'(shared_used) <= threshold_limit);
-        room_d[v][r-1] = fence[v] || need_zero || (pool_ok && threshold_ok);
+      prior = '0;
+      for (int f = 0; f < e; f++) begin
+        if (reserve_valid[f] && (reserve_vc[f] == reserve_vc[e])) begin
+          prior = prior + TERM_W'(reserve_cells[f]);
+        end
       end
+      cells = reserve_valid[e] ? TERM_W'(reserve_cells[e]) : '0;
+      if (prior >= TERM_W'(gap_here)) begin
+        spill[e] = cells;
+      end else if (cells + prior > TERM_W'(gap_here)) begin
+        spill[e] = cells + prior - TERM_W'(gap_here);
+      end else begin
+        spill[e] = '0;
+      end
+    end
+  end
+
+  // The spills of a cycle come to at most NE largest packets. They are taken from the low
+  // bits of the pool after the free, and the borrow selects between the high bits as they
+  // are and less one, both formed early.
+  localparam int unsigned LOW_W = $clog2(NE * MAX_PKT + 1);
+
+  logic signed [FREE_W-1:0] freed_pool;
+  logic [FREE_W-LOW_W-1:0] high_less;
+  logic [LOW_W-1:0] spill_total;
+  logic [LOW_W:0] low;
+
+  always_comb begin
+    freed_pool  = free_pool_q + FREE_W'(freed);
+    high_less   = freed_pool[FREE_W-1:LOW_W] - 1'b1;
+    spill_total = '0;
+    for (int e = 0; e < NE; e++) begin
+      spill_total = spill_total + LOW_W'(spill[e]);
+    end
+    low = {1'b0, freed_pool[LOW_W-1:0]} - {1'b0, spill_total};
+    free_pool_d = {low[LOW_W] ? high_less : freed_pool[FREE_W-1:LOW_W], low[LOW_W-1:0]};
+    if (clear) begin
+      free_pool_d = FREE_W'(SHARED);
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      room <= '0;
+      free_pool_q <= FREE_W'(SHARED);
     end else begin
-      room <= room_d;
+      free_pool_q <= free_pool_d;
+    end
+  end
+
+  // ROOM
+  // Rank r needs room for r largest packets. Whatever the VC reserve cannot hold comes from
+  // the shared pool, which must cover it, and the VC's shared use with it must stay within
+  // the class's dynamic threshold, 8 * (s + need) <= F << code, so that
+  // alpha = 2 ** (code - 3) needs no multiply. Whenever need is above 0, s + need is the
+  // count plus r * M - R, and need is r * M above the reserve. A fenced VC has room at
+  // every rank.
+  localparam int unsigned LIMIT_W = FREE_W + 8;
+
+  logic signed [LIMIT_W-1:0] scaled_pool[C];  // F << code per class
+  logic [V-1:0][RANKS-1:0] room_d;
+
+  always_comb begin
+    for (int c = 0; c < C; c++) begin
+      scaled_pool[c] = LIMIT_W'(free_pool_q) <<< alpha[c];
+    end
+  end
+
+  always_comb begin
+    for (int v = 0; v < V; v++) begin
+      logic signed [LIMIT_W-1:0] pool;
+      pool = scaled_pool[0];
+      for (int c = 1; c < C; c++) begin
+        if (v / VPC == c) begin
+          pool = scaled_pool[c];
+        end
+      end
+      for (int r = 1; r <= RANKS; r++) begin
+        logic                      need_zero;
+        logic signed [LIMIT_W-1:0] excess;  // s + need
+        logic signed [LIMIT_W-1:0] need;
+        logic                      pool_ok;
+        logic                      threshold_ok;
+        excess = LIMIT_W'(count_q[v]) + LIMIT_W'(r * MAX_PKT) - LIMIT_W'(RESERVE);
+        need_zero = excess <= 0;
+        need = (count_q[v] >= OCW'(RESERVE)) ? LIMIT_W'(r * MAX_PKT) : excess;
+        pool_ok = need <= LIMIT_W'(free_pool_q);
+        threshold_ok = (excess <<< 3) <= pool;
+        room_d[v][r-1] = fence[v] || need_zero || (pool_ok && threshold_ok);
+      end
+    end
+  end
+
+  // Rank 1 for the request formation is loaded in every cycle. The room of each engine is
+  // loaded at its rank at the end of the accept cycle for the grant cycle that follows. Its
+  // copies each drive a share of the inputs.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      room_first <= '0;
+    end else begin
+      for (int v = 0; v < V; v++) begin
+        room_first[v] <= room_d[v][0];
+      end
+    end
+  end
+
+  logic [NE-1:0][V-1:0] room_engine_d;
+
+  always_comb begin
+    for (int e = 0; e < NE; e++) begin
+      for (int v = 0; v < V; v++) begin
+        room_engine_d[e][v] = |(rank[e] & room_d[v]);
+      end
+    end
+  end
+
+  for (genvar copy = 0; copy < COPIES; copy++) begin : g_room_copy
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        room[copy] <= '0;
+      end else if (load) begin
+        room[copy] <= room_engine_d;
+      end
     end
   end
 
@@ -174,14 +331,41 @@ module gr_sched_admit #(
   assert property (@(posedge clk) disable iff (!rst_n) (fence == '0) |-> total <= WIDE'(CAPACITY))
   else $error("admission count above obuf capacity");
 
-  assert property (@(posedge clk) disable iff (!rst_n)
-      (fence == '0) |-> shared_used <= WIDE'(SHARED))
+  logic signed [FREE_W-1:0] shared_total;
+
+  always_comb begin
+    shared_total = '0;
+    for (int v = 0; v < V; v++) begin
+      shared_total = shared_total + FREE_W'(shared_of(count_q[v]));
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n) free_pool_q == FREE_W'(SHARED) - shared_total)
+  else $error("free shared pool differs from the pool less the shared parts");
+
+  assert property (@(posedge clk) disable iff (!rst_n) (fence == '0) |-> free_pool_q >= 0)
   else $error("shared parts above the shared pool");
+
+  // A first cell's packet leaves its output VC without rank-1 room.
+  for (genvar v = 0; v < V; v++) begin : g_cover_fill
+    logic reserved;
+
+    always_comb begin
+      reserved = 1'b0;
+      for (int e = 0; e < NE; e++) begin
+        reserved = reserved || (reserve_valid[e] && (reserve_vc[e] == VIW'(v)));
+      end
+    end
+
+    cov_vc_fills :
+    cover property (@(posedge clk) disable iff (!rst_n)
+        (reserved && room_first[v] && !fence[v]) ##2 !room_first[v]);
+  end
 
   for (genvar v = 0; v < V; v++) begin : g_assert_free
     assert property (@(posedge clk) disable iff (!rst_n)
-        (free_valid && (free_vc == VIW'(v)) && !clear) |->
-        (WIDE'(free_cells) <= WIDE'(count_q[v])))
+        (free_valid_q && (free_vc_q == VIW'(v)) && !clear) |->
+        (WIDE'(free_cells_q) <= WIDE'(count_q[v])))
     else $error("obuf freed more cells than were admitted");
   end
 

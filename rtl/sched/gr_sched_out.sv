@@ -33,6 +33,7 @@ module gr_sched_out #(
     input  logic [P-1:0][C-1:0]          req_next,
     input  logic [P-1:0][C-1:0]          req,
     input  logic [P-1:0][C-1:0]          req_first,
+    input  logic [P-1:0][C-1:0]          req_ending,     // head packet within NE cells of its end
     input  logic [P-1:0][C-1:0][VPW-1:0] req_vc_offset,  // requested VC within its class
     output logic [V-1:0]                 room_first,
     output logic                         out_single,     // exactly one request at this output
@@ -66,7 +67,9 @@ module gr_sched_out #(
     output logic [PW-1:0] sel_src
 );
 
-  localparam int unsigned UNF_W = $clog2(NE + 1);
+  localparam int unsigned CHARGE_W = $clog2(NE + 1);
+  localparam int unsigned COPY_INPUTS = 16;  // inputs served by one copy of the room flops
+  localparam int unsigned ROOM_COPIES = (P + COPY_INPUTS - 1) / COPY_INPUTS;
 
   typedef struct packed {
     logic          valid;
@@ -74,48 +77,39 @@ module gr_sched_out #(
   } match_t;
 
   // ENGINE STATE COPIES
-  // The decodes of the slot load at the end of the accept cycle. The rank is kept one-hot,
-  // and it already counts the accepts of that cycle that admission has not folded yet
-  // (see the ranked room below).
-  logic [   NE-1:0]            engine_active;
-  logic [   NE-1:0]            engine_first;
-  logic [   NE-1:0]            engine_issue;
-  logic [   NE-1:0][RANKS-1:0] engine_rank;  // one-hot, empty past the last rank
-  logic [   NE-1:0][RANKS-1:0] engine_rank_d;
-  logic [UNF_W-1:0]            unfolded;
-
-  always_comb begin
-    for (int e = 0; e < NE; e++) begin
-      engine_rank_d[e] = '0;
-      for (int r = 0; r < RANKS; r++) begin
-        for (int u = 0; u <= NE; u++) begin
-          if ((r + u < RANKS) && (engine_rank_next[e] == RKW'(r)) && (unfolded == UNF_W'(u))) begin
-            engine_rank_d[e][r+u] = 1'b1;
-          end
-        end
-      end
-    end
-  end
+  // The decodes of the slot load at the end of the accept cycle.
+  logic [NE-1:0] engine_active;
+  logic [NE-1:0] engine_first;
+  logic [NE-1:0] engine_issue;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       engine_active <= '0;
       engine_first  <= '0;
       engine_issue  <= '0;
-      engine_rank   <= {NE{RANKS'(1)}};
     end else if (accept_phase) begin
       engine_active <= engine_active_next;
       engine_first  <= engine_first_next;
       engine_issue  <= engine_issue_next;
-      engine_rank   <= engine_rank_d;
     end
   end
 
+  // GRANT STATE
+  logic   [ C-1:0][ PW-1:0]         grant_pointer_q;
+  logic   [NE-1:0][  C-1:0][PW-1:0] search_start_q;
+  logic   [NE-1:0]                  out_matched;
+  match_t [NE-1:0]                  match_q;
+  logic   [NE-1:0][  P-1:0]         grant_q;
+  logic   [NE-1:0][ PW-1:0]         grant_index_q;
+  logic   [NE-1:0][ PW-1:0]         grant_next_q;
+  logic   [NE-1:0][CLW-1:0]         grant_class_q;
+  logic   [NE-1:0][  C-1:0]         grant_class_hot_q;
+  logic   [NE-1:0][  P-1:0]         grant_room_q;
+
   // ADMISSION
-  logic [ V-1:0][RANKS-1:0] room;
-  logic [NE-1:0]            reserve_valid;
-  logic [NE-1:0][  VIW-1:0] reserve_vc;
-  logic [NE-1:0][   CW-1:0] reserve_cells;
+  logic   [NE-1:0]                  reserve_valid;
+  logic   [NE-1:0][VIW-1:0]         reserve_vc;
+  logic   [NE-1:0][ CW-1:0]         reserve_cells;
 
   always_comb begin
     for (int e = 0; e < NE; e++) begin
@@ -144,8 +138,75 @@ module gr_sched_out #(
     end
   end
 
+  // RANK CHARGE
+  // The accepts of this accept cycle are not in the counts when the engine room loads at
+  // its end, and they arrive too late to be counted. Every grant of the cycle that may
+  // start a packet is charged instead, on any VC, because a packet on another VC can still
+  // take up to one largest packet of the shared pool. A grant may start a packet if it had
+  // room and the request's next cell starts one, or another engine granted the same input,
+  // or this output took cells of the input in the slot before and the head packet was
+  // within NE cells of its end. The request register misses the cells of that slot, so its
+  // first flag can be stale. Other grants to continuations are not charged, so they do not
+  // hide first cells.
+  logic [P-1:0] took_before;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      took_before <= '0;
+    end else if (accept_phase) begin
+      for (int in = 0; in < P; in++) begin
+        took_before[in] <= 1'b0;
+        for (int e = 0; e < NE; e++) begin
+          if (grant_q[e][in] && accept[e][in]) begin
+            took_before[in] <= 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  logic [      NE-1:0]            may_start;
+  logic [CHARGE_W-1:0]            charge;
+  logic [      NE-1:0][RANKS-1:0] rank_d;  // one-hot, empty past the last rank
+
+  always_comb begin
+    charge = '0;
+    for (int e = 0; e < NE; e++) begin
+      logic [P-1:0] start_at;
+      for (int in = 0; in < P; in++) begin
+        logic shared;
+        shared = 1'b0;
+        for (int f = 0; f < NE; f++) begin
+          if (f != e) begin
+            shared = shared || grant_q[f][in];
+          end
+        end
+        start_at[in] = grant_room_q[e][in] && (|(req_first[in] & grant_class_hot_q[e]) ||
+            shared || (took_before[in] && |(req_ending[in] & grant_class_hot_q[e])));
+      end
+      may_start[e] = |(grant_q[e] & start_at);
+      charge = charge + CHARGE_W'(may_start[e]);
+    end
+  end
+
+  always_comb begin
+    for (int e = 0; e < NE; e++) begin
+      rank_d[e] = '0;
+      for (int r = 0; r < RANKS; r++) begin
+        for (int u = 0; u <= NE; u++) begin
+          if ((r + u < RANKS) && (engine_rank_next[e] == RKW'(r)) && (charge == CHARGE_W'(u))) begin
+            rank_d[e][r+u] = 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  logic [ROOM_COPIES-1:0][NE-1:0][V-1:0] room_engine;
+
   gr_sched_admit #(
-      .CFG(CFG)
+      .CFG   (CFG),
+      .COPIES(ROOM_COPIES)
   ) u_admit (
       .clk          (clk),
       .rst_n        (rst_n),
@@ -158,15 +219,12 @@ module gr_sched_out #(
       .free_valid   (free_valid),
       .free_vc      (free_vc),
       .free_cells   (free_cells),
+      .load         (accept_phase),
+      .rank         (rank_d),
       .count        (count),
-      .room         (room)
+      .room_first   (room_first),
+      .room         (room_engine)
   );
-
-  always_comb begin
-    for (int v = 0; v < V; v++) begin
-      room_first[v] = room[v][0];
-    end
-  end
 
   // SUMMARIES
   // Registered with the request bits, so the class choice reads no fan-in tree.
@@ -211,11 +269,11 @@ module gr_sched_out #(
   // CLASS PICK
   // The pick reads only the registered summaries and turn pointer, and runs beside the
   // grant arbiters. Its result selects among their outputs.
-  logic             pick_valid;
-  logic [  CLW-1:0] pick_class;
-  logic [  CLW-1:0] picked_q;
-  logic [UNF_W-1:0] accept_count;
-  logic             first_iteration_accept;
+  logic                pick_valid;
+  logic [     CLW-1:0] pick_class;
+  logic [     CLW-1:0] picked_q;
+  logic [CHARGE_W-1:0] accept_count;
+  logic                first_iteration_accept;
 
   gr_sched_class_pick #(
       .C (C),
@@ -233,23 +291,6 @@ module gr_sched_out #(
       .accept_first(first_iteration_accept)
   );
 
-  // RANKED ROOM PER ENGINE
-  // Accepts of the last accept cycle are not yet in the counters. Each one that may start a
-  // packet, on any VC of this output, moves every engine down one rank, because a packet on
-  // another VC can still take up to one largest packet of the shared pool. Continuations
-  // reserve nothing and are not counted, so they do not hide first cells. The shift is
-  // made before the rank register, so only an AND-OR of flops is left ahead of the grant
-  // arbiters.
-  logic [NE-1:0][V-1:0] room_engine;
-
-  always_comb begin
-    for (int e = 0; e < NE; e++) begin
-      for (int v = 0; v < V; v++) begin
-        room_engine[e][v] = |(engine_rank[e] & room[v]);
-      end
-    end
-  end
-
   // GRANT ARBITERS
   // Older engines start their search a fixed share of the ports past the pointers. All
   // engines grant from the same request bits in the same cycle, and with one start they
@@ -263,17 +304,6 @@ module gr_sched_out #(
     return PW'(sum);
   endfunction
 
-  logic   [ C-1:0][ PW-1:0]         grant_pointer_q;
-  logic   [NE-1:0][  C-1:0][PW-1:0] search_start_q;
-  logic   [NE-1:0]                  out_matched;
-  match_t [NE-1:0]                  match_q;
-  logic   [NE-1:0][  P-1:0]         grant_q;
-  logic   [NE-1:0][ PW-1:0]         grant_index_q;
-  logic   [NE-1:0][ PW-1:0]         grant_next_q;
-  logic   [NE-1:0][CLW-1:0]         grant_class_q;
-  logic   [NE-1:0][  C-1:0]         grant_class_hot_q;
-  logic   [NE-1:0][  P-1:0]         grant_room_q;
-
   for (genvar e = 0; e < NE; e++) begin : g_engine
     logic [C-1:0][ P-1:0] room_at;
     logic [C-1:0][ P-1:0] eligible;
@@ -286,10 +316,10 @@ module gr_sched_out #(
     always_comb begin
       for (int c = 0; c < C; c++) begin
         for (int in = 0; in < P; in++) begin
-          room_at[c][in] = room_engine[e][c*VPC];
+          room_at[c][in] = room_engine[in/COPY_INPUTS][e][c*VPC];
           for (int j = 1; j < VPC; j++) begin
             if (req_vc_offset[in][c] == VPW'(j)) begin
-              room_at[c][in] = room_engine[e][c*VPC+j];
+              room_at[c][in] = room_engine[in/COPY_INPUTS][e][c*VPC+j];
             end
           end
           eligible[c][in] = req[in][c] && in_enable[in] && !in_matched[e][in] &&
@@ -351,14 +381,10 @@ module gr_sched_out #(
   match_t [NE-1:0] match_next;
 
   always_comb begin
-    unfolded = '0;
     accept_count = '0;
     first_iteration_accept = 1'b0;
     for (int e = 0; e < NE; e++) begin
-      accepted[e] = |(grant_q[e] & accept[e]);
-      if (|(grant_q[e] & accept_start[e])) begin
-        unfolded = unfolded + 1'b1;
-      end
+      accepted[e]   = |(grant_q[e] & accept[e]);
       match_next[e] = match_q[e];
       if (accepted[e]) begin
         match_next[e].valid    = 1'b1;
@@ -449,6 +475,13 @@ module gr_sched_out #(
 
     assert property (@(posedge clk) disable iff (!rst_n) (grant_q[e] != '0) |=> (grant_q[e] == '0))
     else $error("grant held past its accept cycle");
+  end
+
+  // The charge must cover every accept that starts a packet.
+  for (genvar e = 0; e < NE; e++) begin : g_assert_charge
+    assert property (@(posedge clk) disable iff (!rst_n)
+        (grant_q[e] & accept_start[e]) != '0 |-> may_start[e])
+    else $error("accept of a first cell that the rank charge missed");
   end
 
   for (genvar e = 0; e < NE; e++) begin : g_assert_fold

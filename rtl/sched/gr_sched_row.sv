@@ -30,12 +30,13 @@ module gr_sched_row #(
     input logic [ CW-1:0] ann_cells,
 
     // REQUEST
-    input  logic [P-1:0][V-1:0]          room_first,
-    output logic [P-1:0][C-1:0]          req_next,
-    output logic [P-1:0][C-1:0]          req,
-    output logic [P-1:0][C-1:0]          req_first,
+    input logic [P-1:0][V-1:0] room_first,
+    output logic [P-1:0][C-1:0] req_next,
+    output logic [P-1:0][C-1:0] req,
+    output logic [P-1:0][C-1:0] req_first,
+    output logic [P-1:0][C-1:0] req_ending,  // head packet within max_iter cells of its end
     output logic [P-1:0][C-1:0][VPW-1:0] req_vc_offset,
-    input  logic [P-1:0]                 out_single,
+    input logic [P-1:0] out_single,
 
     // ENGINES
     input  logic [NE-1:0]         engine_first_next,   // decodes of the next slot
@@ -140,6 +141,7 @@ module gr_sched_row #(
         .req_next     (req_next[out]),
         .req          (req[out]),
         .req_first    (req_first[out]),
+        .req_ending   (req_ending[out]),
         .req_vc_offset(req_vc_offset[out]),
         .grant        (grant_xp[out]),
         .grant_room   (grant_room_xp[out]),

@@ -29,6 +29,7 @@ module gr_sched_xpoint #(
     output logic [C-1:0]          req_next,
     output logic [C-1:0]          req,
     output logic [C-1:0]          req_first,
+    output logic [C-1:0]          req_ending,    // head packet within NE cells of its end
     output logic [C-1:0][VPW-1:0] req_vc_offset, // candidate VC within its class
 
     // CLAIM
@@ -83,6 +84,7 @@ module gr_sched_xpoint #(
   // Registered request, loaded once per slot at the end of the accept cycle
   logic [C-1:0]          req_q;
   logic [C-1:0]          req_first_q;
+  logic [C-1:0]          req_ending_q;
   logic [C-1:0][VPW-1:0] req_vc_offset_q;
   logic [C-1:0]          req_spent_q;
 
@@ -259,6 +261,7 @@ module gr_sched_xpoint #(
   // so a full output VC never hides another VC of the class.
   logic [C-1:0]            cand_valid;
   logic [C-1:0]            cand_first;
+  logic [C-1:0]            cand_ending;
   logic [C-1:0][  VPW-1:0] cand_vc_offset;
   logic [C-1:0][CNT_W-1:0] cand_count;
   logic [V-1:0][CNT_W-1:0] voq_count;
@@ -285,6 +288,7 @@ module gr_sched_xpoint #(
     for (int c = 0; c < C; c++) begin
       cand_valid[c] = 1'b0;
       cand_first[c] = 1'b0;
+      cand_ending[c] = 1'b0;
       cand_vc_offset[c] = '0;
       cand_count[c] = '0;
       // The rotated VC is matched against constants, so no read passes the arrays.
@@ -299,6 +303,7 @@ module gr_sched_xpoint #(
               (voq_q[c*VPC+j].started || room_first[c*VPC+j])) begin
             cand_valid[c] = 1'b1;
             cand_first[c] = !voq_q[c*VPC+j].started;
+            cand_ending[c] = voq_q[c*VPC+j].cells[0] <= CW'(NE);
             cand_vc_offset[c] = VPW'(j);
             cand_count[c] = voq_count[c*VPC+j];
           end
@@ -335,11 +340,13 @@ module gr_sched_xpoint #(
     if (!rst_n) begin
       req_q           <= '0;
       req_first_q     <= '0;
+      req_ending_q    <= '0;
       req_vc_offset_q <= '0;
       req_spent_q     <= '0;
     end else if (accept_phase) begin
       req_q           <= cand_valid;
       req_first_q     <= cand_first;
+      req_ending_q    <= cand_ending;
       req_vc_offset_q <= cand_vc_offset;
       req_spent_q     <= cand_spent;
     end
@@ -364,6 +371,7 @@ module gr_sched_xpoint #(
   assign req           = req_q & ~req_spent_q;
 
   assign req_first     = req_first_q;
+  assign req_ending    = req_ending_q;
   assign req_vc_offset = req_vc_offset_q;
 
   // CLAIM CHECK
@@ -499,6 +507,27 @@ module gr_sched_xpoint #(
   end
 
   // ASSERTIONS
+  // More engines grant a class than its VOQ has cells left, which happens when the queue
+  // empties while a later pipelined iteration still carries its request.
+  logic [C-1:0] overclaimed;
+
+  always_comb begin
+    for (int c = 0; c < C; c++) begin
+      logic [TAKE_W:0] grants;
+      logic [TAKE_W:0] cells;
+      grants = '0;
+      cells  = '0;
+      for (int e = 0; e < NE; e++) begin
+        grants = grants + (TAKE_W + 1)'(grant[e][c]);
+        cells  = cells + (TAKE_W + 1)'(exists[c][e]);
+      end
+      overclaimed[c] = grants > cells;
+    end
+  end
+
+  cov_queue_empties :
+  cover property (@(posedge clk) disable iff (!rst_n) accept_phase && (overclaimed != '0));
+
   for (genvar v = 0; v < V; v++) begin : g_assert_voq
     // Request state holds at most ann_depth packets
     assert property (@(posedge clk) disable iff (!rst_n) !ann_lost[v])

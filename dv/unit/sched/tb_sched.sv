@@ -140,7 +140,7 @@ module tb;
   bit    free_hold      [P][V];
   int    free_delay_max;
 
-  localparam int ROOM_LAG = 3;  // cycles from a free to the scheduler's room
+  localparam int ROOM_LAG = 4;  // cycles from a free to the scheduler's room
   int recent_free[P][V][ROOM_LAG];  // cells freed per cycle, newest first
 
   // EXPECTED CROSSBAR SELECTS
@@ -1271,6 +1271,84 @@ module tb;
     end_test();
   endtask
 
+  // A VOQ streams two largest packets back to back to output 0 at I = 1 while a first cell
+  // of another VC of the class is announced at another input, at every offset over the
+  // stream. The request register misses the take of the first packet's last cell, so the
+  // grant that lands on the second packet's first cell still reads as a continuation. The
+  // free shared pool is held between one and two largest packets, so the second packet
+  // and the other first cell must not both be admitted. Returns are held throughout.
+  task automatic test_stale_first_flag();
+    localparam int STREAM_VC = VPC % V;
+    localparam int OTHER_VC = (VPC + 1) % V;
+    int fills_missed;
+    int scenarios;
+    start_test("first cell behind a stale continuation flag I=1", 1);
+    // The filling classes may take nearly all of the pool, the streaming class only a share
+    for (int c = 0; c < C; c++) begin
+      cfg.obuf_alpha[c] = (c == vc_class(STREAM_VC)) ? GR_ALPHA_ONE : '1;
+    end
+    fills_missed = 0;
+    scenarios    = 0;
+    for (int free_left = M; free_left < 2 * M; free_left += M - 1) begin
+      for (int delay = 0; delay < 6 * M; delay++) begin
+        int shared_fill;
+        int filler;
+
+        // Reserves full and the shared pool filled down to free_left
+        for (int v = 0; v < V; v++) begin
+          free_hold[0][v] = 1'b1;
+        end
+        shared_fill = SHARED - free_left;
+        for (int v = 0; v < V; v++) begin
+          if (v != STREAM_VC) begin
+            for (int k = 0; k < R / M; k++) begin
+              link_packet(v % P, 0, v, M);
+            end
+          end
+        end
+        filler = 0;
+        while (shared_fill > 0) begin
+          if (vc_class(filler) != vc_class(STREAM_VC)) begin
+            link_packet(filler % P, 0, filler, (shared_fill > M) ? M : shared_fill);
+            shared_fill -= (shared_fill > M) ? M : shared_fill;
+          end
+          filler = (filler + 1) % V;
+        end
+        drain(40 * CAPACITY);
+        repeat (20) @(posedge clk);
+        if ((model_shared_free(0) != free_left) || (occupancy[0][OTHER_VC] != R)) begin
+          $display(
+              "%s: fill left %0d free shared cells and %0d cells in VC %0d, expected %0d and %0d",
+              test_name, model_shared_free(0), occupancy[0][OTHER_VC], OTHER_VC, free_left, R);
+          fills_missed++;
+        end
+
+        // The stream and the late first cell
+        link_packet(0, 0, STREAM_VC, M);
+        link_packet(0, 0, STREAM_VC, M);
+        repeat (delay) @(posedge clk);
+        link_packet(1, 0, OTHER_VC, M);
+        repeat (8 * M + 40) @(posedge clk);
+
+        // Returns resume and the output empties
+        for (int v = 0; v < V; v++) begin
+          free_hold[0][v] = 1'b0;
+        end
+        drain(40 * CAPACITY);
+        while (free_queue[0].size() != 0) begin
+          @(posedge clk);
+        end
+        repeat (10) @(posedge clk);
+        scenarios++;
+      end
+    end
+    $display("test %s: %0d scenarios, %0d fills short of the pool", test_name, scenarios,
+             fills_missed);
+    verdict("every fill reached its free shared pool", fills_missed == 0);
+    check_counts_idle();
+    end_test();
+  endtask
+
   // MAIN
   initial begin
     int seed;
@@ -1289,6 +1367,8 @@ module tb;
 `elsif TB_ADMIT
     test_admission_alpha8(1);
     test_admission_alpha8(3);
+`elsif TB_STALE
+    test_stale_first_flag();
 `else
     for (int iterations = 1; iterations <= NE; iterations++) begin
       test_lone_latency(iterations);
