@@ -45,26 +45,6 @@ module gr_sched_admit #(
   localparam int unsigned WIDE = OCW + 8;
   localparam int unsigned VPC = CFG.vcs_per_class;
 
-  // FREE RECORD
-  // A record is applied in the cycle after it arrives, so the count and the free shared
-  // pool see it from a flop. A record that meets a flush is dropped, as it would be
-  // cleared with the counts.
-  logic           free_valid_q;
-  logic [VIW-1:0] free_vc_q;
-  logic [ CW-1:0] free_cells_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      free_valid_q <= 1'b0;
-      free_vc_q    <= '0;
-      free_cells_q <= '0;
-    end else begin
-      free_valid_q <= free_valid && !clear;
-      free_vc_q    <= free_vc;
-      free_cells_q <= free_cells;
-    end
-  end
-
   // COUNTERS
   // Occupied in the obuf plus reserved for admitted packets not yet arrived. A fenced VC
   // keeps counting, because the obuf returns every cell it frees there. A flush clears every
@@ -85,8 +65,8 @@ module gr_sched_admit #(
       logic [ NE-1:0][SUM_W-1:0] term;
       logic [SUM_W:0]            low;
       base = count_q[v];
-      if (free_valid_q && (free_vc_q == VIW'(v))) begin
-        base = base - OCW'(free_cells_q);
+      if (free_valid && (free_vc == VIW'(v))) begin
+        base = base - OCW'(free_cells);
       end
       base_up = base + (OCW'(1) << SUM_W);
       for (int e = 0; e < NE; e++) begin
@@ -160,12 +140,12 @@ module gr_sched_admit #(
     shared_here = shared_small[0];
     gap_here    = gap[0];
     for (int v = 1; v < V; v++) begin
-      if (free_vc_q == VIW'(v)) begin
+      if (free_vc == VIW'(v)) begin
         shared_here = shared_small[v];
         gap_here    = gap[v];
       end
     end
-    free_here = free_valid_q ? SMALL_W'(free_cells_q) : '0;
+    free_here = free_valid ? SMALL_W'(free_cells) : '0;
     freed     = (free_here <= shared_here) ? free_here : shared_here;
     free_gap  = gap_here + free_here - freed;
   end
@@ -175,7 +155,7 @@ module gr_sched_admit #(
 
   always_comb begin
     for (int v = 0; v < V; v++) begin
-      gap_after_free[v] = (free_valid_q && (free_vc_q == VIW'(v))) ? free_gap : gap[v];
+      gap_after_free[v] = (free_valid && (free_vc == VIW'(v))) ? free_gap : gap[v];
     end
   end
 
@@ -364,8 +344,8 @@ module gr_sched_admit #(
 
   for (genvar v = 0; v < V; v++) begin : g_assert_free
     assert property (@(posedge clk) disable iff (!rst_n)
-        (free_valid_q && (free_vc_q == VIW'(v)) && !clear) |->
-        (WIDE'(free_cells_q) <= WIDE'(count_q[v])))
+        (free_valid && (free_vc == VIW'(v)) && !clear) |->
+        (WIDE'(free_cells) <= WIDE'(count_q[v])))
     else $error("obuf freed more cells than were admitted");
   end
 

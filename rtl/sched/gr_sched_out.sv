@@ -67,6 +67,19 @@ module gr_sched_out #(
     output logic [PW-1:0] sel_src
 );
 
+  // SLOT PHASE
+  // Each output keeps its own copy of the slot phase, so the phase flop of the glue drives
+  // none of the enables here. The copies leave reset together and toggle in every cycle.
+  logic accept_cycle;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      accept_cycle <= 1'b0;
+    end else begin
+      accept_cycle <= !accept_cycle;
+    end
+  end
+
   localparam int unsigned CHARGE_W = $clog2(NE + 1);
   localparam int unsigned COPY_INPUTS = 16;  // inputs served by one copy of the room flops
   localparam int unsigned ROOM_COPIES = (P + COPY_INPUTS - 1) / COPY_INPUTS;
@@ -87,7 +100,7 @@ module gr_sched_out #(
       engine_active <= '0;
       engine_first  <= '0;
       engine_issue  <= '0;
-    end else if (accept_phase) begin
+    end else if (accept_cycle) begin
       engine_active <= engine_active_next;
       engine_first  <= engine_first_next;
       engine_issue  <= engine_issue_next;
@@ -153,7 +166,7 @@ module gr_sched_out #(
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       took_before <= '0;
-    end else if (accept_phase) begin
+    end else if (accept_cycle) begin
       for (int in = 0; in < P; in++) begin
         took_before[in] <= 1'b0;
         for (int e = 0; e < NE; e++) begin
@@ -219,7 +232,7 @@ module gr_sched_out #(
       .free_valid   (free_valid),
       .free_vc      (free_vc),
       .free_cells   (free_cells),
-      .load         (accept_phase),
+      .load         (accept_cycle),
       .rank         (rank_d),
       .count        (count),
       .room_first   (room_first),
@@ -258,7 +271,7 @@ module gr_sched_out #(
     if (!rst_n) begin
       summary_q    <= '0;
       out_single_q <= 1'b0;
-    end else if (accept_phase) begin
+    end else if (accept_cycle) begin
       summary_q    <= summary_d;
       out_single_q <= req_seen && !req_many;
     end
@@ -341,7 +354,7 @@ module gr_sched_out #(
       );
     end
 
-    assign grant_valid = !accept_phase && out_enable && engine_active[e] && !out_matched[e] &&
+    assign grant_valid = !accept_cycle && out_enable && engine_active[e] && !out_matched[e] &&
         pick_valid && arb_valid[pick_class];
 
     always_ff @(posedge clk or negedge rst_n) begin
@@ -449,7 +462,7 @@ module gr_sched_out #(
     end else begin
       grant_pointer_q <= grant_pointer_d;
       picked_q        <= pick_class;
-      if (accept_phase) begin
+      if (accept_cycle) begin
         sel_q <= issue_d;
         for (int e = 0; e < NE; e++) begin
           match_q[e] <= engine_issue[e] ? '0 : match_next[e];
@@ -470,7 +483,7 @@ module gr_sched_out #(
     else $error("output accepted twice in one engine");
 
     assert property (@(posedge clk) disable iff (!rst_n)
-        (grant_q[e] != '0) |-> accept_phase && !match_q[e].valid)
+        (grant_q[e] != '0) |-> accept_cycle && !match_q[e].valid)
     else $error("grant from an output already matched in this engine");
 
     assert property (@(posedge clk) disable iff (!rst_n) (grant_q[e] != '0) |=> (grant_q[e] == '0))
@@ -496,5 +509,8 @@ module gr_sched_out #(
     assert property (@(posedge clk) disable iff (!rst_n) $onehot0(fold_column))
     else $error("two inputs folded for one engine at one output");
   end
+
+  assert property (@(posedge clk) disable iff (!rst_n) accept_cycle == accept_phase)
+  else $error("slot phase copy out of step with the glue");
 
 endmodule

@@ -64,6 +64,19 @@ module gr_sched_row #(
     output logic [VIW-1:0] deq_vc
 );
 
+  // SLOT PHASE
+  // Each row keeps its own copy of the slot phase, so the phase flop of the glue drives
+  // none of the enables here. The copies leave reset together and toggle in every cycle.
+  logic accept_cycle;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      accept_cycle <= 1'b0;
+    end else begin
+      accept_cycle <= !accept_cycle;
+    end
+  end
+
   typedef struct packed {
     logic           valid;
     logic [PW-1:0]  port;
@@ -97,7 +110,7 @@ module gr_sched_row #(
       engine_offset <= '0;
       order_young   <= '0;
       order_old     <= '0;
-    end else if (accept_phase) begin
+    end else if (accept_cycle) begin
       engine_first  <= engine_first_next;
       engine_issue  <= engine_issue_next;
       engine_offset <= engine_offset_next;
@@ -131,7 +144,7 @@ module gr_sched_row #(
     ) u_xpoint (
         .clk          (clk),
         .rst_n        (rst_n),
-        .accept_phase (accept_phase),
+        .accept_phase (accept_cycle),
         .port_ok      (in_enable && out_enable[out]),
         .flush        (flush_in || flush_out[out]),
         .room_first   (room_first[out]),
@@ -185,7 +198,7 @@ module gr_sched_row #(
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       in_single_q <= 1'b0;
-    end else if (accept_phase) begin
+    end else if (accept_cycle) begin
       in_single_q <= req_seen && !req_many;
     end
   end
@@ -236,7 +249,7 @@ module gr_sched_row #(
 
     always_comb begin
       for (int out = 0; out < P; out++) begin
-        candidate[out]        = accept_phase && (grant[e][out] != '0) && claim_ok[e][out];
+        candidate[out]        = accept_cycle && (grant[e][out] != '0) && claim_ok[e][out];
         strict_candidate[out] = candidate[out] && |(class_strict & grant[e][out]);
       end
     end
@@ -308,7 +321,7 @@ module gr_sched_row #(
       if (engine_first[e] && accept_valid[e]) begin
         pointer_d = accept_next[e];
       end
-      if (accept_phase && engine_issue[e]) begin
+      if (accept_cycle && engine_issue[e]) begin
         issue_d = match_next[e];
       end
     end
@@ -322,7 +335,7 @@ module gr_sched_row #(
     end else begin
       accept_pointer_q <= pointer_d;
       issue_q          <= issue_d;
-      if (accept_phase) begin
+      if (accept_cycle) begin
         for (int e = 0; e < NE; e++) begin
           match_q[e] <= engine_issue[e] ? '0 : match_next[e];
         end
@@ -340,14 +353,17 @@ module gr_sched_row #(
     else $error("more than one accept in one engine");
 
     assert property (@(posedge clk) disable iff (!rst_n)
-        (accept[e] != '0) |-> accept_phase && !match_q[e].valid)
+        (accept[e] != '0) |-> accept_cycle && !match_q[e].valid)
     else $error("accept at an input already matched in this engine");
   end
 
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(engine_issue))
   else $error("two engines issue in one slot");
 
-  assert property (@(posedge clk) disable iff (!rst_n) deq_valid |-> !accept_phase)
+  assert property (@(posedge clk) disable iff (!rst_n) deq_valid |-> !accept_cycle)
   else $error("dequeue outside the first cycle of a slot");
+
+  assert property (@(posedge clk) disable iff (!rst_n) accept_cycle == accept_phase)
+  else $error("slot phase copy out of step with the glue");
 
 endmodule
