@@ -281,9 +281,11 @@ engine's rank) and one of these holds:
 - the request's next cell starts a packet;
 - another engine of the output granted the same input in the same cycle,
   because a later claim on the same VOQ can reach the next packet;
-- the output took a cell from the same input in the slot before, because the
-  request register misses the takes of that slot and its first flag can be
-  stale.
+- the output took a cell from the same input in the slot before and the
+  request's head packet had at most ``CFG.max_iter`` cells left when the
+  request register loaded. The register misses the takes of that slot, so its
+  first flag can be stale, but those takes are at most one per engine, so a
+  longer head packet still covers the next claim.
 
 An assertion in ``gr_sched_out`` checks that every accept whose claim may
 start a packet had its grant charged. The counts of that
@@ -564,6 +566,13 @@ made, ``adm_count`` must equal the model obuf's counts.
        offers a largest packet, which must stay waiting, and the other VCs
        fill their reserves. No output may be overbooked, and everything drains
        once returns resume, I = 1 and 3
+   * - first cell behind a stale continuation flag (``sched_stale_first``)
+     - I = 1, returns of output 0 held, reserves full and the free shared pool
+       at 16 and at 31 cells. One input sends two largest packets back to back
+       on one VC while another input's largest packet on a second VC of the
+       class is announced at each of 96 offsets over the stream. The second
+       packet and the other one must not both be admitted, and the counts
+       balance after the drain
 
 Each test reports six checks (the five above and the drain), and the latency,
 fairness, strict-class, share, fence and flush tests add their own.
@@ -589,16 +598,26 @@ fairness, strict-class, share, fence and flush tests add their own.
    * - R8, admission at alpha 8 (``sched_admit_alpha8``)
      - 20 passed, 0 failed
      - not run
+   * - R8, stale continuation flag (``sched_stale_first``)
+     - 8 passed, 0 failed
+     - not run
 
-Seed 2 gives the same counts. The class shares came out at 0.5333, 0.2667,
-0.1333 and 0.0667 at both iteration counts. At one iteration the longest wait
-was 95 cells of the output with quanta 1 (``N`` is 96) and 239 with quanta
-4:3:2:1 (``N`` is 240 for class 3) at every seed from 1 to 7, so the bound in
-accepts is reached and not passed. The longest waits in slots were 142 to 200
-with quanta 1 and 275 to 408 with 4:3:2:1, well inside ``W``. The admission
-test left 15 free shared cells after the fill at both iteration counts, below
-the 16 cells of a largest packet. With the pool check removed from the room
-rule, the same test fails on an output holding 520 cells with 328 shared.
+The class shares came out at 0.5333, 0.2667, 0.1333 and 0.0667 at both
+iteration counts. At one iteration the longest wait was 95 cells of the
+output with quanta 1 (``N`` is 96) and 239 with quanta 4:3:2:1 (``N`` is 240
+for class 3), so the bound in accepts is reached and not passed. The longest
+waits in slots were 162 with quanta 1 and 401 with 4:3:2:1, well inside
+``W``. These are seed 1 on the present design. Seeds 1 to 7 gave the same
+accept figures, and 142 to 200 and 275 to 408 slots, before the admission
+change. The admission test left 15 free shared cells after the fill at both
+iteration counts, below the 16 cells of a largest packet. With the pool check
+removed from the room rule, the same test fails on an output holding 520
+cells with 328 shared.
+
+The stale-flag test fails on the rule that charged only grants whose request
+flag said a packet starts: an output ends up holding 528 cells against a
+capacity of 512 (shared use 336 against 320), and both the model obuf and
+the admission assertions report it. The design passes it.
 
 The random tests also print the share of linked cells that left while traffic
 ran. The share stays below 100 % by the few cells in flight at the end, so it
@@ -612,7 +631,7 @@ is only a rough throughput figure (R8, seed 1).
      - I = 2
      - I = 3
    * - mixed sizes, 60 %, class 0 strict
-     - 91.5 %
+     - 91.4 %
      - 99.3 %
      - 99.4 %
    * - one cell, 95 %, round robin
@@ -620,15 +639,31 @@ is only a rough throughput figure (R8, seed 1).
      -
      - 97.5 %
    * - mixed sizes, 95 %, round robin
-     - 67.2 %
-     - 87.0 %
-     - 92.0 %
+     - 67.8 %
+     - 87.4 %
+     - 92.3 %
+
+The 97.5 % of one-cell traffic at three iterations is a window effect, not a
+rate. At 95 % load the VOQs hold a standing backlog, and the test counts what
+is still queued when the 3,000 slots end (578 of 22,800 cells). The same test
+run for 12,000 slots left 755 of 91,200 cells queued (99.2 %), so the
+backlog grew by 177 cells while 68,400 more were offered, and the scheduler
+carried over 99.7 % of the load in between. The radix-64 throughput target
+counts offered packets that are delivered, including those that leave after
+the window, with warm-up excluded, and it delivered every offered packet on
+the commit it was last measured on (measured results). Mixed sizes at 95 %
+are above what the scheduler carries at R8, and their backlog doubled in the
+longer run (3,573 cells), so their figures are not a throughput.
 
 The pipeline model (``dv/model/gr_sched_pipe.m``, one class, two ports, two
 VCs) holds its watched VOQ to 7 slots, inside the bound of 21 slots at that
 size. It takes a written iteration count a slot late, as the RTL does, and
-found no error in 5,699,628 states. It has no classes, so the class terms of
-the bound are checked only in simulation.
+charges every grant of the last grant cycle that may take a first cell, as
+the admission rule does. It found no error in 5,713,636 states. On two
+threads of a loaded machine that run took 27 minutes (8 minutes of processor
+time), so ``make model`` with two threads stops it at its five-minute limit
+there. It has no classes, so the class terms of the bound are checked only in
+simulation. The model takes frees into the room a cycle sooner than the RTL.
 
 Lint
 ----
@@ -650,10 +685,10 @@ Known issues
   after every turn, so the pointers of the outputs are not pushed apart by
   accepts as in iSLIP. A trial with one grant pointer per output shared by all
   classes reached 87 %, but the requirements keep the pointers per class.
-* At three iterations the scheduler kept up with 97.5 % of 95 % one-cell load
-  at R8 in this testbench. The architecture's target (99.5 % delivered over
-  200,000 cycles) was met at radix 64 on a commit before this round's timing
-  changes (measured results) and has not been measured since.
+* The architecture's throughput target (99.5 % delivered over 200,000
+  cycles) was met at radix 64 on a commit before the timing changes of the
+  scheduler (measured results) and has not been measured since. The radix-8
+  throughput test passes on the present design.
 * The stale-request mask before the grant arbiters only saves grants. No test
   fails when it is removed.
 * The whole scheduler (``sched``) still misses the clock, by 629 ps before

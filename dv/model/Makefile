@@ -1,4 +1,5 @@
 BUILD ?= build/model
+THREADS ?= 0
 MODELS := gr_sched_pipe gr_msg
 
 .PHONY: all $(MODELS)
@@ -7,6 +8,6 @@ all: $(MODELS)
 
 $(MODELS):
 	@mkdir -p $(BUILD)
-	rumur --deadlock-detection stuck --output $(BUILD)/$@.c $@.m
+	rumur --threads $(THREADS) --deadlock-detection stuck --output $(BUILD)/$@.c $@.m
 	cc -std=c11 -O2 -mcx16 -o $(BUILD)/$@ $(BUILD)/$@.c -lpthread
 	timeout 300 $(BUILD)/$@

@@ -93,7 +93,7 @@ var
 
   used     : array [port_t] of array [vc_t] of ocnt_t;   -- occupied plus reserved
   room_reg : array [port_t] of array [vc_t] of ocnt_t;   -- counters registered for the room terms
-  unfolded : array [port_t] of 0..MAXITER;               -- first-cell accepts not in the room terms
+  charged  : array [port_t] of 0..MAXITER;               -- grants of the last grant cycle that may start a packet
   done     : array [port_t] of array [vc_t] of ocnt_t;   -- cells of whole packets in the obuf
   reasm    : array [port_t] of array [port_t] of array [vc_t] of reasm_t;
 
@@ -113,7 +113,8 @@ begin
 end;
 
 -- Room terms are registered a cycle ahead, before the last accept cycle folds and before
--- later frees. Those accepts count as one largest packet each on top of the rank.
+-- later frees. Every grant of the grant cycle before that may take a first cell counts as
+-- one largest packet on top of the rank, whether or not it is accepted.
 function room_ok(o : port_t; v : vc_t; rank : iter_t) : boolean;
 var old : array [vc_t] of ocnt_t;
 var free_shared : -2 * MAXPKT..SHARED;
@@ -127,7 +128,7 @@ begin
   for w : vc_t do
     free_shared := free_shared - shared_use(old[w]);
   endfor;
-  need := (rank + unfolded[o]) * MAXPKT;
+  need := (rank + charged[o]) * MAXPKT;
   threshold := ALPHA * free_shared - shared_use(old[v]);
   if threshold < 0 then threshold := 0; endif;
 
@@ -446,7 +447,12 @@ begin
     for w : vc_t do
       room_reg[p][w] := used[p][w];
     endfor;
-    unfolded[p] := 0;
+    charged[p] := 0;
+    for f : eng_t do
+      if engine[f].grant[p].valid then
+        if engine[f].grant[p].checked then charged[p] := charged[p] + 1; endif;
+      endif;
+    endfor;
   endfor;
 
   for i : port_t do
@@ -507,7 +513,6 @@ begin
               if q.cell[taken].first then
                 q.cell[taken].admitted := true;
                 used[o][v] := used[o][v] + q.cell[taken].size;
-                unfolded[o] := unfolded[o] + 1;
               endif;
               engine[e].out_of[o] := true;
               engine[e].in_out[i] := o;
@@ -612,7 +617,7 @@ begin
       room_reg[i][v] := 0;
       done[i][v] := 0;
     endfor;
-    unfolded[i] := 0;
+    charged[i] := 0;
     offered[i] := 0;
   endfor;
   for e : eng_t do
