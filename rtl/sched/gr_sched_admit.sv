@@ -128,34 +128,23 @@ module gr_sched_admit #(
     end
   end
 
-  // The free's VC is selected first and its new reserve left is formed on its own, so the
-  // free does not pass every VC's arithmetic.
+  // Every VC forms its reserve left and returned shared cells as if the free were its own,
+  // and the free's VC only selects, so the free passes no wide select before the sums.
   logic [SMALL_W-1:0] freed;  // shared cells the free returns
-  logic [SMALL_W-1:0] free_gap;  // reserve left of the free's VC after the free
+  logic [V-1:0][SMALL_W-1:0] gap_after_free;  // reserve left of every VC after the free
 
   always_comb begin
-    logic [SMALL_W-1:0] shared_here;
-    logic [SMALL_W-1:0] gap_here;
     logic [SMALL_W-1:0] free_here;
-    shared_here = shared_small[0];
-    gap_here    = gap[0];
-    for (int v = 1; v < V; v++) begin
-      if (free_vc == VIW'(v)) begin
-        shared_here = shared_small[v];
-        gap_here    = gap[v];
-      end
-    end
-    free_here = free_valid ? SMALL_W'(free_cells) : '0;
-    freed     = (free_here <= shared_here) ? free_here : shared_here;
-    free_gap  = gap_here + free_here - freed;
-  end
-
-  // Reserve left of every VC after the free, early
-  logic [V-1:0][SMALL_W-1:0] gap_after_free;
-
-  always_comb begin
+    free_here = SMALL_W'(free_cells);
+    freed     = '0;
     for (int v = 0; v < V; v++) begin
-      gap_after_free[v] = (free_valid && (free_vc == VIW'(v))) ? free_gap : gap[v];
+      logic [SMALL_W-1:0] freed_here;
+      freed_here = (free_here <= shared_small[v]) ? free_here : shared_small[v];
+      gap_after_free[v] = gap[v];
+      if (free_valid && (free_vc == VIW'(v))) begin
+        freed             = freed_here;
+        gap_after_free[v] = gap[v] + free_here - freed_here;
+      end
     end
   end
 
