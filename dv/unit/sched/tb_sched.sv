@@ -1369,6 +1369,8 @@ module tb;
     test_admission_alpha8(3);
 `elsif TB_STALE
     test_stale_first_flag();
+`elsif TB_WINDOW
+    test_random(3, 95, 12000, 1'b1, 1'b0);
 `else
     for (int iterations = 1; iterations <= NE; iterations++) begin
       test_lone_latency(iterations);
