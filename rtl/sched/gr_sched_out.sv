@@ -89,6 +89,31 @@ module gr_sched_out #(
     logic [PW-1:0] src;
   } match_t;
 
+  // CONFIGURATION COPIES
+  // The configuration holds still under traffic but comes from one place to every row and
+  // output, so each output registers its own copy and the broadcast gets a whole cycle.
+  logic [P-1:0]                                 in_enable_q;
+  logic                                         out_enable_q;
+  logic [C-1:0]                                 class_strict_q;
+  logic [C-1:0][        gr_pkg::GR_ALPHA_W-1:0] alpha_q;
+  logic [C-1:0][gr_pkg::GR_SCHED_QUANTUM_W-1:0] quantum_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      in_enable_q    <= '0;
+      out_enable_q   <= 1'b0;
+      class_strict_q <= '0;
+      alpha_q        <= '0;
+      quantum_q      <= '0;
+    end else begin
+      in_enable_q    <= in_enable;
+      out_enable_q   <= out_enable;
+      class_strict_q <= class_strict;
+      alpha_q        <= alpha;
+      quantum_q      <= quantum;
+    end
+  end
+
   // ENGINE STATE COPIES
   // The decodes of the slot load at the end of the accept cycle.
   logic [NE-1:0] engine_active;
@@ -223,7 +248,7 @@ module gr_sched_out #(
   ) u_admit (
       .clk          (clk),
       .rst_n        (rst_n),
-      .alpha        (alpha),
+      .alpha        (alpha_q),
       .fence        (fence),
       .clear        (flush_q),
       .reserve_valid(reserve_valid),
@@ -295,8 +320,8 @@ module gr_sched_out #(
       .clk         (clk),
       .rst_n       (rst_n),
       .summary     (summary_q),
-      .strict      (class_strict),
-      .quantum     (quantum),
+      .strict      (class_strict_q),
+      .quantum     (quantum_q),
       .valid       (pick_valid),
       .pick        (pick_class),
       .accept_class(picked_q),
@@ -335,7 +360,7 @@ module gr_sched_out #(
               room_at[c][in] = room_engine[in/COPY_INPUTS][e][c*VPC+j];
             end
           end
-          eligible[c][in] = req[in][c] && in_enable[in] && !in_matched[e][in] &&
+          eligible[c][in] = req[in][c] && in_enable_q[in] && !in_matched[e][in] &&
               (!req_first[in][c] || room_at[c][in]);
         end
       end
@@ -354,7 +379,7 @@ module gr_sched_out #(
       );
     end
 
-    assign grant_valid = !accept_cycle && out_enable && engine_active[e] && !out_matched[e] &&
+    assign grant_valid = !accept_cycle && out_enable_q && engine_active[e] && !out_matched[e] &&
         pick_valid && arb_valid[pick_class];
 
     always_ff @(posedge clk or negedge rst_n) begin

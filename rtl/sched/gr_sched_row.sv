@@ -64,6 +64,25 @@ module gr_sched_row #(
     output logic [VIW-1:0] deq_vc
 );
 
+  // CONFIGURATION COPIES
+  // The configuration holds still under traffic but comes from one place to every row and
+  // output, so each row registers its own copy and the broadcast gets a whole cycle.
+  logic         in_enable_q;
+  logic [P-1:0] out_enable_q;
+  logic [C-1:0] class_strict_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      in_enable_q    <= 1'b0;
+      out_enable_q   <= '0;
+      class_strict_q <= '0;
+    end else begin
+      in_enable_q    <= in_enable;
+      out_enable_q   <= out_enable;
+      class_strict_q <= class_strict;
+    end
+  end
+
   // SLOT PHASE
   // Each row keeps its own copy of the slot phase, so the phase flop of the glue drives
   // none of the enables here. The copies leave reset together and toggle in every cycle.
@@ -145,7 +164,7 @@ module gr_sched_row #(
         .clk          (clk),
         .rst_n        (rst_n),
         .accept_phase (accept_cycle),
-        .port_ok      (in_enable && out_enable[out]),
+        .port_ok      (in_enable_q && out_enable_q[out]),
         .flush        (flush_in || flush_out[out]),
         .room_first   (room_first[out]),
         .ann_valid    (ann_valid && (ann_port == PW'(out))),
@@ -250,7 +269,7 @@ module gr_sched_row #(
     always_comb begin
       for (int out = 0; out < P; out++) begin
         candidate[out]        = accept_cycle && (grant[e][out] != '0) && claim_ok[e][out];
-        strict_candidate[out] = candidate[out] && |(class_strict & grant[e][out]);
+        strict_candidate[out] = candidate[out] && |(class_strict_q & grant[e][out]);
       end
     end
 
