@@ -339,11 +339,15 @@ at all times.
 Masks and flush
 ---------------
 
-A crosspoint whose input or output has ``cfg.port_en`` low forms no request,
-and every output also ANDs ``cfg.port_en`` of the input and its own into the
-grant, so the request registers loaded before the mask cannot grant a
-continuation. Matches accepted before the mask still issue, within ``I``
-slots, and the drain time before the flush covers them.
+Every row and output registers its own copy of ``cfg.port_en``, the strict
+classes, the alphas and the quanta, so the configuration reaches them a cycle
+late. A crosspoint whose input or output is masked in that copy forms no
+request, and every output also ANDs its copy of the input's enable and its own
+into the grant, so the request registers loaded before the mask cannot grant a
+continuation. A mask therefore blocks grants from the cycle after it reaches
+the scheduler. Matches accepted before that still issue, within ``I`` slots
+(``2 * I`` cycles of the mask), and the drain time before the flush covers
+them.
 
 ``fl_cmd`` is decoded per port and registered in every crosspoint and every
 output. In the next cycle ``fl_busy`` is high, and every
@@ -444,6 +448,19 @@ have a cycle of their own, outside the grant and accept loop. Within them:
   need`` is the count plus ``r * M - R``, a constant add, and ``F << code``
   is formed once per class.
 
+The output unit met the layout estimate on its own but the whole scheduler
+did not, with the same synthesis settings and effort in both runs. A unit run
+gives every input an ideal driver and a fifth of the period. Inside the whole
+scheduler two kinds of input are much worse than that. The slot phase flop of
+the glue drove the load enables of every row and output, thousands of flop
+enables behind 128 module pins, and the whole-scheduler run named it as its
+latest path (101 ps short in the estimate, on the design before the copies).
+The configuration (port enables, strict classes, alphas, quanta) reaches every
+row and output from the scheduler's ports in the same way, into the grant and
+request terms. Every row and output now keeps its own phase flop and registers
+its own copy of the configuration, so no flop or port drives the enables of
+more than one unit.
+
 None of this adds a cycle. Announce to ``deq`` is still 4 or 5 cycles in an
 idle switch, and the ports behave as before, except that an iteration change
 takes effect a slot later. The synthesis figures are in the measured results
@@ -472,13 +489,32 @@ Invariants and assertions
    * - request state never holds more than ``ann_depth`` packets
      - ``gr_sched_xpoint``
    * - sum of the VC counts within ``obuf_cells``, shared parts within the pool,
-       no free beyond the count
+       no free beyond the count, free shared pool register equal to the pool
+       less the shared parts
      - ``gr_sched_admit``
+   * - every accept whose claim may start a packet had its grant charged in
+       the rank
+     - ``gr_sched_out``
+   * - the slot phase copies of the rows and outputs agree with the glue
+     - ``gr_sched_row``, ``gr_sched_out``
    * - at most one grant per engine and output, held for one cycle
      - ``gr_sched_out``
    * - a picked class has a request, and no deficit exceeds one largest
        quantum
      - ``gr_sched_class_pick``
+
+Two cover properties mark corner cases of the specification for the
+coverage run:
+
+- ``cov_queue_empties`` (``gr_sched_xpoint``): more engines grant a VOQ in
+  one cycle than it has cells left, so a later iteration still carries the
+  request of a queue that has emptied;
+- ``cov_vc_fills`` (``gr_sched_admit``): a packet is admitted to an output VC
+  that had rank-1 room, and two cycles later the VC has none, so it filled in
+  the slot its first cell was granted.
+
+A run of the FORMAL unit test at seed 1 with a print on each cover reached
+them 3,394 and 986 times.
 
 Verification
 ------------
@@ -645,15 +681,15 @@ is only a rough throughput figure (R8, seed 1).
 
 The 97.5 % of one-cell traffic at three iterations is a window effect, not a
 rate. At 95 % load the VOQs hold a standing backlog, and the test counts what
-is still queued when the 3,000 slots end (578 of 22,800 cells). The same test
-run for 12,000 slots left 755 of 91,200 cells queued (99.2 %), so the
-backlog grew by 177 cells while 68,400 more were offered, and the scheduler
-carried over 99.7 % of the load in between. The radix-64 throughput target
-counts offered packets that are delivered, including those that leave after
-the window, with warm-up excluded, and it delivered every offered packet on
-the commit it was last measured on (measured results). Mixed sizes at 95 %
-are above what the scheduler carries at R8, and their backlog doubled in the
-longer run (3,573 cells), so their figures are not a throughput.
+is still queued when the 3,000 slots end (578 of 22,800 cells). The same
+traffic over 12,000 slots (``sched_r8_window``, ``make test-long``) left 756
+of 91,200 cells queued, 99.2 %, so the backlog grows far more slowly than the
+load and the scheduler carries nearly all of it. The radix-64 throughput
+target counts offered packets that are delivered, including those that leave
+after the window, with the warm-up left out. It delivered every offered
+packet on the commit it was last measured on (measured results), and the
+radix-8 throughput test passes on the present design. The mixed-size
+figures count the same way and were not run over the longer window.
 
 The pipeline model (``dv/model/gr_sched_pipe.m``, one class, two ports, two
 VCs) holds its watched VOQ to 7 slots, inside the bound of 21 slots at that
@@ -663,7 +699,7 @@ the admission rule does. It found no error in 5,713,636 states. On two
 threads of a loaded machine that run took 27 minutes (8 minutes of processor
 time), so ``make model`` with two threads stops it at its five-minute limit
 there. It has no classes, so the class terms of the bound are checked only in
-simulation. The model takes frees into the room a cycle sooner than the RTL.
+simulation.
 
 Lint
 ----
