@@ -73,9 +73,12 @@ Weaknesses found
   this machine, and 4 to 6 GB each, so they run outside CI.
 - The protocol message model reaches an announce depth of two packets per
   VOQ, not three, at the size at which it completes in five minutes. The
-  scheduler pipeline model takes about five minutes on a loaded machine and
-  has no classes, so it does not check the class terms of the scheduling
-  bound.
+  scheduler pipeline model has no classes, so it does not check the class
+  terms of the scheduling bound.
+- The scheduler pipeline model needs about 8 minutes of processor time
+  (5,713,636 states). On two threads of a loaded machine it took 27 minutes,
+  so ``make model`` stopped it at its five-minute limit there and failed. The
+  same model run without the limit found no error.
 - Two register races cannot be lined up in one cycle from the ports and are
   not tested at the top level: a drop meeting a write of 1 to the same
   ``IRQ_STATUS`` bit, and an error meeting a write to ``ECC_COUNT``. The
@@ -89,12 +92,12 @@ Weaknesses found
 - The SECDED proof finishes at 11 data bits. At 26 bits its base case
   passes and the induction had not finished after 45 minutes
   (``doc/arch/ecc.rst``).
-- Synthesis lint warns of ten reads that index an array whose size is not a
-  power of two with a wider index: the scheduler crosspoint's per-VC arrays
-  (12 entries, 4-bit VC), the egress credit cover and idle flags, and the
-  flop model of the 1R1W RAM at depths 12, 20 and 768. The indices stay
-  below the array size by construction, but the reads are not guarded as
-  the FIFO, egress head and input buffer reads now are.
+- Synthesis lint warns of five reads that index an array whose size is not a
+  power of two with a wider index: the egress credit cover and idle flags,
+  and the flop model of the 1R1W RAM at depths 12, 20 and 768. The indices
+  stay below the array size by construction, but the reads are not guarded
+  as the FIFO, egress head, input buffer and scheduler crosspoint reads now
+  are.
 - Mutant M011 (input free list) stays waived: the shared credit rule stops
   granting while free shared cells remain, so the cleared list head is never
   the last cell and the mutant cannot be reached.

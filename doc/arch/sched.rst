@@ -258,10 +258,13 @@ packet ``M = CFG.max_pkt_cells`` and shared pool ``S = C - VCS * R``:
 * the shared part of VC ``v`` is ``s = max(0, u - R)``;
 * the free shared pool ``F`` is a register of its own. It changes with the
   counts and by the same events (a first-cell fold adds the packet's cells to
-  its VC, an ``ob_free`` record subtracts, a flush clears), each of which
-  changes ``F`` by the change of the shared part of the VCs it touches. A
-  flush sets ``F`` to ``S``. An assertion checks in every cycle that ``F``
-  equals ``S - sum(s)``;
+  its VC, an ``ob_free`` record subtracts, a flush clears). ``F`` changes by
+  the change of the shared parts over the whole cycle, with a free taken off
+  its VC's shared part first and the reserves of the cycle filling the VC's
+  reserve in engine order, so a free and a fold on one VC across the reserve
+  line leave ``F`` exact. A flush sets ``F`` to ``S`` in the cycle the counts
+  clear. An assertion checks in every cycle that ``F`` equals
+  ``S - sum(s)``;
 * room at rank ``r`` needs ``need = max(0, r * M - (R - min(u, R)))`` to be 0,
   or ``need <= F`` and ``8 * (s + need) <= F << code``, where ``code`` is
   ``cfg.obuf_alpha`` of the VC's class (alpha = 2 ** (code - 3)).
