@@ -6,7 +6,8 @@ module gr_ibuf_announce #(
     localparam int unsigned ADDR_W = gr_pkg::gr_ibuf_addr_w(CFG),
     localparam int unsigned CELLS_W = gr_pkg::gr_cells_w(CFG),
     localparam int unsigned PORT_W = gr_pkg::gr_port_w(CFG),
-    localparam int unsigned VCS = gr_pkg::gr_vcs(CFG)
+    localparam int unsigned VCS = gr_pkg::gr_vcs(CFG),
+    localparam int unsigned ANN_W = $clog2(CFG.ann_depth + 1)
 ) (
     input logic clk,
     input logic rst_n,
@@ -44,9 +45,7 @@ module gr_ibuf_announce #(
     input logic tail_hold,  // no tail read this cycle
     input logic link_taken,  // no link read this cycle
     input logic [VOQ_W-1:0] count_voq,
-    output logic [$clog2(
-CFG.ann_depth+1
-)-1:0] count,  // announced packets
+    output logic [ANN_W-1:0] count,  // announced packets
     input logic tail_uncorr,  // tail read for stage 1
     input logic link_uncorr,  // link read for stage 2
     input logic scrub_en,
@@ -85,7 +84,6 @@ CFG.ann_depth+1
   localparam int unsigned VOQS = gr_voqs(CFG);
   localparam int unsigned VC_IDX_W = gr_clog2(VCS);
   localparam int unsigned VC_W = GR_VC_W;
-  localparam int unsigned ANN_W = $clog2(CFG.ann_depth + 1);
   localparam logic [ANN_W-1:0] ANN_DEPTH = ANN_W'(CFG.ann_depth);
 
   // Oldest unannounced packet of a VOQ
@@ -197,7 +195,11 @@ CFG.ann_depth+1
   assign deq_announced    = announced_at(announced_q, deq_voq);
 
   // ELIGIBILITY
-  // The pick two cycles back is not yet counted in announced_q, so it is added here.
+  // The pick of the last slot is announced in this cycle and is not yet counted in
+  // announced_q. Its port and VC are decoded a cycle ahead, so the room check takes
+  // one flop pair per VOQ instead of a VOQ compare.
+  logic [PORTS-1:0]          flight_port_q;
+  logic [  VCS-1:0]          flight_vc_q;
   logic [PORTS-1:0][VCS-1:0] eligible;
   logic [PORTS-1:0]          port_any;
 
@@ -205,85 +207,156 @@ CFG.ann_depth+1
     for (int port = 0; port < PORTS; port++) begin
       for (int vc = 0; vc < VCS; vc++) begin
         int unsigned voq;
-        logic        in_flight;
+        logic        room;
         voq = port * VCS + vc;
-        in_flight = stage2_q.valid && (stage2_q.voq == VOQ_W'(voq));
-        eligible[port][vc] = pending_q[voq] && ((announced_q[voq] + ANN_W'(in_flight)) < ANN_DEPTH);
-        if (fence_q[port][vc]) begin
-          eligible[port][vc] = 1'b0;
+        if (flight_port_q[port] && flight_vc_q[vc]) begin
+          room = announced_q[voq] < ANN_DEPTH - 1'b1;
+        end else begin
+          room = announced_q[voq] < ANN_DEPTH;
         end
+        eligible[port][vc] = pending_q[voq] && room && !fence_q[port][vc];
       end
       port_any[port] = |eligible[port];
     end
   end
 
   // ROUND ROBIN PICK
-  // Flat round robin over (port, vc) in two levels: the rest of the pointer's
-  // port first, then the next port with any eligible VOQ, lowest VC first.
-  logic [  PORT_W-1:0] port_ptr_q;
-  logic [VC_IDX_W-1:0] vc_ptr_q;
-  logic [     VCS-1:0] own_upper;
-  logic                own_hit;
-  logic [  PORT_W-1:0] port_rr_pointer;
-  logic                port_rr_valid;
-  /* verilator lint_off UNUSEDSIGNAL */
-  // The one-hot grant and the arbiter's pointer are not used: the pointer moves
-  // with the (port, vc) pick instead.
-  logic [   PORTS-1:0] port_rr_grant;
-  logic [  PORT_W-1:0] port_rr_index;
-  logic [  PORT_W-1:0] port_rr_next;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic [     VCS-1:0] pick_vector;
-  logic [VC_IDX_W-1:0] pick_vc;
+  // Flat round robin over (port, VC): the pointer port from the VC pointer up, then
+  // the ports above it, then from port 0 with the lowest VC. The pointer port is held
+  // one-hot, and its VOQ base beside it. The pointer port's own VCs are selected by an
+  // AND-OR beside the search over the other ports, and every port finds its lowest VC
+  // and VOQ beside the port search, so the grant only selects them.
+  logic [   PORTS-1:0]               ptr_port_q;  // one-hot
+  logic [  PORT_W-1:0]               ptr_index_q;
+  logic [   VOQ_W-1:0]               ptr_voq_q;  // VOQ of VC 0 of the pointer port
+  logic [VC_IDX_W-1:0]               vc_ptr_q;
+  logic [     VCS-1:0]               vc_upper;
+  logic [   PORTS-1:0]               ports_above;
+  logic [     VCS-1:0]               own_upper;
+  logic                              own_hit;
+  logic [VC_IDX_W-1:0]               own_vc;
+  logic                              own_last;
+  logic [   PORTS-1:0]               above_request;
+  logic [   PORTS-1:0]               grant;
+  logic [   PORTS-1:0][VC_IDX_W-1:0] port_vc;
+  logic [   PORTS-1:0][   VOQ_W-1:0] port_voq;
+  logic [   PORTS-1:0]               port_last_vc;
+  logic [   PORTS-1:0]               ptr_port_next;
+  logic [  PORT_W-1:0]               ptr_index_next;
+  logic [   VOQ_W-1:0]               ptr_voq_next;
+  logic [VC_IDX_W-1:0]               vc_ptr_next;
 
+  function automatic logic [PORTS-1:0] lowest_one(logic [PORTS-1:0] bits);
+    logic [PORTS-1:0] below;
+    below = bits << 1;
+    for (int step = 1; step < PORTS; step = step * 2) begin
+      below = below | (below << step);
+    end
+    return bits & ~below;
+  endfunction
+
+  function automatic logic [VC_IDX_W-1:0] lowest_vc(logic [VCS-1:0] bits);
+    lowest_vc = '0;
+    for (int vc = VCS - 1; vc >= 0; vc--) begin
+      if (bits[vc]) begin
+        lowest_vc = VC_IDX_W'(vc);
+      end
+    end
+  endfunction
+
+  // Pointer masks
   always_comb begin
     for (int vc = 0; vc < VCS; vc++) begin
-      own_upper[vc] = eligible[port_ptr_q][vc] && (VC_IDX_W'(vc) >= vc_ptr_q);
+      vc_upper[vc] = (VC_IDX_W'(vc) >= vc_ptr_q);
+    end
+    ports_above = ptr_port_q << 1;
+    for (int step = 1; step < PORTS; step = step * 2) begin
+      ports_above = ports_above | (ports_above << step);
     end
   end
 
-  assign own_hit         = |own_upper;
-  assign port_rr_pointer = (port_ptr_q == PORT_W'(PORTS - 1)) ? '0 : port_ptr_q + 1'b1;
-
-  gr_rr_arb #(
-      .N(PORTS)
-  ) u_port_arb (
-      .request     (port_any),
-      .pointer     (port_rr_pointer),
-      .valid       (port_rr_valid),
-      .grant       (port_rr_grant),
-      .index       (port_rr_index),
-      .next_pointer(port_rr_next)
-  );
-
+  // Pointer port
   always_comb begin
-    pick_vector = own_hit ? own_upper : eligible[port_rr_index];
-    pick_vc     = '0;
-    for (int vc = VCS - 1; vc >= 0; vc--) begin
-      if (pick_vector[vc]) begin
-        pick_vc = VC_IDX_W'(vc);
+    logic [VCS-1:0] own_eligible;
+    own_eligible = '0;
+    for (int port = 0; port < PORTS; port++) begin
+      own_eligible = own_eligible | (eligible[port] & {VCS{ptr_port_q[port]}});
+    end
+    own_upper = own_eligible & vc_upper;
+    own_hit   = |own_upper;
+    own_vc    = lowest_vc(own_upper);
+    own_last  = (own_vc == VC_IDX_W'(VCS - 1));
+  end
+
+  // Other ports
+  always_comb begin
+    for (int port = 0; port < PORTS; port++) begin
+      above_request[port] = ports_above[port] && port_any[port];
+      port_vc[port] = lowest_vc(eligible[port]);
+      port_voq[port] = voq_of(PORT_W'(port), port_vc[port]);
+      port_last_vc[port] = (port_vc[port] == VC_IDX_W'(VCS - 1));
+    end
+  end
+
+  assign grant = (|above_request) ? lowest_one(above_request) : lowest_one(port_any);
+
+  // The pointer moves to the picked port, or to the next port after its last VC.
+  always_comb begin
+    logic [  PORT_W-1:0] grant_port;
+    logic [VC_IDX_W-1:0] grant_vc;
+    logic [   VOQ_W-1:0] grant_voq;
+    logic [   PORTS-1:0] next_port;
+    grant_port = '0;
+    grant_vc   = '0;
+    grant_voq  = '0;
+    for (int port = 0; port < PORTS; port++) begin
+      if (grant[port]) begin
+        grant_port = grant_port | PORT_W'(port);
+        grant_vc   = grant_vc | port_vc[port];
+        grant_voq  = grant_voq | port_voq[port];
       end
     end
-    pick.valid = slot_start && port_rr_valid && !pick_hold && !link_gap;
-    pick.port  = own_hit ? port_ptr_q : port_rr_index;
-    pick.vc    = pick_vc;
-    pick.voq   = voq_of(pick.port, pick_vc);
+
+    pick.valid = slot_start && (|port_any) && !pick_hold && !link_gap;
+    pick.port  = own_hit ? ptr_index_q : grant_port;
+    pick.vc    = own_hit ? own_vc : grant_vc;
+    pick.voq   = own_hit ? (ptr_voq_q + VOQ_W'(own_vc)) : grant_voq;
+
+    for (int port = 0; port < PORTS; port++) begin
+      if (own_hit) begin
+        next_port[port] = own_last ? ptr_port_q[(port+PORTS-1)%PORTS] : ptr_port_q[port];
+      end else begin
+        next_port[port] = (grant[port] && !port_last_vc[port])
+            || (grant[(port+PORTS-1)%PORTS] && port_last_vc[(port+PORTS-1)%PORTS]);
+      end
+    end
+    ptr_port_next  = next_port;
+    ptr_index_next = '0;
+    ptr_voq_next   = '0;
+    for (int port = 0; port < PORTS; port++) begin
+      if (next_port[port]) begin
+        ptr_index_next = ptr_index_next | PORT_W'(port);
+        ptr_voq_next   = ptr_voq_next | voq_of(PORT_W'(port), '0);
+      end
+    end
+    vc_ptr_next = (pick.vc == VC_IDX_W'(VCS - 1)) ? '0 : pick.vc + 1'b1;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      port_ptr_q <= '0;
-      vc_ptr_q   <= '0;
+      ptr_port_q  <= PORTS'(1);
+      ptr_index_q <= '0;
+      ptr_voq_q   <= '0;
+      vc_ptr_q    <= '0;
     end else if (pick.valid) begin
-      if (pick.vc == VC_IDX_W'(VCS - 1)) begin
-        port_ptr_q <= (pick.port == PORT_W'(PORTS - 1)) ? '0 : pick.port + 1'b1;
-        vc_ptr_q   <= '0;
-      end else begin
-        port_ptr_q <= pick.port;
-        vc_ptr_q   <= pick.vc + 1'b1;
-      end
+      ptr_port_q  <= ptr_port_next;
+      ptr_index_q <= ptr_index_next;
+      ptr_voq_q   <= ptr_voq_next;
+      vc_ptr_q    <= vc_ptr_next;
     end
-  end  // LINK RAM SCRUB GAP
+  end
+
+  // LINK RAM SCRUB GAP
   // After about scrub_interval cycles with a link read in every first cycle of a
   // slot, the pick is skipped once, which leaves a first cycle free for the scrubber.
   logic [GR_SCRUB_W-1:0] link_busy_q;
@@ -337,16 +410,15 @@ CFG.ann_depth+1
 
   assign link_sets_ptr = link_valid && !link_pending && !link_direct;
 
+  // The two writers fall in different cycles of a slot, so the registered link_valid
+  // steers address and data, and the late link_sets_ptr reaches only the enable.
   always_comb begin
-    ann_ptr_wr_en   = 1'b0;
-    ann_ptr_wr_addr = link_voq;
-    ann_ptr_wr_data = '{cells: link_cells, last: link_last};
-    if (link_sets_ptr) begin
-      ann_ptr_wr_en = 1'b1;
-    end else if (stage4_valid_q) begin
-      ann_ptr_wr_en   = 1'b1;
-      ann_ptr_wr_addr = stage4_voq_q;
-      ann_ptr_wr_data = stage4_next_q;
+    ann_ptr_wr_en   = link_sets_ptr || stage4_valid_q;
+    ann_ptr_wr_addr = stage4_voq_q;
+    ann_ptr_wr_data = stage4_next_q;
+    if (link_valid) begin
+      ann_ptr_wr_addr = link_voq;
+      ann_ptr_wr_data = '{cells: link_cells, last: link_last};
     end
   end
 
@@ -454,6 +526,24 @@ CFG.ann_depth+1
     end
   end
 
+  // Stage 2 decoded a cycle ahead, as stage2_q loads below
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      flight_port_q <= '0;
+      flight_vc_q   <= '0;
+    end else if (reinit) begin
+      flight_port_q <= '0;
+      flight_vc_q   <= '0;
+    end else begin
+      for (int port = 0; port < PORTS; port++) begin
+        flight_port_q[port] <= read_go && !cancel && (stage1_q.port == PORT_W'(port));
+      end
+      for (int vc = 0; vc < VCS; vc++) begin
+        flight_vc_q[vc] <= (stage1_q.vc == VC_IDX_W'(vc));
+      end
+    end
+  end
+
   // FENCE REQUESTS
   // A lost pointer or tail word comes back with stage 2, a lost link word with
   // stage 3. They never meet because stage 2 is in the first cycle of a slot.
@@ -525,16 +615,21 @@ CFG.ann_depth+1
   assign query_fenced = flag_at(fence_q, clear_port, clear_vc);
 
   // STATE UPDATE
+  // Each VOQ decides a direct announce from its own flags, so the link does not wait
+  // for link_direct, which reads them through a mux over every VOQ.
   logic [VOQS-1:0] announce_hit;
   logic [VOQS-1:0] dequeue_hit;
   logic [VOQS-1:0] link_hit;
 
   always_comb begin
     for (int voq = 0; voq < VOQS; voq++) begin
-      announce_hit[voq] = (stage2_live && (stage2_q.voq == VOQ_W'(voq)))
-                        || (link_direct && (link_voq == VOQ_W'(voq)));
+      logic link_at;
+      logic direct_at;
+      link_at = link_valid && (link_voq == VOQ_W'(voq));
+      direct_at = link_at && !pending_q[voq] && (announced_q[voq] < ANN_DEPTH);
+      announce_hit[voq] = (stage2_live && (stage2_q.voq == VOQ_W'(voq))) || direct_at;
       dequeue_hit[voq] = deq_valid && deq_last && (deq_voq == VOQ_W'(voq));
-      link_hit[voq] = link_valid && !link_direct && (link_voq == VOQ_W'(voq));
+      link_hit[voq] = link_at && !direct_at;
     end
   end
 
@@ -600,8 +695,21 @@ CFG.ann_depth+1
   else $error("gr_ibuf_announce: announced cell count out of range");
 
   a_ann_ptr_port :
-  assert property (@(posedge clk) disable iff (!rst_n) !(link_sets_ptr && stage4_valid_q))
+  assert property (@(posedge clk) disable iff (!rst_n) !(link_valid && stage4_valid_q))
   else $error("gr_ibuf_announce: two announce pointer writes in one cycle");
+
+  a_pointer_onehot :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (ptr_port_q == (PORTS'(1) << ptr_index_q)) && (ptr_voq_q == voq_of(
+      ptr_index_q, '0
+  )))
+  else $error("gr_ibuf_announce: round robin pointer copies differ");
+
+  a_flight :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    stage2_q.valid ? (flight_port_q == (PORTS'(1) << stage2_q.port))
+        && (flight_vc_q == (VCS'(1) << stage2_q.vc)) : (flight_port_q == '0))
+  else $error("gr_ibuf_announce: in-flight decode differs from stage 2");
 
   a_direct_phase :
   assert property (@(posedge clk) disable iff (!rst_n) link_direct |-> !stage2_q.valid)

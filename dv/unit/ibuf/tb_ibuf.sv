@@ -950,6 +950,46 @@ module tb;
     end
   end
 
+  // ANNOUNCE PICK ORDER
+  // A flat round robin over (port, VC) that starts one VC past the last pick. A VOQ
+  // may be picked when it has a packet pending, is not fenced, and has room under the
+  // announce depth with the pick still in stage 2 counted.
+  int ref_ptr_port;
+  int ref_ptr_vc;
+
+  function automatic bit ann_eligible(int voq);
+    int in_flight;
+    in_flight = (u_dut.u_announce.stage2_q.valid && int'(u_dut.u_announce.stage2_q.voq) == voq);
+    return u_dut.u_announce.pending_q[voq] && !u_dut.u_announce.fence_q[voq/VCS][voq%VCS]
+        && (int'(u_dut.u_announce.announced_q[voq]) + in_flight < ANN_DEPTH);
+  endfunction
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ref_ptr_port <= 0;
+      ref_ptr_vc   <= 0;
+    end else if (u_dut.u_announce.pick.valid) begin
+      int start;
+      int found;
+      start = ref_ptr_port * VCS + ref_ptr_vc;
+      found = -1;
+      for (int step = 0; step < VOQS && found < 0; step++) begin
+        if (ann_eligible((start + step) % VOQS)) begin
+          found = (start + step) % VOQS;
+        end
+      end
+      check(found >= 0 && int'(u_dut.u_announce.pick.voq) == found
+            && int'(u_dut.u_announce.pick.port) == found / VCS
+            && int'(u_dut.u_announce.pick.vc) == found % VCS,
+            $sformatf("announce pick of VOQ %0d in round robin order (expected %0d)",
+                      int'(u_dut.u_announce.pick.voq), found));
+      if (found >= 0) begin
+        ref_ptr_port <= (found % VCS == VCS - 1) ? (found / VCS + 1) % PORTS : found / VCS;
+        ref_ptr_vc   <= (found % VCS == VCS - 1) ? 0 : found % VCS + 1;
+      end
+    end
+  end
+
   // COVERAGE OF CORNER CASES
   always @(posedge clk) begin
     if (rst_n) begin
