@@ -113,14 +113,16 @@ module gr_ibuf_deq #(
   logic        head_uncorr;
   logic        desc_uncorr;
 
+  // The dequeue writes in the first cycle of a slot and the link in the second, so the
+  // registered link_valid steers address and data. The late link_empty reaches only
+  // the enable, behind the encoder.
   always_comb begin
     head_rd_en   = deq.valid || flush_head_rd_en;
     head_rd_addr = flush_head_rd_en ? flush_head_index : {deq.port, deq.vc[VC_IDX_W-1:0]};
-    head_wr_en   = deq_head_wr_en;
+    head_wr_en   = deq_head_wr_en || (link_valid && link_empty);
     head_wr_addr = deq2_head_index;
     head_wr_data = deq_head_wr_data;
-    if (!deq_head_wr_en && link_valid && link_empty) begin
-      head_wr_en = 1'b1;
+    if (link_valid) begin
       head_wr_addr = link_head_index;
       head_wr_data = '{
           addr: link_first,
@@ -506,9 +508,8 @@ module gr_ibuf_deq #(
   else $error("gr_ibuf_deq: dequeue and announce read the link RAM in one cycle");
 
   a_head_port :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    !(deq_head_wr_en && link_valid && link_empty))
-  else $error("gr_ibuf_deq: two head writes in one cycle");
+  assert property (@(posedge clk) disable iff (!rst_n) !(deq_head_wr_en && link_valid))
+  else $error("gr_ibuf_deq: dequeue head write in the cycle of a link");
 
   a_filler_length :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -417,8 +417,12 @@ module gr_ibuf_enq #(
 
   assign link_tail_lost = tail_read_q && link_q.valid && !link_empty && tail_err[1];
 
+  // Cells are written in the first cycle of a slot and packets linked in the second,
+  // so the registered link valid steers address and data, and the late link_empty
+  // and tail error reach only the enable.
   always_comb begin
-    link_wr_en = 1'b0;
+    link_wr_en = (write_go && !hold_cell_q.first)
+        || (link_q.valid && !link_empty && !link_tail_lost);
     link_wr_addr = asm_last_q;
     link_wr_data = '{
         next: alloc_addr,
@@ -427,10 +431,7 @@ module gr_ibuf_enq #(
         pkt_cells: '0,
         pkt_last: '0
     };
-    if (write_go && !hold_cell_q.first) begin
-      link_wr_en = 1'b1;
-    end else if (link_q.valid && !link_empty && !link_tail_lost) begin
-      link_wr_en = 1'b1;
+    if (link_q.valid) begin
       link_wr_addr = tail_rd_data;
       link_wr_data = '{
           next: link_q.first_addr,
@@ -500,9 +501,8 @@ module gr_ibuf_enq #(
   else $error("gr_ibuf_enq: link and announce read the tail RAM in one cycle");
 
   a_link_port :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    !(write_go && !hold_cell_q.first && link_q.valid && !link_empty))
-  else $error("gr_ibuf_enq: two link writes in one cycle");
+  assert property (@(posedge clk) disable iff (!rst_n) !(write_go && link_q.valid))
+  else $error("gr_ibuf_enq: cell write in the cycle of a link");
 
   a_one_drop :
   assert property (@(posedge clk) disable iff (!rst_n) !(own_drop && flush_drop_valid))
