@@ -274,7 +274,7 @@ module gr_route #(
     end
   end
 
-  // UGAL is not built; it routes as adaptive minimal.
+  // A UGAL class takes its minimal port by the adaptive choice, ahead of the UGAL check.
   assign adaptive = leave_group && !profile.ordered &&
       ((profile.mode == GR_ROUTE_ADAPTIVE) || (profile.mode == GR_ROUTE_UGAL));
 
