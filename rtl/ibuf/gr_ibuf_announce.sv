@@ -666,7 +666,40 @@ module gr_ibuf_announce #(
   // packets have gone.
   assign scan_stuck = scan_fenced && (scan_filler || (scan_announced == '0));
   assign count = announced_at(announced_q, count_voq);
-  assign remain = !remain_last || remain_pending || (remain_announced != '0);
+
+  // REMAINING PACKETS
+  // The dequeue's VOQ is looked up in the cycle of its head read, with that cycle's
+  // link, dequeue and flush applied to it, so the head write of the next cycle reads
+  // remain from a flop. The head word's last flag comes late and only picks one of the
+  // two outcomes.
+  logic             deq_pending;
+  logic             deq_link_at;
+  logic             deq_direct;
+  logic             deq_pending_next;
+  logic [ANN_W-1:0] deq_announced_next;
+  logic             deq_keep;
+  logic             deq_drop;
+  logic             remain_any_q;
+
+  assign deq_pending = pending_at(pending_q, deq_voq);
+  assign deq_link_at = link_valid && (link_voq == deq_voq);
+  assign deq_direct = deq_link_at && !deq_pending && (deq_announced < ANN_DEPTH);
+  assign deq_pending_next = deq_pending || (deq_link_at && !deq_direct);
+  assign deq_announced_next = deq_announced + ANN_W'(deq_direct);
+  assign deq_keep = deq_pending_next || (deq_announced_next != '0);
+  assign deq_drop = deq_pending_next || (deq_announced_next != ANN_W'(1));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      remain_any_q <= 1'b0;
+    end else if (reinit || (clear_valid && (clear_voq == deq_voq))) begin
+      remain_any_q <= 1'b0;
+    end else begin
+      remain_any_q <= (deq_valid && deq_last) ? deq_drop : deq_keep;
+    end
+  end
+
+  assign remain = !remain_last || remain_any_q;
 
   // ASSERTIONS
   a_link_phase :
@@ -714,6 +747,11 @@ module gr_ibuf_announce #(
   a_direct_phase :
   assert property (@(posedge clk) disable iff (!rst_n) link_direct |-> !stage2_q.valid)
   else $error("gr_ibuf_announce: direct announce meets the pipeline");
+
+  a_remain :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    slot_start |-> (remain_any_q == (remain_pending || (remain_announced != '0))))
+  else $error("gr_ibuf_announce: registered remain differs from the VOQ state");
 
   a_pick_phase :
   assert property (@(posedge clk) disable iff (!rst_n) stage2_q.valid |-> slot_start)
