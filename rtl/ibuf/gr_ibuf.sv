@@ -229,6 +229,7 @@ module gr_ibuf #(
   logic              link_valid;
   voq_t              link_voq;
   head_index_t       link_head_index;
+  head_index_t       rec_index;
   vc_num_t           link_in_vc;
   addr_t             link_first;
   addr_t             link_last;
@@ -287,6 +288,7 @@ module gr_ibuf #(
       .rec_go          (rec_go),
       .rec_read        (rec_read),
       .rec_voq         (rec_voq),
+      .rec_index       (rec_index),
       .rec_drop        (rec_drop),
       .rec_cells       (rec_cells),
       .rec_in_vc       (rec_in_vc),
@@ -453,6 +455,7 @@ module gr_ibuf #(
       .ptr_corr            (ann_ptr_corr),
       .ptr_uncorr          (ann_ptr_uncorr),
       .ptr_ready           (ann_ptr_ready),
+      .rec_index           (rec_index),
       .link_valid          (link_valid),
       .link_voq            (link_voq),
       .link_cells          (link_desc.cells),

@@ -7,7 +7,8 @@ module gr_ibuf_announce #(
     localparam int unsigned CELLS_W = gr_pkg::gr_cells_w(CFG),
     localparam int unsigned PORT_W = gr_pkg::gr_port_w(CFG),
     localparam int unsigned VCS = gr_pkg::gr_vcs(CFG),
-    localparam int unsigned ANN_W = $clog2(CFG.ann_depth + 1)
+    localparam int unsigned ANN_W = $clog2(CFG.ann_depth + 1),
+    localparam int unsigned VC_IDX_W = gr_pkg::gr_clog2(VCS)
 ) (
     input logic clk,
     input logic rst_n,
@@ -53,7 +54,8 @@ module gr_ibuf_announce #(
     output logic ptr_corr,
     output logic ptr_uncorr,
     output logic ptr_ready,
-    // Packet linked, second cycle of a slot
+    // Record taken, first cycle of a slot, and the packet linked in the second
+    input logic [PORT_W+VC_IDX_W-1:0] rec_index,
     input logic link_valid,
     input logic [VOQ_W-1:0] link_voq,
     input logic [CELLS_W-1:0] link_cells,
@@ -82,7 +84,6 @@ module gr_ibuf_announce #(
 
   localparam int unsigned PORTS = CFG.ports;
   localparam int unsigned VOQS = gr_voqs(CFG);
-  localparam int unsigned VC_IDX_W = gr_clog2(VCS);
   localparam int unsigned VC_W = GR_VC_W;
   localparam logic [ANN_W-1:0] ANN_DEPTH = ANN_W'(CFG.ann_depth);
 
@@ -656,9 +657,37 @@ module gr_ibuf_announce #(
     end
   end
 
-  // A dequeue and a link meet only in the second cycle of a slot, where the link
-  // still sees the cell being dequeued and appends behind it.
-  assign link_empty = !link_pending && (link_announced == '0);
+  // EMPTY VOQ AHEAD OF A LINK
+  // The record's VOQ is looked up by port and VC in the cycle the record is taken.
+  // Only a flush can empty a VOQ in that cycle, and an announce from stage 2 leaves
+  // it busy, so link_empty comes from a flop in the cycle of the link. A dequeue and a
+  // link meet only in that second cycle, where the link still sees the cell being
+  // dequeued and appends behind it.
+  logic rec_empty;
+  logic link_empty_q;
+
+  always_comb begin
+    rec_empty = 1'b0;
+    for (int port = 0; port < PORTS; port++) begin
+      for (int vc = 0; vc < VCS; vc++) begin
+        if (rec_index == {PORT_W'(port), VC_IDX_W'(vc)}) begin
+          rec_empty = !pending_q[port*VCS+vc] && (announced_q[port*VCS+vc] == '0);
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      link_empty_q <= 1'b1;
+    end else if (reinit || (clear_valid && (rec_index == {clear_port, clear_vc}))) begin
+      link_empty_q <= 1'b1;
+    end else begin
+      link_empty_q <= rec_empty;
+    end
+  end
+
+  assign link_empty = link_empty_q;
   assign query_busy = query_pending || (query_announced != '0);
 
   // A fenced VOQ keeps its cells for good once nothing announced can leave it: at once
@@ -747,6 +776,11 @@ module gr_ibuf_announce #(
   a_direct_phase :
   assert property (@(posedge clk) disable iff (!rst_n) link_direct |-> !stage2_q.valid)
   else $error("gr_ibuf_announce: direct announce meets the pipeline");
+
+  a_link_empty :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    link_valid |-> (link_empty_q == (!link_pending && (link_announced == '0))))
+  else $error("gr_ibuf_announce: registered link_empty differs from the VOQ state");
 
   a_remain :
   assert property (@(posedge clk) disable iff (!rst_n)

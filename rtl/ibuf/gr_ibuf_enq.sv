@@ -66,6 +66,7 @@ module gr_ibuf_enq #(
     output logic rec_go,
     output logic rec_read,  // tail read for a link
     output logic [VOQ_W-1:0] rec_voq,
+    output logic [HEAD_W-1:0] rec_index,
     output logic rec_drop,
     output logic [CELLS_W-1:0] rec_cells,
     output logic [VC_W-1:0] rec_in_vc,
@@ -253,6 +254,7 @@ module gr_ibuf_enq #(
   assign take_open = rec_go && closed_empty;
   assign rec_target = closed_empty ? closed_current : closed_head;
   assign rec_voq = voq_of(rec_head.port, rec_head.vc[VC_IDX_W-1:0]);
+  assign rec_index = {rec_head.port, rec_head.vc[VC_IDX_W-1:0]};
 
   // LINK-TIME DROPS
   // A packet for a fenced output VC or a fenced VOQ is dropped instead of
@@ -316,7 +318,7 @@ module gr_ibuf_enq #(
       link_q.valid <= rec_go && !rec_drop && !own_command;
       if (rec_go) begin
         link_q.voq              <= rec_voq;
-        link_q.head_index       <= {rec_head.port, rec_head.vc[VC_IDX_W-1:0]};
+        link_q.head_index       <= rec_index;
         link_q.in_vc            <= rec_target.in_vc;
         link_q.first_addr       <= rec_target.first_addr;
         link_q.last_addr        <= rec_target.last_addr;
