@@ -291,6 +291,26 @@ module gr_ibuf_free #(
   logic [$clog2(JOB_DEPTH+1)-1:0] job_count;
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // A dropped record is held one cycle before its job is pushed. The drop decision
+  // ends late in the record's cycle, and the queue's count and slot writes would
+  // follow it in series.
+  logic                           job_push_q;
+  job_t                           job_push_data_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      job_push_q <= 1'b0;
+    end else begin
+      job_push_q <= pkt_valid && pkt_drop;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (pkt_valid && pkt_drop) begin
+      job_push_data_q <= job_push_data;
+    end
+  end
+
   assign job_push_data = '{start: log_record_ptr_q, cells: pkt_cells, in_vc: pkt_in_vc};
   assign job_pop       = !job_empty && (!walk_active_q || discard);
 
@@ -300,8 +320,8 @@ module gr_ibuf_free #(
   ) u_job_fifo (
       .clk      (clk),
       .rst_n    (rst_n),
-      .push     (pkt_valid && pkt_drop),
-      .push_data(job_push_data),
+      .push     (job_push_q),
+      .push_data(job_push_data_q),
       .pop      (job_pop),
       .pop_data (job_head),
       .empty    (job_empty),
@@ -593,7 +613,7 @@ module gr_ibuf_free #(
         end
 
         FLUSH_DRAIN: begin
-          if (drain_done && job_empty && !reinit) begin
+          if (drain_done && job_empty && !job_push_q && !reinit) begin
             flush_state_q <= FLUSH_IDLE;
           end
         end
@@ -634,7 +654,16 @@ module gr_ibuf_free #(
 
   // ASSERTIONS
   log_ptr_t log_oldest;
-  assign log_oldest = walk_active_q ? walk_ptr_q : (!job_empty ? job_head.start : log_record_ptr_q);
+  always_comb begin
+    log_oldest = log_record_ptr_q;
+    if (walk_active_q) begin
+      log_oldest = walk_ptr_q;
+    end else if (!job_empty) begin
+      log_oldest = job_head.start;
+    end else if (job_push_q) begin
+      log_oldest = job_push_data_q.start;
+    end
+  end
 
   a_alloc_available :
   assert property (@(posedge clk) disable iff (!rst_n) alloc_take |-> alloc_valid)
@@ -646,7 +675,7 @@ module gr_ibuf_free #(
   else $error("gr_ibuf_free: arrival log overflow");
 
   a_job_room :
-  assert property (@(posedge clk) disable iff (!rst_n) (pkt_valid && pkt_drop) |-> !job_full)
+  assert property (@(posedge clk) disable iff (!rst_n) job_push_q |-> !job_full)
   else $error("gr_ibuf_free: drop job queue overflow");
 
   a_record_behind_log :

@@ -1867,14 +1867,14 @@ module tb;
     end
     flip_link(addr, 2);
 
-    // The records go when the flush reaches the VOQ, so the drop walk runs while the
-    // flush walk stands on the head cell.
+    // The records go when the flush settles, so the drop walk runs while the flush
+    // walk stands on the head cell.
     voq_fenced[voq] = 1'b1;
     start_flush(port);
     held_slots  = 0;
     wait_cycles = 0;
     while (fl_busy === 1'b1 && wait_cycles < 4 * CFG.ibuf_cells + 2 * VOQS + 200) begin
-      if (u_dut.u_free.query) begin
+      if (u_dut.u_free.flush_state_q == u_dut.u_free.FLUSH_SETTLE) begin
         record_hold_pct = 0;
       end
       run_cycles(1);
