@@ -301,46 +301,81 @@ module gr_ibuf_announce #(
 
   assign grant = (|above_request) ? lowest_one(above_request) : lowest_one(port_any);
 
-  // The pointer moves to the picked port, or to the next port after its last VC.
+  // The pointer moves to the picked port, or to the next port after its last VC. The
+  // next pointer of every port is formed beside the search and selected by the grant,
+  // and the pointer port's own candidates are summed from the flops, so no encoder or
+  // adder follows the search.
   always_comb begin
-    logic [  PORT_W-1:0] grant_port;
+    logic [   VCS-1:0] own_first;
+    logic [ VOQ_W-1:0] own_voq;
+    logic [ VOQ_W-1:0] own_next_voq;
+    logic [PORT_W-1:0] own_next_index;
+    logic [VC_IDX_W-1:0] own_next_vc;
+    logic [PORT_W-1:0] grant_port;
     logic [VC_IDX_W-1:0] grant_vc;
-    logic [   VOQ_W-1:0] grant_voq;
-    logic [   PORTS-1:0] next_port;
-    grant_port = '0;
-    grant_vc   = '0;
-    grant_voq  = '0;
+    logic [ VOQ_W-1:0] grant_voq;
+    logic [PORT_W-1:0] grant_next_index;
+    logic [ VOQ_W-1:0] grant_next_voq;
+    logic [VC_IDX_W-1:0] grant_next_vc;
+
+    own_first = own_upper << 1;
+    for (int step = 1; step < VCS; step = step * 2) begin
+      own_first = own_first | (own_first << step);
+    end
+    own_first   = own_upper & ~own_first;
+    own_voq     = '0;
+    own_next_vc = '0;
+    for (int vc = 0; vc < VCS; vc++) begin
+      if (own_first[vc]) begin
+        own_voq     = own_voq | (ptr_voq_q + VOQ_W'(vc));
+        own_next_vc = own_next_vc | VC_IDX_W'((vc + 1) % VCS);
+      end
+    end
+    own_next_index = ptr_index_q;
+    own_next_voq   = ptr_voq_q;
+    if (own_last) begin
+      own_next_index = (ptr_index_q == PORT_W'(PORTS - 1)) ? '0 : ptr_index_q + 1'b1;
+      own_next_voq   = (ptr_index_q == PORT_W'(PORTS - 1)) ? '0 : ptr_voq_q + VOQ_W'(VCS);
+    end
+
+    grant_port       = '0;
+    grant_vc         = '0;
+    grant_voq        = '0;
+    grant_next_index = '0;
+    grant_next_voq   = '0;
+    grant_next_vc    = '0;
     for (int port = 0; port < PORTS; port++) begin
       if (grant[port]) begin
         grant_port = grant_port | PORT_W'(port);
         grant_vc   = grant_vc | port_vc[port];
         grant_voq  = grant_voq | port_voq[port];
+        if (port_last_vc[port]) begin
+          grant_next_index = grant_next_index | PORT_W'((port + 1) % PORTS);
+          grant_next_voq   = grant_next_voq | voq_of(PORT_W'((port + 1) % PORTS), '0);
+        end else begin
+          grant_next_index = grant_next_index | PORT_W'(port);
+          grant_next_voq   = grant_next_voq | voq_of(PORT_W'(port), '0);
+          grant_next_vc    = grant_next_vc | (port_vc[port] + 1'b1);
+        end
       end
     end
 
     pick.valid = slot_start && (|port_any) && !pick_hold && !link_gap;
     pick.port  = own_hit ? ptr_index_q : grant_port;
     pick.vc    = own_hit ? own_vc : grant_vc;
-    pick.voq   = own_hit ? (ptr_voq_q + VOQ_W'(own_vc)) : grant_voq;
+    pick.voq   = own_hit ? own_voq : grant_voq;
 
     for (int port = 0; port < PORTS; port++) begin
       if (own_hit) begin
-        next_port[port] = own_last ? ptr_port_q[(port+PORTS-1)%PORTS] : ptr_port_q[port];
+        ptr_port_next[port] = own_last ? ptr_port_q[(port+PORTS-1)%PORTS] : ptr_port_q[port];
       end else begin
-        next_port[port] = (grant[port] && !port_last_vc[port])
+        ptr_port_next[port] = (grant[port] && !port_last_vc[port])
             || (grant[(port+PORTS-1)%PORTS] && port_last_vc[(port+PORTS-1)%PORTS]);
       end
     end
-    ptr_port_next  = next_port;
-    ptr_index_next = '0;
-    ptr_voq_next   = '0;
-    for (int port = 0; port < PORTS; port++) begin
-      if (next_port[port]) begin
-        ptr_index_next = ptr_index_next | PORT_W'(port);
-        ptr_voq_next   = ptr_voq_next | voq_of(PORT_W'(port), '0);
-      end
-    end
-    vc_ptr_next = (pick.vc == VC_IDX_W'(VCS - 1)) ? '0 : pick.vc + 1'b1;
+    ptr_index_next = own_hit ? own_next_index : grant_next_index;
+    ptr_voq_next   = own_hit ? own_next_voq : grant_next_voq;
+    vc_ptr_next    = own_hit ? own_next_vc : grant_next_vc;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -360,22 +395,36 @@ module gr_ibuf_announce #(
   // LINK RAM SCRUB GAP
   // After about scrub_interval cycles with a link read in every first cycle of a
   // slot, the pick is skipped once, which leaves a first cycle free for the scrubber.
+  // The gap is formed from the next count and registered, so the configuration and
+  // the compare stay off the pick's valid. A new scrub setting takes effect a cycle
+  // later.
   logic [GR_SCRUB_W-1:0] link_busy_q;
+  logic [GR_SCRUB_W-1:0] link_busy_next;
+  logic                  link_gap_q;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      link_busy_q <= '0;
-    end else if (slot_start) begin
+  always_comb begin
+    link_busy_next = link_busy_q;
+    if (slot_start) begin
       if (!link_read) begin
-        link_busy_q <= '0;
+        link_busy_next = '0;
       end else if (link_busy_q < GR_SCRUB_W'(2 ** GR_SCRUB_W - 2)) begin
-        link_busy_q <= link_busy_q + GR_SCRUB_W'(2);
+        link_busy_next = link_busy_q + GR_SCRUB_W'(2);
       end
     end
   end
 
-  assign link_gap = scrub_en && (link_busy_q != '0)
-      && (({1'b0, link_busy_q} + (GR_SCRUB_W + 1)'(4)) >= {1'b0, scrub_interval});
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      link_busy_q <= '0;
+      link_gap_q  <= 1'b0;
+    end else begin
+      link_busy_q <= link_busy_next;
+      link_gap_q  <= scrub_en && (link_busy_next != '0)
+          && (({1'b0, link_busy_next} + (GR_SCRUB_W + 1)'(4)) >= {1'b0, scrub_interval});
+    end
+  end
+
+  assign link_gap = link_gap_q;
 
   // DIRECT ANNOUNCE
   // A link into a VOQ with nothing pending and room under the announce depth is
