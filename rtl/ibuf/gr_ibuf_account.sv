@@ -501,19 +501,42 @@ module gr_ibuf_account #(
     end
   end
 
+  // The kept cells are registered before they are summed, so the sums do not follow
+  // the count RAM's decoder in one cycle. They move from the queued to the stranded
+  // count one cycle after the read, and a reinit in that cycle drops them as it
+  // brings every cell back.
+  logic                         hand_q;
+  logic [ VPC-1:0][COUNT_W-1:0] hand_cells_q;
+  logic [VC_W-1:0]              hand_base_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hand_q <= 1'b0;
+    end else begin
+      hand_q <= hand_out && !reinit;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (hand_out) begin
+      hand_cells_q <= kept_cells;
+      hand_base_q  <= class_base(target_vc_q);
+    end
+  end
+
   always_comb begin
     fenced_cells = '0;
     for (int vc = 0; vc < VCS; vc++) begin
       out_new[vc] = COUNT_W'(lost_dropped && (lost_dropped_in_vc == VC_W'(vc)));
     end
-    if (hand_out) begin
+    if (hand_q) begin
       for (int slot = 0; slot < VPC; slot++) begin
         for (int vc = 0; vc < VCS; vc++) begin
-          if (class_base(target_vc_q) + VC_W'(slot) == VC_W'(vc)) begin
-            out_new[vc] += kept_cells[slot];
+          if (hand_base_q + VC_W'(slot) == VC_W'(vc)) begin
+            out_new[vc] += hand_cells_q[slot];
           end
         end
-        fenced_cells += kept_cells[slot];
+        fenced_cells += hand_cells_q[slot];
       end
     end
   end
