@@ -94,16 +94,18 @@ module gr_ibuf_credit #(
   logic [        VCS-1:0][ COUNT_W-1:0] earned;
 
   // The limit per class (free shared space scaled by alpha and by 8) is registered with
-  // the free space, so a decision is two compares.
+  // the free space, so a decision is two compares. The reserve is added to the limit
+  // there, eight times, so the used count is compared without a subtraction, and a
+  // second limit one cell lower serves the second grant of a cycle.
   logic [CFG.classes-1:0][SCALED_W-1:0] limit_q;
+  logic [CFG.classes-1:0][SCALED_W-1:0] limit_less_q;
   logic                                 shared_open_q;
   logic                                 reserve_open;
 
-  function automatic logic shared_room(logic [COUNT_W-1:0] used, logic [SCALED_W-1:0] limit,
-                                       logic reserve_ok, logic shared_ok);
-    logic [SCALED_W-1:0] use_scaled;
-    use_scaled = SCALED_W'(used - RESERVE) << 3;
-    return (used < RESERVE) ? reserve_ok : (shared_ok && (use_scaled < limit));
+  function automatic logic shared_room(logic [COUNT_W-1:0] used, logic below,
+                                       logic [SCALED_W-1:0] limit, logic reserve_ok,
+                                       logic shared_ok);
+    return below ? reserve_ok : (shared_ok && ((SCALED_W'(used) << 3) < limit));
   endfunction
 
   // The events are registered and judged a cycle later against the counts they have
@@ -123,7 +125,7 @@ module gr_ibuf_credit #(
 
   // Both grants of a cycle are judged in parallel, the second at one more used cell, and
   // the used count after them is picked from precomputed sums.
-  logic [VCS-1:0][COUNT_W-1:0] used_earned;
+  logic [VCS-1:0][COUNT_W-1:0] used_next;
 
   for (genvar vc = 0; vc < VCS; vc++) begin : g_earn
     logic [COUNT_W-1:0] used;
@@ -138,10 +140,10 @@ module gr_ibuf_credit #(
 
     assign used = used_q[vc];
     assign room = shared_room(
-        used, limit_q[vc/CFG.vcs_per_class], reserve_open || departed_q[vc], shared_open_q
+        used, below, limit_q[vc/CFG.vcs_per_class], reserve_open || departed_q[vc], shared_open_q
     );
     assign room_next = shared_room(
-        used + 1'b1, limit_q[vc/CFG.vcs_per_class], reserve_open, shared_open_q
+        used, below_first, limit_less_q[vc/CFG.vcs_per_class], reserve_open, shared_open_q
     );
     assign first_grant = !link_rise && (taken_q[vc] || departed_q[vc]) && room;
     assign second_grant = !link_rise && taken_q[vc] && departed_q[vc] && room && room_next;
@@ -153,16 +155,29 @@ module gr_ibuf_credit #(
     assign top_up = reserve_open &&
         (second_grant ? below_second : (first_grant ? below_first : below));
 
+    // The cells that left are taken off each outcome beside the grant decision
+    logic [COUNT_W-1:0] left;
+    logic [COUNT_W-1:0] used_none;
+    logic [COUNT_W-1:0] used_one;
+    logic [COUNT_W-1:0] used_two;
+    logic [COUNT_W-1:0] used_full;
+
+    assign left      = COUNT_W'(departed[vc]) + given_back[vc] + fenced[vc];
+    assign used_none = used - left;
+    assign used_one  = used + 1'b1 - left;
+    assign used_two  = used + COUNT_W'(2) - left;
+    assign used_full = RESERVE - left;
+
     always_comb begin
       if (!crd_enable) begin
-        earned[vc]      = '0;
-        used_earned[vc] = used;
+        earned[vc]    = '0;
+        used_next[vc] = used_none;
       end else if (top_up) begin
-        earned[vc]      = RESERVE - used;
-        used_earned[vc] = RESERVE;
+        earned[vc]    = RESERVE - used;
+        used_next[vc] = used_full;
       end else begin
-        earned[vc]      = COUNT_W'(first_grant) + COUNT_W'(second_grant);
-        used_earned[vc] = second_grant ? used + COUNT_W'(2) : (first_grant ? used + 1'b1 : used);
+        earned[vc]    = COUNT_W'(first_grant) + COUNT_W'(second_grant);
+        used_next[vc] = second_grant ? used_two : (first_grant ? used_one : used_none);
       end
     end
   end
@@ -278,7 +293,7 @@ module gr_ibuf_credit #(
           owed_q[vc] <= '0;
           used_q[vc] <= occupied_q[vc] + COUNT_W'(taken[vc]) - COUNT_W'(departed[vc]) - fenced[vc];
         end else begin
-          used_q[vc] <= used_earned[vc] - (COUNT_W'(departed[vc]) + given_back[vc] + fenced[vc]);
+          used_q[vc] <= used_next[vc];
           outstanding_q[vc] <= outstanding_q[vc] - COUNT_W'(taken[vc]) - given_back[vc] +
               (granted[vc] ? grant_count : '0);
           owed_q[vc] <= owed_q[vc] + earned[vc] - (granted[vc] ? grant_count : '0);
@@ -341,6 +356,7 @@ module gr_ibuf_credit #(
       pool_q           <= POOL;
       shared_open_q    <= 1'b1;
       limit_q          <= '0;
+      limit_less_q     <= '0;
     end else begin
       free_q <= free_q + departed_cells + voided_cells + returned_cells + restored_cells -
           earned_cells - COUNT_W'(lost_free);
@@ -355,7 +371,9 @@ module gr_ibuf_credit #(
       end
       shared_open_q <= (shared_free >= SHARED_MARGIN);
       for (int cls = 0; cls < CFG.classes; cls++) begin
-        limit_q[cls] <= SCALED_W'(shared_free) << cfg.ibuf_alpha[cls];
+        limit_q[cls] <= (SCALED_W'(shared_free) << cfg.ibuf_alpha[cls]) + SCALED_W'(8 * RESERVE);
+        limit_less_q[cls] <= (SCALED_W'(shared_free) << cfg.ibuf_alpha[cls])
+            + SCALED_W'(8 * RESERVE - 8);
       end
     end
   end
