@@ -426,6 +426,45 @@ module gr_ibuf_announce #(
 
   assign link_gap = link_gap_q;
 
+  // VOQ STATE AHEAD OF A LINK
+  // The record's VOQ is looked up by port and VC in the cycle the record is taken, with
+  // that cycle's announce from stage 2 and flush applied to it, so the link in the next
+  // cycle reads the VOQ's flags from flops. Links and dequeues change VOQ state only in
+  // that second cycle.
+  logic             rec_pending;
+  logic [ANN_W-1:0] rec_announced;
+  logic             rec_announce;
+  logic             rec_pending_q;
+  logic [ANN_W-1:0] rec_announced_q;
+
+  always_comb begin
+    rec_pending   = 1'b0;
+    rec_announced = '0;
+    for (int port = 0; port < PORTS; port++) begin
+      for (int vc = 0; vc < VCS; vc++) begin
+        if (rec_index == {PORT_W'(port), VC_IDX_W'(vc)}) begin
+          rec_pending   = pending_q[port*VCS+vc];
+          rec_announced = announced_q[port*VCS+vc];
+        end
+      end
+    end
+  end
+
+  assign rec_announce = stage2_live && (rec_index == {stage2_q.port, stage2_q.vc});
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rec_pending_q   <= 1'b0;
+      rec_announced_q <= '0;
+    end else if (reinit || (clear_valid && (rec_index == {clear_port, clear_vc}))) begin
+      rec_pending_q   <= 1'b0;
+      rec_announced_q <= '0;
+    end else begin
+      rec_pending_q   <= rec_pending && !(rec_announce && !has_next);
+      rec_announced_q <= rec_announced + ANN_W'(rec_announce);
+    end
+  end
+
   // DIRECT ANNOUNCE
   // A link into a VOQ with nothing pending and room under the announce depth is
   // announced straight from the link register, without the pick and pointer read.
@@ -434,7 +473,7 @@ module gr_ibuf_announce #(
   logic [  PORT_W-1:0] link_voq_port;
   logic [VC_IDX_W-1:0] link_voq_vc;
 
-  assign link_direct = link_valid && !link_pending && (link_announced < ANN_DEPTH);
+  assign link_direct = link_valid && !rec_pending_q && (rec_announced_q < ANN_DEPTH);
 
   // The link names its VOQ by index, so port and VC are decoded against constants.
   always_comb begin
@@ -458,7 +497,7 @@ module gr_ibuf_announce #(
   pkt_ref_t             ann_ptr_wr_data;
   logic                 link_sets_ptr;
 
-  assign link_sets_ptr = link_valid && !link_pending && !link_direct;
+  assign link_sets_ptr = link_valid && !rec_pending_q && (rec_announced_q == ANN_DEPTH);
 
   // The two writers fall in different cycles of a slot, so the registered link_valid
   // steers address and data, and the late link_sets_ptr reaches only the enable.
@@ -706,37 +745,9 @@ module gr_ibuf_announce #(
     end
   end
 
-  // EMPTY VOQ AHEAD OF A LINK
-  // The record's VOQ is looked up by port and VC in the cycle the record is taken.
-  // Only a flush can empty a VOQ in that cycle, and an announce from stage 2 leaves
-  // it busy, so link_empty comes from a flop in the cycle of the link. A dequeue and a
-  // link meet only in that second cycle, where the link still sees the cell being
-  // dequeued and appends behind it.
-  logic rec_empty;
-  logic link_empty_q;
-
-  always_comb begin
-    rec_empty = 1'b0;
-    for (int port = 0; port < PORTS; port++) begin
-      for (int vc = 0; vc < VCS; vc++) begin
-        if (rec_index == {PORT_W'(port), VC_IDX_W'(vc)}) begin
-          rec_empty = !pending_q[port*VCS+vc] && (announced_q[port*VCS+vc] == '0);
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      link_empty_q <= 1'b1;
-    end else if (reinit || (clear_valid && (rec_index == {clear_port, clear_vc}))) begin
-      link_empty_q <= 1'b1;
-    end else begin
-      link_empty_q <= rec_empty;
-    end
-  end
-
-  assign link_empty = link_empty_q;
+  // A dequeue and a link meet only in the second cycle of a slot, where the link
+  // still sees the cell being dequeued and appends behind it.
+  assign link_empty = !rec_pending_q && (rec_announced_q == '0);
   assign query_busy = query_pending || (query_announced != '0);
 
   // A fenced VOQ keeps its cells for good once nothing announced can leave it: at once
@@ -826,10 +837,10 @@ module gr_ibuf_announce #(
   assert property (@(posedge clk) disable iff (!rst_n) link_direct |-> !stage2_q.valid)
   else $error("gr_ibuf_announce: direct announce meets the pipeline");
 
-  a_link_empty :
+  a_link_state :
   assert property (@(posedge clk) disable iff (!rst_n)
-    link_valid |-> (link_empty_q == (!link_pending && (link_announced == '0))))
-  else $error("gr_ibuf_announce: registered link_empty differs from the VOQ state");
+    link_valid |-> (rec_pending_q == link_pending) && (rec_announced_q == link_announced))
+  else $error("gr_ibuf_announce: VOQ flags registered for a link differ from the VOQ state");
 
   a_remain :
   assert property (@(posedge clk) disable iff (!rst_n)
