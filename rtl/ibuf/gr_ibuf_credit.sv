@@ -55,6 +55,7 @@ module gr_ibuf_credit #(
   logic [     VCS-1:0][COUNT_W-1:0] outstanding_q;  // credits at the sender
   logic [     VCS-1:0][COUNT_W-1:0] owed_q;  // credits decided, not yet sent
   logic [     VCS-1:0][COUNT_W-1:0] used_q;  // the three above, kept as one count
+  logic [     VCS-1:0][COUNT_W-1:0] over_q;  // used_q less the reserve, modulo
   logic [ COUNT_W-1:0]              free_q;
   logic [ COUNT_W-1:0]              credit_q;  // outstanding plus owed, all VCs
   logic [ COUNT_W-1:0]              occupied_total_q;
@@ -94,18 +95,16 @@ module gr_ibuf_credit #(
   logic [        VCS-1:0][ COUNT_W-1:0] earned;
 
   // The limit per class (free shared space scaled by alpha and by 8) is registered with
-  // the free space, so a decision is two compares. The reserve is added to the limit
-  // there, eight times, so the used count is compared without a subtraction, and a
-  // second limit one cell lower serves the second grant of a cycle.
+  // the free space, so a decision is two compares. The shared use of a VC above its
+  // reserve is kept in over_q beside used_q, so it is compared without a subtraction.
   logic [CFG.classes-1:0][SCALED_W-1:0] limit_q;
-  logic [CFG.classes-1:0][SCALED_W-1:0] limit_less_q;
   logic                                 shared_open_q;
   logic                                 reserve_open;
 
-  function automatic logic shared_room(logic [COUNT_W-1:0] used, logic below,
+  function automatic logic shared_room(logic [COUNT_W-1:0] over, logic below,
                                        logic [SCALED_W-1:0] limit, logic reserve_ok,
                                        logic shared_ok);
-    return below ? reserve_ok : (shared_ok && ((SCALED_W'(used) << 3) < limit));
+    return below ? reserve_ok : (shared_ok && ((SCALED_W'(over) << 3) < limit));
   endfunction
 
   // The events are registered and judged a cycle later against the counts they have
@@ -126,6 +125,7 @@ module gr_ibuf_credit #(
   // Both grants of a cycle are judged in parallel, the second at one more used cell, and
   // the used count after them is picked from precomputed sums.
   logic [VCS-1:0][COUNT_W-1:0] used_next;
+  logic [VCS-1:0][COUNT_W-1:0] over_next;
 
   for (genvar vc = 0; vc < VCS; vc++) begin : g_earn
     logic [COUNT_W-1:0] used;
@@ -138,12 +138,17 @@ module gr_ibuf_credit #(
     logic               below_second;
     logic               top_up;
 
+    logic [COUNT_W-1:0] over;
+    logic [COUNT_W-1:0] over_one;
+
     assign used = used_q[vc];
+    assign over = over_q[vc];
+    assign over_one = over + 1'b1;
     assign room = shared_room(
-        used, below, limit_q[vc/CFG.vcs_per_class], reserve_open || departed_q[vc], shared_open_q
+        over, below, limit_q[vc/CFG.vcs_per_class], reserve_open || departed_q[vc], shared_open_q
     );
     assign room_next = shared_room(
-        used, below_first, limit_less_q[vc/CFG.vcs_per_class], reserve_open, shared_open_q
+        over_one, below_first, limit_q[vc/CFG.vcs_per_class], reserve_open, shared_open_q
     );
     assign first_grant = !link_rise && (taken_q[vc] || departed_q[vc]) && room;
     assign second_grant = !link_rise && taken_q[vc] && departed_q[vc] && room && room_next;
@@ -168,16 +173,27 @@ module gr_ibuf_credit #(
     assign used_two  = used + COUNT_W'(2) - left;
     assign used_full = RESERVE - left;
 
+    logic [COUNT_W-1:0] over_none;
+    logic [COUNT_W-1:0] over_plus;
+    logic [COUNT_W-1:0] over_two;
+
+    assign over_none = over - left;
+    assign over_plus = over_one - left;
+    assign over_two  = over + COUNT_W'(2) - left;
+
     always_comb begin
       if (!crd_enable) begin
         earned[vc]    = '0;
         used_next[vc] = used_none;
+        over_next[vc] = over_none;
       end else if (top_up) begin
         earned[vc]    = RESERVE - used;
         used_next[vc] = used_full;
+        over_next[vc] = '0 - left;
       end else begin
         earned[vc]    = COUNT_W'(first_grant) + COUNT_W'(second_grant);
         used_next[vc] = second_grant ? used_two : (first_grant ? used_one : used_none);
+        over_next[vc] = second_grant ? over_two : (first_grant ? over_plus : over_none);
       end
     end
   end
@@ -282,6 +298,7 @@ module gr_ibuf_credit #(
       outstanding_q <= '0;
       owed_q        <= '0;
       used_q        <= '0;
+      over_q        <= {VCS{COUNT_W'(0) - RESERVE}};
       enable_seen_q <= 1'b0;
     end else begin
       enable_seen_q <= crd_enable;
@@ -292,8 +309,11 @@ module gr_ibuf_credit #(
           outstanding_q[vc] <= '0;
           owed_q[vc] <= '0;
           used_q[vc] <= occupied_q[vc] + COUNT_W'(taken[vc]) - COUNT_W'(departed[vc]) - fenced[vc];
+          over_q[vc] <= occupied_q[vc] + COUNT_W'(taken[vc]) - COUNT_W'(departed[vc]) - fenced[vc]
+              - RESERVE;
         end else begin
           used_q[vc] <= used_next[vc];
+          over_q[vc] <= over_next[vc];
           outstanding_q[vc] <= outstanding_q[vc] - COUNT_W'(taken[vc]) - given_back[vc] +
               (granted[vc] ? grant_count : '0);
           owed_q[vc] <= owed_q[vc] + earned[vc] - (granted[vc] ? grant_count : '0);
@@ -356,7 +376,6 @@ module gr_ibuf_credit #(
       pool_q           <= POOL;
       shared_open_q    <= 1'b1;
       limit_q          <= '0;
-      limit_less_q     <= '0;
     end else begin
       free_q <= free_q + departed_cells + voided_cells + returned_cells + restored_cells -
           earned_cells - COUNT_W'(lost_free);
@@ -371,9 +390,7 @@ module gr_ibuf_credit #(
       end
       shared_open_q <= (shared_free >= SHARED_MARGIN);
       for (int cls = 0; cls < CFG.classes; cls++) begin
-        limit_q[cls] <= (SCALED_W'(shared_free) << cfg.ibuf_alpha[cls]) + SCALED_W'(8 * RESERVE);
-        limit_less_q[cls] <= (SCALED_W'(shared_free) << cfg.ibuf_alpha[cls])
-            + SCALED_W'(8 * RESERVE - 8);
+        limit_q[cls] <= SCALED_W'(shared_free) << cfg.ibuf_alpha[cls];
       end
     end
   end
@@ -430,6 +447,12 @@ module gr_ibuf_credit #(
       owed_sum     = owed_sum + owed_q[vc];
       occupied_sum = occupied_sum + occupied_q[vc];
     end
+  end
+
+  for (genvar vc = 0; vc < VCS; vc++) begin : g_over_check
+    a_over :
+    assert property (@(posedge clk) disable iff (!rst_n) over_q[vc] == used_q[vc] - RESERVE)
+    else $error("gr_ibuf_credit: shared use copy differs from the used count");
   end
 
   a_take_has_credit :
