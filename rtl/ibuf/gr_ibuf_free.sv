@@ -137,6 +137,8 @@ module gr_ibuf_free #(
   logic [ ADDR_W-1:0] list_wr_ptr_q;
   logic [ ADDR_W-1:0] list_rd_ptr_q;
   logic [COUNT_W-1:0] list_count_q;
+  logic [COUNT_W-1:0] count_up;
+  logic [COUNT_W-1:0] count_down;
   logic               list_head_valid_q;
   logic [ ADDR_W-1:0] list_head;
   logic               list_push;
@@ -159,6 +161,8 @@ module gr_ibuf_free #(
   // first cycle of a slot, so the next write finds the new head in time.
   assign lost_free    = list_read_q && list_err[1];
   assign list_head_ok = list_head_valid_q && !lost_free;
+  assign count_up     = list_count_q + 1'b1;
+  assign count_down   = list_count_q - 1'b1;
   assign list_read    = (list_count_q != '0) && (!list_head_ok || take_list) && !list_hold_q;
 
   gr_ram_1r1w #(
@@ -204,7 +208,7 @@ module gr_ibuf_free #(
       if (list_read) begin
         list_rd_ptr_q <= next_addr(list_rd_ptr_q);
       end
-      list_count_q <= list_count_q + COUNT_W'(list_push) - COUNT_W'(list_read);
+      list_count_q <= (list_push == list_read) ? list_count_q : (list_push ? count_up : count_down);
       if (list_read) begin
         list_head_valid_q <= 1'b1;
       end else if (take_list) begin
