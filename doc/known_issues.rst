@@ -9,7 +9,10 @@ are reported on every run but do not fail it.
 Failing tests
 -------------
 
-None at present.
+- Mutants M009 and M010 (input buffer) report their line as gone. They
+  mutated the VOQ compare against stage 2 and the room check in the announce
+  eligibility, which the one-hot in-flight decode replaced, so ``make
+  mutants`` fails on them until the table gets rows for the new lines.
 
 Targets not yet met
 -------------------
@@ -24,13 +27,23 @@ Targets not yet met
   admission counts through the room check of every output into its grant
   arbiters over 64 inputs, and from the engine rank into the same grant
   registers. See the Synthesis section of ``doc/results.rst``.
-- The port slices fail static timing before repair (input slice -259 ps and
-  output slice -45 ps on commit ``f7207a8``, at the slow corner) and pass synthesis's layout estimate (+22 ps and +15 ps). In the
-  input slice the worst paths are the announce round robin's port pointer
-  into its first stage, and the link record into the head RAM's write data
-  and bypass. In the output slice they run from the egress read into the
-  output buffer's withheld-cell accounting. Only a layout run can show
-  whether repair closes them, and ``make pnr`` is not wired.
+- The input slice fails static timing before repair by 195 ps on 471
+  endpoints in 23 groups (commit ``4d240b6``, slow corner) and meets
+  synthesis's layout estimate by 2.2 ps. The best figure before repair,
+  after two rounds of RTL changes, was -154.7 ps on ``850d528``. Timed with
+  pin loads only, every failing group has 216 to 565 ps of slack, so the
+  shortfall is wire load on cells sized for area, which repair resizes and
+  buffers, not logic depth. The groups and their logic are listed in the
+  Synthesis section of ``doc/results.rst``. The worst are the credit
+  module's grant decision into its used and owed counts, the lookup of a
+  record's VOQ flags, the announce pointer update and the link RAM read into
+  the dequeue's head write. Only a layout run can confirm that repair closes
+  them, and ``make pnr`` is not wired.
+- The output slice fails static timing before repair (-45 ps on commit
+  ``f7207a8``, at the slow corner) and passes synthesis's layout estimate
+  (+15 ps). Its paths run from the egress read into the output buffer's
+  withheld-cell accounting. Only a layout run can show whether repair closes
+  them, and ``make pnr`` is not wired.
 - Paths between units are not timed. Each unit is synthesized alone with a
   fifth of the period on its ports, because a flat or hierarchical run of the
   whole core does not fit the machine's memory.

@@ -255,7 +255,9 @@ parameters by ``make synth`` on ASAP7 RVT cells at the slow corner, against a
 logic outside it. Arrays over 4,096 bits are placed on the ASAP7 macros. The
 synthesis notes in ``syn/`` give the constraints, the memory mapping and how
 the units make up the core. Every figure below is for commit ``f7207a8``,
-from one ``make synth`` run on a machine that was running other jobs.
+from one ``make synth`` run on a machine that was running other jobs, except
+the ``in_slice`` row, which is from one ``make synth ONLY='^in_slice$'`` run on
+commit ``4d240b6`` after the input slice timing changes.
 
 Two slacks are given. The worst slack is from static timing with ideal clocks
 and wires estimated by fan-out, before any repair. The estimate slack is
@@ -278,15 +280,15 @@ sizes that repair will add. A unit that fails both needs a change in the RTL.
      - Peak memory (MB)
    * - ``in_slice``
      - 64
-     - -259.4
-     - 22.2
-     - 861
-     - 128,940
-     - 89,782
-     - 20,746
+     - -195.0
+     - 2.2
+     - 471
+     - 134,779
+     - 90,379
+     - 21,047
      - 82
-     - 25
-     - 619
+     - 244
+     - 611
    * - ``out_slice``
      - 64
      - -45.1
@@ -461,20 +463,6 @@ register (or port) and one end register, with bit indexes removed.
      - -4
      - 1
      - ranked room select, grant arbiter
-   * - ``in_slice``
-     - ``u_announce.port_ptr_q``
-     - ``u_announce.stage1_q``, ``port_ptr_q``, ``vc_ptr_q``
-     - -259, -225, -207
-     - 12, 6, 4
-     - announce round robin over the ports, its pointer update and the VC
-       pick behind it
-   * - ``in_slice``
-     - ``u_enq.link_q``
-     - ``u_deq.u_head_ram`` bypass and write data
-     - -228, -195
-     - 6, 48
-     - link record into the head word select, SECDED encode, write select to
-       every head RAM row
    * - ``out_slice``
      - ``u_egress.rd_q``
      - ``u_obuf.u_account.withhold_vc_q``, ``ob_free_q``, ``withhold_q``
@@ -487,3 +475,179 @@ register (or port) and one end register, with bit indexes removed.
      - -11
      - 1
      - release and credit cover
+
+Input slice before repair
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The input slice run on ``4d240b6`` meets the layout estimate by 2.2 ps and
+leaves 471 endpoints in 23 groups short before repair. All of them are listed
+below. To tell logic depth from load, we timed the netlist of that run by hand
+with OpenSTA (no make target), with the same constraints and cells and with
+pin loads only, so without the wire load that synthesis estimates per sink.
+Every group then has 216 to 565 ps of slack, so the logic fits the period with
+a margin and the shortfall is the wire load on cells sized for area. That is
+what layout repair resizes and buffers, and what the estimate slack counts.
+Only a layout run can confirm it, and ``make pnr`` is not wired.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Start
+     - End
+     - Slack (ps)
+     - Endpoints
+     - Slack with pin loads only (ps)
+     - Logic on the path
+   * - ``u_credit.used_q``
+     - ``u_credit.over_q``
+     - -195.0
+     - 42
+     - 275.5
+     - shared room compare and top-up decision, candidate select
+   * - ``u_enq.u_rec_fifo.head_q``
+     - ``u_announce.rec_announced_q``
+     - -155.5
+     - 2
+     - 447.5
+     - record queue read, lookup of the record's VOQ flags
+   * - ``u_announce.ptr_port_q``
+     - ``u_announce.ptr_index_q``
+     - -134.7
+     - 2
+     - 389.5
+     - pointer port select, search over 64 ports, next pointer select
+   * - ``u_credit.used_q``
+     - ``u_credit.owed_q``
+     - -133.5
+     - 22
+     - 320.2
+     - grant decision into the owed count
+   * - ``u_announce.ptr_port_q``
+     - ``u_announce.ptr_voq_q``
+     - -126.6
+     - 3
+     - 394.1
+     - as for ``ptr_index_q``
+   * - ``u_enq.u_rec_fifo.head_q``
+     - ``u_announce.rec_pending_q``
+     - -104.1
+     - 1
+     - 507.1
+     - as for ``rec_announced_q``
+   * - ``u_announce.ptr_port_q``
+     - ``u_announce.vc_ptr_q``
+     - -89.5
+     - 4
+     - 373.3
+     - as for ``ptr_index_q``
+   * - ``u_link_ram.scrub_check_q``
+     - ``u_deq.u_head_ram.bypass_q``
+     - -76.7
+     - 37
+     - 344.6
+     - link word decode, new head word, head word encode
+   * - ``u_credit.used_q``
+     - ``u_credit.used_q``
+     - -75.5
+     - 19
+     - 324.3
+     - as for ``over_q``
+   * - ``u_credit.over_q``
+     - ``u_credit.over_q``
+     - -68.4
+     - 2
+     - 353.9
+     - as for ``used_q``
+   * - ``u_account.scan_port_q``
+     - ``u_account.target_voq_q``
+     - -61.9
+     - 10
+     - 426.7
+     - scan lookup of fence, filler and announced state
+   * - ``u_enq.hold_cell_q``
+     - cell RAM macro data
+     - -53.1
+     - 8
+     - 216.4
+     - cell word to every cell RAM macro
+   * - ``u_account.scan_port_q``
+     - ``u_account.target_vc_q``
+     - -49.1
+     - 3
+     - 424.6
+     - as for ``target_voq_q``
+   * - ``u_account.scan_port_q``
+     - ``u_account.target_walked_q``
+     - -48.1
+     - 1
+     - 443.9
+     - as for ``target_voq_q``
+   * - ``u_link_ram.scrub_check_q``
+     - head RAM macro data
+     - -43.0
+     - 288
+     - 373.0
+     - as for ``u_head_ram.bypass_q``
+   * - ``u_free.u_log_ram.scrub_check_q``
+     - ``u_credit.used_q``
+     - -39.0
+     - 6
+     - 398.0
+     - arrival log decode, lost entry into the credit counts
+   * - ``u_account.scan_port_q``
+     - ``u_account.target_flush_q``
+     - -36.4
+     - 1
+     - 454.0
+     - as for ``target_voq_q``
+   * - ``u_free.flush_port_q``
+     - ``u_free.flush_vc_q``
+     - -26.6
+     - 3
+     - 351.5
+     - flush query step
+   * - ``u_enq.u_rec_fifo.head_q``
+     - ``u_free.job_push_data_q``
+     - -18.4
+     - 13
+     - 543.4
+     - record drop decision
+   * - ``u_account.u_count_ram`` read hold
+     - ``u_account.hand_cells_q``
+     - -13.9
+     - 1
+     - 423.7
+     - count word decode, cells kept by the walk
+   * - ``u_free.u_log_ram.scrub_check_q``
+     - ``u_account.held_q``
+     - -9.4
+     - 1
+     - 392.7
+     - as for ``u_credit.used_q``
+   * - ``u_enq.u_rec_fifo.head_q``
+     - ``u_enq.drop``
+     - -8.7
+     - 1
+     - 520.5
+     - as for ``job_push_data_q``
+   * - ``u_route.draw_byte_q``
+     - ``u_route.draw_index_q``
+     - -6.2
+     - 1
+     - 564.5
+     - UGAL draw index
+
+Of the two groups that failed on ``f7207a8``, the announce pick into its first
+stage now meets the clock before repair, and its pointer update is the group
+at -134.7 ps above. The link record no longer reaches the head RAM
+write data: the head word is steered by the registered link valid and the
+late conditions reach only the enable. The head RAM data group above runs
+from the link RAM read of a dequeue instead.
+
+We synthesized the input slice once on the starting commit ``89181a0``
+(-309.6 ps before repair, 28.8 ps estimate) and twelve times during these
+changes. Over the twelve, the estimate slack stayed between 0.6 and 18.1 ps,
+while the worst slack before repair ranged from -155 to -480 ps and the worst groups moved between
+unrelated paths from run to run, among them the slot phase flop into the free
+list count through one unsized inverter on 43 pins. The best run, on
+``850d528``, gave -154.7 ps before repair on 105 endpoints.

@@ -257,8 +257,9 @@ Records are taken in phase 0, one per slot:
 - K2 (phase 0): the cell count word is written.
 
 A dropped packet is not linked. Its log entries go to a drop job queue
-(32 entries) and are walked back to the free list, one per cycle in which the
-free list write port is idle. A linked packet skips its entries in the log.
+(32 entries) one cycle after K0, and are walked back to the free list, one
+per cycle in which the free list write port is idle. A linked packet skips
+its entries in the log.
 
 K0 also drops a packet the ingress passed, when its output VC is fenced in
 ``ob_fence``, its own VOQ is fenced, its output is being flushed, or its
@@ -285,11 +286,26 @@ decoded into port and VC against constants. A link into a VOQ that is at its
 announce depth sets ``pending`` and writes the announce pointer instead.
 
 Packets that find others pending go through the announce pipeline. One VOQ
-is picked per slot by a flat round robin over (port, VC), built as two levels
-so that it fits one cycle: the rest of the pointer's port first, then the next
-port with any eligible VOQ. A VOQ is eligible while it has a pending
-packet and fewer than ``ann_depth`` announced packets, counting one still in
-the pipeline.
+is picked per slot by a flat round robin over (port, VC). The pointer names a
+port and a VC, and the pick takes the pointer port's VCs from the pointer VC
+up, then the ports above the pointer port, then the ports from 0 up, each at
+its lowest eligible VC. The pointer moves to the VC after the pick, or to VC 0
+of the next port after the last VC. A VOQ is eligible while it has a pending
+packet, is not fenced and has fewer than ``ann_depth`` announced packets,
+counting one still in the pipeline.
+
+The pick is built around a single search over the ports in A0:
+
+- The pick still in A2 is announced in the same cycle and is not yet in the
+  ``announced`` count. Its port and VC are decoded one-hot in A1 from the
+  stage register, so each VOQ checks its room with one AND of two flops
+  instead of a VOQ compare.
+- The pointer port is held one-hot, beside its index and the VOQ number of its
+  VC 0. Its own VCs are selected by an AND-OR of the one-hot pointer.
+- Every port finds its lowest eligible VC and that VOQ's number (a constant
+  plus the VC) while the prefix search over the 64 ports runs. The one-hot
+  grant then only selects them by an AND-OR, and no multiply follows the
+  search.
 
 - A0 (phase 0): pick.
 - A1 (phase 1): read the announce pointer and the VOQ's tail.
@@ -308,6 +324,15 @@ writes the pointer itself.
 A VOQ can be picked again in the next slot, before its pointer is rewritten.
 That pick takes the successor from A4 instead of the RAM, and it is cancelled
 in A1 when the earlier pick found no successor.
+
+The link decides in K1 whether the VOQ is empty, whether to announce directly
+and whether to write the announce pointer. The VOQ's ``pending`` and
+``announced`` are looked up by the record's port and VC in K0 and registered,
+with the announce from A2 and a flush of that cycle applied to them. Links
+and dequeues change VOQ state only in phase 1, so the registered copy is exact
+in K1, and an assertion checks it against the VOQ state at every link. Each
+VOQ's state update decides a direct announce from its own flags, so the
+update does not wait for the lookup either.
 
 A directly announced packet is visible on ``ann`` two cycles after its record
 is taken (K0 to the phase 0 after K1). One that goes through the pipeline is
@@ -336,6 +361,11 @@ Dequeue
 - D4 (phase 0): beat 0 is loaded into the output register.
 - D5 (phase 1): beat 0 at ``xb_out``.
 - D6 (phase 0): beat 1 at ``xb_out``.
+
+Whether the VOQ still holds cells after D2 is looked up in D1, with the
+link, dequeue and flush of D1 applied to that one VOQ, and registered. The
+head word's last flag arrives late in D1 and only picks one of the two
+outcomes. The head write in D2 then reads it from a flop.
 
 A dequeue of the same VOQ in the next slot reads the head in the cycle of
 this write, and the RAM bypass returns the new head. A link into the VOQ in
@@ -597,9 +627,11 @@ A scanner in ``gr_ibuf_account`` walks the VOQs, one per cycle. A VOQ keeps
 its cells for good once it is fenced, no dequeue or link is on its way, and
 either it is in filler mode (its dequeues read nothing) or it has no packet
 announced. The scanner then reads its word in the next phase 0, holding the
-record intake for that slot, hands the counts out in phase 1 and registers
-the cleared word, which is written in the next phase 0. A flag per VOQ (768
-flops at full size) then marks the VOQ as handed out. The scanner passes over a flagged VOQ without a read
+record intake for that slot, takes the counts in phase 1 and registers the
+cleared word, which is written in the next phase 0. The counts are registered
+too, and reach the per-VC hand-out and the queued and stranded counts in that
+phase 0. A flag per VOQ (768 flops at full size) then marks the VOQ as handed
+out. The scanner passes over a flagged VOQ without a read
 until a link or a dequeue writes its word again, or a reinit clears every
 flag. A fenced VOQ takes no link and a stuck one frees no cell (an assertion
 checks this), so its word stays empty while the flag is set.
@@ -608,7 +640,7 @@ A flush that reaches a fenced VOQ waits in its query step until the scanner
 has read and cleared that VOQ's word, because the flush clears the fence. The
 query has the word read even when the flag is set, which costs one slot per
 fenced VOQ of the flushed output. A fenced VOQ's cells go out of use within
-one walk over the VOQs (768 cycles at full size) and three more cycles after
+one walk over the VOQs (768 cycles at full size) and four more cycles after
 its last announced packet has gone.
 
 The flush walk does not update the VOQ's word. While it walks a VOQ, the
@@ -687,13 +719,28 @@ Timing notes
   from the record queue's head, and in D1 from the registered dequeue, where
   the filler flag gates the cell and link read enables. The flag lookup was
   kept off the cycle in which ``deq`` arrives.
-- The direct announce selects ``pending`` and ``announced`` at the link's VOQ,
-  as ``link_empty`` already does in K1, and feeds ``ann`` and the announce
-  counters. A synthesis estimate of ``gr_ibuf_announce`` alone at FULL, slow
-  corner, with the RAM as a black box and a fifth of the period charged at
-  every input, met the clock with 21 ps to spare.
-- The announce pick reads 2,304 flops through a two-level round robin
-  (12-input, then 64-input with lookahead) in one cycle.
+- The link's decisions in K1 (``link_empty``, the direct announce and the
+  announce pointer write) read the VOQ's ``pending`` and ``announced`` from
+  flops loaded in K0. The announce counters decide the direct announce per
+  VOQ from their own flags.
+- The announce pick reads the VOQ state through a prefix search over the 64
+  ports (log depth) beside a 12-input search in every port, then one AND-OR
+  by the grant. Nothing in A0 compares VOQ numbers or multiplies.
+- Each RAM with two writers in different phases (head, link and announce
+  pointer) steers its write address and data by the registered
+  ``link_valid``. The late conditions (``link_empty``, the dequeue's remain
+  flag, a lost tail) reach only the write enable, which the wrapper applies
+  after the SECDED encoder.
+- The link RAM scrub gap is formed from the next busy count and registered,
+  so the scrub settings from the register file do not reach the pick's valid.
+  A changed setting takes effect one cycle later.
+- The drop job of a dropped record is registered before the job queue, and
+  the scanner's counts are registered before they are summed, so neither sum
+  follows a mux over every VOQ or the count RAM's decoder in one cycle.
+- The credit module keeps each VC's used count less the reserve in a second
+  register, so the shared room check compares it with the registered limit
+  without a subtraction, and the cells that left are taken off each candidate
+  used count before the select.
 - The scan reads the fence, filler and announced state of the scanned VOQ
   through 768-to-1 multiplexers from its registered pointer. The VOQ cell
   count updates add or subtract one count of 11 bits between the RAM read and
@@ -718,7 +765,9 @@ usable credits, with a random return trip, and drops its credits when
 drops, drops part way and ``crd_enable`` falls in mid-traffic. A scheduler
 model dequeues only announced cells, from a random VOQ each slot. The
 testbench checks every grant against the reserve and the pool, the announce
-order, cell counts and depth per VOQ, every dequeued cell's data and sideband
+order, cell counts and depth per VOQ, every announce pick against a flat round
+robin that the testbench runs over the DUT's VOQ flags (pending, announced,
+fence and the pick in A2), every dequeued cell's data and sideband
 in VOQ order at ``GR_DEQ_LAT``, every ``drop`` and ``rx_pkt`` record against
 the packets the model dropped or linked, the cell error counts on ``ecc``, the
 outstanding credit total and the accounting sum in every cycle, and at the end

@@ -454,8 +454,14 @@ how the ingress paths move:
   ps short, and with the cell state in the compare, 41 ps.
 
 In the runs before the last, ``used_q`` of the credit module missed by up to
-6 ps into itself, through the fence term of its update. The last run met it,
-so it is close to the clock and may come back.
+6 ps into itself, through the fence term of its update. After the input
+buffer's own paths were shortened, it missed by up to 171 ps in later runs,
+so the module was changed. Each VC now keeps its used
+count less the reserve in a second register (``over_q``), which the shared
+room check compares with the limit without a subtraction, and the cells that
+left are taken off each candidate count before the grant selects one. The
+run on ``4d240b6`` still has these counts 68 to 195 ps short before repair,
+with 275 to 354 ps of slack on pin loads only (``doc/results.rst``).
 
 The unit test (``dv/unit/ingress/tb_ibuf_credit.sv``) plays a sender 128
 cycles from the buffer in each direction, so the credit round trip is 256

@@ -370,5 +370,6 @@ Line coverage of the seed 1 run, measured with Verilator, reaches every line of
 functions, which Verilator inlines without counting.
 
 Synthesis of the input slice at full parameters on the slow corner at 2,083 ps
-shows no failing path inside the route unit. The failing paths of that run are
-in the input buffer.
+(commit ``4d240b6``) leaves one route path short before repair, the UGAL draw
+byte into the draw index by 6.2 ps, with 564 ps of slack on pin loads only.
+Every other failing path of that run is in the input buffer.
