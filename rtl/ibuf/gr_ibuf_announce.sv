@@ -704,8 +704,8 @@ module gr_ibuf_announce #(
   assign query_fenced = flag_at(fence_q, clear_port, clear_vc);
 
   // STATE UPDATE
-  // Each VOQ decides a direct announce from its own flags, so the link does not wait
-  // for link_direct, which reads them through a mux over every VOQ.
+  // Each VOQ decides a direct announce from its own flags, so its update needs no
+  // lookup by the link's VOQ.
   logic [VOQS-1:0] announce_hit;
   logic [VOQS-1:0] dequeue_hit;
   logic [VOQS-1:0] link_hit;
