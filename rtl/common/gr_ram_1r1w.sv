@@ -6,6 +6,8 @@ module gr_ram_1r1w #(
     parameter  bit          SCRUB      = 1'b0,
     parameter  bit          INIT       = SCRUB,
     parameter  bit          READ_STAGE = 1'b0,
+    parameter  bit          BYPASS     = 1'b1,
+    parameter  bit          HOLD       = 1'b1,
     localparam int unsigned ADDR_W     = (DEPTH <= 1) ? 1 : $clog2(DEPTH)
 ) (
     input  logic                          clk,
@@ -86,11 +88,12 @@ module gr_ram_1r1w #(
 
   // STORAGE
   // A scrubbed RAM holds the owner's word after the decoder, so its array
-  // keeps no copy of the last word read.
+  // keeps no copy of the last word read. Without HOLD neither does, and on
+  // the macros rd_data is good only in the cycle after a read.
   gr_mem_1r1w #(
       .DEPTH(DEPTH),
       .WIDTH(WORD_W),
-      .HOLD (!WRAPPER_HOLD)
+      .HOLD (!WRAPPER_HOLD && HOLD)
   ) u_mem (
       .clk    (clk),
       .wr_en  (mem_wr_en),
@@ -105,34 +108,45 @@ module gr_ram_1r1w #(
   // The macros leave a same-address read and write undefined, so the wrapper
   // returns the word being written, whichever source wrote it. The address
   // compare only steers bypass_sel_q, so it stays off the encoder path.
+  // Without BYPASS the owner must never read the word being written.
   logic [WORD_W-1:0] bypass_q;
   logic              bypass_sel_q;
   logic              read_q;
-  logic              owner_hit;
-  logic              idle_hit;
-
-  assign owner_hit = wr_en && (wr_addr == rd_addr);
-  assign idle_hit  = idle_wr_en && (idle_wr_addr == rd_addr);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      bypass_sel_q <= 1'b0;
-      read_q       <= 1'b0;
+      read_q <= 1'b0;
     end else begin
       read_q <= rd_en;
-      if (rd_en) begin
-        bypass_sel_q <= wr_en ? owner_hit : idle_hit;
-      end
     end
   end
 
-  // With the word held after the decoder, bypass_q is needed only in the
-  // cycle after the read, so it loads every cycle and keeps rd_en off its
-  // input.
-  always_ff @(posedge clk) begin
-    if (rd_en || WRAPPER_HOLD) begin
-      bypass_q <= mem_wr_data;
+  if (BYPASS) begin : g_bypass
+    logic owner_hit;
+    logic idle_hit;
+
+    assign owner_hit = wr_en && (wr_addr == rd_addr);
+    assign idle_hit  = idle_wr_en && (idle_wr_addr == rd_addr);
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        bypass_sel_q <= 1'b0;
+      end else if (rd_en) begin
+        bypass_sel_q <= wr_en ? owner_hit : idle_hit;
+      end
     end
+
+    // With the word held after the decoder, bypass_q is needed only in the
+    // cycle after the read, so it loads every cycle and keeps rd_en off its
+    // input.
+    always_ff @(posedge clk) begin
+      if (rd_en || WRAPPER_HOLD) begin
+        bypass_q <= mem_wr_data;
+      end
+    end
+  end else begin : g_no_bypass
+    assign bypass_sel_q = 1'b0;
+    assign bypass_q     = '0;
   end
 
   // DECODE
@@ -325,6 +339,17 @@ module gr_ram_1r1w #(
   end
 
   // ASSERTIONS
+  if (!HOLD && ((SCRUB && ECC) || READ_STAGE)) begin : g_hold_check
+    $error("gr_ram_1r1w: HOLD off needs a RAM without scrubber and read stage");
+  end
+
+  if (!BYPASS) begin : g_collision_check
+    a_no_collision :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      rd_en && mem_wr_en |-> (rd_addr != mem_wr_addr))
+    else $error("gr_ram_1r1w: read of the word being written without bypass");
+  end
+
   a_wr_range :
   assert property (@(posedge clk) disable iff (!rst_n) wr_en |-> (32'(wr_addr) < DEPTH))
   else $error("gr_ram_1r1w: write address out of range");
