@@ -1,11 +1,11 @@
 Statistics and port disable
 ===========================
 
-The 64-bit counters of the ``STATS`` window live in ``gr_stats``, in small
-RAMs next to the register path. Each port slice holds a ``gr_stats_acc`` with
-narrow accumulators, one per class and counter kind of its side, and flushes
-one of them per cycle into ``gr_stats`` as an ``st_upd`` record. No 64-bit
-adder sits in the slices. ``gr_stats`` also runs the port disable sequence.
+The 64-bit counters of the ``STATS`` window live in ``gr_stats``, in banks
+of register file RAM shared by eight ports each. Each port slice holds a
+``gr_stats_acc`` with narrow accumulators, one per class and counter kind of
+its side, and flushes one of them per cycle into ``gr_stats`` as an
+``st_upd`` record. No 64-bit adder sits in the slices. ``gr_stats`` also runs the port disable sequence.
 
 Slice accumulators
 ------------------
@@ -24,73 +24,137 @@ stall cycles. Each accumulator adds the increments of every cycle.
    * - input
      - rx packets, rx bytes, rx drops (both drop inputs)
      - 12
-     - 13 cycles
+     - 14 cycles
    * - output
      - tx packets, tx bytes, tx drops (both drop inputs), ECN marks, stall
      - 20
-     - 21 cycles
+     - 22 cycles
 
 A slot counter walks the accumulators in order and sends the one it points
 at, then restarts that accumulator at the increment of the same cycle, so no
-count is lost. The last slot of every round sends nothing. ``gr_stats`` uses
-that gap to read a bank, as described below. A record is sent only when the
-accumulator is not zero, and it leaves the slice through a register.
+count is lost. The last two slots of every round send nothing. ``gr_stats``
+uses the gap to read a bank, as described below. A record is sent only when
+the accumulator is not zero, and it leaves the slice through a register.
+
+Every slice leaves reset on the same edge and has the same period as the
+other slices of its side, so all input slices flush the same accumulator in
+the same cycle, and so do all output slices. The counter banks rely on this.
 
 The accumulators are ``GR_STAT_ACC_W`` = 16 bits wide. At most one packet
 record arrives per cycle, and a packet has at most
 ``gr_max_pkt_bytes(CFG)`` bytes (2,048 in the full build), so a byte
-accumulator gathers at most 2,048 times 21, or 43,008 bytes, between two
-flushes, below 2^16. The other kinds gain at most 2 per cycle. An elaboration check
-refuses a configuration where the largest packet times the period does not
-fit, and an assertion checks the packet length.
+accumulator gathers at most 2,048 times 22, or 45,056 bytes, between two
+flushes, below 2^16. The other kinds gain at most 2 per cycle. An elaboration
+check refuses a configuration where the largest packet times the period does
+not fit, and an assertion checks the packet length.
 
 Counter banks
 -------------
 
-Every port has two banks in ``gr_stats``, one per side, each a
-``gr_ram_1r1w`` of 64-bit words (12 words on the input side, 20 on the
-output side). Word ``c * kinds + i`` holds class ``c`` and kind ``i`` of the
-side, in the order of the table above. The two banks of all ports together
-take one update from every slice in every cycle, which is the worst case of
-every port counting every slot.
+The counters of eight ports of one side share a bank. A bank is one
+``gr_ram_1r1w`` whose word holds the same counter of all eight ports side by
+side, so one read-modify-write of a word takes the updates of eight slices in
+one cycle. Word ``c * kinds + i`` holds class ``c`` and kind ``i`` of the
+side, in the order of the table above.
 
-Each bank is a three-stage read-modify-write pipeline:
+.. list-table::
+   :header-rows: 1
 
-- stage 0 reads the word named by the update,
-- stage 1 adds the accumulator value to the low 32 bits and registers the
-  sum with its carry,
-- stage 2 adds the carry to the high 32 bits and writes the word back.
+   * - Side
+     - Banks (full build)
+     - Words
+     - Word width
+     - Macros per bank
+   * - input
+     - 8
+     - 12
+     - 536 bits
+     - 12 ``fakeregfile_32x46``
+   * - output
+     - 8
+     - 20
+     - 536 bits
+     - 12 ``fakeregfile_32x46``
 
-A 64-bit add in one stage failed the 480 MHz clock of synthesis by 164 ps,
-and split at bit 32 it meets it with 140 ps to spare. A counter is flushed
-once per round of its slice, so a new update never reads a word whose
-write-back is still in the pipeline, which an assertion checks. A register
-read can still meet a write of its word, and the wrapper returns the word
-being written. Statistics are not among the protected memories, so the
-words carry no check bits (``ECC`` = 0).
+Each array is over the 4,096-bit limit, so the macro-mapped build places it
+on the register file macros, 192 in all. Builds of fewer than eight ports
+put all ports in one bank. The banks take one update from every slice in
+every cycle, which is the worst case of every port counting every slot.
+
+A 64-bit counter is held as four 16-bit segments and three stored carries
+(67 bits). Carry ``i`` came out of segment ``i`` and has not yet been added to
+segment ``i + 1``, so the counter is the sum of the segments and the carries
+at their weights. An update adds the accumulator value to segment 0 and each
+stored carry to the segment above, and stores the new carries. No carry chain
+is longer than 16 bits, and a lane without an update adds zero, which keeps
+its value. The carry out of the top segment is the wrap at 2^64.
+
+A bank update runs in three cycles:
+
+- the arrival register takes the eight records, masks the values of invalid
+  lanes to zero and forms the word address as the OR of the valid lanes'
+  addresses,
+- the bank reads the word,
+- the adds run on the RAM output and the word is written back.
+
+An assertion checks that the valid lanes of a bank agree on the address, and
+another that no update reads a word whose write-back is pending. A counter is
+flushed once per round of its slice, so the second cannot fail while the
+slices stay in step. The bank has no bypass (``BYPASS`` = 0), and the wrapper
+keeps no copy of the word read (``HOLD`` = 0), because every read is used in
+the next cycle. Statistics are not among the protected memories, so the words
+carry no check bits (``ECC`` = 0).
 
 Every bank is cleared by the wrapper's initialization walk, all banks at
 once, so ``init_done`` rises 21 cycles after reset. Updates before
 ``init_done`` are dropped, and no traffic flows before it.
 
-A counter shows an event within 26 cycles (one cycle into the
-accumulator, at most 21 to its flush, the slice register and the three bank
-stages), well inside the 256 cycles of the specification.
+A counter shows an event within 27 cycles (one cycle into the
+accumulator, at most 22 to its flush, the slice register, the arrival
+register, the read and the write-back), well inside the 256 cycles of the
+specification.
+
+We first kept a bank per port and side, 12 or 20 words of 64 bits. Those
+arrays were under the macro limit and came to 160,432 flops with 86,472 um²
+of area, with 0.3 ps of estimate slack. The present banks come to 4,935 flops
+and 21,556 um² (see Synthesis in :doc:`../results`).
 
 Register reads
 --------------
 
-``STATS[p][c][k]`` is at ``0x8000 + 8(16(4p + c) + k)``. Address bit 15
-selects the window and bits 14 to 2 give the port, class, kind and word.
+``STATS[p][c][k]`` is at ``0x8000 + 8(16(4p + c) + k)``. ``gr_stats`` reads
+the address as named fields.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Field
+   * - 15
+     - window (set for ``STATS``)
+   * - 14 to 9
+     - port
+   * - 8 to 7
+     - class
+   * - 6 to 3
+     - kind
+   * - 2
+     - high word
+   * - 1 to 0
+     - byte offset, not decoded
+
 Kinds 8 to 15, ports past the last, classes past the last and every write
 answer ``err`` with data 0.
 
-A low-word read waits for a cycle in which the bank it needs gets no update
-(at most one flush round, 21 cycles), reads the whole 64-bit word there, and
+A low-word read waits for a cycle in which the bank it needs does not read
+for an update and does not write the word it wants. The second empty slot of
+every round is such a cycle, so the wait is at most one round (22 cycles).
+The read takes the whole 67-bit word in one cycle. The word is registered,
+its carries are added one segment per cycle in three steps, and the read
 answers with the low 32 bits while latching the high 32 bits. A high-word
-read answers the latched value at once, whatever its address. The 64-bit word
-is read in one cycle, and a write of the same word in that cycle is passed
-through by the wrapper bypass, so a low-then-high pair never tears.
+read answers the latched value at once, whatever its address. The word is
+read in one cycle and never while it is written, so a low-then-high pair
+never tears.
 
 Port disable sequence
 ---------------------
@@ -154,6 +218,11 @@ counter must read exactly.
    * - ``stats_full``
      - 64 ports
      - the same at full size
+   * - ``stats_macros``
+     - 8 ports, ``GR_ASAP7_MACROS``
+     - the same with the banks on the register file models, which read X
+       outside the cycle after a read and for a read of the word being
+       written
    * - ``stats_layout_vl``
      - layout build, second simulator
      - the same

@@ -28,14 +28,49 @@ module gr_stats #(
   localparam int unsigned CLASSES = CFG.classes;
   localparam int unsigned PORT_W = gr_pkg::gr_port_w(CFG);
   localparam int unsigned COUNT_W = 64;
+  localparam int unsigned SEGMENT_W = gr_pkg::GR_STAT_ACC_W;
+  localparam int unsigned SEGMENTS = COUNT_W / SEGMENT_W;
   localparam int unsigned SIDES = 2;  // 0 input slice, 1 output slice
   localparam int unsigned IN_KINDS = 3;
   localparam int unsigned OUT_KINDS = 5;
   localparam int unsigned BANK_DEPTH = CLASSES * OUT_KINDS;
   localparam int unsigned BANK_ADDR_W = $clog2(BANK_DEPTH);
+  localparam int unsigned LANES = (P < 8) ? P : 8;  // ports sharing one bank word
+  localparam int unsigned LANE_W = gr_pkg::gr_clog2(LANES);
+  localparam int unsigned BANKS = P / LANES;  // banks of each side
+  localparam int unsigned BANK_W = gr_pkg::gr_clog2(BANKS);
 
-  typedef logic [COUNT_W-1:0] count_t;
+  // STATS window address fields, from bit 15 down
+  localparam int unsigned FIELD_PORT_W = 6;
+  localparam int unsigned FIELD_CLASS_W = 2;
+  localparam int unsigned FIELD_KIND_W = 4;
+  localparam int unsigned FIELD_BYTE_W = 2;
+
+  typedef struct packed {
+    logic                     window;       // 0x8000 and above
+    logic [FIELD_PORT_W-1:0]  port;
+    logic [FIELD_CLASS_W-1:0] cls;
+    logic [FIELD_KIND_W-1:0]  kind;
+    logic                     high;         // high word of the counter
+    logic [FIELD_BYTE_W-1:0]  byte_offset;
+  } stats_addr_t;
+
+  typedef logic [SEGMENT_W-1:0] segment_t;
   typedef logic [BANK_ADDR_W-1:0] bank_addr_t;
+
+  // A counter is held in 16-bit segments, each with the carry out of the
+  // segment below that has not been added to it yet. An update adds its
+  // value to segment 0 and every stored carry to the segment above, so no
+  // carry chain runs past 16 bits. The counter is the sum of both.
+  typedef struct packed {
+    logic [SEGMENTS-2:0]     carry;    // carry[i] is out of segment i
+    segment_t [SEGMENTS-1:0] segment;
+  } count_word_t;
+
+  localparam int unsigned WORD_W = LANES * $bits(count_word_t);
+
+  typedef logic [BANK_W-1:0] bank_index_t;
+  typedef logic [LANE_W-1:0] lane_t;
 
   // Counter kind to side and word of the port's bank
   function automatic logic side_of(gr_pkg::gr_stat_e kind);
@@ -55,29 +90,31 @@ module gr_stats #(
     return bank_addr_t'(cls * (side_of(kind) ? OUT_KINDS : IN_KINDS) + local_kind);
   endfunction
 
-  // REGISTER REQUEST
-  // Only the low word reads the RAM. It waits for a cycle in which the bank
-  // has no update, which every slice leaves once per flush round.
-  logic                    request_q;
-  logic                    request_error_q;
-  logic                    request_high_q;
-  logic       [PORT_W-1:0] request_port_q;
-  logic                    request_side_q;
-  bank_addr_t              request_addr_q;
-  logic                    request_issue;
-  logic       [       3:0] offset_kind;
-  logic       [       1:0] offset_cls;
-  logic       [       5:0] offset_port;
-  logic                    offset_mapped;
-  logic                    init_done_q;
+  function automatic bank_index_t bank_of(logic [PORT_W-1:0] port);
+    return bank_index_t'(32'(port) >> LANE_W);
+  endfunction
 
-  // The window starts at 0x8000, so bit 15 selects it and the bits below
-  // give the port, class, kind and word.
-  assign offset_kind = reg_req.addr[6:3];
-  assign offset_cls = reg_req.addr[8:7];
-  assign offset_port = reg_req.addr[14:9];
-  assign offset_mapped = reg_req.addr[15] && !reg_req.write && !offset_kind[3]
-      && (32'(offset_cls) < CLASSES) && (32'(offset_port) < P);
+  // REGISTER REQUEST
+  // Only the low word reads the RAM. The byte offset is not decoded.
+  /* verilator lint_off UNUSEDSIGNAL */
+  stats_addr_t              offset;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                     offset_mapped;
+  logic                     request_q;
+  logic                     request_error_q;
+  logic                     request_high_q;
+  logic        [PORT_W-1:0] request_port_q;
+  logic                     request_side_q;
+  bank_addr_t               request_addr_q;
+  bank_index_t              request_bank;
+  logic                     request_issue;
+  logic                     init_done_q;
+
+  assign offset = stats_addr_t'(reg_req.addr);
+  assign offset_mapped = offset.window && !reg_req.write
+      && (32'(offset.kind) < gr_pkg::GR_STAT_KINDS) && (32'(offset.cls) < CLASSES)
+      && (32'(offset.port) < P);
+  assign request_bank = bank_of(request_port_q);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -90,108 +127,155 @@ module gr_stats #(
     end else if (reg_req.valid) begin
       request_q       <= 1'b1;
       request_error_q <= !offset_mapped;
-      request_high_q  <= reg_req.addr[2];
-      request_port_q  <= PORT_W'(offset_port);
-      request_side_q  <= side_of(gr_pkg::gr_stat_e'(offset_kind));
-      request_addr_q  <= bank_addr(gr_pkg::gr_stat_e'(offset_kind), 32'(offset_cls));
+      request_high_q  <= offset.high;
+      request_port_q  <= PORT_W'(offset.port);
+      request_side_q  <= side_of(gr_pkg::gr_stat_e'(offset.kind));
+      request_addr_q  <= bank_addr(gr_pkg::gr_stat_e'(offset.kind), 32'(offset.cls));
     end else if (request_issue || (request_q && (request_error_q || request_high_q))) begin
       request_q <= 1'b0;
     end
   end
 
   // COUNTER BANKS
-  // The wrapper returns the word being written to a read of the same
-  // address, which covers back-to-back updates of one counter.
-  logic   [P-1:0][SIDES-1:0] bank_init_done;
-  count_t [P-1:0][SIDES-1:0] bank_rdata;
-  logic   [P-1:0][SIDES-1:0] bank_busy;
+  // A bank word holds one counter of LANES ports side by side. Every slice
+  // of a side flushes the same accumulator in the same cycle, because all
+  // leave reset together and step through the same slots, so one
+  // read-modify-write of the word serves every lane at once.
+  logic        [SIDES-1:0][BANKS-1:0]            bank_init_done;
+  count_word_t [SIDES-1:0][BANKS-1:0][LANES-1:0] bank_rdata;
+  logic        [SIDES-1:0][BANKS-1:0]            bank_free;
 
-  for (genvar p = 0; p < P; p++) begin : g_port
-    for (genvar s = 0; s < SIDES; s++) begin : g_side
-      localparam int unsigned DEPTH = CLASSES * ((s == 0) ? IN_KINDS : OUT_KINDS);
-      localparam int unsigned ADDR_W = $clog2(DEPTH);
+  for (genvar s = 0; s < SIDES; s++) begin : g_side
+    localparam int unsigned KINDS = (s == 0) ? IN_KINDS : OUT_KINDS;
+    localparam int unsigned DEPTH = CLASSES * KINDS;
+    localparam int unsigned ADDR_W = $clog2(DEPTH);
 
-      st_upd_t                             upd;
-      logic                                read_here;
-      logic                                rd_en;
-      logic    [               ADDR_W-1:0] rd_addr;
-      logic                                stage1_valid_q;
-      logic    [               ADDR_W-1:0] stage1_addr_q;
-      logic    [gr_pkg::GR_STAT_ACC_W-1:0] stage1_value_q;
-      logic                                stage2_valid_q;
-      logic    [               ADDR_W-1:0] stage2_addr_q;
-      logic    [                     32:0] stage2_low_q;
-      logic    [                     31:0] stage2_high_q;
-      count_t                              sum;
+    for (genvar b = 0; b < BANKS; b++) begin : g_bank
+      st_upd_t     [ LANES-1:0]             upd;
+      logic        [ LANES-1:0][ADDR_W-1:0] lane_addr;
+      logic                                 arrive_valid;
+      logic        [ADDR_W-1:0]             arrive_addr;
+      segment_t    [ LANES-1:0]             arrive_value;
+      logic                                 arrive_valid_q;
+      logic        [ADDR_W-1:0]             arrive_addr_q;
+      segment_t    [ LANES-1:0]             arrive_value_q;
+      logic                                 update_read;
+      logic                                 read_here;
+      logic                                 rd_en;
+      logic        [ADDR_W-1:0]             rd_addr;
+      logic                                 update_q;
+      logic        [ADDR_W-1:0]             update_addr_q;
+      segment_t    [ LANES-1:0]             update_value_q;
+      count_word_t [ LANES-1:0]             sum;
       /* verilator lint_off UNUSEDSIGNAL */
-      logic    [                      1:0] rd_err;
-      logic    [                      1:0] scrub_err;
-      logic                                scrub_hold;
+      logic        [       1:0]             rd_err;
+      logic        [       1:0]             scrub_err;
+      logic                                 scrub_hold;
       /* verilator lint_on UNUSEDSIGNAL */
 
-      assign upd = (s == 0) ? in_upd[p] : out_upd[p];
-      assign bank_busy[p][s] = upd.valid;
-      assign read_here      = request_issue && (request_port_q == PORT_W'(p))
-          && (request_side_q == 1'(s));
-      assign rd_en = upd.valid || read_here;
-      assign rd_addr = ADDR_W'(upd.valid ? bank_addr(upd.kind, 32'(upd.cls)) : request_addr_q);
+      // Arrival
+      // The updates are registered on arrival. The word address is the OR of
+      // the valid lanes' addresses, which all agree.
+      assign upd = (s == 0) ? in_upd[b*LANES+:LANES] : out_upd[b*LANES+:LANES];
 
-      always_ff @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-          stage1_valid_q <= 1'b0;
-          stage1_addr_q  <= '0;
-          stage1_value_q <= '0;
-        end else begin
-          stage1_valid_q <= upd.valid && bank_init_done[p][s];
-          stage1_addr_q  <= rd_addr;
-          stage1_value_q <= upd.value;
+      always_comb begin
+        arrive_valid = 1'b0;
+        arrive_addr  = '0;
+        for (int unsigned l = 0; l < LANES; l++) begin
+          lane_addr[l]    = ADDR_W'(bank_addr(upd[l].kind, 32'(upd[l].cls)));
+          arrive_value[l] = upd[l].valid ? upd[l].value : '0;
+          if (upd[l].valid) begin
+            arrive_valid = 1'b1;
+            arrive_addr  = arrive_addr | lane_addr[l];
+          end
         end
       end
 
-      // The add is split at bit 32 over two stages, so no 64-bit carry chain
-      // sits between the RAM output and its input. A counter is flushed once
-      // per round, so no update meets its own write-back.
       always_ff @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
-          stage2_valid_q <= 1'b0;
-          stage2_addr_q  <= '0;
+          arrive_valid_q <= 1'b0;
+          arrive_addr_q  <= '0;
         end else begin
-          stage2_valid_q <= stage1_valid_q;
-          stage2_addr_q  <= stage1_addr_q;
+          arrive_valid_q <= arrive_valid;
+          arrive_addr_q  <= arrive_addr;
         end
       end
 
       always_ff @(posedge clk) begin
-        if (stage1_valid_q) begin
-          stage2_low_q  <= {1'b0, bank_rdata[p][s][31:0]} + 33'(stage1_value_q);
-          stage2_high_q <= bank_rdata[p][s][63:32];
+        arrive_value_q <= arrive_value;
+      end
+
+      // Read
+      // A register read takes a cycle without an update read, and only when
+      // the word it wants is not being written, since the bank has no bypass.
+      // The slices leave two flush slots of every round empty, and in the
+      // second one the bank neither reads nor writes.
+      assign bank_free[s][b] = !arrive_valid_q
+          && !(update_q && (update_addr_q == ADDR_W'(request_addr_q)));
+      assign update_read = arrive_valid_q && bank_init_done[s][b];
+      assign read_here = request_issue && (request_side_q == 1'(s))
+          && (request_bank == bank_index_t'(b));
+      assign rd_en = update_read || read_here;
+      assign rd_addr = arrive_valid_q ? arrive_addr_q : ADDR_W'(request_addr_q);
+
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          update_q      <= 1'b0;
+          update_addr_q <= '0;
+        end else begin
+          update_q      <= update_read;
+          update_addr_q <= arrive_addr_q;
         end
       end
 
-      assign sum = {stage2_high_q + 32'(stage2_low_q[32]), stage2_low_q[31:0]};
+      always_ff @(posedge clk) begin
+        update_value_q <= arrive_value_q;
+      end
+
+      // Add and write back
+      // Lanes without an update add zero, which moves their stored carries up
+      // and leaves the value as it was. The carry out of the top segment is
+      // the wrap at 2^64.
+      always_comb begin
+        for (int unsigned l = 0; l < LANES; l++) begin
+          /* verilator lint_off UNUSEDSIGNAL */
+          logic [SEGMENTS-1:0] carry_out;
+          /* verilator lint_on UNUSEDSIGNAL */
+          {carry_out[0], sum[l].segment[0]} = {1'b0, bank_rdata[s][b][l].segment[0]}
+              + {1'b0, update_value_q[l]};
+          for (int unsigned i = 1; i < SEGMENTS; i++) begin
+            {carry_out[i], sum[l].segment[i]} = {1'b0, bank_rdata[s][b][l].segment[i]}
+                + (SEGMENT_W + 1)'(bank_rdata[s][b][l].carry[i-1]);
+          end
+          sum[l].carry = carry_out[SEGMENTS-2:0];
+        end
+      end
 
       // Statistics are not among the protected memories, so the words carry
-      // no check bits.
+      // no check bits. Every word read is used in the next cycle, so the
+      // wrapper keeps no copy of it.
       gr_ram_1r1w #(
-          .DEPTH(DEPTH),
-          .WIDTH(COUNT_W),
-          .ECC  (1'b0),
-          .INIT (1'b1)
+          .DEPTH (DEPTH),
+          .WIDTH (WORD_W),
+          .ECC   (1'b0),
+          .INIT  (1'b1),
+          .BYPASS(1'b0),
+          .HOLD  (1'b0)
       ) u_count_ram (
           .clk           (clk),
           .rst_n         (rst_n),
-          .wr_en         (stage2_valid_q),
-          .wr_addr       (stage2_addr_q),
+          .wr_en         (update_q),
+          .wr_addr       (update_addr_q),
           .wr_data       (sum),
           .rd_en         (rd_en),
           .rd_addr       (rd_addr),
-          .rd_data       (bank_rdata[p][s]),
+          .rd_data       (bank_rdata[s][b]),
           .rd_err        (rd_err),
           .scrub_en      (1'b0),
           .scrub_interval('0),
           .scrub_err     (scrub_err),
           .scrub_hold    (scrub_hold),
-          .init_done     (bank_init_done[p][s])
+          .init_done     (bank_init_done[s][b])
       );
     end
   end
@@ -207,36 +291,74 @@ module gr_stats #(
   assign init_done = init_done_q;
 
   // REGISTER RESPONSE
-  // A low-word read latches the high word of the same RAM word, so a
+  // The word read is registered, and its stored carries are then added one
+  // segment a cycle, so the read needs no 64-bit carry chain either. Step i
+  // holds segments 0 to i final and the carry into segment i + 1. A
+  // low-word read latches the high word of the same RAM word, so a
   // low-then-high pair never tears.
-  logic                read_q;
-  logic   [PORT_W-1:0] read_port_q;
-  logic                read_side_q;
-  logic   [      31:0] high_q;
-  count_t              read_word;
+  logic                       read_q;
+  lane_t                      read_lane_q;
+  bank_index_t                read_bank_q;
+  logic                       read_side_q;
+  logic        [SEGMENTS-1:0] step_valid_q;
+  count_word_t [SEGMENTS-1:0] step_next;
+  logic        [SEGMENTS-1:0] step_carry_next;
+  // The last step's carries are all added, and its carry out is the wrap.
+  /* verilator lint_off UNUSEDSIGNAL */
+  count_word_t [SEGMENTS-1:0] step_word_q;
+  logic        [SEGMENTS-1:0] step_carry_q;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic        [ COUNT_W-1:0] count;
+  logic        [        31:0] high_q;
 
   assign request_issue = request_q && !request_error_q && !request_high_q && init_done_q
-      && !bank_busy[request_port_q][request_side_q];
-  assign read_word = bank_rdata[read_port_q][read_side_q];
+      && bank_free[request_side_q][request_bank];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      read_q      <= 1'b0;
-      read_port_q <= '0;
-      read_side_q <= 1'b0;
-      high_q      <= '0;
-      reg_rsp     <= '0;
+      read_q       <= 1'b0;
+      read_lane_q  <= '0;
+      read_bank_q  <= '0;
+      read_side_q  <= 1'b0;
+      step_valid_q <= '0;
     end else begin
-      read_q  <= request_issue;
-      reg_rsp <= '0;
+      read_q       <= request_issue;
+      step_valid_q <= {step_valid_q[SEGMENTS-2:0], read_q};
       if (request_issue) begin
-        read_port_q <= request_port_q;
+        read_lane_q <= lane_t'(request_port_q);
+        read_bank_q <= request_bank;
         read_side_q <= request_side_q;
       end
-      if (read_q) begin
+    end
+  end
+
+  always_comb begin
+    step_next[0]       = bank_rdata[read_side_q][read_bank_q][read_lane_q];
+    step_carry_next[0] = 1'b0;
+    for (int unsigned i = 1; i < SEGMENTS; i++) begin
+      step_next[i] = step_word_q[i-1];
+      {step_carry_next[i], step_next[i].segment[i]} = {1'b0, step_word_q[i-1].segment[i]}
+          + (SEGMENT_W + 1)'(step_word_q[i-1].carry[i-1]) + (SEGMENT_W + 1)'(step_carry_q[i-1]);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    step_word_q  <= step_next;
+    step_carry_q <= step_carry_next;
+  end
+
+  assign count = step_word_q[SEGMENTS-1].segment;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      high_q  <= '0;
+      reg_rsp <= '0;
+    end else begin
+      reg_rsp <= '0;
+      if (step_valid_q[SEGMENTS-1]) begin
         reg_rsp.valid <= 1'b1;
-        reg_rsp.rdata <= read_word[31:0];
-        high_q        <= read_word[63:32];
+        reg_rsp.rdata <= count[31:0];
+        high_q        <= count[63:32];
       end else if (request_q && request_error_q) begin
         reg_rsp.valid <= 1'b1;
         reg_rsp.err   <= 1'b1;
@@ -347,6 +469,14 @@ module gr_stats #(
   assign disable_flushed = flushed_q;
 
   // ASSERTIONS
+  if ($bits(stats_addr_t) != gr_pkg::GR_AXIL_ADDR_W) begin : g_field_check
+    $error("gr_stats: STATS address fields do not fill the register address");
+  end
+
+  if ((P % LANES != 0) || (LANES != (1 << LANE_W))) begin : g_bank_size_check
+    $error("gr_stats: ports do not divide into banks of a power of two");
+  end
+
   a_request_spacing :
   assert property (@(posedge clk) disable iff (!rst_n) reg_req.valid |-> !request_q)
   else $error("gr_stats: request while one is outstanding");
@@ -355,15 +485,20 @@ module gr_stats #(
   assert property (@(posedge clk) disable iff (!rst_n) reg_rsp.valid |=> !reg_rsp.valid)
   else $error("gr_stats: response longer than one cycle");
 
-  for (genvar p = 0; p < P; p++) begin : g_port_check
-    for (genvar s = 0; s < SIDES; s++) begin : g_side_check
+  for (genvar s = 0; s < SIDES; s++) begin : g_side_check
+    for (genvar b = 0; b < BANKS; b++) begin : g_bank_check
+      for (genvar l = 0; l < LANES; l++) begin : g_lane_check
+        a_lanes_agree :
+        assert property (@(posedge clk) disable iff (!rst_n)
+          g_side[s].g_bank[b].upd[l].valid
+            |-> (g_side[s].g_bank[b].lane_addr[l] == g_side[s].g_bank[b].arrive_addr))
+        else $error("gr_stats: slices of one bank flush different counters");
+      end
+
       a_no_update_hazard :
       assert property (@(posedge clk) disable iff (!rst_n)
-        g_port[p].g_side[s].upd.valid |->
-          !(g_port[p].g_side[s].stage1_valid_q
-            && (g_port[p].g_side[s].stage1_addr_q == g_port[p].g_side[s].rd_addr))
-          && !(g_port[p].g_side[s].stage2_valid_q
-            && (g_port[p].g_side[s].stage2_addr_q == g_port[p].g_side[s].rd_addr)))
+        g_side[s].g_bank[b].update_read |-> !(g_side[s].g_bank[b].update_q
+          && (g_side[s].g_bank[b].update_addr_q == g_side[s].g_bank[b].arrive_addr_q)))
       else $error("gr_stats: counter updated again before its write-back");
     end
   end

@@ -237,24 +237,50 @@ module tb_gr_stats;
     end
   endtask
 
-  // Generate indexes must be constant, so each port's bank is written by its own block
-  int unsigned     preload_port;
-  int unsigned     preload_side;
-  int unsigned     preload_index;
-  longint unsigned preload_value;
-  event            preload_go;
+  // PRELOAD
+  // A bank word holds one counter of LANES ports, each as its 64-bit value
+  // below three stored carries, which a preload leaves at zero. Generate indexes must be constant, so each
+  // bank is written by its own block, and on the macros each 46-bit column by
+  // its own block.
+  localparam int unsigned LANES = (P < 8) ? P : 8;
+  localparam int unsigned BANKS = P / LANES;
+  localparam int unsigned LANE_W = 67;
+  localparam int unsigned COLUMN_W = 46;
+  localparam int unsigned COLUMNS = (LANES * LANE_W + COLUMN_W - 1) / COLUMN_W;
 
-  for (genvar p = 0; p < P; p++) begin : g_preload
-    always @(preload_go) begin
-      if (preload_port == p && preload_side == 0) begin
-        u_dut.g_port[p].g_side[0].u_count_ram.u_mem.mem[preload_index] = preload_value;
-      end else if (preload_port == p) begin
-        u_dut.g_port[p].g_side[1].u_count_ram.u_mem.mem[preload_index] = preload_value;
+  int unsigned              preload_port;
+  int unsigned              preload_side;
+  int unsigned              preload_index;
+  logic        [LANE_W-1:0] preload_word;
+  event                     preload_go;
+
+  for (genvar s = 0; s < 2; s++) begin : g_preload_side
+    for (genvar b = 0; b < BANKS; b++) begin : g_preload_bank
+`ifdef GR_ASAP7_MACROS
+      for (genvar c = 0; c < COLUMNS; c++) begin : g_column
+        always @(preload_go) begin
+          if (preload_side == s && preload_port / LANES == b) begin
+            for (int unsigned i = 0; i < COLUMN_W; i++) begin
+              if ((c * COLUMN_W + i) / LANE_W == preload_port % LANES) begin
+                u_dut.g_side[s].g_bank[b].u_count_ram.u_mem.g_macro.g_row[0].g_column[c].g_32
+                    .u_macro.mem[preload_index][i] = preload_word[(c*COLUMN_W+i)%LANE_W];
+              end
+            end
+          end
+        end
       end
+`else
+      always @(preload_go) begin
+        if (preload_side == s && preload_port / LANES == b) begin
+          u_dut.g_side[s].g_bank[b].u_count_ram.u_mem.mem[preload_index][(preload_port%LANES)*LANE_W+:LANE_W]
+              = preload_word;
+        end
+      end
+`endif
     end
   end
 
-  // Counter RAM word of a counter, after the bank layout: class-major, kinds in table order
+  // Bank word of a counter: class-major, kinds in table order
   task automatic preload(input int unsigned p, input int unsigned c, input int unsigned k,
                          input longint unsigned value);
     int unsigned side = (k inside {0, 1, 4}) ? 0 : 1;
@@ -271,7 +297,7 @@ module tb_gr_stats;
     preload_port = p;
     preload_side = side;
     preload_index = index;
-    preload_value = value;
+    preload_word = {3'b000, value};
     ->preload_go;
     #1;
     model[p][c][k] = value;
