@@ -298,7 +298,6 @@ module gr_stats #(
   // low-then-high pair never tears.
   logic                       read_q;
   lane_t                      read_lane_q;
-  bank_index_t                read_bank_q;
   logic                       read_side_q;
   logic        [SEGMENTS-1:0] step_valid_q;
   count_word_t [SEGMENTS-1:0] step_next;
@@ -311,14 +310,35 @@ module gr_stats #(
   logic        [ COUNT_W-1:0] count;
   logic        [        31:0] high_q;
 
+  logic                       request_bank_free;
+  count_word_t                read_lane_word;
+
   assign request_issue = request_q && !request_error_q && !request_high_q && init_done_q
-      && bank_free[request_side_q][request_bank];
+      && request_bank_free;
+
+  // Builds of one bank a side have no bank index to decode.
+  if (BANKS == 1) begin : g_one_bank
+    assign request_bank_free = bank_free[request_side_q][0];
+    assign read_lane_word    = bank_rdata[read_side_q][0][read_lane_q];
+  end else begin : g_bank_select
+    bank_index_t read_bank_q;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        read_bank_q <= '0;
+      end else if (request_issue) begin
+        read_bank_q <= request_bank;
+      end
+    end
+
+    assign request_bank_free = bank_free[request_side_q][request_bank];
+    assign read_lane_word    = bank_rdata[read_side_q][read_bank_q][read_lane_q];
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       read_q       <= 1'b0;
       read_lane_q  <= '0;
-      read_bank_q  <= '0;
       read_side_q  <= 1'b0;
       step_valid_q <= '0;
     end else begin
@@ -326,14 +346,13 @@ module gr_stats #(
       step_valid_q <= {step_valid_q[SEGMENTS-2:0], read_q};
       if (request_issue) begin
         read_lane_q <= lane_t'(request_port_q);
-        read_bank_q <= request_bank;
         read_side_q <= request_side_q;
       end
     end
   end
 
   always_comb begin
-    step_next[0]       = bank_rdata[read_side_q][read_bank_q][read_lane_q];
+    step_next[0]       = read_lane_word;
     step_carry_next[0] = 1'b0;
     for (int unsigned i = 1; i < SEGMENTS; i++) begin
       step_next[i] = step_word_q[i-1];
