@@ -92,6 +92,137 @@ The contract between units, with its fixed latencies, is in
 #. The egress picks an eligible VC, reads the cells, rewrites the header and
    sends the beats.
 
+Flops
+-----
+
+The first estimate put the core at 1.3 M flops. The full build holds about
+3.33 M, with the statistics banks on macros (3.48 M before). The large groups
+are below, per copy. The whole-unit counts are from ``make synth`` (see
+Synthesis in :doc:`results`), and the split of the slices is our count of the
+register names in the netlists of ``make synth ONLY='^(in_slice|out_slice)$'``
+on commit ``7e344d9``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Group
+     - Copies
+     - Flops per copy
+     - Why flops
+   * - scheduler request state (64 x 64 x 12 VOQ counts of 16 bits)
+     - 1
+     - 0.79 M
+     - every crosspoint reads and updates its counts in every cycle, 4,096
+       crosspoints at once, where a RAM gives one word per port and cycle
+   * - rest of the crosspoints (request registers, VC pointers, registered
+       accepts, claim positions)
+     - 1
+     - 0.32 M
+     - the same
+   * - input slice, VOQ state of the announce unit
+     - 64
+     - 4,093
+     - the pending, announced, fence and filler fields of all 768 VOQs, which
+       the announce round robin and the scan read in every cycle
+   * - input slice, route tables
+     - 64
+     - 4,502
+     - most of it is the switch and endpoint tables, 128 words of 17 bits
+       each, which are under the 4,096-bit macro limit, so the wrapper keeps
+       them in flops
+   * - input slice, read hold of the cell RAM
+     - 64
+     - 1,042
+     - the macros drive their output only in the cycle after a read, and the
+       owner reads the word later, so the wrapper holds it
+   * - input slice, free list, enqueue, dequeue, accounting and ingress
+     - 64
+     - 10,178
+     - pipeline registers, counters and per-VC state of the stages, not
+       broken down further here
+   * - output slice, egress output FIFO
+     - 64
+     - 4,083
+     - seven beats, under the macro limit, read and written in the same cycle
+   * - output slice, queue fronts
+     - 64
+     - 1,345
+     - the first two packets of each of the 13 queues, so a queue head can
+       move in the cycle after the first read of a packet
+   * - output slice, read hold of the cell RAM
+     - 64
+     - 1,080
+     - as in the input slice
+   * - output slice, the rest
+     - 64
+     - 5,075
+     - pipeline registers, counters and per-VC state, not broken down further
+   * - crossbar stages
+     - 1
+     - 107,264
+     - the three register stages of the 64 buses, which the crossbar's wires
+       need
+   * - register file, error counters, statistics
+     - 1
+     - 16,007
+     - registers that drive configuration, and small control state
+
+The slices come to 2.07 M and the scheduler to 1.14 M. The scheduler's request
+state alone is over half the estimate.
+
+Wires between units
+-------------------
+
+Each unit is synthesized alone, with a fifth of the period charged at its
+ports for the other side. That budget assumes a register at each end of an
+inter-unit wire. We read the RTL at both ends of the main wires, and this is
+what holds.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Wire
+     - Sending end
+     - Receiving end
+   * - cell beats, input slice to crossbar
+     - dequeue output register
+     - crossbar input register
+   * - crossbar select, scheduler to crossbar
+     - select delay register
+     - crossbar select registers
+   * - cell beats, crossbar to output slice
+     - crossbar output register
+     - none. The output buffer forms the context index, take and VC select
+       from the beat in its arrival cycle.
+   * - grants, output column to input row (inside ``gr_sched``)
+     - grant flops ANDed with the class flops
+     - none. The accept arbiters take them in the accept cycle.
+   * - accepts, input row to output column (inside ``gr_sched``)
+     - none. They come straight from the accept arbiters.
+     - none. The column folds them into its match and pointer state in the
+       same cycle.
+   * - depth broadcast, output buffer to route
+     - depth register, then a register stage in ``gr_core``
+     - none. The route unit selects the depth of its candidate ports into the
+       UGAL compare.
+   * - announce, input buffer to scheduler
+     - announce register
+     - none. Each crosspoint decodes it into its counts.
+   * - dequeue, scheduler to input buffer
+     - row issue register
+     - the head RAM read port and the first dequeue register
+   * - statistics updates, slices to ``gr_stats``
+     - accumulator output register
+     - arrival register, behind a value mask and an eight-input OR of the
+       addresses
+
+The grant and accept wires are inside the scheduler, whose whole-unit run
+times them together. The crossbar output, the depth broadcast and the
+announce are timed only against the port budget. The fence and free-count
+broadcasts, the flush command and busy, and the register requests were not
+read for this note. The wires without a register at an end are listed in
+:doc:`known_issues`.
+
 Unit notes
 ----------
 
@@ -108,3 +239,5 @@ Unit notes
    arch/obuf
    arch/egress
    arch/csr
+   arch/stats
+   arch/ecc

@@ -57,14 +57,32 @@ Weaknesses found
 - If a reassembly context word and its cell count copy are lost at once, the
   output VC keeps the packet's whole reservation and its stored cells until
   the port is reinitialized.
+- Some inter-unit wires have no register at one end, so the fifth of the
+  period that a unit's synthesis charges at its ports does not stand for
+  them (architecture note, Wires between units). The receiving logic uses
+  them in the cycle they arrive, and a register would add a cycle there,
+  which has not been weighed:
+
+  - crossbar to output slice: the output buffer forms the context index,
+    take and VC select from the arriving beat,
+  - depth broadcast: the route unit selects its candidates' depths into the
+    UGAL compare,
+  - announce: each scheduler crosspoint decodes it into its counts,
+  - grants (no register at the input row) and accepts (none at either end):
+    grant and accept take one cycle each, so the accept arbiters sit between
+    the grant registers and the output column's match state. The
+    whole-scheduler run times these paths.
+
 - The output buffer's drop walker waits while the egress streams multi-cell
   packets at full rate.
-- The full build holds about 3.48 M flops (2.07 M of them in the port
-  slices and 1.14 M in the scheduler), against the architecture's estimate
-  of 1.3 M.
-- The macro-mapped build (``GR_ASAP7_MACROS``) runs only in its own memory
-  test (``mem_macros``). The unit and top-level testbenches flip bits in the
-  behavioral arrays by hierarchical path, so they compile without macros.
+- The full build holds about 3.33 M flops (2.07 M of them in the port
+  slices, 1.14 M in the scheduler and 4,935 in the statistics unit on commit
+  ``1b33923``), against the architecture's estimate of 1.3 M. The
+  architecture note lists the large groups and why each is in flops.
+- The macro-mapped build (``GR_ASAP7_MACROS``) runs only in the memory test
+  (``mem_macros``) and the statistics unit test (``stats_macros``). The other
+  unit and top-level testbenches flip bits in the behavioral arrays by
+  hierarchical path, so they compile without macros.
 - Verilator lints the full-size scheduler only outside CI
   (``make lint-sched-full``). CI lints it at radix 16 inside the whole core.
 - Verilator cannot build the full-size top-level testbench in 24 GB of

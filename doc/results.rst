@@ -255,7 +255,9 @@ parameters by ``make synth`` on ASAP7 RVT cells at the slow corner, against a
 logic outside it. Arrays over 4,096 bits are placed on the ASAP7 macros. The
 synthesis notes in ``syn/`` give the constraints, the memory mapping and how
 the units make up the core. Every figure below is for commit ``f7207a8``,
-from one ``make synth`` run on a machine that was running other jobs.
+from one ``make synth`` run on a machine that was running other jobs, except
+the ``stats`` row, which is from ``make synth ONLY='^stats$'`` on commit
+``1b33923``.
 
 Two slacks are given. The worst slack is from static timing with ideal clocks
 and wires estimated by fan-out, before any repair. The estimate slack is
@@ -377,15 +379,15 @@ sizes that repair will add. A unit that fails both needs a change in the RTL.
      - 183
    * - ``stats``
      - 1
-     - 28.4
-     - 0.3
+     - 189.8
+     - 437.4
      - 0
-     - 591,856
-     - 86,472
-     - 160,432
-     - 0
+     - 50,762
+     - 21,556
+     - 4,935
+     - 192
      - 22
-     - 1,259
+     - 251
    * - ``ecc``
      - 1
      - 55.2
@@ -401,22 +403,25 @@ sizes that repair will add. A unit that fails both needs a change in the RTL.
 ``sched`` contains ``sched_row``, ``sched_out`` and ``sched_glue``, and
 ``xbar`` contains ``xbar_out``. The core (``in_slice``, ``out_slice``,
 ``sched``, ``xbar``, ``csr``, ``stats`` and ``ecc`` with their copies) comes to
-34.4 M cells, 3.48 M flops, 7,684 macros and 11.2 mm² of cell and macro area.
+33.9 M cells, 3.33 M flops, 7,876 macros and 11.1 mm² of cell and macro area.
 The flop count is well over twice the 1.3 M of the first estimate. The slices
 hold 2.07 M of it, among them about 1,050 flops of read hold behind each
 slice's cell RAM macros, 4,502 flops of route tables in each input slice and
 a 4,083-flop output FIFO in each egress. The scheduler holds 1.14 M. The
-statistics counters add 160,000 flops, because each counter RAM is just
-under the 4,096-bit macro limit.
+statistics counters take 4,935 flops and 192 register file macros on commit
+``1b33923``. On ``f7207a8`` they took 160,432 flops, because every counter
+RAM was under the 4,096-bit macro limit, and the core came to 34.4 M cells,
+3.48 M flops, 7,684 macros and 11.2 mm². The architecture note lists the
+large flop groups and why each is in flops.
 
 The whole scheduler fails by both figures (-289 ps before repair, -99 ps in
 the estimate), while its row unit meets the clock and its output unit meets
 the estimate on their own. Its failing paths all end at the grant registers
 of an output, from the admission counts through the room check of every VC
 and rank, and from the engine rank through the ranked room select. The
-slices meet the estimate and fail only before repair, and ``stats`` meets
-both with under 1 ps of estimate margin. The crossbar, the register file and
-the memory error unit meet the clock by both figures.
+slices meet the estimate and fail only before repair. The statistics unit,
+the crossbar, the register file and the memory error unit meet the clock by
+both figures.
 
 The five worst groups of each failing unit are below. A group is one start
 register (or port) and one end register, with bit indexes removed.

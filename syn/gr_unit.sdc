@@ -3,9 +3,15 @@ set period 2083
 create_clock -name clk -period $period [get_ports clk]
 
 # PORT BUDGETS
-# Each unit gets a fifth of the period on either side of its ports for the
-# wires and logic of its neighbours. The minimum delays stand for a flop next to
-# the port, for the hold checks after placement.
+# Each unit is synthesized alone, so the wires and logic on the far side of
+# its ports are charged as a fifth of the period at every input and output.
+# The budget holds where an inter-unit wire has a register at each end, as
+# the slice to crossbar beats and selects and the statistics updates do. The
+# crossbar outputs, the depth broadcast and the grants have a register at the
+# sending end only and the accepts at neither end (see the architecture
+# note), so their paths are judged with the unit on the other side. The
+# minimum delays stand for a flop next to the port, for the hold checks after
+# placement.
 set data_inputs [all_inputs -no_clocks]
 set_input_delay -clock clk -max [expr {0.2 * $period}] $data_inputs
 set_input_delay -clock clk -min 20 $data_inputs
