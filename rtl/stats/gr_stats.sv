@@ -144,6 +144,8 @@ module gr_stats #(
   logic        [SIDES-1:0][BANKS-1:0]            bank_init_done;
   count_word_t [SIDES-1:0][BANKS-1:0][LANES-1:0] bank_rdata;
   logic        [SIDES-1:0][BANKS-1:0]            bank_free;
+  logic        [SIDES-1:0][BANKS-1:0]            bank_written;
+  segment_t    [SIDES-1:0][BANKS-1:0][LANES-1:0] bank_value;
 
   for (genvar s = 0; s < SIDES; s++) begin : g_side
     localparam int unsigned KINDS = (s == 0) ? IN_KINDS : OUT_KINDS;
@@ -160,7 +162,7 @@ module gr_stats #(
       logic        [ADDR_W-1:0]             arrive_addr_q;
       segment_t    [ LANES-1:0]             arrive_value_q;
       logic                                 update_read;
-      logic                                 read_here;
+      logic                                 read_here_q;
       logic                                 rd_en;
       logic        [ADDR_W-1:0]             rd_addr;
       logic                                 update_q;
@@ -206,17 +208,25 @@ module gr_stats #(
       end
 
       // Read
-      // A register read takes a cycle without an update read, and only when
-      // the word it wants is not being written, since the bank has no bypass.
-      // The slices leave two flush slots of every round empty, and in the
-      // second one the bank neither reads nor writes.
-      assign bank_free[s][b] = !arrive_valid_q
-          && !(update_q && (update_addr_q == ADDR_W'(request_addr_q)));
+      // A register read is issued a cycle ahead, for a cycle without an
+      // update read, which the empty flush slot of every round gives. When
+      // the bank writes the word it wants in that cycle, the bank is not read,
+      // since it has no bypass, and the word being written is taken instead.
+      assign bank_free[s][b] = !arrive_valid;
+      assign bank_written[s][b] = update_read && (arrive_addr_q == ADDR_W'(request_addr_q));
+      assign bank_value[s][b] = update_value_q;
       assign update_read = arrive_valid_q && bank_init_done[s][b];
-      assign read_here = request_issue && (request_side_q == 1'(s))
-          && (request_bank == bank_index_t'(b));
-      assign rd_en = update_read || read_here;
+      assign rd_en = update_read || read_here_q;
       assign rd_addr = arrive_valid_q ? arrive_addr_q : ADDR_W'(request_addr_q);
+
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          read_here_q <= 1'b0;
+        end else begin
+          read_here_q <= request_issue && (request_side_q == 1'(s))
+              && (request_bank == bank_index_t'(b)) && !bank_written[s][b];
+        end
+      end
 
       always_ff @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
@@ -291,11 +301,11 @@ module gr_stats #(
   assign init_done = init_done_q;
 
   // REGISTER RESPONSE
-  // The word read is registered, and its stored carries are then added one
-  // segment a cycle, so the read needs no 64-bit carry chain either. Step i
-  // holds segments 0 to i final and the carry into segment i + 1. A
-  // low-word read latches the high word of the same RAM word, so a
-  // low-then-high pair never tears.
+  // The word read, or the word written in the cycle of the read, is
+  // registered, and its stored carries are then added one segment a cycle,
+  // so the read needs no 64-bit carry chain either. Step i holds segments 0
+  // to i final and the carry into segment i + 1. A low-word read latches the
+  // high word of the same word, so a low-then-high pair never tears.
   logic                       read_q;
   lane_t                      read_lane_q;
   logic                       read_side_q;
@@ -311,7 +321,15 @@ module gr_stats #(
   logic        [        31:0] high_q;
 
   logic                       request_bank_free;
+  logic                       request_written;
+  segment_t                   read_lane_value;
   count_word_t                read_lane_word;
+  logic                       issue_q;
+  logic                       issue_written_q;
+  logic                       written_q;
+  count_word_t                written_word_q;
+  segment_t                   written_value_q;
+  logic        [ SEGMENT_W:0] written_low;
 
   assign request_issue = request_q && !request_error_q && !request_high_q && init_done_q
       && request_bank_free;
@@ -319,6 +337,8 @@ module gr_stats #(
   // Builds of one bank a side have no bank index to decode.
   if (BANKS == 1) begin : g_one_bank
     assign request_bank_free = bank_free[request_side_q][0];
+    assign request_written   = bank_written[request_side_q][0];
+    assign read_lane_value   = bank_value[read_side_q][0][read_lane_q];
     assign read_lane_word    = bank_rdata[read_side_q][0][read_lane_q];
   end else begin : g_bank_select
     bank_index_t read_bank_q;
@@ -332,28 +352,54 @@ module gr_stats #(
     end
 
     assign request_bank_free = bank_free[request_side_q][request_bank];
+    assign request_written   = bank_written[request_side_q][request_bank];
+    assign read_lane_value   = bank_value[read_side_q][read_bank_q][read_lane_q];
     assign read_lane_word    = bank_rdata[read_side_q][read_bank_q][read_lane_q];
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      read_q       <= 1'b0;
-      read_lane_q  <= '0;
-      read_side_q  <= 1'b0;
-      step_valid_q <= '0;
+      issue_q         <= 1'b0;
+      issue_written_q <= 1'b0;
+      read_q          <= 1'b0;
+      read_lane_q     <= '0;
+      read_side_q     <= 1'b0;
+      written_q       <= 1'b0;
+      step_valid_q    <= '0;
     end else begin
-      read_q       <= request_issue;
+      issue_q      <= request_issue;
+      read_q       <= issue_q;
       step_valid_q <= {step_valid_q[SEGMENTS-2:0], read_q};
       if (request_issue) begin
-        read_lane_q <= lane_t'(request_port_q);
-        read_side_q <= request_side_q;
+        issue_written_q <= request_written;
+        read_lane_q     <= lane_t'(request_port_q);
+        read_side_q     <= request_side_q;
+      end
+      if (issue_q) begin
+        written_q <= issue_written_q;
       end
     end
   end
 
+  // A word being written is taken as the update's read word and value, and
+  // the value is added in the first step.
+  always_ff @(posedge clk) begin
+    if (issue_q) begin
+      written_word_q  <= read_lane_word;
+      written_value_q <= read_lane_value;
+    end
+  end
+
+  assign written_low = {1'b0, written_word_q.segment[0]} + {1'b0, written_value_q};
+
   always_comb begin
     step_next[0]       = read_lane_word;
     step_carry_next[0] = 1'b0;
+    if (written_q) begin
+      step_next[0]            = written_word_q;
+      step_next[0].segment[0] = written_low[SEGMENT_W-1:0];
+      step_carry_next[0]      = written_low[SEGMENT_W];
+    end
     for (int unsigned i = 1; i < SEGMENTS; i++) begin
       step_next[i] = step_word_q[i-1];
       {step_carry_next[i], step_next[i].segment[i]} = {1'b0, step_word_q[i-1].segment[i]}

@@ -22,11 +22,9 @@ module gr_stats_acc #(
   localparam int unsigned ACCS = CLASSES * KINDS;
   localparam int unsigned ACC_W = gr_pkg::GR_STAT_ACC_W;
 
-  // The last two flush slots of every round are left empty. gr_stats reads
-  // a bank for software in the second one, when the bank neither reads nor
-  // writes for an update.
-  localparam int unsigned GAP_SLOTS = 2;
-  localparam int unsigned PERIOD = ACCS + GAP_SLOTS;
+  // One flush slot of every round is left empty, so gr_stats can read a bank
+  // of this slice in that cycle without losing an update.
+  localparam int unsigned PERIOD = ACCS + 1;
   localparam int unsigned SLOT_W = $clog2(PERIOD);
 
   typedef logic [ACC_W-1:0] acc_t;
