@@ -195,6 +195,7 @@ module gr_egress #(
   logic                       pick_drr_q;
   logic   [CLASS_INDEX_W-1:0] pick_class_q;
   logic   [   VC_INDEX_W-1:0] pick_vc_q;
+  logic   [          VCS-1:0] start_select_q;  // one-hot VC of start_q
   logic   [       OPEN_W-1:0] start_slot_q;
   logic   [   VC_INDEX_W-1:0] read_vc_q;
   ob_rd_t                     rd_q;
@@ -207,6 +208,7 @@ module gr_egress #(
       pick_drr_q      <= 1'b0;
       pick_class_q    <= '0;
       pick_vc_q       <= '0;
+      start_select_q  <= '0;
       start_slot_q    <= '0;
       read_vc_q       <= '0;
       class_pointer_q <= '0;
@@ -217,6 +219,9 @@ module gr_egress #(
       next_read_q   <= next_read;
       refill_mask_q <= refill ? ~cfg.class_strict : '0;
       rd_q          <= '0;
+      for (int vc = 0; vc < VCS; vc++) begin
+        start_select_q[vc] <= start && (pick_vc == VC_INDEX_W'(vc));
+      end
       if (start) begin
         pick_drr_q               <= pick_drr;
         pick_class_q             <= pick_class;
@@ -304,10 +309,12 @@ module gr_egress #(
   end
 
   // CREDITS
-  logic [VCS-1:0] head_valid;
+  logic [VCS-1:0]              head_valid;
+  logic [VCS-1:0][CELLS_W-1:0] head_cells;
 
   for (genvar vc = 0; vc < VCS; vc++) begin : g_head_valid
     assign head_valid[vc] = head[vc].valid;
+    assign head_cells[vc] = head[vc].cells;
   end
 
   gr_egress_credit #(
@@ -320,9 +327,8 @@ module gr_egress #(
       .link_up     (link_up),
       .tx_crd      (tx_crd),
       .head_valid  (head_valid),
-      .start       (start_q),
-      .start_vc    (pick_vc_q),
-      .start_cells (start_cells),
+      .head_cells  (head_cells),
+      .start_select(start_select_q),
       .release_idle(release_idle_q),
       .release_keep(release_keep_q),
       .credit_cover(credit_cover),
@@ -469,6 +475,15 @@ module gr_egress #(
     start_q |-> (start_cells == CELLS_W'((start_final >> CELL_SHIFT) + 1'b1)) &&
         (start_bytes >= GR_LEN_W'(GR_HDR_BYTES)))
   else $error("gr_egress: head cell count disagrees with its byte count");
+
+  a_start_select :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ((start_select_q != '0) == start_q) && (!start_q || start_select_q[pick_vc_q]))
+  else $error("gr_egress: start VC select disagrees with the registered pick");
+
+  a_start_select_one :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(start_select_q))
+  else $error("gr_egress: start VC select names more than one VC");
 
   a_start_paced :
   assert property (@(posedge clk) disable iff (!rst_n) start |-> !bucket_q[BUCKET_W-1])
