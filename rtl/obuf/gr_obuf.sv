@@ -452,7 +452,7 @@ module gr_obuf #(
   // EGRESS READ
   logic       [VCS-1:0] rd_select;
   logic       [VCS-1:0] read_link_error;
-  logic                 read_started;
+  logic       [VCS-1:0] read_first;
   logic                 read_cell;
   addr_t                read_addr;
   logic                 cell_read_q;
@@ -479,7 +479,7 @@ module gr_obuf #(
       .read_link_addr (read_link_addr),
       .read_link_error(read_link_error),
       .rd_select      (rd_select),
-      .read_started   (read_started),
+      .read_first     (read_first),
       .read_cell      (read_cell),
       .read_addr      (read_addr),
       .cell_read      (cell_read_q),
@@ -521,7 +521,7 @@ module gr_obuf #(
 
   always_comb begin
     pop             = '0;
-    pop[VCS-1:0]    = read_started ? '0 : rd_select;
+    pop[VCS-1:0]    = read_first;
     pop[DROP_QUEUE] = walk_start;
   end
 

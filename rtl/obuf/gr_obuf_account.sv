@@ -73,6 +73,10 @@ module gr_obuf_account #(
   localparam int unsigned VPC = CFG.vcs_per_class;
   localparam int unsigned WIDE_W = COUNT_W + 1;
   localparam int unsigned SUM_W = COUNT_W + 5;
+  localparam int unsigned OPTIONS = 3;  // outcomes of the free report
+  localparam int unsigned OPTION_NONE = 0;
+  localparam int unsigned OPTION_RECORD = 1;
+  localparam int unsigned OPTION_CELL = 2;
 
   typedef logic [COUNT_W-1:0] count_t;
   typedef logic [WIDE_W-1:0] wide_t;
@@ -119,6 +123,8 @@ module gr_obuf_account #(
   count_t [VCS-1:0] reassembly_base;  // after this cycle's splice
   count_t [VCS-1:0] reassembly_more;
   count_t [VCS-1:0] reassembly_vc_next;
+  count_t [VCS-1:0] queued_kept;
+  count_t [VCS-1:0] queued_less;
   count_t [VCS-1:0] queued_vc_next;
   count_t [VCS-1:0] dropping_vc_next;
   logic             taken_lost;  // a cell was taken for a lost context
@@ -135,9 +141,12 @@ module gr_obuf_account #(
       reassembly_base[v] = reassembly_q[v] - ((splice_here) ? count_t'(splice_cells) : '0);
       reassembly_more[v] = reassembly_base[v] + 1'b1;
       reassembly_vc_next[v] = reassembly_base[v] + count_t'(store && arrival_select[v]);
-      queued_vc_next[v] = queued_q[v]
-          + ((splice_here && !to_drop_queue) ? count_t'(splice_cells) : '0)
-          - count_t'(read_cell && rd_select[v]);
+      // The read comes from the link RAM decode late in the cycle, so it selects between
+      // counts formed ahead.
+      queued_kept[v] = queued_q[v]
+          + ((splice_here && !to_drop_queue) ? count_t'(splice_cells) : '0);
+      queued_less[v] = queued_kept[v] - 1'b1;
+      queued_vc_next[v] = (read_cell && rd_select[v]) ? queued_less[v] : queued_kept[v];
       dropping_vc_next[v] = dropping_vc_q[v]
           + ((splice_here && to_drop_queue) ? count_t'(splice_cells) : '0)
           - count_t'(walk_step && (walk_vc == vc_t'(v)))
@@ -210,21 +219,21 @@ module gr_obuf_account #(
   // fence are withheld from the returns of the packets they belong to, which
   // are reported whole when they complete. A lost free list entry belongs to no
   // VC, so it is withheld from the next return of any unfenced VC.
-  count_t   [VCS-1:0]          withhold_vc_q;
-  count_t                      withhold_q;
-  wide_t    [VCS-1:0]          pending_q;  // cells to report on ob_free outside the release path
-  logic     [VCS-1:0]          pending_pick;
-  wide_t    [VCS-1:0]          pending_add;
-  ob_free_t                    ob_free_q;
-  logic                        pending_found;
-  vc_t                         pending_vc;
-  cells_t                      pending_count;
-  count_t   [VCS-1:0]          reassembly_held;
-  ob_free_t [    1:0]          option_free;
-  count_t   [    1:0]          option_withhold;
-  count_t   [    1:0][VCS-1:0] option_withhold_vc;
-  count_t   [    1:0][VCS-1:0] option_fenced_vc;
-  wide_t    [VCS-1:0]          pending_base;
+  count_t   [    VCS-1:0]          withhold_vc_q;
+  count_t                          withhold_q;
+  wide_t    [    VCS-1:0]          pending_q;  // cells for ob_free outside the release path
+  logic     [    VCS-1:0]          pending_pick;
+  wide_t    [    VCS-1:0]          pending_add;
+  ob_free_t                        ob_free_q;
+  logic                            pending_found;
+  vc_t                             pending_vc;
+  cells_t                          pending_count;
+  count_t   [    VCS-1:0]          reassembly_held;
+  ob_free_t [OPTIONS-1:0]          option_free;
+  count_t   [OPTIONS-1:0]          option_withhold;
+  count_t   [OPTIONS-1:0][VCS-1:0] option_withhold_vc;
+  count_t   [OPTIONS-1:0][VCS-1:0] option_fenced_vc;
+  wide_t    [    VCS-1:0]          pending_base;
 
   always_comb begin
     for (int v = 0; v < VCS; v++) begin
@@ -284,20 +293,25 @@ module gr_obuf_account #(
     end
   end
 
-  // Both outcomes are prepared, option 0 with the pending record and option 1
-  // with a released cell, and release_report picks one at the registers. It
-  // comes from the link RAM decode behind a filler read, too late for the
-  // withhold arithmetic. Every VC's differences are formed in parallel, so the
-  // VC select comes after the subtracts.
+  // Every outcome is prepared: no report, the pending record, and a released
+  // cell. The registers pick one by release_report, which comes from the link
+  // RAM decode behind a filler read, and by pending_send, which waits on the
+  // drop walker's step. Both arrive too late for the withhold arithmetic.
+  // Every VC's differences are formed in parallel, so the VC select comes
+  // after the subtracts.
   always_comb begin
-    for (int option = 0; option < 2; option++) begin
+    for (int option = 0; option < OPTIONS; option++) begin
       vc_t   vc;
       wide_t count;
       wide_t rest;  // cells of the record past the VC's own withheld cells
       wide_t spare;
       logic  fenced;
-      vc     = (option == 1) ? release_vc : pending_vc_q;
-      count  = (option == 1) ? wide_t'(1) : (pending_send ? wide_t'(pending_count_q) : '0);
+      vc = (option == OPTION_CELL) ? release_vc : pending_vc_q;
+      case (option)
+        OPTION_CELL:   count = wide_t'(1);
+        OPTION_RECORD: count = wide_t'(pending_count_q);
+        default:       count = '0;
+      endcase
       rest   = '0;
       fenced = 1'b0;
       for (int v = 0; v < VCS; v++) begin
@@ -333,6 +347,17 @@ module gr_obuf_account #(
     end
   end
 
+  // The outcome is picked by AND-OR of a one-hot select rather than a mux, so
+  // synthesis does not share the adders of the outcomes behind the select.
+  logic [OPTIONS-1:0] option_hot;
+
+  always_comb begin
+    option_hot                = '0;
+    option_hot[OPTION_CELL]   = release_report;
+    option_hot[OPTION_RECORD] = !release_report && pending_send;
+    option_hot[OPTION_NONE]   = !release_report && !pending_send;
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       pending_q <= '0;
@@ -347,14 +372,27 @@ module gr_obuf_account #(
       withhold_vc_q <= '0;
       withhold_q <= '0;
     end else begin
-      withhold_q <= option_withhold[release_report];
-      ob_free_q  <= option_free[release_report];
+      withhold_q <= (option_hot[OPTION_CELL] ? option_withhold[OPTION_CELL] : '0)
+          | (option_hot[OPTION_RECORD] ? option_withhold[OPTION_RECORD] : '0)
+          | (option_hot[OPTION_NONE] ? option_withhold[OPTION_NONE] : '0);
+      ob_free_q <= (option_hot[OPTION_CELL] ? option_free[OPTION_CELL] : '0)
+          | (option_hot[OPTION_RECORD] ? option_free[OPTION_RECORD] : '0)
+          | (option_hot[OPTION_NONE] ? option_free[OPTION_NONE] : '0);
       for (int v = 0; v < VCS; v++) begin
         // A new fence and the filler decision both come late, so they select
         // between sums formed ahead. A cell taken for a lost context always
         // fences its VC in the same cycle, so it is counted with the fence.
-        withhold_vc_q[v] <= fence_new[v] ? option_fenced_vc[release_report][v]
-            : option_withhold_vc[release_report][v];
+        logic   [OPTIONS-1:0] kept_hot;
+        logic   [OPTIONS-1:0] fenced_hot;
+        count_t               withhold_vc;
+        kept_hot    = fence_new[v] ? '0 : option_hot;
+        fenced_hot  = fence_new[v] ? option_hot : '0;
+        withhold_vc = '0;
+        for (int option = 0; option < OPTIONS; option++) begin
+          withhold_vc |= kept_hot[option] ? option_withhold_vc[option][v] : '0;
+          withhold_vc |= fenced_hot[option] ? option_fenced_vc[option][v] : '0;
+        end
+        withhold_vc_q[v] <= withhold_vc;
         pending_q[v] <= (pending_pick_q[v] && pending_send)
             ? pending_base[v] - wide_t'(pending_count_q) : pending_base[v];
         held_count[v] <= held_count[v]
@@ -398,12 +436,18 @@ module gr_obuf_account #(
     fence_drop_pick = splice_drop ? '0 : fence_drop_first;
   end
 
+  // The pop comes from the egress rd late in the cycle, so it selects between sums
+  // formed ahead.
   always_comb begin
     for (int v = 0; v < VCS; v++) begin
-      count_t queued_packets;
-      queued_packets = packets[v] + count_t'(splice_queued[v]) - count_t'(pop[v]);
-      fence_drops_fenced[v] = fence_drops_q[v] + queued_packets;
-      fence_drops_sent[v] = fence_drops_q[v] - 1'b1 + queued_packets;
+      count_t queued_drops;
+      count_t queued_drops_less;
+      count_t queued_drops_less_two;
+      queued_drops          = fence_drops_q[v] + packets[v] + count_t'(splice_queued[v]);
+      queued_drops_less     = queued_drops - count_t'(1);
+      queued_drops_less_two = queued_drops - count_t'(2);
+      fence_drops_fenced[v] = pop[v] ? queued_drops_less : queued_drops;
+      fence_drops_sent[v]   = pop[v] ? queued_drops_less_two : queued_drops_less;
     end
   end
 

@@ -122,6 +122,20 @@ module gr_obuf_free #(
   end
 
   // POINTERS AND COUNTS
+  // The take comes from the arrival decode and the loss from the FIFO RAM
+  // decode, both late, so they select between counts formed ahead.
+  count_t fifo_count_stay;
+  count_t fifo_count_fetch;
+  count_t free_count_kept;
+  count_t free_count_less;
+  count_t free_count_less_two;
+
+  assign fifo_count_stay     = fifo_push ? fifo_count_q + 1'b1 : fifo_count_q;
+  assign fifo_count_fetch    = fifo_push ? fifo_count_q : fifo_count_q - 1'b1;
+  assign free_count_kept     = free_count_q + count_t'(release_valid);
+  assign free_count_less     = free_count_kept - count_t'(1);
+  assign free_count_less_two = free_count_kept - count_t'(2);
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       bump_q        <= '0;
@@ -160,11 +174,12 @@ module gr_obuf_free #(
         fifo_tail_q <= next_addr(fifo_tail_q);
       end
 
-      fifo_count_q  <= fifo_count_q + count_t'(fifo_push) - count_t'(from_fifo);
-      free_count_q  <= free_count_q + count_t'(release_valid) - count_t'(take) - count_t'(lost);
+      fifo_count_q <= from_fifo ? fifo_count_fetch : fifo_count_stay;
+      free_count_q  <= (take && lost) ? free_count_less_two
+          : (take || lost) ? free_count_less : free_count_kept;
 
       alloc_valid_q <= kept_valid || incoming;
-      alloc_addr_q  <= kept_valid ? kept_addr : incoming_addr;
+      alloc_addr_q <= kept_valid ? kept_addr : incoming_addr;
       spare_valid_q <= kept_spare || (kept_valid && incoming);
       if (!kept_spare) begin
         spare_addr_q <= incoming_addr;

@@ -24,7 +24,7 @@ module gr_obuf_read #(
     output logic       [   VCS-1:0] read_link_error,
     // READ DECISION
     output logic       [   VCS-1:0] rd_select,
-    output logic                    read_started,
+    output logic       [   VCS-1:0] read_first,       // rd starts the head packet of its VC
     output logic                    read_cell,
     output logic       [ADDR_W-1:0] read_addr,
     // CELL RAM
@@ -58,6 +58,14 @@ module gr_obuf_read #(
   logic             read_mark;
 
   assign read_link_error = (read_link_done_q && link_error) ? read_link_select_q : '0;
+
+  // Each VC's own count says whether a rd starts its head packet, so the queue pops
+  // need no VC select.
+  logic read_started;
+
+  for (genvar vc = 0; vc < VCS; vc++) begin : g_read_first
+    assign read_first[vc] = rd_select[vc] && (read_left_q[vc] == '0);
+  end
 
   // The VC's state is picked by one-hot AND-OR so no index reads past the last VC.
   always_comb begin
