@@ -131,6 +131,7 @@ module gr_mem_1r1w #(
       assign rd_data = read_word;
     end
   end else begin : g_flops
+    // The read index is held inside the array by a compare against the depth.
     logic [WIDTH-1:0] mem[DEPTH];
 
     always_ff @(posedge clk) begin
@@ -141,14 +142,18 @@ module gr_mem_1r1w #(
 
     always_ff @(posedge clk) begin
       if (rd_en) begin
-        rd_data <= mem[rd_addr];
+        rd_data <= mem[(32'(rd_addr)<DEPTH)?rd_addr : '0];
       end
     end
   end
 `else
   // STORAGE
   // Reads X until written, like the macros. A read of the address being
-  // written returns undefined data here, as in the macros.
+  // written returns undefined data here, as in the macros. A depth that is not
+  // a power of two leaves address codes past the array, so the read index is
+  // held inside it by one compare against the depth. A select over every word,
+  // as the FIFO uses, would cost the simulator a compare per word at 768 words.
+  // The wrapper asserts that the address is in range.
   logic [WIDTH-1:0] mem[DEPTH];
 
   always_ff @(posedge clk) begin
@@ -159,7 +164,7 @@ module gr_mem_1r1w #(
 
   always_ff @(posedge clk) begin
     if (rd_en) begin
-      rd_data <= mem[rd_addr];
+      rd_data <= mem[(32'(rd_addr)<DEPTH)?rd_addr : '0];
     end
   end
 `endif

@@ -104,8 +104,9 @@ module gr_ram_1r1w #(
   // WRITE-FIRST BYPASS
   // The macros leave a same-address read and write undefined, so the wrapper
   // returns the word being written, whichever source wrote it. The address
-  // compare only steers bypass_sel_q, so it stays off the encoder path.
-  logic [WORD_W-1:0] bypass_q;
+  // compare only steers bypass_sel_q, so it stays off the encoder path. Only
+  // the data bits are kept, because a word being written needs no decode.
+  logic [ WIDTH-1:0] bypass_q;
   logic              bypass_sel_q;
   logic              read_q;
   logic              owner_hit;
@@ -131,22 +132,28 @@ module gr_ram_1r1w #(
   // input.
   always_ff @(posedge clk) begin
     if (rd_en || WRAPPER_HOLD) begin
-      bypass_q <= mem_wr_data;
+      bypass_q <= mem_wr_data[WIDTH-1:0];
     end
   end
 
   // DECODE
   // One decoder serves the owner and the scrubber. The scrubber reads only
-  // when the owner does not, so the two never need it in the same cycle.
-  logic [WORD_W-1:0] word;
-  logic [ WIDTH-1:0] corrected;
+  // when the owner does not, so the two never need it in the same cycle. The
+  // decoder reads the array alone, because a bypassed word was just written
+  // as a whole code word and needs no correction. That keeps the bypass select
+  // off the error flags, which start long paths in the owners.
+  logic              bypass_word;
+  logic [ WIDTH-1:0] array_data;
   /* verilator lint_off UNUSEDSIGNAL */
   logic [WORD_W-1:0] word_flip;
   /* verilator lint_on UNUSEDSIGNAL */
+  logic              array_corr;
+  logic              array_uncorr;
+  logic [ WIDTH-1:0] corrected;
   logic              error_corr;
   logic              error_uncorr;
 
-  assign word = (bypass_sel_q && !scrub_check_q) ? bypass_q : array_q;
+  assign bypass_word = bypass_sel_q && !scrub_check_q;
 
   if (ECC) begin : g_decode
     logic [1:0] decode_err;
@@ -154,19 +161,23 @@ module gr_ram_1r1w #(
     gr_secded_dec #(
         .WIDTH(WIDTH)
     ) u_decode (
-        .word(word),
-        .data(corrected),
+        .word(array_q),
+        .data(array_data),
         .flip(word_flip),
         .err (decode_err)
     );
 
-    assign {error_uncorr, error_corr} = decode_err;
+    assign {array_uncorr, array_corr} = decode_err;
   end else begin : g_plain
     assign word_flip    = '0;
-    assign corrected    = word;
-    assign error_corr   = 1'b0;
-    assign error_uncorr = 1'b0;
+    assign array_data   = array_q;
+    assign array_corr   = 1'b0;
+    assign array_uncorr = 1'b0;
   end
+
+  assign corrected    = bypass_word ? bypass_q : array_data;
+  assign error_corr   = !bypass_word && array_corr;
+  assign error_uncorr = !bypass_word && array_uncorr;
 
   // OWNER READ DATA
   // A scrub read replaces the array output, so a scrubbed RAM holds the
@@ -310,7 +321,7 @@ module gr_ram_1r1w #(
     always_ff @(posedge clk) begin
       if (check_writeback) begin
         writeback_addr_q <= scrub_check_addr_q;
-        writeback_word_q <= word ^ word_flip;
+        writeback_word_q <= array_q ^ word_flip;
       end
     end
   end else begin : g_no_scrub
