@@ -30,16 +30,25 @@ module gr_egress_arb #(
   import gr_pkg::*;
 
   localparam int unsigned VPC = CFG.vcs_per_class;
+  localparam int unsigned CELLS_W = gr_cells_w(CFG);
 
   // ELIGIBILITY
   // credit_cover[v][k] says that VC v holds at least k credits, so a head is checked by a mux on
-  // its cell count instead of a compare.
+  // its cell count instead of a compare. The mux selects by constant compares, because cell
+  // count codes run past the last cover bit.
   logic [VCS-1:0] covered;
   logic [VCS-1:0] eligible;
 
-  for (genvar vc = 0; vc < VCS; vc++) begin : g_eligible
-    assign covered[vc]  = credit_cover[vc][head[vc].cells];
-    assign eligible[vc] = head[vc].valid && covered[vc];
+  always_comb begin
+    for (int vc = 0; vc < VCS; vc++) begin
+      covered[vc] = 1'b0;
+      for (int cells = 0; cells <= MAX_CELLS; cells++) begin
+        if (head[vc].cells == CELLS_W'(cells)) begin
+          covered[vc] = credit_cover[vc][cells];
+        end
+      end
+      eligible[vc] = head[vc].valid && covered[vc];
+    end
   end
 
   // CLASS REQUESTS
@@ -156,6 +165,39 @@ module gr_egress_arb #(
         stall[cls] <= |(head_present[cls*VPC+:VPC] & ~covered[cls*VPC+:VPC]);
       end
     end
+  end
+
+  // ASSERTIONS
+  a_pick_range :
+  assert property (@(posedge clk) disable iff (!rst_n) pick_valid |-> (32'(pick_vc) < VCS))
+  else $error("gr_egress_arb: pick of a missing VC");
+
+  a_pick_needs_eligible :
+  assert property (@(posedge clk) disable iff (!rst_n) pick_valid |-> (eligible != '0))
+  else $error("gr_egress_arb: pick with no eligible head");
+
+  a_strict_first :
+  assert property (@(posedge clk) disable iff (!rst_n) strict_any |-> pick_valid && !pick_drr)
+  else $error("gr_egress_arb: eligible strict class not picked first");
+
+  for (genvar vc = 0; vc < VCS; vc++) begin : g_vc_checks
+    a_pick_eligible :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      pick_valid && (pick_vc == VC_INDEX_W'(vc)) |-> eligible[vc])
+    else $error("gr_egress_arb: pick of VC %0d, whose head is empty or not covered", vc);
+  end
+
+  for (genvar cls = 0; cls < CLASSES; cls++) begin : g_class_checks
+    a_strict_pick :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      pick_valid && !pick_drr && (pick_class == CLASS_INDEX_W'(cls)) |-> class_strict[cls])
+    else $error("gr_egress_arb: strict pick of class %0d, which is not strict", cls);
+
+    a_drr_pick :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      pick_valid && pick_drr && (pick_class == CLASS_INDEX_W'(cls)) |->
+          !class_strict[cls] && (deficit_ok[cls] || (refill_only && refill_ok[cls])))
+    else $error("gr_egress_arb: round-robin pick of class %0d without deficit or refill", cls);
   end
 
 endmodule

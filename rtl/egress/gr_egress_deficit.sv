@@ -20,6 +20,8 @@ module gr_egress_deficit #(
 );
 
   localparam int unsigned DEFICIT_W = QUANTUM_W + 3;  // signed bytes, two quanta
+  localparam int unsigned MAX_BYTES = gr_pkg::gr_max_pkt_bytes(CFG);
+  localparam int unsigned QUANTUM_MAX = (1 << QUANTUM_W) - 1;
 
   typedef logic signed [DEFICIT_W-1:0] deficit_t;
 
@@ -95,5 +97,34 @@ module gr_egress_deficit #(
 
   assign deficit_ok = deficit_ok_q;
   assign refill_ok  = refill_ok_q;
+
+  // ASSERTIONS
+  a_start_in_phase :
+  assert property (@(posedge clk) disable iff (!rst_n) start |-> slot_phase)
+  else $error("gr_egress_deficit: packet charged outside the second cycle of a slot");
+
+  a_charge_size :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    start && start_drr |-> (start_bytes != '0) && (32'(start_bytes) <= MAX_BYTES))
+  else $error("gr_egress_deficit: charge of an empty or oversized packet");
+
+  // A class is charged from a deficit or refill that is not negative, so with
+  // fixed quanta it stays within one packet below zero. A quantum lowered under
+  // traffic can leave a refilled deficit up to one old quantum short, hence the
+  // wider floor.
+  for (genvar cls = 0; cls < CLASSES; cls++) begin : g_class_checks
+    a_deficit_ceiling :
+    assert property (@(posedge clk) disable iff (!rst_n) deficit_q[cls] <= deficit_t'(QUANTUM_MAX))
+    else $error("gr_egress_deficit: deficit of class %0d above one quantum", cls);
+
+    a_deficit_floor :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      deficit_q[cls] >= -deficit_t'(MAX_BYTES + QUANTUM_MAX))
+    else $error("gr_egress_deficit: deficit of class %0d below its floor", cls);
+
+    a_ok_sign :
+    assert property (@(posedge clk) disable iff (!rst_n) deficit_ok_q[cls] == (deficit_q[cls] >= 0))
+    else $error("gr_egress_deficit: deficit flag of class %0d disagrees with its sign", cls);
+  end
 
 endmodule

@@ -5,6 +5,8 @@ module gr_xbar_tree #(
     localparam int unsigned SEL_W = gr_pkg::gr_clog2(LEAVES),
     localparam int unsigned WIDE = 1 << SEL_W
 ) (
+    input  logic             clk,
+    input  logic             rst_n,
     input  T                 leaves[LEAVES],
     input  logic [SEL_W-1:0] select,
     output T                 result
@@ -32,5 +34,12 @@ module gr_xbar_tree #(
   end
 
   assign result = node[0];
+
+  // ASSERTIONS
+  // The clock and reset serve only these checks.
+  a_result_named :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (32'(select) < LEAVES) |-> (result === leaves[select]))
+  else $error("gr_xbar_tree: result is not the leaf the select names");
 
 endmodule
