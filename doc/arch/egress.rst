@@ -18,9 +18,7 @@ Structure
 ---------
 
 The unit is split along its pipeline into five submodules under
-``gr_egress``. Every register kept its clock, reset value and place in the
-pipeline in the split, and the submodule ports carry only paths that already
-existed, so the timing is the same as that of the single module before.
+``gr_egress``.
 
 .. list-table::
    :header-rows: 1
@@ -29,14 +27,14 @@ existed, so the timing is the same as that of the single module before.
      - Contents
    * - ``gr_egress``
      - slot phase, registered port settings, the start decision with its
-       registers (pick, class and VC pointers, ``rd``), the picked head, the
-       read context and read tag, the pacing bucket
+       registers (pick, one-hot start VC, class and VC pointers, ``rd``), the
+       picked head, the read context and read tag, the pacing bucket
    * - ``gr_egress_arb`` (``u_arb``)
      - eligibility from the cover bits, class requests, strict pick, the
        deficit and refill class arbiters, the VC arbiters, ``stall``
    * - ``gr_egress_credit`` (``u_credit``)
-     - credit counters and cover bits, idle counters, the release pick and
-       ``tx_rls``
+     - credit counters and cover bits, the head counts registered at the pick,
+       idle counters, the release pick and ``tx_rls``
    * - ``gr_egress_deficit`` (``u_deficit``)
      - registered quanta, class deficits and the ``deficit_ok_q`` and
        ``refill_ok_q`` flags
@@ -118,8 +116,19 @@ release subtracts the released count, all in one update if they meet. While
 Beside each counter we register ``cover_q[v][k]``, which says that VC ``v``
 holds at least ``k`` credits, for ``k`` from 0 to ``max_pkt_cells``. The bits
 are computed from the counter's next value, so a head is checked against its
-credits by a mux on ``head[v].cells`` instead of a compare. This and the
-delayed take below keep the counters off the arbitration path.
+credits by a mux on ``head[v].cells`` instead of a compare. The mux selects by
+constant compares, because a cell count code can name a bit past the last
+one. This and the delayed take below keep the counters off the arbitration
+path.
+
+Every counter is updated from flops alone. Each VC's head cell count is
+registered in every cycle, and the pick registers a one-hot start select
+beside the VC index. In the cycle after the pick, the take of VC ``v`` is its
+own registered count, enabled by its own select bit. The picked head does not
+change between the two cycles (``a_take_current`` checks it), so this is the
+count of the started packet. A release gives back through the same kind of
+per-VC select, described below. No head select and no VC index therefore lies
+in front of the subtract.
 
 Class choice
 ------------
@@ -156,7 +165,10 @@ compares. The quanta are registered from ``profile`` (0 becomes 1), and the
 deficit is 19 bits wide so that a deficit plus two quanta fits.
 
 Strict classes leave their deficits untouched. A swap changes the quanta from
-the next refill, and the deficits carry over.
+the next refill, and the deficits carry over. A quantum lowered under traffic
+can leave a class that is refilled with the new quantum below zero by up to
+the old quantum, and its next packet takes it that much further than one
+packet below zero. The floor that the assertions check allows for this.
 
 Pacing
 ------
@@ -182,11 +194,12 @@ picked, ``link_up`` and the port enable are high, no disable cut is draining,
 the bucket is not negative, the output FIFO has room and an in-flight entry
 is free.
 
-The pick registers only the VC, the class and whether a refill ran. In the
-second cycle of the slot ``head`` of the picked VC still shows the started
-packet, because the output buffer moves it only in the cycle after the first
-``rd``. That cycle reads its size and updates the credits, the deficit, the
-bucket and the read context, and forms the read tag. The next decision, one
+The pick registers the VC (as an index and one-hot), the class and whether a
+refill ran. In the second cycle of the slot ``head`` of the picked VC still
+shows the started packet, because the output buffer moves it only in the
+cycle after the first ``rd``. That cycle reads its size and updates the
+deficit, the bucket and the read context, and forms the read tag. The credits
+take the same size from the count registered in the pick cycle. The next decision, one
 slot later, sees all of them. Back-to-back packets therefore keep one start
 per slot.
 
@@ -223,7 +236,9 @@ non-minimal flag and intermediate group take ``sb.nonmin`` and
 ``sb.inter_group``, CE becomes ``ce | (sb.mark & ect)``, and hop phase is
 incremented (modulo 4) when this port's type is ``GR_PORT_GLOBAL``. The
 CRC-16 over bytes 0 to 13 is then recomputed into bytes 14 (high) and 15
-(low). Reserved bits pass through.
+(low). Reserved bits pass through. ``gr_crc16`` forms each CRC bit as a
+constant plus the parity of the header ANDed with a mask, from a table that
+the elaboration computes with the bitwise definition.
 
 Framing comes from the byte count read from ``head`` at the start, not from
 the returning sideband. A packet of ``n`` bytes has ``ceil(n / beat_bytes)``
@@ -243,10 +258,13 @@ count (both settings registered in the unit). The keep count is
 released below a largest packet could never start one, and since nothing
 would arrive on it, the partner would never earn it credits back. In the
 first cycle of each slot, while ``link_up`` is high, the lowest ready VC is
-picked with the smaller of its excess and 16. In the second cycle the release
-goes out if ``link_up`` is still high and the VC's head was still empty in the
-first cycle. The record is registered and the counter is lowered on the same
-edge, so a credit return in that cycle adds on top.
+picked with the smaller of its excess and 16. The count is formed for every
+VC in parallel, so the pick only selects it, and the pick is registered as a
+one-hot select beside the VC index. In the second cycle the release goes out
+if ``link_up`` is still high and the VC's head was still empty in the first
+cycle. Each VC's give-back is formed from its own select bit and idle flag.
+The record is registered and the counter is lowered on the same edge, so a
+credit return in that cycle adds on top.
 
 A VC whose head was empty in the first cycle of a slot cannot have been
 picked for a start, so a release and a take never meet. Between the pick and
@@ -339,6 +357,17 @@ Invariants and assertions
    * - ``a_credit_cover``
      - ``gr_egress_credit``
      - in the cycle after a pick the VC holds credits for all its cells
+   * - ``a_take_current``
+     - ``gr_egress_credit``
+     - the head count taken is the count of the picked VC's head in the take
+       cycle
+   * - ``a_start_select``, ``a_start_select_one``, ``a_start_one_vc``
+     - ``gr_egress``, ``gr_egress_credit``
+     - the one-hot start select is set exactly with ``start_q``, names the
+       registered VC and never more than one
+   * - ``a_release_one_vc``
+     - ``gr_egress_credit``
+     - a release pick names at most one VC
    * - ``a_head_held``
      - ``gr_egress``
      - the picked VC's head is valid and unchanged in that cycle
@@ -353,7 +382,27 @@ Invariants and assertions
      - credit returns and releases name a VC of this build and 1 to 16
    * - ``a_release_idle``
      - ``gr_egress_credit``
-     - a release is covered by the VC's credits and never meets a take
+     - a release is covered by the VC's credits, names the registered VC and
+       never meets a take
+   * - ``a_pick_eligible``, ``a_pick_needs_eligible``, ``a_pick_range``
+     - ``gr_egress_arb``
+     - a pick names a VC of this build whose head is valid and covered
+   * - ``a_strict_first``, ``a_strict_pick``, ``a_drr_pick``
+     - ``gr_egress_arb``
+     - an eligible strict class is picked first, a strict pick is of a strict
+       class, and a round-robin pick is of a non-strict class with a deficit,
+       or with a refill when no class has a deficit
+   * - ``a_deficit_ceiling``, ``a_deficit_floor``
+     - ``gr_egress_deficit``
+     - a deficit stays at or below the largest quantum (65,535 bytes) and at
+       or above minus the largest packet and the largest quantum
+   * - ``a_ok_sign``
+     - ``gr_egress_deficit``
+     - ``deficit_ok_q`` is set exactly when the deficit is not negative
+   * - ``a_start_in_phase``, ``a_charge_size``
+     - ``gr_egress_deficit``
+     - a charge comes in the second cycle of a slot, for 1 byte to a largest
+       packet
    * - ``a_start_paced``, ``a_start_enabled``
      - ``gr_egress``
      - no start with a negative bucket or on a disabled port
@@ -485,24 +534,32 @@ or 6 cycles.
 Timing
 ------
 
-Before this change the longest path ran from ``head`` through eligibility and
-the arbiters to the credit counters and missed the 480 MHz clock by about
-65 ps at the slow corner. The counters are now updated a cycle after the
-pick and eligibility reads registered cover bits, so the first cycle of a slot
-holds only the cover mux, the class and VC arbiters and the room check. The
-settings that feed counter updates (release idle and keep, pacing fill,
-quanta) are registered in the unit, the release is picked a cycle before it
-goes out, and the deficit sums are prepared in the first cycle of the slot.
+The first cycle of a slot holds only the cover mux, the class and VC arbiters
+and the room check, because eligibility reads registered cover bits. The
+second cycle holds the updates that need the picked head, and each of them
+starts at flops:
 
-A synthesis run of ``out_slice`` (full build, slow corner, 480 MHz, the
-synthesis flow of ``syn/``) on these sources left no failing endpoint in the
-egress. The failing paths of that run are all in the output buffer.
+- The credit take is the VC's own head count, registered at the pick, enabled
+  by a registered one-hot start select. The select is registered rather than
+  decoded from ``pick_vc_q``, because ``start_q`` alone drove every counter
+  and its load slowed the decode before the adders.
+- The release count of every VC is formed in parallel, and each VC's
+  give-back is formed from its own select bit and idle flag.
+- The settings that feed counter updates (release idle and keep, pacing fill,
+  quanta) are registered in the unit, and the deficit sums are prepared in
+  the first cycle of the slot.
 
-The split into submodules moved no register. Synthesis of ``gr_egress`` alone
-at full parameters (slow corner, 480 MHz, layout estimate) gave 5,208
-registers both before and after it. The cell count went from 17,997 to 17,920
-and the slack from 16 ps to 2 ps, with the worst path now ending in the
-deficits instead of the output FIFO.
+The header CRC was a loop over every header bit, which synthesis left as a
+chain of about thirty XOR gates from the output buffer's read data register
+into the output FIFO. It is now built from a table and gives balanced trees.
+
+On the commit this work started from (``89181a0``), ``make synth`` gave
+``out_slice`` -11.9 ps before repair and +0.4 ps in the layout estimate. The
+worst path ran from the output buffer's queue front through the picked head
+select and the take into the cover bits, next to paths from the link RAM
+decode into the queued counts and from the read data register through the
+CRC. The figures of the present design are in the Synthesis section of the
+results. No egress path is among the five worst of ``out_slice`` there.
 
 Decisions on the contract
 -------------------------

@@ -492,24 +492,44 @@ count against the bump pointer, FIFO and registers, and known control outputs.
 Timing
 ------
 
-The filler decision of an ``rd`` waits for the link RAM decode, and a new
-fence waits for a link, context or packet RAM decode, so both settle late in
-the cycle. ``gr_obuf_account`` therefore forms its report and withheld counts
-for both outcomes (with and without a released cell, with and without a new
-fence) and lets these signals only select at the registers. For the same
-reason the fence drop counts and the reassembly counts are prepared with and
-without a new fence, and the splice stage keeps the VC queue a packet joins
-(one-hot) and its drop flag in registers of their own. A queue cleared by a
-fence can still win a refill, whose fetch is then dropped, so the clear stays
-off the packet RAM read address.
+The filler decision of an ``rd`` waits for the link RAM decode, a new fence
+waits for a link, context or packet RAM decode, an arrival's take waits for
+the context decode and the fences, and a free list loss waits for the FIFO RAM
+decode. All of them settle late in the cycle, so every count they change is
+formed ahead and they only select at the registers:
 
-The flush walk's handling of a lost context word adds the cell count decode
-beside the context decode. That word has 5 data bits and settles before the
-context word's error flag, which still only selects the fence and the splice
-total. Synthesis of the ``out_slice`` unit at commit ``3dcc95f`` gives -21.2
-ps worst slack before repair and +21.3 ps in the layout estimate. The failing
-paths start in the egress (``rd`` into the withheld counts, and the release
-into the credit cover), and none runs through the context or cell count RAM.
+- The queued cells of each VC are formed with and without the read, and the
+  fence drop counts with and without the pop and the report.
+- The free list's FIFO count is formed for a fetch and for none, and its free
+  count for no, one and two cells taken or lost.
+- ``gr_obuf_account`` forms its report and withheld counts for three outcomes
+  of the cycle (no report, the pending record, a released cell), each with and
+  without a new fence. The outcome is picked by AND-OR of a one-hot select.
+  Synthesis shares the adders of the outcomes behind a mux and so moves the
+  select in front of them, which it does not do for the AND-OR.
+- A queue pops from its own VC's started flag and ``rd`` select, with no
+  select of the started count across VCs.
+
+The RAM wrappers decode the array word alone. A word returned by the
+write-first bypass was just written as a whole code word, so it needs no
+correction and its error flags are zero. That keeps the bypass select out of
+the error flags, which start the filler and fence paths above.
+
+The splice stage keeps the VC queue a packet joins (one-hot) and its drop flag
+in registers of their own. A queue cleared by a fence can still win a refill,
+whose fetch is then dropped, so the clear stays off the packet RAM read
+address. The flush walk's cell count decode has 5 data bits and settles before
+the context word's error flag, which still only selects the fence and the
+splice total.
+
+On the commit this work started from (``89181a0``), ``make synth`` gave
+``out_slice`` -11.9 ps before repair and +0.4 ps in the layout estimate. One
+of its failing paths ran from the link RAM decode into the queued counts, and
+the withheld counts failed next (by up to 47 ps) as the other paths were
+shortened. The figures of the present design are in the Synthesis section of
+the results. Its worst path in the layout estimate runs from the cell RAM's
+read hold through the SECDED decode of the cell word into the read data
+register.
 
 Contract decisions
 ------------------

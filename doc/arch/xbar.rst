@@ -95,6 +95,16 @@ Assertions
 - No input is selected by two outputs in one cycle.
 - A valid output beat had a valid select three cycles earlier.
 
+Each output tree checks its own select:
+
+- In ``gr_xbar_out``, a valid select is known (and in range in a build whose
+  port count is not a power of two), and a valid output register was loaded
+  from a valid select of a valid input. The selected input's valid is read
+  apart from the tree for this.
+- In ``gr_xbar_tree``, the result equals the leaf that the select names,
+  compared every cycle. The tree takes the clock and reset for this check
+  alone.
+
 Verification
 ------------
 
