@@ -193,15 +193,23 @@ module gr_obuf_read #(
     mark_due_q <= mark_q;
     if (beat0_due_q) begin
       out_mark_q <= mark_due_q;
-      if (fill_due_q) begin
-        out_data_q <= '0;
-        out_sb_q   <= fill_sb;
-      end else begin
-        out_data_q <= cell_rdata.beat0;
-        out_sb_q   <= cell_sb;
-      end
+      out_data_q <= cell_rdata.beat0;
+      out_sb_q   <= fill_due_q ? fill_sb : cell_sb;
     end else if (beat1_due_q) begin
-      out_data_q <= fill_due_q ? '0 : cell_rdata.beat1;
+      out_data_q <= cell_rdata.beat1;
+    end
+  end
+
+  // Filler data is zeroed after the register, on both beats, which keeps the
+  // select off the cell RAM decode. Beat 1 of a filler used to carry whatever
+  // the RAM output held.
+  logic out_fill_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      out_fill_q <= 1'b0;
+    end else if (beat0_due_q) begin
+      out_fill_q <= fill_due_q;
     end
   end
 
@@ -209,7 +217,7 @@ module gr_obuf_read #(
     rd_beat         = '0;
     rd_beat.valid   = out_valid_q;
     rd_beat.beat    = out_beat_q;
-    rd_beat.data    = out_data_q;
+    rd_beat.data    = out_fill_q ? '0 : out_data_q;
     rd_beat.sb      = out_sb_q;
     rd_beat.sb.mark = out_mark_q;
   end

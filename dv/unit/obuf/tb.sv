@@ -102,7 +102,7 @@ module tb;
     logic [BEAT_W-1:0] data;
     packet_t           pkt;
     int                cell_index;
-    bit                fill;        // poisoned filler after a fence, data not checked
+    bit                fill;        // poisoned filler after a fence, zero data
     bit                bad;         // cell with an uncorrectable word, data not checked
   } expect_t;
 
@@ -375,6 +375,14 @@ module tb;
               && rd_beat.sb.vc === exp_sb.vc && rd_beat.sb.first === exp_sb.first,
             $sformatf(
             "poisoned sideband uid %0d cell_index %0d", exp_beat.pkt.uid, exp_beat.cell_index));
+        if (exp_beat.fill) begin
+          check(rd_beat.data === '0, $sformatf(
+                "filler data uid %0d cell_index %0d beat %0d",
+                exp_beat.pkt.uid,
+                exp_beat.cell_index,
+                exp_beat.beat
+                ));
+        end
       end else begin
         check(rd_beat.data === exp_beat.data, $sformatf(
               "rd_beat data uid %0d cell_index %0d beat %0d",
