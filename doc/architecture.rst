@@ -100,7 +100,7 @@ The first estimate put the core at 1.3 M flops. The full build holds about
 are below, per copy. The whole-unit counts are from ``make synth`` (see
 Synthesis in :doc:`results`), and the split of the slices is our count of the
 register names in the netlists of ``make synth ONLY='^(in_slice|out_slice)$'``
-on commit ``7e344d9``.
+on commit ``66d5fda``.
 
 .. list-table::
    :header-rows: 1
@@ -155,7 +155,7 @@ on commit ``7e344d9``.
      - as in the input slice
    * - output slice, the rest
      - 64
-     - 5,075
+     - 5,076
      - pipeline registers, counters and per-VC state, not broken down further
    * - crossbar stages
      - 1
@@ -164,7 +164,7 @@ on commit ``7e344d9``.
        need
    * - register file, error counters, statistics
      - 1
-     - 16,007
+     - 16,110
      - registers that drive configuration, and small control state
 
 The slices come to 2.07 M and the scheduler to 1.14 M. The scheduler's request

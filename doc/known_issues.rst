@@ -76,8 +76,8 @@ Weaknesses found
 - The output buffer's drop walker waits while the egress streams multi-cell
   packets at full rate.
 - The full build holds about 3.33 M flops (2.07 M of them in the port
-  slices, 1.14 M in the scheduler and 4,935 in the statistics unit on commit
-  ``1b33923``), against the architecture's estimate of 1.3 M. The
+  slices, 1.14 M in the scheduler and 5,038 in the statistics unit on commit
+  ``66d5fda``), against the architecture's estimate of 1.3 M. The
   architecture note lists the large groups and why each is in flops.
 - The macro-mapped build (``GR_ASAP7_MACROS``) runs only in the memory test
   (``mem_macros``) and the statistics unit test (``stats_macros``). The other

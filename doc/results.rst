@@ -257,7 +257,7 @@ synthesis notes in ``syn/`` give the constraints, the memory mapping and how
 the units make up the core. Every figure below is for commit ``f7207a8``,
 from one ``make synth`` run on a machine that was running other jobs, except
 the ``stats`` row, which is from ``make synth ONLY='^stats$'`` on commit
-``1b33923``.
+``66d5fda``.
 
 Two slacks are given. The worst slack is from static timing with ideal clocks
 and wires estimated by fan-out, before any repair. The estimate slack is
@@ -379,15 +379,15 @@ sizes that repair will add. A unit that fails both needs a change in the RTL.
      - 183
    * - ``stats``
      - 1
-     - 189.8
-     - 437.4
+     - 378.6
+     - 172.9
      - 0
-     - 50,762
-     - 21,556
-     - 4,935
+     - 52,065
+     - 21,750
+     - 5,038
      - 192
-     - 22
-     - 251
+     - 14
+     - 255
    * - ``ecc``
      - 1
      - 55.2
@@ -408,8 +408,8 @@ The flop count is well over twice the 1.3 M of the first estimate. The slices
 hold 2.07 M of it, among them about 1,050 flops of read hold behind each
 slice's cell RAM macros, 4,502 flops of route tables in each input slice and
 a 4,083-flop output FIFO in each egress. The scheduler holds 1.14 M. The
-statistics counters take 4,935 flops and 192 register file macros on commit
-``1b33923``. On ``f7207a8`` they took 160,432 flops, because every counter
+statistics counters take 5,038 flops and 192 register file macros on commit
+``66d5fda``. On ``f7207a8`` they took 160,432 flops, because every counter
 RAM was under the 4,096-bit macro limit, and the core came to 34.4 M cells,
 3.48 M flops, 7,684 macros and 11.2 mm². The architecture note lists the
 large flop groups and why each is in flops.

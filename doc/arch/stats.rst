@@ -24,16 +24,16 @@ stall cycles. Each accumulator adds the increments of every cycle.
    * - input
      - rx packets, rx bytes, rx drops (both drop inputs)
      - 12
-     - 14 cycles
+     - 13 cycles
    * - output
      - tx packets, tx bytes, tx drops (both drop inputs), ECN marks, stall
      - 20
-     - 22 cycles
+     - 21 cycles
 
 A slot counter walks the accumulators in order and sends the one it points
 at, then restarts that accumulator at the increment of the same cycle, so no
-count is lost. The last two slots of every round send nothing. ``gr_stats``
-uses the gap to read a bank, as described below. A record is sent only when
+count is lost. The last slot of every round sends nothing. ``gr_stats`` uses
+that gap to read a bank, as described below. A record is sent only when
 the accumulator is not zero, and it leaves the slice through a register.
 
 Every slice leaves reset on the same edge and has the same period as the
@@ -43,7 +43,7 @@ the same cycle, and so do all output slices. The counter banks rely on this.
 The accumulators are ``GR_STAT_ACC_W`` = 16 bits wide. At most one packet
 record arrives per cycle, and a packet has at most
 ``gr_max_pkt_bytes(CFG)`` bytes (2,048 in the full build), so a byte
-accumulator gathers at most 2,048 times 22, or 45,056 bytes, between two
+accumulator gathers at most 2,048 times 21, or 43,008 bytes, between two
 flushes, below 2^16. The other kinds gain at most 2 per cycle. An elaboration
 check refuses a configuration where the largest packet times the period does
 not fit, and an assertion checks the packet length.
@@ -102,22 +102,23 @@ another that no update reads a word whose write-back is pending. A counter is
 flushed once per round of its slice, so the second cannot fail while the
 slices stay in step. The bank has no bypass (``BYPASS`` = 0), and the wrapper
 keeps no copy of the word read (``HOLD`` = 0), because every read is used in
-the next cycle. Statistics are not among the protected memories, so the words
+the next cycle. A register read never reads a word while it is written (see
+below). Statistics are not among the protected memories, so the words
 carry no check bits (``ECC`` = 0).
 
 Every bank is cleared by the wrapper's initialization walk, all banks at
 once, so ``init_done`` rises 21 cycles after reset. Updates before
 ``init_done`` are dropped, and no traffic flows before it.
 
-A counter shows an event within 27 cycles (one cycle into the
-accumulator, at most 22 to its flush, the slice register, the arrival
+A counter shows an event within 26 cycles (one cycle into the
+accumulator, at most 21 to its flush, the slice register, the arrival
 register, the read and the write-back), well inside the 256 cycles of the
 specification.
 
 We first kept a bank per port and side, 12 or 20 words of 64 bits. Those
 arrays were under the macro limit and came to 160,432 flops with 86,472 um²
-of area, with 0.3 ps of estimate slack. The present banks come to 4,935 flops
-and 21,556 um² (see Synthesis in :doc:`../results`).
+of area, with 0.3 ps of estimate slack. The present banks come to 5,038 flops
+and 21,750 um² (see Synthesis in :doc:`../results`).
 
 Register reads
 --------------
@@ -147,14 +148,16 @@ Kinds 8 to 15, ports past the last, classes past the last and every write
 answer ``err`` with data 0.
 
 A low-word read waits for a cycle in which the bank it needs does not read
-for an update and does not write the word it wants. The second empty slot of
-every round is such a cycle, so the wait is at most one round (22 cycles).
-The read takes the whole 67-bit word in one cycle. The word is registered,
-its carries are added one segment per cycle in three steps, and the read
-answers with the low 32 bits while latching the high 32 bits. A high-word
-read answers the latched value at once, whatever its address. The word is
-read in one cycle and never while it is written, so a low-then-high pair
-never tears.
+for an update. It is picked a cycle ahead from the arriving updates, so the
+bank's read enable comes from a register. The empty slot of every round is such a cycle, so the wait is
+at most one round (21 cycles). In that cycle the read takes the whole 67-bit
+word from the bank. When the bank is writing that word, the bank is not read,
+and the read takes the word and value of that update instead and adds the
+value in its first step. The word is registered, its carries are added one
+segment per cycle in three steps, and the read answers with the low 32 bits
+while latching the high 32 bits. A high-word read answers the latched
+value at once, whatever its address. The whole word is taken in one cycle,
+so a low-then-high pair never tears.
 
 Port disable sequence
 ---------------------
@@ -222,7 +225,8 @@ counter must read exactly.
      - 8 ports, ``GR_ASAP7_MACROS``
      - the same with the banks on the register file models, which read X
        outside the cycle after a read and for a read of the word being
-       written
+       written, so a register read that meets the write of its word fails
+       here if it reads the bank
    * - ``stats_layout_vl``
      - layout build, second simulator
      - the same
