@@ -63,72 +63,89 @@ Ports
      - Direction
      - Width
      - Meaning
+     - In reset
    * - ``clk``
      - in
      - 1
      - core clock, 480 MHz
+     - running
    * - ``rst_n``
      - in
      - 1
      - asynchronous active-low reset, deassertion synchronized inside
+     - low
    * - ``rx_tvalid``, ``rx_tready``
      - in, out
      - 1 per port
      - AXI4-Stream handshake of the input stream
+     - ``rx_tready`` 0
    * - ``rx_tdata``
      - in
      - beat per port
      - byte ``k`` of a beat is ``tdata[8k+7:8k]``
+     - ignored
    * - ``rx_tkeep``
      - in
      - beat bytes per port
      - valid bytes, contiguous from byte 0
+     - ignored
    * - ``rx_tlast``
      - in
      - 1 per port
      - last beat of a packet
+     - ignored
    * - ``rx_tuser``
      - in
      - 5 per port
      - ``{err, vc[3:0]}``
+     - ignored
    * - ``rx_crd_valid``, ``rx_crd_vc``, ``rx_crd_count``
      - out
      - 1, 4, 5 per port
      - credit return upstream, ``count`` cells (1 to 16) for ``vc``
+     - ``rx_crd_valid`` 0
    * - ``tx_tvalid``, ``tx_tready``, ``tx_tdata``, ``tx_tkeep``, ``tx_tlast``, ``tx_tuser``
      - out, in, out, out, out, out
      - as rx
      - AXI4-Stream output stream with the same fields
+     - ``tx_tvalid`` 0
    * - ``tx_crd_valid``, ``tx_crd_vc``, ``tx_crd_count``
      - in
      - 1, 4, 5 per port
      - credits from the downstream partner
+     - ignored
    * - ``rx_rls_valid``, ``rx_rls_vc``, ``rx_rls_count``
      - in
      - 1, 4, 5 per port
      - credit release from upstream, ``count`` unused credits (1 to 16) of
        ``vc`` given back by the sender
+     - ignored
    * - ``tx_rls_valid``, ``tx_rls_vc``, ``tx_rls_count``
      - out
      - 1, 4, 5 per port
      - credit release downstream, ``count`` credits of ``vc`` that the core
        gives back to the downstream partner
+     - ``tx_rls_valid`` 0
    * - ``link_up``
      - in
      - 1 per port
      - link state from the MAC
+     - ignored
    * - ``port_ready``
      - out
      - 1 per port
      - the port is initialized and enabled
+     - 0
    * - ``s_axil_*``
      - in/out
      - 16-bit address, 32-bit data
      - AXI4-Lite configuration slave (``awprot`` and ``arprot`` are ignored)
+     - ready and valid outputs 0
    * - ``irq``
      - out
      - 1
      - interrupt, a level
+     - 0
 
 Packets
 -------
@@ -363,7 +380,9 @@ of a port is valid only while ``link_up`` is high.
   rise of ``link_up`` every VC is granted its reserve less the cells it still
   holds (``max(0, 16 - held)``). When
   ``link_up`` falls, every outstanding credit is void and a packet in progress
-  is dropped (cause LINK).
+  is dropped (cause LINK). Beats offered while ``link_up`` is low are taken
+  and discarded without a count, and the first beat taken after it rises is
+  beat 0 of a packet.
 - Input buffer sharing. The input buffer has 16 reserved cells per VC and a
   shared pool of the rest (832 cells in the full build). For VC ``v`` let
   ``held`` be its cells in the buffer and ``out`` its outstanding credits.
@@ -584,12 +603,15 @@ affected. A double-bit error is detected and counted, with these effects:
 Each error is counted in ``ECC_COUNT`` and raises ``IRQ_STATUS`` bit 16
 (corrected) or 17 (uncorrectable). A new fence raises bit 18.
 ``PORT_STATUS`` shows which queues of a port are fenced. Disabling and
-enabling a port clears its fences and returns its fenced cells.
+enabling a port clears its fences and returns its fenced cells. It leaves
+``ECC_COUNT`` as it is, which only a reset or a write clears.
 
 Port disable
 ------------
 
-Clearing ``PORT_CTRL.enable`` of port ``p`` starts a disable sequence.
+Clearing ``PORT_CTRL.enable`` of an enabled port ``p`` starts a disable
+sequence. Clearing it on a port that is not enabled, or whose sequence has
+already started, does nothing.
 
 #. ``port_ready`` of ``p`` falls, so its MAC takes the link down. The
    ingress accepts and drops any further beats (cause LINK or DISABLED) and
@@ -652,32 +674,65 @@ header class field.
        the egress and that VC's credits do not cover it
      - output port
 
-A counter reflects an event at most 256 cycles after it happens. Reading the
-low word of a counter returns its low 32 bits and latches its high 32 bits,
-which the next read of any counter's high word returns, so a low-then-high
-read pair gives a value the counter held in one cycle.
+Software reads a counter as a pair, low word first. A low-word read takes
+the whole 64-bit value of the counter in one cycle between its address
+handshake and its response. It returns the low 32 bits and latches the high
+32 bits. A high-word read returns the bits latched by the last low-word read,
+whatever mapped counter its address names, and takes nothing from the
+counter. Before the first low-word read after reset it returns 0. A
+low-then-high pair therefore gives a value the counter held in one cycle and
+never tears, even when the low word carries into the high word between the
+two reads. A low-word read of another counter between the two reads of a
+pair replaces the latched bits.
+
+A counter includes every event that happened at least 256 cycles before the
+cycle in which a read takes it, and no event after that cycle. Events reach a
+counter in groups, so a counter can step by more than one event between two
+reads, but it never decreases except at the wrap. Port disable and enable
+leave the counters as they are.
 
 Reset and initialization
 ------------------------
 
-``rst_n`` resets the whole core. While it is low and until the reset
-synchronizer releases the logic, no port accepts a transfer: ``rx_tready``,
-``tx_tvalid``, ``rx_crd_valid`` and the AXI4-Lite ready and valid outputs are
-low. After reset an initialization walk clears the RAM-held state within
-1,024 cycles. ``STATUS.init_done`` reports its end. The AXI4-Lite slave
-answers from the first cycle after reset. Accesses to the route tables are
-held (the response is delayed) until initialization ends. ``rx_tready`` stays
-low, and no credits are granted, until initialization has ended and the port
-is enabled.
+``rst_n`` resets the whole core, and there is no reset of a part of it. It
+is asserted asynchronously, and its deassertion reaches the logic through a
+two-flop synchronizer. While ``rst_n`` is low and until the synchronizer
+releases the logic, no port accepts a transfer. The outputs hold the values
+in the last column of the port table, and every input is ignored, so credit
+and release records on ``tx_crd_*`` and ``rx_rls_*`` are lost. Data, keep,
+last, user, VC, count, read data and response outputs have no defined value
+while their valid is low.
+
+After reset an initialization walk clears the RAM-held state. The walk takes
+at most 1,024 cycles. With the synchronizer and the registers that collect
+the end of every walk, ``STATUS.init_done`` is set at most 1,028 cycles after
+``rst_n`` rises. The AXI4-Lite slave takes requests from the first cycle
+after the synchronizer releases the logic. Accesses to the route tables and
+the intermediate-group list are held (the response is delayed) until
+initialization ends. Low-word reads of ``STATS`` and accesses to
+``ECC_COUNT`` are held until those counters are cleared, which happens
+before ``init_done`` is set. Every other register answers at once.
+
+``rx_tready`` stays low until initialization has ended. From then on it
+follows the slot phase whether or not the port is enabled and whether or
+not ``link_up`` is high, and beats offered while ``link_up`` is low are taken
+and discarded (see Credits and link state). ``port_ready`` rises once
+initialization has ended and the port is enabled. No credits are granted
+until ``port_ready`` is high and ``link_up`` has risen.
 
 Registers
 ---------
 
 The register map is also given as C macros in ``sw/gr_regs.h``. Addresses
-are byte addresses. Unmapped addresses and writes to read-only registers
-answer SLVERR and have no effect, and such reads return 0. Write strobes
-select bytes of read-write registers. Table windows and ``SWAP`` write the
-whole word when any strobe is set.
+are byte addresses of 32-bit words. The low two address bits are ignored, so
+every access reaches the whole word. Reserved bits read as 0 and writes to
+them are ignored. Unmapped addresses and writes to read-only registers answer
+SLVERR and have no effect, and such reads return 0. Every other access
+answers OKAY, and no access answers DECERR or EXOKAY. Write strobes select
+bytes of read-write registers, and a write with no strobe set changes
+nothing. Table windows and ``SWAP`` write the whole word when any strobe is
+set. ``SWAP`` reads as 0. The slave performs one write and one read at a
+time.
 
 .. list-table::
    :header-rows: 1
@@ -715,7 +770,8 @@ whole word when any strobe is set.
    * - 0x0014
      - SWAP
      - WO
-     - [0] write 1 to swap the route tables and class profiles
+     - [0] write 1 to swap the route tables and class profiles (a write of 0
+       has no effect)
      - 0
    * - 0x0018
      - CLASS_STRICT
@@ -738,7 +794,8 @@ whole word when any strobe is set.
    * - 0x0024
      - IRQ_ENABLE
      - RW
-     - ``irq`` is high while any enabled ``IRQ_STATUS`` bit is set
+     - bits as in ``IRQ_STATUS``, ``irq`` is high while any enabled
+       ``IRQ_STATUS`` bit is set
      - 0
    * - 0x0028
      - ECC_CTRL
@@ -753,8 +810,8 @@ whole word when any strobe is set.
    * - 0x0080 + 4c
      - CLASS_PROFILE[c], c = 0 to 3
      - RW, shadowed
-     - [1:0] route mode (0 deterministic, 1 adaptive minimal, 2 UGAL), [2]
-       ordered, [7:4] UGAL bias
+     - [1:0] route mode (0 deterministic, 1 adaptive minimal, 2 UGAL, 3 acts
+       as 0), [2] ordered, [7:4] UGAL bias
      - 0
    * - 0x0090 + 4c
      - CLASS_QUANTUM[c], c = 0 to 3
@@ -765,7 +822,8 @@ whole word when any strobe is set.
    * - 0x00A0 + 4c
      - THRESHOLD[c], c = 0 to 3
      - RW
-     - [2:0] input alpha code, [10:8] output alpha code, alpha = 2 ** (code - 3)
+     - [2:0] input alpha code, [10:8] output alpha code, alpha = 2 ** (code - 3),
+       so codes 0 to 7 give 1/8 to 16
      - 0x303
    * - 0x00B0 + 4c
      - ECN_THRESHOLD[c], c = 0 to 3
@@ -781,8 +839,8 @@ whole word when any strobe is set.
    * - 0x0100 + 4p
      - PORT_CTRL[p]
      - RW
-     - [0] enable, [2:1] type (0 endpoint, 1 local, 2 global), [5:4] pacing
-       (0 100 Gb/s, 1 50 Gb/s, 2 and 3 25 Gb/s)
+     - [0] enable, [2:1] type (0 endpoint, 1 local, 2 global, 3 acts as 1),
+       [5:4] pacing (0 100 Gb/s, 1 50 Gb/s, 2 and 3 25 Gb/s)
      - 0
    * - 0x0200 + 4p
      - PORT_STATUS[p]
@@ -844,8 +902,9 @@ exactly one bank for all its lookups, the one that was active when its header
 entered the route pipeline. After a swap the core copies the new active bank
 into the new shadow bank, so software edits a copy of the tables in force.
 While the copy runs and until every packet that latched the old bank has been
-routed, ``STATUS.swap_busy`` is set and accesses to the table windows are
-held.
+routed, ``STATUS.swap_busy`` is set. Accesses to the table windows and writes
+of the shadowed registers and of ``SWAP`` are then held. Reads of the
+shadowed registers are answered at once.
 
 Requests that meet
 ------------------
@@ -857,10 +916,23 @@ Requests that meet
      - Outcome
    * - A read and a write are ready on the AXI4-Lite slave in the same cycle
      - The write is performed first and the read returns the written value.
+   * - A read while an earlier write is held (a table, shadowed register or
+       ``SWAP`` write while ``STATUS.swap_busy`` is set, or a table write
+       before ``init_done``)
+     - A read that is not held itself, a read of a shadowed register
+       included, is answered first and returns the value before the write. A
+       held table read waits behind the write and returns the written value.
    * - Two writes to one table entry before a swap
      - The later write wins. Only the value present at the swap is used.
+   * - A table write followed by a ``SWAP`` write
+     - Writes are performed in the order they are accepted, so the table
+       write is in the bank that the swap makes active.
    * - A table write or read while ``STATUS.swap_busy`` is set or before ``init_done``
      - The access is held until both clear, then performed. Nothing is lost.
+   * - A write of a shadowed register while ``STATUS.swap_busy`` is set
+     - The write is held until busy clears, then it reaches the new shadow
+       bank. A read of a shadowed register is not held, and it returns the
+       values of the bank that the swap makes active.
    * - A second ``SWAP`` write while ``STATUS.swap_busy`` is set
      - The write is held until busy clears, then it performs a further swap.
    * - A packet's lookups and a swap in the same cycle
@@ -881,12 +953,24 @@ Requests that meet
      - Both take effect: the count becomes old + returned - released.
    * - A write to ``ECC_COUNT`` and an error counted in the same cycle
      - The counter becomes 1.
-   * - A read of a ``STATS`` low word while the counter increments
-     - The read returns the value before or after the increment, and the
-       latched high word belongs to the same value.
+   * - A read of ``ECC_COUNT`` while an error of that counter is counted
+     - The read returns the count before or after the error. The error is
+       counted either way.
+   * - A read of ``DROP_COUNT`` while a drop of that cause is counted
+     - The read returns the count before or after the drop. The drop is
+       counted either way.
+   * - A read of a ``STATS`` low word while the counter is updated
+     - The read takes the value in one cycle. When the update is written in
+       that cycle, the read returns the value with the update. The latched
+       high word belongs to the same value.
    * - A write of ``PORT_CTRL.enable`` = 1 while a disable sequence of that port runs
      - The write completes at once. The port is enabled when the sequence
        ends.
+   * - Enables of several ports cleared together or while a disable sequence runs
+     - One sequence runs at a time, and the lowest-numbered waiting port goes
+       next. Each port's ``PORT_STATUS.busy`` is set from its enable's clear
+       to the end of its own sequence, and each sequence raises
+       ``IRQ_STATUS`` bit 19 when it ends.
    * - A swap while the egress or scheduler is in the middle of a deficit round
      - The new quanta apply from the slot boundary of the swap. Deficits
        carry over.
