@@ -27,6 +27,7 @@
 #define GR_CTRL                     0x000Cu
 #define GR_CTRL_ITERATIONS_SHIFT    0
 #define GR_CTRL_ITERATIONS_MASK     0x00000003u
+#define GR_CTRL_RESET               0x00000001u
 
 #define GR_IDENTITY                 0x0010u
 #define GR_IDENTITY_GROUP_SHIFT     0
@@ -35,10 +36,13 @@
 #define GR_IDENTITY_SWITCH_MASK     0x00003F00u
 
 #define GR_SWAP                     0x0014u
+#define GR_SWAP_GO_SHIFT            0
 #define GR_SWAP_GO_MASK             0x00000001u
 
 #define GR_CLASS_STRICT             0x0018u
+#define GR_CLASS_STRICT_SHIFT       0
 #define GR_CLASS_STRICT_MASK        0x0000000Fu
+#define GR_CLASS_STRICT_RESET       0x00000001u
 
 #define GR_RELEASE                  0x001Cu
 #define GR_RELEASE_IDLE_SHIFT       0
@@ -57,10 +61,15 @@
 /* INTERRUPTS: bits 0 to 13 one per drop cause, 16 to 19 memory errors, fences and disables */
 #define GR_IRQ_STATUS               0x0020u
 #define GR_IRQ_ENABLE               0x0024u
+#define GR_IRQ_CAUSES_SHIFT         0
 #define GR_IRQ_CAUSES_MASK          0x00003FFFu
+#define GR_IRQ_ECC_CORR_SHIFT       16
 #define GR_IRQ_ECC_CORR_MASK        0x00010000u
+#define GR_IRQ_ECC_UNCORR_SHIFT     17
 #define GR_IRQ_ECC_UNCORR_MASK      0x00020000u
+#define GR_IRQ_FENCE_SHIFT          18
 #define GR_IRQ_FENCE_MASK           0x00040000u
+#define GR_IRQ_DISABLE_DONE_SHIFT   19
 #define GR_IRQ_DISABLE_DONE_MASK    0x00080000u
 #define GR_IRQ_ALL_MASK             0x000F3FFFu
 
@@ -108,13 +117,19 @@
 #define GR_THRESHOLD_IBUF_MASK      0x00000007u
 #define GR_THRESHOLD_OBUF_SHIFT     8
 #define GR_THRESHOLD_OBUF_MASK      0x00000700u
+#define GR_THRESHOLD_RESET          0x00000303u
+#define GR_ALPHA_ONE                3u
 
 #define GR_ECN_THRESHOLD(c)         (0x00B0u + 4u * (unsigned)(c))
+#define GR_ECN_THRESHOLD_SHIFT      0
 #define GR_ECN_THRESHOLD_MASK       0x000003FFu
+#define GR_ECN_THRESHOLD_RESET      0x000003FFu
 
 /* Shadowed; entries of GR_UGAL_LIST in use, 0 acts as 1 */
 #define GR_UGAL_COUNT               0x00C0u
+#define GR_UGAL_COUNT_SHIFT         0
 #define GR_UGAL_COUNT_MASK          0x000001FFu
+#define GR_UGAL_COUNT_RESET         0x00000001u
 
 /* PORTS */
 #define GR_PORT_CTRL(p)             (0x0100u + 4u * (unsigned)(p))
@@ -132,9 +147,13 @@
 #define GR_PACE_25G                 2u
 
 #define GR_PORT_STATUS(p)           (0x0200u + 4u * (unsigned)(p))
+#define GR_PORT_STATUS_READY_SHIFT  0
 #define GR_PORT_STATUS_READY_MASK   0x00000001u
+#define GR_PORT_STATUS_BUSY_SHIFT   1
 #define GR_PORT_STATUS_BUSY_MASK    0x00000002u
+#define GR_PORT_STATUS_FLUSHED_SHIFT 2
 #define GR_PORT_STATUS_FLUSHED_MASK 0x00000004u
+#define GR_PORT_STATUS_IN_FENCED_SHIFT 3
 #define GR_PORT_STATUS_IN_FENCED_MASK  0x00000008u
 #define GR_PORT_STATUS_OUT_FENCED_SHIFT 16
 #define GR_PORT_STATUS_OUT_FENCED_MASK  0x0FFF0000u
@@ -148,6 +167,7 @@
 #define GR_ENDPOINT_ENTRIES         64u
 #define GR_UGAL_LIST(i)             (0x1600u + 4u * (unsigned)(i))
 #define GR_UGAL_LIST_ENTRIES        256u
+#define GR_UGAL_LIST_GROUP_SHIFT    0
 #define GR_UGAL_LIST_GROUP_MASK     0x000000FFu
 
 #define GR_TABLE_VALID_SHIFT        31
@@ -167,6 +187,7 @@
 #define GR_ECC_OUT_CELL_UNCORR      5
 #define GR_ECC_OUT_PTR_CORR         6
 #define GR_ECC_OUT_PTR_UNCORR       7
+#define GR_ECC_KINDS                8
 
 /* STATISTICS: read the low word first, it latches the high word */
 #define GR_STATS_LO(p, c, k) \
@@ -180,5 +201,6 @@
 #define GR_STAT_TX_DROPS            5
 #define GR_STAT_ECN                 6
 #define GR_STAT_STALL               7
+#define GR_STAT_KINDS               8
 
 #endif
