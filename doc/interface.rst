@@ -614,8 +614,9 @@ sequence. Clearing it on a port that is not enabled, or whose sequence has
 already started, does nothing.
 
 #. ``port_ready`` of ``p`` falls, so its MAC takes the link down. The
-   ingress accepts and drops any further beats (cause LINK or DISABLED) and
-   grants no credits. The egress ends any packet in progress with one beat
+   ingress drops a packet in progress (LINK), voids the outstanding credits
+   and grants no more. It takes any further beats and discards them without
+   a count, whether or not ``link_up`` is still high. The egress ends any packet in progress with one beat
    that carries ``tlast`` and ``tuser.err``.
 #. The scheduler stops matching ``p`` as input and as output, and the
    pipeline drains. From here on, a packet routed to ``p`` before the
@@ -715,10 +716,11 @@ before ``init_done`` is set. Every other register answers at once.
 
 ``rx_tready`` stays low until initialization has ended. From then on it
 follows the slot phase whether or not the port is enabled and whether or
-not ``link_up`` is high, and beats offered while ``link_up`` is low are taken
-and discarded (see Credits and link state). ``port_ready`` rises once
-initialization has ended and the port is enabled. No credits are granted
-until ``port_ready`` is high and ``link_up`` has risen.
+not ``link_up`` is high. Beats offered while ``link_up`` is low or the port
+is disabled are taken and discarded without a count (see Credits and link
+state and Port disable). ``port_ready`` rises once initialization has ended
+and the port is enabled. No credits are granted until ``port_ready`` is high
+and ``link_up`` has risen.
 
 Registers
 ---------
