@@ -53,7 +53,40 @@ chosen by a define and the test by plusargs.
      - ``+trace``
 
 The file list is ``dv/tb/files.f``. It reads the design list first and must
-be used from the repository root.
+be used from the repository root. The files ending in ``.svh`` are included,
+the link models by the package and the host and the tests by the harness
+module, so every test shares the harness's signals and helpers.
+
+.. list-table::
+   :header-rows: 1
+
+   * - File
+     - Contents
+   * - ``gr_tb.sv``
+     - harness: configuration, register map, ``gr_core`` hookup, clock,
+       stepping of the port models, protocol checks, reset and bring-up,
+       stimulus and drain helpers, test selection
+   * - ``gr_tb_pkg.sv``
+     - types, header CRC, packets, reference model and scoreboard
+   * - ``gr_tb_partner.svh``
+     - link partner of an input port
+   * - ``gr_tb_receiver.svh``
+     - receiver of an output port
+   * - ``gr_tb_axil_host.svh``
+     - AXI4-Lite host
+   * - ``gr_tb_tests_traffic.svh``
+     - traffic and targets: ``smoke``, ``lengths``, ``random``,
+       ``route_rules``, ``latency``, ``speed``, ``throughput``,
+       ``fairness``, ``isolation``, ``converge``, ``lone``, ``ordered``,
+       ``pacing``, ``ecn``, ``fill_slot``, ``ugal``, ``credits``
+   * - ``gr_tb_tests_regs.svh``
+     - registers and swaps: ``regs``, ``swap``, ``ugal_swap``, ``races``
+   * - ``gr_tb_tests_reset.svh``
+     - resets and links: ``reset``, ``link``, ``link_rx``, ``port_ready``
+   * - ``gr_tb_tests_errors.svh``
+     - errors and ECC: ``drops``, ``ecc``
+   * - ``gr_tb_tests_stats.svh``
+     - statistics and port disable: ``stats``, ``disable``
 
 The environment has these parts, all in ``dv/tb``:
 
