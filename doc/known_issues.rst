@@ -9,7 +9,19 @@ are reported on every run but do not fail it.
 Failing tests
 -------------
 
-None at present.
+- ``top_reset_disabled`` (``reset_ports`` with ``+part=disabled``). After
+  reset every port is disabled, and the Reset and initialization section
+  of the specification keeps ``rx_tready`` low until initialization has
+  ended and the port is enabled. From the cycle ``STATUS.init_done`` is set
+  (about 1,030 cycles after ``rst_n`` rises) ``rx_tready`` of every port is
+  high in every other cycle, although no port has been enabled. The one-beat
+  packet offered on each input since the first cycle after reset is taken
+  again at each of these cycles (808 packets on 8 ports in 200 cycles at
+  seed 1), none is delivered and none is counted in ``DROP_COUNT``, while
+  the Port disable section counts every beat a disabled port takes as LINK
+  or DISABLED. Either the core keeps ``rx_tready`` low on a port not
+  enabled since reset, or the specification says that such a port takes
+  and drops beats, and under which count.
 
 Targets not yet met
 -------------------

@@ -82,7 +82,8 @@ module, so every test shares the harness's signals and helpers.
    * - ``gr_tb_tests_regs.svh``
      - registers and swaps: ``regs``, ``swap``, ``ugal_swap``, ``races``
    * - ``gr_tb_tests_reset.svh``
-     - resets and links: ``reset``, ``link``, ``link_rx``, ``port_ready``
+     - resets and links: ``reset``, ``reset_ports``, ``link``, ``link_rx``,
+       ``port_ready``
    * - ``gr_tb_tests_errors.svh``
      - errors and ECC: ``drops``, ``ecc``
    * - ``gr_tb_tests_stats.svh``
@@ -365,6 +366,31 @@ Tests
      - Both answered, the read returns the written value, table accesses
        held until initialization and the swap end. A packet routes by the
        later write.
+   * - ``reset_ports``
+     - ``rst_n`` asserted between edges while a packet is in mid-flight on
+       an input and on an output. In the first cycle after it rises every
+       input offers a 64-byte packet in one beat, every output gets a
+       credit record of 16 on VC 0 and every input a release of 16 on VC 0
+       (``link_up`` low), and the host presents a write and a read of
+       ``ECN_THRESHOLD[3]``. ``+part=first_cycle``
+       withdraws the beats after 16 cycles, ``+part=disabled`` keeps them
+       offered until 200 cycles after ``init_done``. Then the ports are
+       enabled, the receivers grant 16 credits per VC with a round trip of
+       300 to 400 cycles, and every input sends three largest packets on
+       VC 0 and random traffic.
+     - Streams, credits and AXI4-Lite idle in reset. ``rx_tready``,
+       ``tx_tvalid``, ``rx_crd_valid`` and ``port_ready`` low until the
+       ports are enabled (``rx_tready`` with ``first_cycle`` only while
+       ``STATUS`` still reads ``init_done`` clear). Every beat taken by a
+       port counted as LINK or DISABLED and no other drop. The read returns
+       the written value. No output uses the credit record given while its
+       link was down, and all later packets are delivered.
+
+The core has one clock and one reset (``rst_n``). ``reset`` and
+``reset_ports`` assert it under traffic, and ``reset``, ``reset_ports``
+and ``races`` present accesses in the first cycle after it ends. A port
+disable reinitializes that port's buffers but is not a reset of the port's
+logic, and ``disable`` and ``port_ready`` cover it.
 
 The testbench drives ``rst_n`` high at time 0 and low one time unit later,
 so the asynchronous reset sees an edge before the first clock edge. The
@@ -490,7 +516,8 @@ We count these as covered when a passing test reaches them.
   write straight after a swap.
 - ``link_up`` falling in mid-packet on an input and on an output.
 - ``rst_n`` under traffic and an AXI4-Lite read and write meeting in the
-  first cycle after reset.
+  first cycle after reset, and a beat, a credit record and a release
+  offered on every port in that cycle.
 - Iteration count changed under load.
 - Receiver stalls, credit round trips up to 600 cycles downstream and 256
   upstream, and partner gaps.

@@ -193,6 +193,14 @@ module gr_tb #(
   int seed;
   int iterations;
 
+  // Inputs a test holds while the port models are stopped and the links are down: a one-beat packet offered
+  // on every input, and a credit record and a release of 16 on every port
+  bit port_hold;
+  bit hold_beats;
+  bit hold_records;
+  int hold_vc;
+  beat_t hold_data[P];
+
   // PORT MODELS
   always @(posedge clk) begin
     cycle = cycle + 1;
@@ -225,6 +233,22 @@ module gr_tb #(
 
         link_up[p] <= link_next;
         check_credit_bound(p);
+      end
+    end else if (port_hold) begin
+      for (int p = 0; p < P; p++) begin
+        rx_tvalid[p] <= hold_beats;
+        rx_tdata[p] <= hold_data[p][DATA_W-1:0];
+        rx_tkeep[p] <= '1;
+        rx_tlast[p] <= hold_beats;
+        rx_tuser[p] <= 5'(hold_vc);
+        rx_rls_valid[p] <= hold_records;
+        rx_rls_vc[p] <= 4'(hold_vc);
+        rx_rls_count[p] <= 5'd16;
+        tx_tready[p] <= 1'b1;
+        tx_crd_valid[p] <= hold_records;
+        tx_crd_vc[p] <= 4'(hold_vc);
+        tx_crd_count[p] <= 5'd16;
+        link_up[p] <= 1'b0;
       end
     end
 
@@ -703,6 +727,7 @@ module gr_tb #(
     s_axil_arprot = '0;
     s_axil_rready = 1'b0;
     foreach (link_want[p]) link_want[p] = 0;
+    port_hold = 0;
 
     if (!$value$plusargs("test=%s", test_name)) test_name = "smoke";
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
@@ -751,6 +776,7 @@ module gr_tb #(
       "lone": test_lone();
       "ordered": test_ordered();
       "port_ready": test_port_ready();
+      "reset_ports": test_reset_ports();
       default: gr_tb_log::fail($sformatf("unknown test %s", test_name));
     endcase
     finish_run();

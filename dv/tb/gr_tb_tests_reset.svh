@@ -263,3 +263,232 @@ task automatic test_port_ready();
   gr_tb_log::check(fitted >= 0, "PORT_STATUS.ready differs from port_ready at every read offset before the data");
   check_counters(1);
 endtask
+
+// Reset asserted while packets cross both sides of the core. In the first cycle after rst_n rises every input
+// offers a beat, every output gets a credit record and a release, and the host presents a write and a read.
+// The ports stay disabled after reset, so no stream transfer, grant or credit may be taken until the host
+// enables them. With +part=first_cycle the beats are offered for 16 cycles, and rx_tready is checked through
+// every cycle in which STATUS still reads init_done clear. With +part=disabled the beats stay offered until 200
+// cycles after init_done, and rx_tready is checked throughout. A MAC whose link never came up would withdraw
+// the beats the same way before the port is enabled. Every beat the core takes must be counted as a drop.
+bit quiet_watch;
+int quiet_cycles[4];
+longint quiet_first[4];
+int quiet_taken;
+
+always @(posedge clk) begin
+  if (quiet_watch) begin
+    logic [3:0] active;
+    active = {port_ready !== '0, rx_crd_valid !== '0, tx_tvalid !== '0, rx_tready !== '0};
+    for (int p = 0; p < P; p++) if (rx_tvalid[p] === 1'b1 && rx_tready[p] === 1'b1) quiet_taken++;
+    for (int i = 0; i < 4; i++) begin
+      if (active[i]) begin
+        if (quiet_cycles[i] == 0) quiet_first[i] = cycle;
+        quiet_cycles[i]++;
+      end
+    end
+  end
+end
+
+task automatic test_reset_ports();
+  localparam int STALE_VC = 0;
+  localparam logic [31:0] ECN_VALUE = 32'h0000_02A5;
+  string part;
+  string names[4];
+  logic [31:0] value;
+  bit hold_offers;
+  bit in_packet_rx;
+  bit in_packet_tx;
+  bit write_done;
+  bit read_done;
+  longint start;
+  longint released;
+  longint init_seen;
+  longint init_clear_read;
+  logic [31:0] status;
+  int unsigned counted;
+
+  if (!$value$plusargs("part=%s", part)) part = "first_cycle";
+  if (part != "first_cycle" && part != "disabled") begin
+    gr_tb_log::fail($sformatf("unknown part %s", part));
+    return;
+  end
+  hold_offers = (part == "disabled");
+  names = '{"rx_tready", "tx_tvalid", "rx_crd_valid", "port_ready"};
+
+  bring_up(0, 0);
+  set_receivers(10, 8, 40, 16, 24);
+  for (int i = 0; i < 40; i++) begin
+    for (int p = 0; p < P; p++) begin
+      int vc;
+      int length;
+      vc = rng.below(VCS);
+      length = random_length(20);
+      send(make_packet(p, vc, to_port(rng.below(P), vc, length), length));
+    end
+  end
+
+  // wait for a packet in mid-flight on an input and on an output
+  start = cycle;
+  in_packet_rx = 0;
+  in_packet_tx = 0;
+  while (!(in_packet_rx && in_packet_tx) && cycle - start < 20000) begin
+    @(posedge clk);
+    in_packet_rx = 0;
+    in_packet_tx = 0;
+    foreach (partners[p]) if (partners[p].current != null && partners[p].beat > 0) in_packet_rx = 1;
+    foreach (receivers[p]) if (receivers[p].in_packet) in_packet_tx = 1;
+  end
+  gr_tb_log::check(in_packet_rx && in_packet_tx,
+                   $sformatf("no packet in mid-flight to reset under: input %b output %b", in_packet_rx,
+                             in_packet_tx));
+
+  // assert reset between edges
+  #2;
+  in_reset_check = 1;
+  rst_n = 1'b0;
+  model.reset();
+  sb.clear();
+  foreach (partners[p]) foreach (partners[p].queue[v]) partners[p].queue[v].delete();
+  foreach (receivers[p]) receivers[p].core_reset = 1;
+  clear_bus();
+  wait_cycles(20);
+
+  // The test holds the port inputs from here until the ports are enabled again. The offers and records are
+  // set between edges, so the harness drives them at the edge where rst_n rises and the core sees them at the
+  // first edge after it.
+  @(posedge clk);
+  env_ready = 0;
+  port_hold = 1;
+  hold_beats = 0;
+  hold_records = 0;
+  hold_vc = STALE_VC;
+  for (int p = 0; p < P; p++) begin
+    gr_tb_packet offer_packet;
+    offer_packet = make_packet(p, STALE_VC, to_port((p + 1) % P, STALE_VC, 64), 64);
+    hold_data[p] = '0;
+    for (int k = 0; k < BEAT_BYTES; k++) hold_data[p][8*k+:8] = offer_packet.bytes[k];
+  end
+  @(posedge clk);
+  #3;
+  hold_beats = 1;
+  hold_records = 1;
+  @(posedge clk);
+  rst_n <= 1'b1;
+  s_axil_awvalid <= 1'b1;
+  s_axil_awaddr <= ADDR_W'(REG_ECN_THRESHOLD + 12);
+  s_axil_wvalid <= 1'b1;
+  s_axil_wdata <= ECN_VALUE;
+  s_axil_wstrb <= 4'hF;
+  s_axil_bready <= 1'b1;
+  s_axil_arvalid <= 1'b1;
+  s_axil_araddr <= ADDR_W'(REG_ECN_THRESHOLD + 12);
+  s_axil_rready <= 1'b1;
+  foreach (quiet_cycles[i]) quiet_cycles[i] = 0;
+  quiet_taken = 0;
+  quiet_watch = 1;
+  released = cycle;
+  #3;
+  hold_records = 0;
+
+  // the credit and release records last one cycle, the beats stay offered
+  write_done = 0;
+  read_done = 0;
+  value = 'x;
+  while (!(write_done && read_done) && cycle - released < 200) begin
+    @(posedge clk);
+    if (s_axil_awvalid && s_axil_awready === 1'b1) s_axil_awvalid <= 1'b0;
+    if (s_axil_wvalid && s_axil_wready === 1'b1) s_axil_wvalid <= 1'b0;
+    if (s_axil_arvalid && s_axil_arready === 1'b1) s_axil_arvalid <= 1'b0;
+    if (s_axil_bvalid === 1'b1 && !write_done) begin
+      write_done = 1;
+      s_axil_bready <= 1'b0;
+      gr_tb_log::check(s_axil_bresp === RESP_OKAY, "write in the first cycle after reset not OKAY");
+    end
+    if (s_axil_rvalid === 1'b1 && !read_done) begin
+      read_done = 1;
+      value = s_axil_rdata;
+      s_axil_rready <= 1'b0;
+    end
+  end
+  gr_tb_log::check(write_done && read_done,
+                   $sformatf("AXI4-Lite access in the first cycle after reset: write %b read %b answered",
+                             write_done, read_done));
+  gr_tb_log::check(value === ECN_VALUE,
+                   $sformatf("read meeting a write after reset returned %h, expected %h", value, ECN_VALUE));
+  clear_bus();
+  in_reset_check = 0;
+  while (cycle - released < 16) @(posedge clk);
+  if (!hold_offers) begin
+    #3;
+    hold_beats = 0;
+  end
+
+  // nothing is taken through the initialization walk and while the ports stay disabled
+  status = '0;
+  init_clear_read = released;
+  while (status[0] !== 1'b1 && cycle - released < 3000) begin
+    axil_read(REG_STATUS, status);
+    if (status[0] !== 1'b1) init_clear_read = cycle;
+  end
+  init_seen = cycle;
+  gr_tb_log::check(status[0] === 1'b1, "STATUS.init_done not set within 3000 cycles of reset");
+  wait_cycles(200);
+  #3;
+  hold_beats = 0;
+  @(posedge clk);
+  @(posedge clk);
+  quiet_watch = 0;
+  $display("reset_ports: rst_n rose before cycle %0d, init_done last read clear at cycle %0d and set at %0d",
+           released, init_clear_read, init_seen);
+  if (hold_offers)
+    gr_tb_log::check(quiet_cycles[0] == 0,
+                     $sformatf("rx_tready high in %0d cycles from cycle %0d, every port disabled since reset",
+                               quiet_cycles[0], quiet_first[0]));
+  else
+    gr_tb_log::check(quiet_cycles[0] == 0 || quiet_first[0] > init_clear_read,
+                     $sformatf("rx_tready high at cycle %0d, before STATUS.init_done was set", quiet_first[0]));
+  for (int i = 1; i < 4; i++)
+    gr_tb_log::check(quiet_cycles[i] == 0,
+                     $sformatf("%s high in %0d cycles from cycle %0d, every port disabled since reset", names[i],
+                               quiet_cycles[i], quiet_first[i]));
+  read_drop_counts(drop_base);
+  counted = drop_base[CAUSE_LINK] + drop_base[CAUSE_DISABLED];
+  gr_tb_log::check(counted == quiet_taken,
+                   $sformatf("%0d one-beat packets taken by disabled ports, %0d counted as LINK or DISABLED",
+                             quiet_taken, counted));
+  foreach (drop_base[c])
+    if (c != CAUSE_LINK && c != CAUSE_DISABLED)
+      gr_tb_log::check(drop_base[c] == 0, $sformatf("DROP_COUNT[%0d] (%s) is %0d after reset", c, cause_name(c),
+                                                    drop_base[c]));
+  @(posedge clk);
+  port_hold = 0;
+  env_ready = 1;
+
+  // A credit record taken while the link was down would let an output start a second largest packet on the
+  // stale VC before the receiver returns the first one's credits, which the receiver fails.
+  set_receivers(0, 300, 400, 16, 16);
+  read_expect(REG_ECN_THRESHOLD + 12, ECN_VALUE);
+  write_identity(OWN_GROUP, OWN_SWITCH);
+  write_ports(0);
+  write_tables(0, 0);
+  write_profiles(3'b000, 3'b001, 3'b010, 3'b101);
+  swap_tables();
+  wait_cycles(64);
+  read_drop_counts(drop_base);
+  axil_write(REG_IRQ_STATUS, IRQ_ALL);
+  for (int i = 0; i < 3; i++) begin
+    for (int p = 0; p < P; p++) send(make_packet(p, STALE_VC, to_port((p + 1) % P, STALE_VC, MAX_BYTES), MAX_BYTES));
+  end
+  for (int i = 0; i < 20; i++) begin
+    for (int p = 0; p < P; p++) begin
+      int vc;
+      int length;
+      vc = 1 + rng.below(VCS - 1);
+      length = random_length(30);
+      send(make_packet(p, vc, to_port(rng.below(P), vc, length), length));
+    end
+  end
+  drain(300000);
+  check_counters(1);
+endtask
