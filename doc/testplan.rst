@@ -78,7 +78,8 @@ module, so every test shares the harness's signals and helpers.
      - traffic and targets: ``smoke``, ``lengths``, ``random``,
        ``route_rules``, ``latency``, ``speed``, ``throughput``,
        ``fairness``, ``isolation``, ``converge``, ``lone``, ``ordered``,
-       ``pacing``, ``ecn``, ``fill_slot``, ``ugal``, ``credits``
+       ``pacing``, ``ecn``, ``fill_slot``, ``ugal``, ``credits``,
+       ``full_vc``
    * - ``gr_tb_tests_regs.svh``
      - registers and swaps: ``regs``, ``swap``, ``ugal_swap``, ``races``
    * - ``gr_tb_tests_reset.svh``
@@ -385,6 +386,17 @@ Tests
        port counted as LINK or DISABLED and no other drop. The read returns
        the written value. No output uses the credit record given while its
        link was down, and all later packets are delivered.
+   * - ``full_vc``
+     - Output 5 VC 3 (class 1) has no downstream credits. Inputs 0 and 1
+       send it eight largest packets each, which fill it past its admission
+       limit and leave the rest in their VOQs. The same inputs then send
+       twelve 64-byte packets to output 5 on VC 6 (class 2) and on VC 4
+       (class 1), 1,500 cycles apart. Every scheduler quantum is 1.
+     - Each VC 6 packet delivered within twice the scheduling bound ``W``
+       in cycles (1,155 slots here) plus 32 cycles and two packets per VC
+       of the class at the egress. The VC 4 packets, for which the bound's
+       conditions do not hold, are only checked to arrive once VC 3 gets
+       credits.
 
 The core has one clock and one reset (``rst_n``). ``reset`` and
 ``reset_ports`` assert it under traffic, and ``reset``, ``reset_ports``
@@ -569,7 +581,8 @@ covers are covered by unit tests, or wait for units that are not built.
    * - Second review 1 (admission at alpha above 1)
      - ``random`` hotspot at alpha 8, lossless check
    * - Second review 2 (full VC hides others)
-     - ``random`` hotspot with receiver stalls, partly
+     - ``full_vc`` (another class of the same input and output within the
+       scheduling bound), ``random`` hotspot with receiver stalls
    * - Second review 3 (idle VCs keep shared credits)
      - ``credits``
    * - Second review 4 (link drop in mid-packet on tx)

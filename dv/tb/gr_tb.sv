@@ -777,6 +777,7 @@ module gr_tb #(
       "ordered": test_ordered();
       "port_ready": test_port_ready();
       "reset_ports": test_reset_ports();
+      "full_vc": test_full_vc();
       default: gr_tb_log::fail($sformatf("unknown test %s", test_name));
     endcase
     finish_run();

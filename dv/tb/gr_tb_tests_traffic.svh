@@ -1137,3 +1137,75 @@ task automatic test_credits();
   end
   check_counters(1);
 endtask
+
+// An output VC without downstream credits fills to its admission limit while the same inputs queue behind it
+// for that output in another class. The scheduling bound holds for the other class, so its packets must leave
+// within it. A VC of the full VC's own class is outside the bound's conditions and is only checked to arrive.
+task automatic test_full_vc();
+  localparam int TRIALS = 12;
+  localparam int SPACING = 1500;
+  int out_port;
+  int full_vc;
+  int other_vc;
+  int class_vc;
+  int accepts;
+  int bound_slots;
+  int limit;
+  int egress_cost;
+  int worst;
+  gr_tb_packet probes[$];
+  gr_tb_packet same_class[$];
+
+  out_port = 5;
+  full_vc = 3;
+  class_vc = 4;
+  other_vc = 6;
+  set_receivers(0, 8, 16, 32, 32);
+  receivers[out_port].initial_grant[full_vc] = 0;
+  bring_up(0, 0);
+  write_quanta(1, 2048, 1, 2048, 1, 2048, 1, 2048);
+
+  // Class 0 is strict and carries nothing here, so S_c is the quanta of classes 1 and 3. Past the dequeue the
+  // packet needs the idle-switch path and, at the egress, a packet of each VC of the other class.
+  egress_cost = ((64 + LINE_OVERHEAD_BYTES) * PACE_BYTE_COST + PACE_CYCLE_GAIN - 1) / PACE_CYCLE_GAIN;
+  accepts = VCS_PER_CLASS * P * (1 + 2);
+  bound_slots = 2 * P * accepts + iterations + 2;
+  limit = 2 * bound_slots + 32 + 2 * VCS_PER_CLASS * egress_cost;
+
+  // Sixteen largest packets overfill the output VC, and the rest wait in the input buffers. The inputs keep
+  // enough credits for them, so no partner stops inside a packet and blocks its link.
+  for (int i = 0; i < 8; i++) begin
+    send(make_packet(0, full_vc, to_port(out_port, full_vc, MAX_BYTES), MAX_BYTES));
+    send(make_packet(1, full_vc, to_port(out_port, full_vc, MAX_BYTES), MAX_BYTES));
+  end
+  wait_cycles(6000);
+  gr_tb_log::check(partners[0].idle() && partners[1].idle() && sb.pending() == 16,
+                   $sformatf("packets for output %0d vc %0d: inputs idle %b %b, %0d in the core, 16 expected",
+                             out_port, full_vc, partners[0].idle(), partners[1].idle(), sb.pending()));
+  for (int t = 0; t < TRIALS; t++) begin
+    int source;
+    source = t % 2;
+    probes.push_back(offer(source, other_vc, out_port, 64));
+    same_class.push_back(offer(source, class_vc, out_port, 64));
+    wait_cycles(SPACING);
+  end
+  worst = 0;
+  foreach (probes[i]) begin
+    int latency;
+    gr_tb_log::check(probes[i].delivered, $sformatf("packet %s behind a full VC not delivered", probes[i].describe()));
+    if (!probes[i].delivered) continue;
+    latency = int'(probes[i].t_first_valid - probes[i].t_head);
+    if (latency > worst) worst = latency;
+    gr_tb_log::check(latency <= limit, $sformatf("packet %s behind a full VC took %0d cycles, limit %0d",
+                                                 probes[i].describe(), latency, limit));
+  end
+  $display("full_vc: worst %0d cycles from beat 0 to the output in class %0d, limit %0d", worst,
+           other_vc / VCS_PER_CLASS, limit);
+
+  receivers[out_port].ready_credits[full_vc] += 1000;
+  drain(400000);
+  foreach (same_class[i])
+    gr_tb_log::check(same_class[i].delivered, $sformatf("packet %s of the full VC's class not delivered",
+                                                        same_class[i].describe()));
+  check_counters(1);
+endtask
