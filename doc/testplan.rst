@@ -53,7 +53,42 @@ chosen by a define and the test by plusargs.
      - ``+trace``
 
 The file list is ``dv/tb/files.f``. It reads the design list first and must
-be used from the repository root.
+be used from the repository root. The files ending in ``.svh`` are included,
+the link models by the package and the host and the tests by the harness
+module, so every test shares the harness's signals and helpers.
+
+.. list-table::
+   :header-rows: 1
+
+   * - File
+     - Contents
+   * - ``gr_tb.sv``
+     - harness: configuration, register map, ``gr_core`` hookup, clock,
+       stepping of the port models, protocol checks, reset and bring-up,
+       stimulus and drain helpers, test selection
+   * - ``gr_tb_pkg.sv``
+     - types, header CRC, packets, reference model and scoreboard
+   * - ``gr_tb_partner.svh``
+     - link partner of an input port
+   * - ``gr_tb_receiver.svh``
+     - receiver of an output port
+   * - ``gr_tb_axil_host.svh``
+     - AXI4-Lite host
+   * - ``gr_tb_tests_traffic.svh``
+     - traffic and targets: ``smoke``, ``lengths``, ``random``,
+       ``route_rules``, ``latency``, ``speed``, ``throughput``,
+       ``fairness``, ``isolation``, ``converge``, ``lone``, ``ordered``,
+       ``pacing``, ``ecn``, ``fill_slot``, ``ugal``, ``credits``,
+       ``full_vc``
+   * - ``gr_tb_tests_regs.svh``
+     - registers and swaps: ``regs``, ``swap``, ``ugal_swap``, ``races``
+   * - ``gr_tb_tests_reset.svh``
+     - resets and links: ``reset``, ``reset_ports``, ``link``, ``link_rx``,
+       ``port_ready``
+   * - ``gr_tb_tests_errors.svh``
+     - errors and ECC: ``drops``, ``ecc``
+   * - ``gr_tb_tests_stats.svh``
+     - statistics and port disable: ``stats``, ``disable``
 
 The environment has these parts, all in ``dv/tb``:
 
@@ -332,6 +367,42 @@ Tests
      - Both answered, the read returns the written value, table accesses
        held until initialization and the swap end. A packet routes by the
        later write.
+   * - ``reset_ports``
+     - ``rst_n`` asserted between edges while a packet is in mid-flight on
+       an input and on an output. In the first cycle after it rises every
+       input offers a 64-byte packet in one beat, every output gets a
+       credit record of 16 on VC 0 and every input a release of 16 on VC 0
+       (``link_up`` low), and the host presents a write and a read of
+       ``ECN_THRESHOLD[3]``. ``+part=first_cycle``
+       withdraws the beats after 16 cycles, ``+part=disabled`` keeps them
+       offered until 200 cycles after ``init_done``. Then the ports are
+       enabled, the receivers grant 16 credits per VC with a round trip of
+       300 to 400 cycles, and every input sends three largest packets on
+       VC 0 and random traffic.
+     - Streams, credits and AXI4-Lite idle in reset. ``rx_tready``,
+       ``tx_tvalid``, ``rx_crd_valid`` and ``port_ready`` low until the
+       ports are enabled (``rx_tready`` with ``first_cycle`` only while
+       ``STATUS`` still reads ``init_done`` clear). Every beat taken by a
+       port counted as LINK or DISABLED and no other drop. The read returns
+       the written value. No output uses the credit record given while its
+       link was down, and all later packets are delivered.
+   * - ``full_vc``
+     - Output 5 VC 3 (class 1) has no downstream credits. Inputs 0 and 1
+       send it eight largest packets each, which fill it past its admission
+       limit and leave the rest in their VOQs. The same inputs then send
+       twelve 64-byte packets to output 5 on VC 6 (class 2) and on VC 4
+       (class 1), 1,500 cycles apart. Every scheduler quantum is 1.
+     - Each VC 6 packet delivered within twice the scheduling bound ``W``
+       in cycles (1,155 slots here) plus 32 cycles and two packets per VC
+       of the class at the egress. The VC 4 packets, for which the bound's
+       conditions do not hold, are only checked to arrive once VC 3 gets
+       credits.
+
+The core has one clock and one reset (``rst_n``). ``reset`` and
+``reset_ports`` assert it under traffic, and ``reset``, ``reset_ports``
+and ``races`` present accesses in the first cycle after it ends. A port
+disable reinitializes that port's buffers but is not a reset of the port's
+logic, and ``disable`` and ``port_ready`` cover it.
 
 The testbench drives ``rst_n`` high at time 0 and low one time unit later,
 so the asynchronous reset sees an edge before the first clock edge. The
@@ -457,7 +528,8 @@ We count these as covered when a passing test reaches them.
   write straight after a swap.
 - ``link_up`` falling in mid-packet on an input and on an output.
 - ``rst_n`` under traffic and an AXI4-Lite read and write meeting in the
-  first cycle after reset.
+  first cycle after reset, and a beat, a credit record and a release
+  offered on every port in that cycle.
 - Iteration count changed under load.
 - Receiver stalls, credit round trips up to 600 cycles downstream and 256
   upstream, and partner gaps.
@@ -509,7 +581,8 @@ covers are covered by unit tests, or wait for units that are not built.
    * - Second review 1 (admission at alpha above 1)
      - ``random`` hotspot at alpha 8, lossless check
    * - Second review 2 (full VC hides others)
-     - ``random`` hotspot with receiver stalls, partly
+     - ``full_vc`` (another class of the same input and output within the
+       scheduling bound), ``random`` hotspot with receiver stalls
    * - Second review 3 (idle VCs keep shared credits)
      - ``credits``
    * - Second review 4 (link drop in mid-packet on tx)
