@@ -36,13 +36,18 @@ module gr_secded_dec #(
   assign in_range     = 32'(syndrome) <= LAST_POSITION;
 
   // FLIPPED BIT
+  logic [    WIDTH-1:0] data_hit;
   logic [    WIDTH-1:0] data_flip;
   logic [HAMMING_W-1:0] check_flip;
 
-  for (genvar i = 0; i < WIDTH; i++) begin : g_data_flip
+  for (genvar i = 0; i < WIDTH; i++) begin : g_data_hit
     localparam int unsigned POSITION = gr_secded_pkg::data_position(i);
-    assign data_flip[i] = parity_error && (syndrome == HAMMING_W'(POSITION));
+    assign data_hit[i] = syndrome == HAMMING_W'(POSITION);
   end
+
+  // The parity error gates the whole vector once. Gated bit by bit, Verilator copies the
+  // word's parity tree into every bit, and its model grows with the square of the width.
+  assign data_flip = {WIDTH{parity_error}} & data_hit;
 
   for (genvar j = 0; j < HAMMING_W; j++) begin : g_check_flip
     assign check_flip[j] = parity_error && (syndrome == HAMMING_W'(1 << j));
