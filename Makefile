@@ -95,5 +95,15 @@ mutants:
 	python3 dv/mutants/run_mutants.py --table dv/mutants/mutants.tsv --build $(BUILD)/mutants \
 	  --jobs $(JOBS)
 
+# COVERAGE
+# Verilator line, branch and cover-point coverage of rtl/ over the unit testbenches and the
+# top-level tests of dv/cover/runs.list, merged. Every exclusion and its reason is in
+# dv/cover/exclusions.txt. The run fails below 90 % of lines or branches over rtl/, on a cover
+# point that is not hit, and on any build or run that fails.
+.PHONY: coverage
+coverage:
+	python3 dv/cover/run_coverage.py --runs dv/cover/runs.list \
+	  --exclusions dv/cover/exclusions.txt --build $(BUILD)/coverage --jobs 2 --seed $(SEED)
+
 clean:
 	rm -rf $(BUILD)

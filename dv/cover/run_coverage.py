@@ -1,0 +1,288 @@
+#!/usr/bin/env python3
+"""Build the coverage runs with Verilator, run them, merge the data and check the limits."""
+import argparse
+import collections
+import concurrent.futures
+import os
+import re
+import shlex
+import subprocess
+import sys
+import time
+
+sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), ".."))
+from run_tests import RESULT, flatten_list  # noqa: E402
+
+ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
+LIMIT = 90.0
+COVER_LABEL = re.compile(r"^\s*(c_\w+)\s*:\s*cover\s+property", re.M)
+POINT = re.compile(r"^C '(.*)' (\d+)\s*$")
+
+
+def parse_runs(path):
+    runs = []
+    with open(path) as handle:
+        for number, line in enumerate(handle, 1):
+            line = line.split("#", 1)[0].strip()
+            if not line:
+                continue
+            fields = [field.strip() for field in line.split("|")]
+            if len(fields) != 6:
+                sys.exit(f"{path}:{number}: expected 6 fields, got {len(fields)}")
+            name, filelist, top, defines, plusargs, timeout = fields
+            runs.append(dict(name=name, filelist=filelist, top=top, defines=defines.split(),
+                             plusargs=plusargs.split(), timeout=int(timeout)))
+    return runs
+
+
+def parse_exclusions(path):
+    rows = []
+    with open(path) as handle:
+        for number, line in enumerate(handle, 1):
+            if not line.strip() or line.lstrip().startswith("#"):
+                continue
+            fields = [field.strip() for field in line.split("|")]
+            if len(fields) != 3 or not fields[2]:
+                sys.exit(f"{path}:{number}: expected file | source line | reason")
+            rows.append(dict(file=fields[0], text=fields[1], reason=fields[2], where=number))
+    return rows
+
+
+def run_logged(command, log_path, timeout, cwd):
+    with open(log_path, "a") as log:
+        log.write("$ " + " ".join(shlex.quote(word) for word in command) + "\n")
+        log.flush()
+        try:
+            return subprocess.run(command, cwd=cwd, stdout=log, stderr=subprocess.STDOUT,
+                                  timeout=timeout, env=dict(os.environ, HOME=cwd)).returncode
+        except subprocess.TimeoutExpired:
+            log.write(f"time-out after {timeout} s\n")
+            return "time-out"
+
+
+def build(key, runs, build_root, jobs):
+    filelist, top, defines = key
+    name = runs[0]["name"]
+    workdir = os.path.join(build_root, "build_" + name)
+    os.makedirs(workdir, exist_ok=True)
+    files = os.path.join(workdir, "files.f")
+    words = []
+    for path in filelist.split():
+        flatten_list(path, ROOT, words)
+    with open(files, "w") as handle:
+        handle.write("\n".join(words) + "\n")
+    command = ["verilator", "--binary", "--timing", "--assert", "--coverage-line",
+               "--coverage-user", "-Wno-fatal", "-Wno-lint", "-Wno-style",
+               "--x-assign", "unique", "--x-initial", "unique",
+               "-MAKEFLAGS", "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0",
+               "-j", str(jobs), "--Mdir", os.path.join(workdir, "obj"),
+               "--top-module", top, "-f", files, "-o", "sim"]
+    command += [f"-D{define}" for define in defines]
+    log_path = os.path.join(workdir, "build.log")
+    open(log_path, "w").close()
+    start = time.time()
+    status = run_logged(command, log_path, max(run["timeout"] for run in runs), ROOT)
+    return key, status, time.time() - start, os.path.join(workdir, "obj", "sim"), log_path
+
+
+def simulate(run, binary, build_root, seed):
+    workdir = os.path.join(build_root, run["name"])
+    os.makedirs(workdir, exist_ok=True)
+    data = os.path.join(workdir, "coverage.dat")
+    if os.path.exists(data):
+        os.remove(data)
+    log_path = os.path.join(workdir, "run.log")
+    open(log_path, "w").close()
+    command = [binary, f"+verilator+seed+{seed}", "+verilator+rand+reset+2",
+               f"+verilator+coverage+file+{data}"] + run["plusargs"] + [f"+seed={seed}"]
+    start = time.time()
+    status = run_logged(command, log_path, run["timeout"], workdir)
+    passed = failed = None
+    with open(log_path, errors="replace") as log:
+        for line in log:
+            match = RESULT.match(line.strip())
+            if match:
+                passed, failed = int(match.group(1)), int(match.group(2))
+    ok = status == 0 and passed and failed == 0 and os.path.exists(data)
+    reason = f"{passed} checks" if ok else f"exit {status}, result {passed} passed, {failed} failed"
+    return run, ok, reason, time.time() - start, data, log_path
+
+
+def read_info(path):
+    """Line and branch counts per source file of an lcov file."""
+    files = {}
+    current = None
+    with open(path) as handle:
+        for line in handle:
+            line = line.strip()
+            if line.startswith("SF:"):
+                current = files.setdefault(os.path.relpath(line[3:], ROOT),
+                                           dict(lines={}, branches={}))
+            elif line.startswith("DA:"):
+                number, count = line[3:].split(",")[:2]
+                current["lines"][int(number)] = current["lines"].get(int(number), 0) + int(count)
+            elif line.startswith("BRDA:"):
+                number, block, branch, count = line[5:].split(",")
+                key = (int(number), block, branch, len(current["branches"]))
+                current["branches"][key] = 0 if count == "-" else int(count)
+            elif line in ("end_of_record", "") or line.startswith(("TN:", "LF:", "LH:", "BRF:",
+                                                                     "BRH:", "FN", "FNF:", "FNH:")):
+                continue
+            else:
+                sys.exit(f"coverage: unparsed line in {path}: {line}")
+    return files
+
+
+def apply_exclusions(files, exclusions):
+    excluded = []
+    for row in exclusions:
+        record = files.get(row["file"])
+        if record is None:
+            sys.exit(f"coverage: exclusion on line {row['where']} names {row['file']}, which has no data")
+        with open(os.path.join(ROOT, row["file"])) as handle:
+            numbers = [number for number, text in enumerate(handle, 1) if text.strip() == row["text"]]
+        hit = [number for number in numbers
+               if number in record["lines"] or any(key[0] == number for key in record["branches"])]
+        if not hit:
+            sys.exit(f"coverage: exclusion on line {row['where']} matches no measured line "
+                     f"of {row['file']}: {row['text']}")
+        for number in hit:
+            record["lines"].pop(number, None)
+            for key in [key for key in record["branches"] if key[0] == number]:
+                del record["branches"][key]
+            excluded.append((row["file"], number, row["reason"]))
+    return excluded
+
+
+def percent(hit, total):
+    return 100.0 * hit / total if total else 100.0
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--runs", required=True)
+    parser.add_argument("--exclusions", required=True)
+    parser.add_argument("--build", required=True)
+    parser.add_argument("--jobs", type=int, default=2)
+    parser.add_argument("--seed", type=int, default=1)
+    args = parser.parse_args()
+
+    start = time.time()
+    build_root = os.path.abspath(args.build)
+    os.makedirs(build_root, exist_ok=True)
+    runs = parse_runs(args.runs)
+    exclusions = parse_exclusions(args.exclusions)
+    groups = collections.OrderedDict()
+    for run in runs:
+        groups.setdefault((run["filelist"], run["top"], tuple(run["defines"])), []).append(run)
+
+    # BUILDS AND RUNS
+    # The largest build goes first, and each run starts as soon as its build is done.
+    failures = []
+    datas = []
+    order = sorted(groups, key=lambda key: -max(run["timeout"] for run in groups[key]))
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        builds = [pool.submit(build, key, groups[key], build_root, args.jobs) for key in order]
+        sims = []
+        for future in concurrent.futures.as_completed(builds):
+            key, status, seconds, binary, log_path = future.result()
+            print(f"build {'PASS' if status == 0 else 'FAIL'} {groups[key][0]['name']:28} "
+                  f"{seconds:7.1f} s  [{log_path}]", flush=True)
+            if status != 0:
+                failures.append(f"build of {groups[key][0]['name']}: exit {status}")
+                continue
+            sims += [pool.submit(simulate, run, binary, build_root, args.seed) for run in groups[key]]
+        for future in concurrent.futures.as_completed(sims):
+            run, ok, reason, seconds, data, log_path = future.result()
+            print(f"run   {'PASS' if ok else 'FAIL'} {run['name']:28} {seconds:7.1f} s  {reason}  "
+                  f"[{log_path}]", flush=True)
+            if ok:
+                datas.append(data)
+            else:
+                failures.append(f"run {run['name']}: {reason}")
+
+    # MERGE
+    merged = os.path.join(build_root, "merged.dat")
+    info = os.path.join(build_root, "merged.info")
+    for path in (merged, info):
+        if os.path.exists(path):
+            os.remove(path)
+    if datas:
+        subprocess.run(["verilator_coverage", "--write", merged] + sorted(datas), check=False)
+        subprocess.run(["verilator_coverage", "--write-info", info, merged], check=False)
+    if not os.path.exists(merged) or not os.path.exists(info):
+        failures.append("no merged coverage data")
+        print("\n".join(f"FAIL {failure}" for failure in failures))
+        return 1
+
+    # LINES AND BRANCHES OVER RTL
+    files = {name: record for name, record in read_info(info).items() if name.startswith("rtl/")}
+    excluded = apply_exclusions(files, exclusions)
+    units = collections.OrderedDict()
+    for name in sorted(files):
+        unit = name.split("/")[1]
+        record = files[name]
+        counts = units.setdefault(unit, [0, 0, 0, 0])
+        counts[0] += sum(1 for count in record["lines"].values() if count > 0)
+        counts[1] += len(record["lines"])
+        counts[2] += sum(1 for count in record["branches"].values() if count > 0)
+        counts[3] += len(record["branches"])
+    total = [sum(counts[index] for counts in units.values()) for index in range(4)]
+    report = [f"{'unit':10} {'lines':>16} {'branches':>16}"]
+    for unit, counts in list(units.items()) + [("rtl", total)]:
+        report.append(f"{unit:10} {counts[0]:6}/{counts[1]:<6} {percent(counts[0], counts[1]):5.1f} % "
+                      f"{counts[2]:6}/{counts[3]:<6} {percent(counts[2], counts[3]):5.1f} %")
+    report.append(f"excluded: {len(excluded)} source lines from {len(exclusions)} rows")
+    if not total[1] or not total[3]:
+        failures.append("no line or branch points of rtl/ in the report")
+    line_rate, branch_rate = percent(total[0], total[1]), percent(total[2], total[3])
+    if line_rate < LIMIT:
+        failures.append(f"line coverage {line_rate:.1f} % below {LIMIT:.0f} %")
+    if branch_rate < LIMIT:
+        failures.append(f"branch coverage {branch_rate:.1f} % below {LIMIT:.0f} %")
+
+    # COVER POINTS
+    # Points of one label are summed over every instance of their module.
+    expected = set()
+    for folder in ("dv/cover", "rtl"):
+        for base, _, names in os.walk(os.path.join(ROOT, folder)):
+            for name in names:
+                if name.endswith(".sv"):
+                    path = os.path.join(base, name)
+                    with open(path) as handle:
+                        for label in COVER_LABEL.findall(handle.read()):
+                            expected.add((os.path.relpath(path, ROOT), label))
+    counts = collections.Counter()
+    with open(merged, errors="replace") as handle:
+        for line in handle:
+            match = POINT.match(line.strip())
+            if not match:
+                continue
+            fields = dict(re.findall(r"\x01(\w+)\x02([^\x01]*)", match.group(1)))
+            if fields.get("t") != "user":
+                continue
+            source = os.path.relpath(os.path.join(ROOT, fields.get("f", "")), ROOT)
+            counts[(source, fields.get("o", ""))] += int(match.group(2))
+    report.append("")
+    report.append(f"{'cover point':60} {'count':>10}")
+    for key in sorted(expected | set(counts)):
+        if not key[0].startswith(("rtl/", "dv/cover/")):
+            continue
+        state = "" if key in counts else "  (not in the data)"
+        report.append(f"{key[0] + ' ' + key[1]:60} {counts.get(key, 0):10}{state}")
+        if counts.get(key, 0) == 0:
+            failures.append(f"cover point {key[1]} of {key[0]} not hit")
+
+    with open(os.path.join(build_root, "report.txt"), "w") as handle:
+        handle.write("\n".join(report) + "\n")
+        handle.write("\n".join(f"excluded {name}:{number}  {reason}" for name, number, reason in excluded)
+                     + "\n")
+    print("\n".join(report))
+    print(f"coverage run took {time.time() - start:.0f} s")
+    for failure in failures:
+        print(f"FAIL {failure}")
+    return 1 if failures else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
