@@ -75,9 +75,11 @@ def build(key, runs, build_root, jobs):
                "--coverage-user", "-Wno-fatal", "-Wno-lint", "-Wno-style",
                "--x-assign", "unique", "--x-initial", "unique",
                "-MAKEFLAGS", "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0",
-               "-j", str(jobs), "--Mdir", os.path.join(workdir, "obj"),
+               "-j", str(jobs), "--output-groups", "0", "--Mdir", os.path.join(workdir, "obj"),
                "--top-module", top, "-f", files, "-o", "sim"]
     command += [f"-D{define}" for define in defines]
+    # Without --output-groups 0, -j 2 alone concatenates the generated C++ into two units per
+    # kind, about 130 MB each for the top-level testbench, which the compiler takes whole.
     log_path = os.path.join(workdir, "build.log")
     open(log_path, "w").close()
     start = time.time()
@@ -257,6 +259,8 @@ def main():
         for line in handle:
             match = POINT.match(line.strip())
             if not match:
+                if line.startswith("C "):
+                    sys.exit(f"coverage: unparsed line in {merged}: {line.strip()[:120]}")
                 continue
             fields = dict(re.findall(r"\x01(\w+)\x02([^\x01]*)", match.group(1)))
             if fields.get("t") != "user":
