@@ -80,11 +80,13 @@ def command_for(test, root, workdir, seed):
         command += plusargs + [f"+seed={seed}"]
         return [command]
     # The generated C++ is compiled without optimization: large testbenches
-    # otherwise take longer to build than to run.
+    # otherwise take longer to build than to run. It is compiled file by file,
+    # because -j 2 alone concatenates it into two units per kind, which for the
+    # top-level testbench are about 130 MB of C++ each.
     build = ["verilator", "--binary", "--timing", "--assert", "-Wno-fatal", "-Wno-lint",
              "-Wno-style", "--x-assign", "unique", "--x-initial", "unique",
              "-MAKEFLAGS", "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0",
-             "-j", "2", "--Mdir", os.path.join(workdir, "obj"),
+             "-j", "2", "--output-groups", "0", "--Mdir", os.path.join(workdir, "obj"),
              "--top-module", test["top"], "-f", filelist, "-o", "sim"]
     build += [f"-D{define}" for define in test["defines"]]
     run = [os.path.join(workdir, "obj", "sim"), f"+verilator+seed+{seed}",
