@@ -6,6 +6,7 @@ import concurrent.futures
 import os
 import re
 import shlex
+import signal
 import subprocess
 import sys
 import time
@@ -52,10 +53,15 @@ def run_logged(command, log_path, timeout, cwd):
     with open(log_path, "a") as log:
         log.write("$ " + " ".join(shlex.quote(word) for word in command) + "\n")
         log.flush()
+        # The command runs in its own process group, so a time-out also stops
+        # the Verilator and compiler processes below the wrapper.
+        process = subprocess.Popen(command, cwd=cwd, stdout=log, stderr=subprocess.STDOUT,
+                                   env=dict(os.environ, HOME=cwd), start_new_session=True)
         try:
-            return subprocess.run(command, cwd=cwd, stdout=log, stderr=subprocess.STDOUT,
-                                  timeout=timeout, env=dict(os.environ, HOME=cwd)).returncode
+            return process.wait(timeout=timeout)
         except subprocess.TimeoutExpired:
+            os.killpg(process.pid, signal.SIGKILL)
+            process.wait()
             log.write(f"time-out after {timeout} s\n")
             return "time-out"
 
