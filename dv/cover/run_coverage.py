@@ -43,7 +43,7 @@ def parse_exclusions(path):
             if not line.strip() or line.lstrip().startswith("#"):
                 continue
             fields = [field.strip() for field in line.split("|")]
-            if len(fields) != 3 or not fields[2]:
+            if len(fields) != 3 or not fields[0] or not fields[2]:
                 sys.exit(f"{path}:{number}: expected file | source line | reason")
             rows.append(dict(file=fields[0], text=fields[1], reason=fields[2], where=number))
     return rows
@@ -145,6 +145,13 @@ def apply_exclusions(files, exclusions):
     excluded = []
     for row in exclusions:
         record = files.get(row["file"])
+        if not row["text"]:
+            # A row without a source line names a file that holds no statement at all.
+            if record is not None:
+                sys.exit(f"coverage: exclusion on line {row['where']} says {row['file']} has no "
+                         "points, but it has")
+            excluded.append((row["file"], 0, row["reason"]))
+            continue
         if record is None:
             sys.exit(f"coverage: exclusion on line {row['where']} names {row['file']}, which has no data")
         with open(os.path.join(ROOT, row["file"])) as handle:
@@ -173,6 +180,8 @@ def main():
     parser.add_argument("--build", required=True)
     parser.add_argument("--jobs", type=int, default=2)
     parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--report-only", action="store_true",
+                        help="merge and judge the data of the last run without building")
     args = parser.parse_args()
 
     start = time.time()
@@ -189,6 +198,22 @@ def main():
     failures = []
     datas = []
     order = sorted(groups, key=lambda key: -max(run["timeout"] for run in groups[key]))
+    if args.report_only:
+        order = []
+        for run in runs:
+            workdir = os.path.join(build_root, run["name"])
+            data = os.path.join(workdir, "coverage.dat")
+            result = None
+            if os.path.exists(os.path.join(workdir, "run.log")):
+                with open(os.path.join(workdir, "run.log"), errors="replace") as log:
+                    for line in log:
+                        match = RESULT.match(line.strip())
+                        if match:
+                            result = (int(match.group(1)), int(match.group(2)))
+            if result and result[0] > 0 and result[1] == 0 and os.path.exists(data):
+                datas.append(data)
+            else:
+                failures.append(f"run {run['name']}: no passing run with coverage data")
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         builds = [pool.submit(build, key, groups[key], build_root, args.jobs) for key in order]
         sims = []
@@ -226,6 +251,15 @@ def main():
     # LINES AND BRANCHES OVER RTL
     files = {name: record for name, record in read_info(info).items() if name.startswith("rtl/")}
     excluded = apply_exclusions(files, exclusions)
+    # A package holds types, constants and functions that Verilator inlines, so it carries
+    # no points. Every other source file without data was never built and fails the run.
+    unmeasured = []
+    for base, _, names in os.walk(os.path.join(ROOT, "rtl")):
+        for name in names:
+            path = os.path.relpath(os.path.join(base, name), ROOT)
+            if (name.endswith(".sv") and not name.endswith("_pkg.sv") and path not in files
+                    and not any(row["file"] == path and not row["text"] for row in exclusions)):
+                unmeasured.append(path)
     units = collections.OrderedDict()
     for name in sorted(files):
         unit = name.split("/")[1]
@@ -241,6 +275,9 @@ def main():
         report.append(f"{unit:10} {counts[0]:6}/{counts[1]:<6} {percent(counts[0], counts[1]):5.1f} % "
                       f"{counts[2]:6}/{counts[3]:<6} {percent(counts[2], counts[3]):5.1f} %")
     report.append(f"excluded: {len(excluded)} source lines from {len(exclusions)} rows")
+    for path in sorted(unmeasured):
+        report.append(f"no data: {path}")
+        failures.append(f"{path} has no coverage data")
     if not total[1] or not total[3]:
         failures.append("no line or branch points of rtl/ in the report")
     line_rate, branch_rate = percent(total[0], total[1]), percent(total[2], total[3])
