@@ -1,15 +1,15 @@
 // Cover points of one output's admission: a VC that fills in the slot its first cell is granted.
 module gr_cover_admit #(
-    parameter  int unsigned V     = 12,
-    parameter  int unsigned NE    = 3,
-    parameter  int unsigned VIW   = 4,
-    parameter  int unsigned RANKS = 6
+    parameter int unsigned V     = 12,
+    parameter int unsigned NE    = 3,
+    parameter int unsigned VIW   = 4,
+    parameter int unsigned RANKS = 6
 ) (
-    input logic                          clk,
-    input logic                          rst_n,
-    input logic [NE-1:0]                 reserve_valid,
-    input logic [NE-1:0][VIW-1:0]        reserve_vc,
-    input logic [V-1:0][RANKS-1:0]       room
+    input logic                     clk,
+    input logic                     rst_n,
+    input logic [NE-1:0]            reserve_valid,
+    input logic [NE-1:0][  VIW-1:0] reserve_vc,
+    input logic [ V-1:0][RANKS-1:0] room
 );
 
   logic [V-1:0] reserved;
@@ -27,8 +27,8 @@ module gr_cover_admit #(
 
   // The reserve reaches the registered room two cycles later.
   for (genvar v = 0; v < V; v++) begin : g_vc
-    c_vc_fills_on_grant : cover property (@(posedge clk) disable iff (!rst_n)
-        reserved[v] && room[v][0] ##2 !room[v][0]);
+    c_vc_fills_on_grant :
+    cover property (@(posedge clk) disable iff (!rst_n) reserved[v] && room[v][0] ##2 !room[v][0]);
   end
 
 endmodule

@@ -6,7 +6,7 @@ module gr_cover_context (
     input logic splice_flush
 );
 
-  c_disable_mid_reassembly : cover property (@(posedge clk) disable iff (!rst_n)
-      splice_valid && splice_flush);
+  c_disable_mid_reassembly :
+  cover property (@(posedge clk) disable iff (!rst_n) splice_valid && splice_flush);
 
 endmodule

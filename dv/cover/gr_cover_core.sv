@@ -8,24 +8,24 @@ module gr_cover_core #(
     parameter type csr_cfg_t = logic,
     localparam int unsigned P = CFG.ports
 ) (
-    input logic               clk,
-    input logic               rst_n,
-    input csr_cfg_t           cfg,
-    input logic     [P-1:0]   rx_tvalid,
-    input logic     [P-1:0]   rx_tready,
-    input logic     [P-1:0]   tx_tvalid,
-    input logic     [P-1:0]   tx_tready,
-    input logic               rt_swap,
-    input logic     [P-1:0]   disable_busy,
-    input drop_t    [P-1:0]   drop,
-    input drop_t    [P-1:0]   ib_drop,
-    input drop_t    [P-1:0]   ob_drop,
-    input drop_t    [P-1:0]   eg_drop,
-    input ecc_evt_t [P-1:0]   ib_ecc,
-    input ecc_evt_t [P-1:0]   ob_ecc,
-    input st_upd_t  [P-1:0]   in_upd,
-    input st_upd_t  [P-1:0]   out_upd,
-    input deq_t     [P-1:0]   deq
+    input logic             clk,
+    input logic             rst_n,
+    input csr_cfg_t         cfg,
+    input logic     [P-1:0] rx_tvalid,
+    input logic     [P-1:0] rx_tready,
+    input logic     [P-1:0] tx_tvalid,
+    input logic     [P-1:0] tx_tready,
+    input logic             rt_swap,
+    input logic     [P-1:0] disable_busy,
+    input drop_t    [P-1:0] drop,
+    input drop_t    [P-1:0] ib_drop,
+    input drop_t    [P-1:0] ob_drop,
+    input drop_t    [P-1:0] eg_drop,
+    input ecc_evt_t [P-1:0] ib_ecc,
+    input ecc_evt_t [P-1:0] ob_ecc,
+    input st_upd_t  [P-1:0] in_upd,
+    input st_upd_t  [P-1:0] out_upd,
+    input deq_t     [P-1:0] deq
 );
   import gr_pkg::*;
 
@@ -112,43 +112,74 @@ module gr_cover_core #(
   assign traffic = matched || |(rx_tvalid & rx_tready);
 
   // COVER POINTS
-  c_drop_err : cover property (@(posedge clk) disable iff (!rst_n) cause_seen[GR_DROP_ERR]);
-  c_drop_overrun : cover property (@(posedge clk) disable iff (!rst_n) cause_seen[GR_DROP_OVERRUN]);
-  c_drop_crc : cover property (@(posedge clk) disable iff (!rst_n) cause_seen[GR_DROP_CRC]);
-  c_drop_vc : cover property (@(posedge clk) disable iff (!rst_n) cause_seen[GR_DROP_VC]);
-  c_drop_class : cover property (@(posedge clk) disable iff (!rst_n) cause_seen[GR_DROP_CLASS]);
-  c_drop_length : cover property (@(posedge clk) disable iff (!rst_n) cause_seen[GR_DROP_LENGTH]);
-  c_drop_framing : cover property (@(posedge clk) disable iff (!rst_n) cause_seen[GR_DROP_FRAMING]);
-  c_drop_miss : cover property (@(posedge clk) disable iff (!rst_n) cause_seen[GR_DROP_MISS]);
-  c_drop_phase : cover property (@(posedge clk) disable iff (!rst_n) cause_seen[GR_DROP_PHASE]);
+  c_drop_err :
+  cover property (@(posedge clk) disable iff (!rst_n) cause_seen[GR_DROP_ERR]);
+  c_drop_overrun :
+  cover property (@(posedge clk) disable iff (!rst_n) cause_seen[GR_DROP_OVERRUN]);
+  c_drop_crc :
+  cover property (@(posedge clk) disable iff (!rst_n) cause_seen[GR_DROP_CRC]);
+  c_drop_vc :
+  cover property (@(posedge clk) disable iff (!rst_n) cause_seen[GR_DROP_VC]);
+  c_drop_class :
+  cover property (@(posedge clk) disable iff (!rst_n) cause_seen[GR_DROP_CLASS]);
+  c_drop_length :
+  cover property (@(posedge clk) disable iff (!rst_n) cause_seen[GR_DROP_LENGTH]);
+  c_drop_framing :
+  cover property (@(posedge clk) disable iff (!rst_n) cause_seen[GR_DROP_FRAMING]);
+  c_drop_miss :
+  cover property (@(posedge clk) disable iff (!rst_n) cause_seen[GR_DROP_MISS]);
+  c_drop_phase :
+  cover property (@(posedge clk) disable iff (!rst_n) cause_seen[GR_DROP_PHASE]);
   c_drop_disabled :
   cover property (@(posedge clk) disable iff (!rst_n) cause_seen[GR_DROP_DISABLED]);
-  c_drop_link : cover property (@(posedge clk) disable iff (!rst_n) cause_seen[GR_DROP_LINK]);
-  c_drop_fenced : cover property (@(posedge clk) disable iff (!rst_n) cause_seen[GR_DROP_FENCED]);
-  c_drop_poison : cover property (@(posedge clk) disable iff (!rst_n) cause_seen[GR_DROP_POISON]);
-  c_drop_flush : cover property (@(posedge clk) disable iff (!rst_n) cause_seen[GR_DROP_FLUSH]);
+  c_drop_link :
+  cover property (@(posedge clk) disable iff (!rst_n) cause_seen[GR_DROP_LINK]);
+  c_drop_fenced :
+  cover property (@(posedge clk) disable iff (!rst_n) cause_seen[GR_DROP_FENCED]);
+  c_drop_poison :
+  cover property (@(posedge clk) disable iff (!rst_n) cause_seen[GR_DROP_POISON]);
+  c_drop_flush :
+  cover property (@(posedge clk) disable iff (!rst_n) cause_seen[GR_DROP_FLUSH]);
 
-  c_ecc_in_cell_corr : cover property (@(posedge clk) disable iff (!rst_n) ecc_seen[0][GR_MEM_CELL][0]);
-  c_ecc_in_cell_uncorr : cover property (@(posedge clk) disable iff (!rst_n) ecc_seen[0][GR_MEM_CELL][1]);
-  c_ecc_in_ptr_corr : cover property (@(posedge clk) disable iff (!rst_n) ecc_seen[0][GR_MEM_PTR][0]);
-  c_ecc_in_ptr_uncorr : cover property (@(posedge clk) disable iff (!rst_n) ecc_seen[0][GR_MEM_PTR][1]);
-  c_ecc_out_cell_corr : cover property (@(posedge clk) disable iff (!rst_n) ecc_seen[1][GR_MEM_CELL][0]);
-  c_ecc_out_cell_uncorr : cover property (@(posedge clk) disable iff (!rst_n) ecc_seen[1][GR_MEM_CELL][1]);
-  c_ecc_out_ptr_corr : cover property (@(posedge clk) disable iff (!rst_n) ecc_seen[1][GR_MEM_PTR][0]);
-  c_ecc_out_ptr_uncorr : cover property (@(posedge clk) disable iff (!rst_n) ecc_seen[1][GR_MEM_PTR][1]);
+  c_ecc_in_cell_corr :
+  cover property (@(posedge clk) disable iff (!rst_n) ecc_seen[0][GR_MEM_CELL][0]);
+  c_ecc_in_cell_uncorr :
+  cover property (@(posedge clk) disable iff (!rst_n) ecc_seen[0][GR_MEM_CELL][1]);
+  c_ecc_in_ptr_corr :
+  cover property (@(posedge clk) disable iff (!rst_n) ecc_seen[0][GR_MEM_PTR][0]);
+  c_ecc_in_ptr_uncorr :
+  cover property (@(posedge clk) disable iff (!rst_n) ecc_seen[0][GR_MEM_PTR][1]);
+  c_ecc_out_cell_corr :
+  cover property (@(posedge clk) disable iff (!rst_n) ecc_seen[1][GR_MEM_CELL][0]);
+  c_ecc_out_cell_uncorr :
+  cover property (@(posedge clk) disable iff (!rst_n) ecc_seen[1][GR_MEM_CELL][1]);
+  c_ecc_out_ptr_corr :
+  cover property (@(posedge clk) disable iff (!rst_n) ecc_seen[1][GR_MEM_PTR][0]);
+  c_ecc_out_ptr_uncorr :
+  cover property (@(posedge clk) disable iff (!rst_n) ecc_seen[1][GR_MEM_PTR][1]);
 
   // The iteration field reads 0 as 1.
-  c_iterations_1 : cover property (@(posedge clk) disable iff (!rst_n) matched && (cfg.iterations <= 2'd1));
-  c_iterations_2 : cover property (@(posedge clk) disable iff (!rst_n) matched && (cfg.iterations == 2'd2));
-  c_iterations_3 : cover property (@(posedge clk) disable iff (!rst_n) matched && (cfg.iterations == 2'd3));
+  c_iterations_1 :
+  cover property (@(posedge clk) disable iff (!rst_n) matched && (cfg.iterations <= 2'd1));
+  c_iterations_2 :
+  cover property (@(posedge clk) disable iff (!rst_n) matched && (cfg.iterations == 2'd2));
+  c_iterations_3 :
+  cover property (@(posedge clk) disable iff (!rst_n) matched && (cfg.iterations == 2'd3));
 
-  c_pace_100g : cover property (@(posedge clk) disable iff (!rst_n) paced_beat[0]);
-  c_pace_50g : cover property (@(posedge clk) disable iff (!rst_n) paced_beat[1]);
-  c_pace_25g : cover property (@(posedge clk) disable iff (!rst_n) paced_beat[2]);
+  c_pace_100g :
+  cover property (@(posedge clk) disable iff (!rst_n) paced_beat[0]);
+  c_pace_50g :
+  cover property (@(posedge clk) disable iff (!rst_n) paced_beat[1]);
+  c_pace_25g :
+  cover property (@(posedge clk) disable iff (!rst_n) paced_beat[2]);
 
-  c_ecn_mark : cover property (@(posedge clk) disable iff (!rst_n) ecn_mark);
-  c_credit_stall : cover property (@(posedge clk) disable iff (!rst_n) credit_stall);
-  c_swap_under_traffic : cover property (@(posedge clk) disable iff (!rst_n) rt_swap && traffic);
-  c_port_disable : cover property (@(posedge clk) disable iff (!rst_n) $rose(|disable_busy));
+  c_ecn_mark :
+  cover property (@(posedge clk) disable iff (!rst_n) ecn_mark);
+  c_credit_stall :
+  cover property (@(posedge clk) disable iff (!rst_n) credit_stall);
+  c_swap_under_traffic :
+  cover property (@(posedge clk) disable iff (!rst_n) rt_swap && traffic);
+  c_port_disable :
+  cover property (@(posedge clk) disable iff (!rst_n) $rose(|disable_busy));
 
 endmodule

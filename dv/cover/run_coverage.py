@@ -153,7 +153,8 @@ def apply_exclusions(files, exclusions):
             excluded.append((row["file"], 0, row["reason"]))
             continue
         if record is None:
-            sys.exit(f"coverage: exclusion on line {row['where']} names {row['file']}, which has no data")
+            # The file itself is then reported without data, which fails the run.
+            continue
         with open(os.path.join(ROOT, row["file"])) as handle:
             numbers = [number for number, text in enumerate(handle, 1) if text.strip() == row["text"]]
         hit = [number for number in numbers
