@@ -85,7 +85,34 @@ Weaknesses found
   The Verilator builds of the unit and top-level testbenches and the slow
   full-size runs moved out of CI to ``make test-long``, because the
   top-level and output buffer builds alone take 10 to 45 minutes and 7 GB.
-  The top-level Verilator build has not finished on the present design.
+- The top-level testbench still does not build under Verilator within the
+  coverage budget. Its main ``initial`` block compiles as one C++ function
+  of 336,000 lines, because Verilator inlines every task that waits on the
+  clock at each call. The compiler was past 4.8 GB and 8.5 minutes on that
+  one file when the build was stopped (LAYOUT, on a machine at load 50), so
+  ``make coverage`` has no top-level data and fails. The tests must move
+  into class methods, or the test dispatch must call each task from fewer
+  places, before the top level can be measured.
+- ``make coverage`` fails. The top-level build does not finish, and the
+  output buffer bench timed out in Verilator after 900 s, so the core,
+  slice and output buffer files have no data and the 90 % limits over
+  ``rtl/`` cannot be judged. The files that have data reach 98.3 % of
+  lines and 96.1 % of branches (Coverage section of ``doc/results.rst``).
+  Of the 53 cover points, the route and scheduler unit benches reach 20.
+  The other 33 (drops, memory errors, iterations, pacing, ECN, credit
+  stalls, swap under traffic, port disable and a disable mid-reassembly)
+  need the top level and were not counted. All inputs on one output in
+  all classes was counted at FORMAL only (two classes). The exclusions
+  written so far cover only the benches that ran, and no test was added
+  for an unreached branch.
+- ``make coverage`` does not fit the 15 minutes set aside for it in CI. Its
+  run took 41 minutes of wall time and 29.5 minutes of CPU time on two
+  cores of this machine at load averages of 40 to 53, without the top-level
+  tests. The top-level build needs more than 3 GB in one compiler process,
+  so on a shared machine it must run under the heavy-job lock.
+- The scheduler crosspoints make up about half of the Verilator model at
+  radix 8: 1.19 M of the 2.14 M lines of C++ of the RTL alone at LAYOUT,
+  whose compile took 10.5 minutes on two cores.
 - The SECDED proof finishes at 11 data bits. At 26 bits its base case
   passes and the induction had not finished after 45 minutes
   (``doc/arch/ecc.rst``).

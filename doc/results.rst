@@ -487,3 +487,393 @@ register (or port) and one end register, with bit indexes removed.
      - -11
      - 1
      - release and credit cover
+
+Coverage
+--------
+
+``make coverage`` builds every bench of ``dv/cover/runs.list`` with
+Verilator 5.052 (``--coverage-line --coverage-user``), runs its tests,
+merges the data with ``verilator_coverage`` and counts the line and branch
+points of ``rtl/`` only. The top-level tests use the LAYOUT build (radix 8,
+128-bit beats, 256-cell buffers) with memory error injection, all from one
+build. The unit benches run at the configs in the table below. Exclusions
+are listed with their reasons in ``dv/cover/exclusions.txt``, and the cover
+points are the bound modules of ``dv/cover/`` (test plan, Cover points).
+
+The figures below come from one ``make coverage`` run on commit
+``d098c5f``, pinned to two cores (``taskset -c 0,1``) while the machine ran
+at load averages of 40 to 53 on its 8 cores. Its data was judged again with
+``--report-only`` and the exclusions of commit ``31c2b5d``. The run failed,
+and its line and branch figures are not a figure for ``rtl/`` as a whole:
+
+- The top-level build was stopped by hand after 1,503 s, when the compiler
+  process of the testbench's main ``initial`` block had passed 4.8 GB
+  (see the next section). None of the 22 top-level tests ran.
+- The output buffer bench (R8) timed out at 900 s while still in
+  Verilator.
+- So 11 source files have no data at all: ``gr_core``, ``gr_in_slice``,
+  ``gr_out_slice``, ``gr_rst_sync`` and the seven files of ``rtl/obuf/``.
+  The run fails on each of them.
+- No cover point was counted, because all of them are reached only
+  through the top level in this run list. The run fails on each of them.
+
+The run took 41 min 22 s of wall time and 29.5 minutes of CPU time (1,667 s
+user, 105 s system), against the 15 minutes set aside for it in CI.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bench
+     - Build
+     - Build time (s)
+     - Result
+   * - ``gr_tb``, 22 tests
+     - LAYOUT, ``GR_TB_INJECT``
+     - 1,503, stopped
+     - not run
+   * - ``route``
+     - FULL
+     - 166
+     - 24,541 checks passed
+   * - ``ingress``
+     - FULL
+     - 218
+     - 44,102 checks passed
+   * - ``ingress`` credit
+     - FULL
+     - 65
+     - 1,579,592 checks passed
+   * - ``egress``
+     - LAYOUT
+     - 94
+     - 4,091,982 checks passed
+   * - ``csr``
+     - R8
+     - 179
+     - 22,773 checks passed
+   * - ``obuf``
+     - R8
+     - 900, timed out
+     - not run
+   * - ``xbar``
+     - R8
+     - 109
+     - 148,041 checks passed
+   * - ``ibuf``
+     - LAYOUT
+     - 845
+     - 2,455,418 checks passed
+   * - ``sched``
+     - FORMAL
+     - 177
+     - 195 checks passed
+   * - ``ecc`` RAM
+     - default
+     - 31
+     - 46,638 checks passed
+   * - ``ecc`` counters
+     - FORMAL
+     - 28
+     - 2,359 checks passed
+   * - ``stats``
+     - LAYOUT
+     - 77
+     - 226,899 checks passed
+
+Over the files that have data, after 17 excluded source lines (15 rows of
+``dv/cover/exclusions.txt``):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Lines
+     - Branches
+   * - ``common``
+     - 158 of 159 (99.4 %)
+     - 1,487 of 1,553 (95.8 %)
+   * - ``csr``
+     - 460 of 465 (98.9 %)
+     - 145 of 146 (99.3 %)
+   * - ``ecc``
+     - 94 of 94 (100.0 %)
+     - 45 of 45 (100.0 %)
+   * - ``egress``
+     - 329 of 329 (100.0 %)
+     - 171 of 174 (98.3 %)
+   * - ``ibuf``
+     - 1,042 of 1,057 (98.6 %)
+     - 757 of 775 (97.7 %)
+   * - ``ingress``
+     - 268 of 283 (94.7 %)
+     - 136 of 147 (92.5 %)
+   * - ``route``
+     - 234 of 241 (97.1 %)
+     - 103 of 104 (99.0 %)
+   * - ``sched``
+     - 711 of 719 (98.9 %)
+     - 423 of 437 (96.8 %)
+   * - ``stats``
+     - 176 of 185 (95.1 %)
+     - 154 of 181 (85.1 %)
+   * - ``xbar``
+     - 41 of 41 (100.0 %)
+     - 14 of 14 (100.0 %)
+   * - ``core``, ``obuf``
+     - no data
+     - no data
+   * - measured files
+     - 3,513 of 3,573 (98.3 %)
+     - 3,435 of 3,576 (96.1 %)
+
+Verilator counts a point per statement block, so these are blocks, not
+source lines. The exclusions are the two mask functions of the SECDED
+encoder, which only set localparams and so never run in simulation, and
+two files that give Verilator no point: the layout top (one instance) and
+the SECDED decoder (continuous assignments only).
+
+In that run the cover modules were bound into the top-level build alone,
+so none of the 53 cover points of the test plan (section Cover points) was
+counted. Commit ``c310d93`` binds them into the route and scheduler unit
+benches as well. We ran those two benches alone on that commit
+(``run_coverage.py`` on their two rows of ``dv/cover/runs.list``, builds of
+71 s and 102 s, both passing), which gives the counts below. A count is
+summed over every instance of the unit. The scheduler bench runs the FORMAL
+build, with two classes, so ``c_all_inputs_all_classes`` shows every input
+requesting one output in both of its classes, not the four classes of the
+specification's corner case. The points bound into ``gr_core`` and
+``gr_obuf_context`` need the top level and were not built.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cover point
+     - Bound into
+     - Count
+   * - ``c_credit_stall``
+     - ``gr_core``
+     - not built
+   * - ``c_drop_class``
+     - ``gr_core``
+     - not built
+   * - ``c_drop_crc``
+     - ``gr_core``
+     - not built
+   * - ``c_drop_disabled``
+     - ``gr_core``
+     - not built
+   * - ``c_drop_err``
+     - ``gr_core``
+     - not built
+   * - ``c_drop_fenced``
+     - ``gr_core``
+     - not built
+   * - ``c_drop_flush``
+     - ``gr_core``
+     - not built
+   * - ``c_drop_framing``
+     - ``gr_core``
+     - not built
+   * - ``c_drop_length``
+     - ``gr_core``
+     - not built
+   * - ``c_drop_link``
+     - ``gr_core``
+     - not built
+   * - ``c_drop_miss``
+     - ``gr_core``
+     - not built
+   * - ``c_drop_overrun``
+     - ``gr_core``
+     - not built
+   * - ``c_drop_phase``
+     - ``gr_core``
+     - not built
+   * - ``c_drop_poison``
+     - ``gr_core``
+     - not built
+   * - ``c_drop_vc``
+     - ``gr_core``
+     - not built
+   * - ``c_ecc_in_cell_corr``
+     - ``gr_core``
+     - not built
+   * - ``c_ecc_in_cell_uncorr``
+     - ``gr_core``
+     - not built
+   * - ``c_ecc_in_ptr_corr``
+     - ``gr_core``
+     - not built
+   * - ``c_ecc_in_ptr_uncorr``
+     - ``gr_core``
+     - not built
+   * - ``c_ecc_out_cell_corr``
+     - ``gr_core``
+     - not built
+   * - ``c_ecc_out_cell_uncorr``
+     - ``gr_core``
+     - not built
+   * - ``c_ecc_out_ptr_corr``
+     - ``gr_core``
+     - not built
+   * - ``c_ecc_out_ptr_uncorr``
+     - ``gr_core``
+     - not built
+   * - ``c_ecn_mark``
+     - ``gr_core``
+     - not built
+   * - ``c_iterations_1``
+     - ``gr_core``
+     - not built
+   * - ``c_iterations_2``
+     - ``gr_core``
+     - not built
+   * - ``c_iterations_3``
+     - ``gr_core``
+     - not built
+   * - ``c_pace_100g``
+     - ``gr_core``
+     - not built
+   * - ``c_pace_25g``
+     - ``gr_core``
+     - not built
+   * - ``c_pace_50g``
+     - ``gr_core``
+     - not built
+   * - ``c_port_disable``
+     - ``gr_core``
+     - not built
+   * - ``c_swap_under_traffic``
+     - ``gr_core``
+     - not built
+   * - ``c_class0_adaptive``
+     - ``gr_route``
+     - 65
+   * - ``c_class0_det``
+     - ``gr_route``
+     - 150
+   * - ``c_class0_ugal``
+     - ``gr_route``
+     - 123
+   * - ``c_class1_adaptive``
+     - ``gr_route``
+     - 149
+   * - ``c_class1_det``
+     - ``gr_route``
+     - 68
+   * - ``c_class1_ugal``
+     - ``gr_route``
+     - 776
+   * - ``c_class2_adaptive``
+     - ``gr_route``
+     - 79
+   * - ``c_class2_det``
+     - ``gr_route``
+     - 92
+   * - ``c_class2_ugal``
+     - ``gr_route``
+     - 154
+   * - ``c_class3_adaptive``
+     - ``gr_route``
+     - 71
+   * - ``c_class3_det``
+     - ``gr_route``
+     - 133
+   * - ``c_class3_ugal``
+     - ``gr_route``
+     - 61
+   * - ``c_ordered``
+     - ``gr_route``
+     - 698
+   * - ``c_swap_during_ugal``
+     - ``gr_route``
+     - 12
+   * - ``c_drr_turn``
+     - ``gr_sched_class_pick``
+     - 61,578
+   * - ``c_strict_turn``
+     - ``gr_sched_class_pick``
+     - 9,977
+   * - ``c_grant_on_emptied_queue``
+     - ``gr_sched_xpoint``
+     - 3,650
+   * - ``c_request_spent``
+     - ``gr_sched_xpoint``
+     - 43,418
+   * - ``c_vc_fills_on_grant``
+     - ``gr_sched_admit``
+     - 1,077
+   * - ``c_all_inputs_all_classes``
+     - ``gr_sched_out``
+     - 59,073
+   * - ``c_disable_mid_reassembly``
+     - ``gr_obuf_context``
+     - not built
+
+Verilator build of the top-level testbench
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The top-level testbench had not finished its Verilator build after 45
+minutes (``top_random_vl``). We measured the RTL alone first, by
+``verilator --cc`` on the layout top and on a radix-8 copy of it, then the
+compiler on the generated C++, then the whole testbench. Every figure was
+taken on the shared machine at load averages of 30 to 50 on 8 cores, so
+the wall times are long against the CPU times.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - Build
+     - Measured
+   * - Verilation of the RTL
+     - LAYOUT
+     - 168 s, 1.7 GB, 2.14 M lines of C++ (222 MB) in 192 files. The
+       longest stages were emit (18 s), DFG synthesis (14 s) and unroll (11 s).
+   * - The same with ``-fno-dfg``
+     - LAYOUT
+     - 133 s, 234 MB of C++, so the DFG optimizer is not the cause
+   * - Compiling that C++ file by file, ``-O0``, ``make -j 2``
+     - LAYOUT
+     - 10 min 31 s, 1.4 GB at most
+   * - Share of the 64 scheduler crosspoints in it
+     - LAYOUT
+     - 1.19 M of the 2.14 M lines, about 18,600 lines of C++ each, half
+       of it the settle copy of their combinational logic
+   * - SECDED decoder of one 1,024-bit cell RAM (the R8 cell width)
+     - R8 RAM
+     - 81,710 lines of C++ before the decoder change and 9,474 after, with
+       or without DFG. Before it the model grew with the square of the width.
+   * - Verilation of the RTL after the decoder change
+     - R8
+     - 185 s of CPU, 1.8 GB, 2.16 M lines of C++ (215 MB)
+   * - Whole testbench with coverage, ``-j 2`` as the test runner used it
+     - LAYOUT
+     - 3.45 M lines of C++ in 298 files, which ``-j 2`` concatenated into
+       four compile units of 58 to 96 files (about 130 MB each). Both
+       compiler processes were past 2 GB after five minutes.
+   * - Main ``initial`` block of the testbench
+     - LAYOUT
+     - one C++ coroutine of 336,000 lines (a 27 MB file), because every
+       test task is inlined at each of its calls
+   * - Whole testbench with coverage, ``--output-groups 0``
+     - LAYOUT
+     - Verilator 908 s of wall time at load 45. In the next 10 minutes 68
+       files were compiled beside the 27 MB file, whose compiler process
+       grew past 4.8 GB in 8.5 minutes. The build was stopped there,
+       because it had become a heavy job outside the heavy-job lock.
+
+Two causes were fixed. The SECDED decoder now gates its data flip vector
+by the parity error once, so Verilator no longer copies the parity tree of
+the whole stored word into every data bit (commit ``18d22ff``). The test
+runner and ``make coverage`` pass ``--output-groups 0``, so the compiler
+takes the generated files one by one, two at a time (commits ``d098c5f``
+and ``a98883a``).
+
+Two causes remain, and the first still stops the build. The main
+``initial`` block of the testbench compiles as one function, because
+Verilator inlines every task that waits on the clock at each call, and it
+accepts no ``no_inline`` for such a task, since the tasks read the module's
+signals. Moving the tests into class methods would give one function per
+test. The scheduler crosspoints are about half of the model at radix 8,
+and their size follows from the unrolled per-VC logic of each crosspoint.

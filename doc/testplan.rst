@@ -441,31 +441,92 @@ figures of seed 1 at R8 with the test list's options, on commit ``5a6f0a6``.
 Cover points
 ------------
 
-We count these as covered when a passing test reaches them.
+Cover points are ``cover property`` statements in small modules that
+``dv/cover/gr_cover_bind.sv`` binds into the core and its units, so the RTL
+carries none of them. ``make coverage`` builds the top-level tests and the
+route and scheduler unit benches of ``dv/cover/runs.list`` with these
+modules and counts every point from the Verilator coverage data. A point of
+a unit is summed over every instance of that unit. A point with a count of
+0 fails the run. The route and scheduler benches reach 20 of the points.
+The rest need the top level, which does not build under Verilator within
+the run yet (Coverage section of ``doc/results.rst``, and
+``doc/known_issues.rst``).
 
-- Every drop cause, and each pair of adjacent causes where the lower one
-  wins.
-- Every packet length from 16 bytes to the largest, every input port and
-  every VC.
-- Group, switch and endpoint lookups, the non-minimal flag cleared at the
-  own group, and a non-minimal packet routed on its intermediate group.
-- Deterministic, adaptive, UGAL and ordered class profiles, a UGAL packet
-  on a non-minimal path, a list entry past ``UGAL_COUNT``, a list of only
-  unusable groups.
-- Endpoint, local and global output ports, and a global hop at hop phase 2.
-- A swap under traffic, a second swap while ``swap_busy`` is set, and a table
-  write straight after a swap.
-- ``link_up`` falling in mid-packet on an input and on an output.
-- ``rst_n`` under traffic and an AXI4-Lite read and write meeting in the
-  first cycle after reset.
-- Iteration count changed under load.
-- Receiver stalls, credit round trips up to 600 cycles downstream and 256
-  upstream, and partner gaps.
-- A release on ``rx_rls`` and on ``tx_rls``, credits held above the reserve
-  when ``link_up`` falls and when ``rst_n`` is asserted.
-- ECN marks on both sides of a threshold, each pacing rate, a disable with
-  an enable written during it, single and double errors in every memory
-  kind.
+.. list-table::
+   :header-rows: 1
+
+   * - Points
+     - Bound into
+     - Hit when
+   * - ``c_drop_err`` to ``c_drop_flush`` (14)
+     - ``gr_core``
+     - a drop of that cause is reported by any port's ingress, input
+       buffer, output buffer or egress
+   * - ``c_ecc_{in,out}_{cell,ptr}_{corr,uncorr}`` (8)
+     - ``gr_core``
+     - an input or output buffer reports that error on its cell or pointer
+       memories
+   * - ``c_iterations_1`` to ``c_iterations_3``
+     - ``gr_core``
+     - a match issues while ``CTRL`` holds that iteration count (0 counts as 1)
+   * - ``c_pace_100g``, ``c_pace_50g``, ``c_pace_25g``
+     - ``gr_core``
+     - a beat leaves a port paced at that rate
+   * - ``c_ecn_mark``, ``c_credit_stall``
+     - ``gr_core``
+     - a statistics update of that kind
+   * - ``c_swap_under_traffic``
+     - ``gr_core``
+     - a table swap lands while a match issues or a beat is accepted
+   * - ``c_port_disable``
+     - ``gr_core``
+     - a port disable sequence starts
+   * - ``c_class{0..3}_{det,adaptive,ugal}`` (12), ``c_ordered``
+     - ``gr_route``
+     - a header of that class is looked up under that mode, or under an
+       ordered profile
+   * - ``c_strict_turn``, ``c_drr_turn``
+     - ``gr_sched_class_pick``
+     - an output accepts a grant of a strict class, or of a class under
+       deficit round robin
+   * - ``c_request_spent``, ``c_grant_on_emptied_queue``
+     - ``gr_sched_xpoint``
+     - a queue empties while a later pipelined iteration still carries its
+       request: the request register loads already spent, or a grant with
+       room finds no unscheduled cell left
+   * - ``c_vc_fills_on_grant``
+     - ``gr_sched_admit``
+     - an output VC with room for a largest packet loses it in the slot
+       its first cell is granted
+   * - ``c_swap_during_ugal``
+     - ``gr_route``
+     - a swap lands while a UGAL decision is in the lookup pipeline
+   * - ``c_disable_mid_reassembly``
+     - ``gr_obuf_context``
+     - the flush walk of a disabled input finds its packet mid-reassembly
+       at another output
+   * - ``c_all_inputs_all_classes``
+     - ``gr_sched_out``
+     - every input requests one output in all four classes in the same
+       cycle
+
+These are reached by directed tests and checked there, but are not yet
+written as cover points:
+
+- every packet length from 16 bytes to the largest, every input port and
+  every VC (``lengths``, ``random``);
+- group, switch and endpoint lookups, the non-minimal flag cleared at the
+  own group, a non-minimal packet on its intermediate group, a list entry
+  past ``UGAL_COUNT`` and a list of only unusable groups (``route_rules``,
+  ``ugal``);
+- a second swap while ``swap_busy`` is set and a table write straight after
+  a swap (``swap``, ``races``);
+- ``link_up`` falling in mid-packet, ``rst_n`` under traffic and an
+  AXI4-Lite access in the first cycle after reset (``link``, ``reset``);
+- receiver stalls, long credit round trips, releases on ``rx_rls`` and
+  ``tx_rls`` (``credits``, ``link``);
+- ECN marks on both sides of a threshold and a disable with an enable
+  written during it (``ecn``, ``disable``).
 
 Design review coverage
 ----------------------
