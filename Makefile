@@ -90,6 +90,19 @@ synth:
 model:
 	$(MAKE) -C dv/model BUILD=$(abspath $(BUILD))/model
 
+# FORMAL
+# Proofs at the FORMAL build and the SECDED codec at every ECC RAM width
+# (doc/arch/formal.rst). Each proof runs with its own time limit, and a
+# time-out or an undecided proof fails the target.
+.PHONY: formal
+formal:
+	python3 dv/formal/run_formal.py --build $(BUILD)/formal --jobs $(JOBS) --only '$(ONLY)'
+
+# The proofs outside CI as well (dv/formal/proofs.list)
+.PHONY: formal-long
+formal-long:
+	python3 dv/formal/run_formal.py --build $(BUILD)/formal --jobs $(JOBS) --only '$(ONLY)' --long
+
 # MUTANTS
 mutants:
 	python3 dv/mutants/run_mutants.py --table dv/mutants/mutants.tsv --build $(BUILD)/mutants \
