@@ -1,3 +1,5 @@
 -f rtl/gr_core.f
 dv/tb/gr_tb_pkg.sv
 dv/tb/gr_tb.sv
+dv/formal/egress/gr_egress_credit_check.sv
+dv/formal/egress/gr_egress_credit_bind.sv

@@ -11,3 +11,5 @@ rtl/egress/gr_egress_return.sv
 rtl/egress/gr_egress_out.sv
 rtl/egress/gr_egress.sv
 dv/unit/egress/tb_gr_egress.sv
+dv/formal/egress/gr_egress_credit_check.sv
+dv/formal/egress/gr_egress_credit_bind.sv
