@@ -3,3 +3,5 @@ dv/tb/gr_tb_pkg.sv
 dv/tb/gr_tb.sv
 dv/formal/egress/gr_egress_credit_check.sv
 dv/formal/egress/gr_egress_credit_bind.sv
+dv/formal/sched/gr_sched_match_check.sv
+dv/formal/sched/gr_sched_match_bind.sv

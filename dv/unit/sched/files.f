@@ -9,3 +9,5 @@ rtl/sched/gr_sched_class_pick.sv
 rtl/sched/gr_sched_out.sv
 rtl/sched/gr_sched.sv
 dv/unit/sched/tb_sched.sv
+dv/formal/sched/gr_sched_match_check.sv
+dv/formal/sched/gr_sched_match_bind.sv
