@@ -158,14 +158,16 @@ def main():
     os.makedirs(build_dir, exist_ok=True)
     only = re.compile(args.only)
 
+    # The SymbiYosys proofs go first and the widest codecs next, so the longest runs
+    # overlap.
     work = []
-    if only.search("secded"):
-        for width in ecc_widths(build_dir):
-            work.append((f"secded_{width}", secded, (width, build_dir, args.timeout)))
     for path, task in sby_jobs(args.long):
         name = os.path.relpath(path, ROOT) + (f" {task}" if task else "")
         if only.search(name):
             work.append((name, sby, (path, task, build_dir, args.timeout)))
+    if only.search("secded"):
+        for width in sorted(ecc_widths(build_dir), reverse=True):
+            work.append((f"secded_{width}", secded, (width, build_dir, args.timeout)))
     if not work:
         sys.exit("formal: nothing selected")
 

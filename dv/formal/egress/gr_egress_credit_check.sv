@@ -7,17 +7,17 @@ module gr_egress_credit_check #(
     localparam int unsigned CELLS_W = gr_pkg::gr_cells_w(CFG),
     localparam int unsigned CREDIT_W = gr_pkg::gr_ibuf_count_w(CFG) + 1
 ) (
-    input  logic                               clk,
-    input  logic                               rst_n,
-    input  logic                               link_up,
-    input  crd_t                               tx_crd,
-    input  logic                               start,
-    input  logic [VC_INDEX_W-1:0]              start_vc,
-    input  logic [   CELLS_W-1:0]              start_cells,
-    input  crd_t                               tx_rls,
-    input  logic [       VCS-1:0][CREDIT_W-1:0] credit_q,
-    output logic [       VCS-1:0][CREDIT_W-1:0] outstanding,  // at the partner, as seen at the ports
-    output logic [           1:0]              holds
+    input logic clk,
+    input logic rst_n,
+    input logic link_up,
+    input crd_t tx_crd,
+    input logic start,
+    input logic [VC_INDEX_W-1:0] start_vc,
+    input logic [CELLS_W-1:0] start_cells,
+    input crd_t tx_rls,
+    input logic [VCS-1:0][CREDIT_W-1:0] credit_q,
+    output logic [VCS-1:0][CREDIT_W-1:0] outstanding,  // at the partner, as seen at the ports
+    output logic [1:0] holds
 );
 
   localparam int unsigned WIDE = CREDIT_W + 2;

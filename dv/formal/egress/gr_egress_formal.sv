@@ -2,11 +2,11 @@
 `include "gr_typedef.svh"
 
 module gr_egress_formal (
-    input  logic       clk,
-    input  logic [1023:0] free,  // a free value in every cycle
-    output logic       started,
-    output logic       rules_met,
-    output logic [5:0] holds
+    input  logic          clk,
+    input  logic [1023:0] free,       // a free value in every cycle
+    output logic          started,
+    output logic          rules_met,
+    output logic [   5:0] holds
 );
 
   localparam gr_pkg::gr_cfg_t CFG = gr_pkg::GR_CFG_FORMAL;
@@ -40,28 +40,32 @@ module gr_egress_formal (
   end
 
   // FREE INPUTS
-  logic                                   link_up;
-  crd_t                                   tx_crd;
-  logic [       VCS-1:0]                  head_valid;
-  logic                                   pick;
-  logic [VC_INDEX_W-1:0]                  pick_vc;
-  logic [   CELLS_W-1:0]                  pick_cells;
-  logic [gr_pkg::GR_IDLE_W-1:0]           release_idle;
-  logic [gr_pkg::GR_CRD_COUNT_W-1:0]      release_keep;
-  logic [       VCS-1:0][  CELLS_W-1:0]   drain;
+  logic                                           link_up;
+  crd_t                                           tx_crd;
+  logic [                   VCS-1:0]              head_valid;
+  logic                                           pick;
+  logic [            VC_INDEX_W-1:0]              pick_vc;
+  logic [               CELLS_W-1:0]              pick_cells;
+  logic [     gr_pkg::GR_IDLE_W-1:0]              release_idle;
+  logic [gr_pkg::GR_CRD_COUNT_W-1:0]              release_keep;
+  logic [                   VCS-1:0][CELLS_W-1:0] drain;
+
+  localparam int unsigned CRD_W = $bits(crd_t);
+  localparam int unsigned PICK_W = 1 + VC_INDEX_W + CELLS_W;
+  localparam int unsigned RELEASE_W = gr_pkg::GR_IDLE_W + gr_pkg::GR_CRD_COUNT_W;
+  localparam int unsigned FREE_W = 1 + CRD_W + VCS + PICK_W + RELEASE_W + VCS * CELLS_W;
 
   assign {link_up, tx_crd, head_valid, pick, pick_vc, pick_cells, release_idle, release_keep,
-          drain} = free[$bits({link_up, tx_crd, head_valid, pick, pick_vc, pick_cells,
-                               release_idle, release_keep, drain})-1:0];
+          drain} = free[FREE_W-1:0];
 
   // PICK
   // As in gr_egress, a packet is picked in the first cycle of a slot from a valid head
   // that its VC's credits cover, and its credits are taken in the second cycle.
-  logic                              start_q;
-  logic [VC_INDEX_W-1:0]             start_vc_q;
-  logic [   CELLS_W-1:0]             start_cells_q;
+  logic                               start_q;
+  logic [VC_INDEX_W-1:0]              start_vc_q;
+  logic [   CELLS_W-1:0]              start_cells_q;
   logic [       VCS-1:0][MAX_CELLS:0] credit_cover;
-  crd_t                              tx_rls;
+  crd_t                               tx_rls;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -154,7 +158,7 @@ module gr_egress_formal (
 
   // CHECKER
   logic [VCS-1:0][CREDIT_W-1:0] outstanding;
-  logic [         1:0]          check_holds;
+  logic [    1:0]               check_holds;
 
   gr_egress_credit_check #(
       .CFG  (CFG),
@@ -209,6 +213,6 @@ module gr_egress_formal (
   assign start_not_idle = !start_q || (u_credit.idle_q[start_vc_q] == '0);
 
   assign started = started_q;
-  assign holds   = {start_not_idle, start_in_phase, covers_agree, sums_match, check_holds};
+  assign holds = {start_not_idle, start_in_phase, covers_agree, sums_match, check_holds};
 
 endmodule

@@ -2,11 +2,11 @@
 `include "gr_typedef.svh"
 
 module gr_sched_formal (
-    input  logic       clk,
-    input  logic [1023:0] free,  // a free value in every cycle
-    output logic       started,
-    output logic       rules_met,
-    output logic [4:0] holds
+    input  logic          clk,
+    input  logic [1023:0] free,       // a free value in every cycle
+    output logic          started,
+    output logic          rules_met,
+    output logic [   4:0] holds
 );
 
   localparam gr_pkg::gr_cfg_t CFG = gr_pkg::GR_CFG_FORMAL;
@@ -14,6 +14,10 @@ module gr_sched_formal (
   localparam int unsigned V = gr_pkg::gr_vcs(CFG);
 
   `GR_TYPEDEF_ALL(CFG)
+
+  localparam int unsigned SETUP_W = $bits(csr_cfg_t) + $bits(csr_shadow_t);
+  localparam int unsigned PORT_W = $bits(ann_t) + $bits(ob_free_t);
+  localparam int unsigned FREE_W = SETUP_W + P * PORT_W;
 
   // RESET
   // The first cycle is in reset, every later one out of it.
@@ -32,7 +36,7 @@ module gr_sched_formal (
   ann_t        [P-1:0] ann;
   ob_free_t    [P-1:0] ob_free;
 
-  assign {cfg, profile, ann, ob_free} = free[$bits(cfg)+$bits(profile)+$bits(ann)+$bits(ob_free)-1:0];
+  assign {cfg, profile, ann, ob_free} = free[FREE_W-1:0];
 
   csr_cfg_t    cfg_q;
   csr_shadow_t profile_q;

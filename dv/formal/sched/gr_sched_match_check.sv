@@ -9,16 +9,16 @@ module gr_sched_match_check #(
     localparam int unsigned V = gr_pkg::gr_vcs(CFG),
     localparam int unsigned OCW = gr_pkg::gr_obuf_count_w(CFG)
 ) (
-    input logic                        clk,
-    input logic                        rst_n,
-    input ann_t     [P-1:0]            ann,
-    input deq_t     [P-1:0]            deq,
-    input ob_free_t [P-1:0]            ob_free,
-    input logic     [P-1:0][  V-1:0]   ob_fence,
-    input fl_cmd_t                     fl_cmd,
-    input logic     [P-1:0][V-1:0][OCW-1:0] adm_count,
-    output logic                       rules_met,  // neighbour rules, assumed by the proof
-    output logic    [4:0]              holds       // the properties, asserted by the proof
+    input  logic                             clk,
+    input  logic                             rst_n,
+    input  ann_t     [P-1:0]                 ann,
+    input  deq_t     [P-1:0]                 deq,
+    input  ob_free_t [P-1:0]                 ob_free,
+    input  logic     [P-1:0][V-1:0]          ob_fence,
+    input  fl_cmd_t                          fl_cmd,
+    input  logic     [P-1:0][V-1:0][OCW-1:0] adm_count,
+    output logic                             rules_met,  // neighbour rules, assumed by the proof
+    output logic     [  4:0]                 holds       // the properties, asserted by the proof
 );
 
   localparam int unsigned D = CFG.ann_depth;
@@ -34,17 +34,17 @@ module gr_sched_match_check #(
   // SHADOW VOQS
   // Announced packets in order, the cells taken from the head packet, and per output VC
   // the cells admitted at the dequeue of a first cell less the cells freed.
-  logic [P-1:0][P-1:0][V-1:0][  DW-1:0]         packets_q;
-  logic [P-1:0][P-1:0][V-1:0][   D-1:0][CW-1:0] cells_q;
-  logic [P-1:0][P-1:0][V-1:0][  CW-1:0]         taken_q;
-  logic [P-1:0][   V-1:0][  AW-1:0]             admitted_q;
-  logic [P-1:0]                                 unchecked_q;  // fenced or flushed output
+  logic [P-1:0][P-1:0][ V-1:0][DW-1:0]         packets_q;
+  logic [P-1:0][P-1:0][ V-1:0][ D-1:0][CW-1:0] cells_q;
+  logic [P-1:0][P-1:0][ V-1:0][CW-1:0]         taken_q;
+  logic [P-1:0][V-1:0][AW-1:0]                 admitted_q;
+  logic [P-1:0]                                unchecked_q;  // fenced or flushed output
 
-  logic [P-1:0][P-1:0][V-1:0][  DW-1:0]         packets_d;
-  logic [P-1:0][P-1:0][V-1:0][   D-1:0][CW-1:0] cells_d;
-  logic [P-1:0][P-1:0][V-1:0][  CW-1:0]         taken_d;
-  logic [P-1:0][   V-1:0][  AW-1:0]             admitted_d;
-  logic [P-1:0]                                 unchecked_d;
+  logic [P-1:0][P-1:0][ V-1:0][DW-1:0]         packets_d;
+  logic [P-1:0][P-1:0][ V-1:0][ D-1:0][CW-1:0] cells_d;
+  logic [P-1:0][P-1:0][ V-1:0][CW-1:0]         taken_d;
+  logic [P-1:0][V-1:0][AW-1:0]                 admitted_d;
+  logic [P-1:0]                                unchecked_d;
 
   always_comb begin
     packets_d   = packets_q;
@@ -144,7 +144,7 @@ module gr_sched_match_check #(
   logic [P-1:0][SUM_W-1:0] shared_admitted;
   logic [P-1:0][SUM_W-1:0] shared_counted;
   logic [P-1:0]            counts_cover;
-  logic [P-1:0][P-1:0]     takers;
+  logic [P-1:0][    P-1:0] takers;
   logic [P-1:0]            taken_twice;
   logic [P-1:0]            empty_taken;
   logic [P-1:0]            ann_ok;
@@ -153,6 +153,7 @@ module gr_sched_match_check #(
   logic [P-1:0]            counted_fits;
 
   always_comb begin
+    logic taken_once;
     for (int out = 0; out < P; out++) begin
       shared_admitted[out] = '0;
       shared_counted[out]  = '0;
@@ -175,10 +176,10 @@ module gr_sched_match_check #(
         takers[out][in] = deq[in].valid && (deq[in].port == PW'(out));
       end
       taken_twice[out] = 1'b0;
+      taken_once       = 1'b0;
       for (int in = 0; in < P; in++) begin
-        for (int other = in + 1; other < P; other++) begin
-          taken_twice[out] = taken_twice[out] || (takers[out][in] && takers[out][other]);
-        end
+        taken_twice[out] = taken_twice[out] || (taken_once && takers[out][in]);
+        taken_once       = taken_once || takers[out][in];
       end
     end
 

@@ -8,8 +8,6 @@ module gr_ram_widths #(
       (BUILD == 4) ? gr_pkg::GR_CFG_FORMAL : gr_pkg::GR_CFG_FULL;
 
   // Ports are left open, because only the parameters are read
-  gr_core #(
-      .CFG(CFG)
-  ) u_core ();
+  gr_core #(.CFG(CFG)) u_core ();
 
 endmodule

@@ -5,12 +5,12 @@ module gr_secded_codec_check #(
     localparam int unsigned WORD_W    = WIDTH + HAMMING_W + 1,
     localparam int unsigned POS_W     = $clog2(WORD_W)
 ) (
-    input logic [WIDTH-1:0] data,
-    input logic             first_on,
-    input logic [POS_W-1:0] first,
-    input logic             second_on,
-    input logic [POS_W-1:0] second,
-    output logic            fail
+    input  logic [WIDTH-1:0] data,
+    input  logic             first_on,
+    input  logic [POS_W-1:0] first,
+    input  logic             second_on,
+    input  logic [POS_W-1:0] second,
+    output logic             fail
 );
 
   // ENCODE
