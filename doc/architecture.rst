@@ -108,3 +108,4 @@ Unit notes
    arch/obuf
    arch/egress
    arch/csr
+   arch/formal

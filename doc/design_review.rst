@@ -32,7 +32,8 @@ First review
        ``top_throughput`` at 3 iterations, and the wait bound of 7 slots in
        the scheduler pipeline model (``make model``), and ``top_lone`` (a
        lone packet beside a hotspot at 3 iterations, served within the
-       scheduling bound). A SymbiYosys bounded-wait proof is planned.
+       scheduling bound). A formal bounded-wait proof is still planned, and
+       ``doc/arch/formal.rst`` says why ``make formal`` does not have it.
    * - A younger match claims a VOQ's first cell and an older one its second,
        so the claims issue out of order.
      - none

@@ -38,7 +38,8 @@ Targets not yet met
 Features not built yet
 ----------------------
 
-- ``make pnr``, coverage and formal proofs are not wired.
+- ``make pnr`` and coverage are not wired, and ``make formal`` is not yet
+  part of ``make ci``.
 
 Weaknesses found
 ----------------
@@ -86,9 +87,19 @@ Weaknesses found
   full-size runs moved out of CI to ``make test-long``, because the
   top-level and output buffer builds alone take 10 to 45 minutes and 7 GB.
   The top-level Verilator build has not finished on the present design.
-- The SECDED proof finishes at 11 data bits. At 26 bits its base case
-  passes and the induction had not finished after 45 minutes
-  (``doc/arch/ecc.rst``).
+- The SECDED proof through the RAM wrappers runs at 11 data bits only, and
+  outside CI (``make formal-long``), because each task takes about four
+  minutes. The codec itself is proved at every ECC width by ``make formal``
+  (``doc/arch/formal.rst``).
+- The scheduler match and admission proof is bounded at the depth given in
+  ``doc/arch/formal.rst``. k-induction and ``abc pdr`` were not usable on
+  the whole scheduler at the FORMAL build in the time that CI allows.
+- The scheduling bound has no formal proof. A violation needs more than
+  ``N`` first-iteration accepts at one output, deeper than the bounded run
+  reaches. ``sched_r8`` and ``top_lone`` check it in simulation.
+- The input buffer sum of free, queued and reserved cells and upstream
+  credits has no formal proof and no port-level checker. Only the unit's
+  own counter assertions check it, in simulation.
 - Synthesis lint warns of ten reads that index an array whose size is not a
   power of two with a wider index: the scheduler crosspoint's per-VC arrays
   (12 entries, 4-bit VC), the egress credit cover and idle flags, and the

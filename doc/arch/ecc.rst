@@ -295,13 +295,13 @@ Verification
        layout against a textbook encoder, the bypass, the walk, scrub
        correction and write-back, the write-back races, ``scrub_hold``
        under a read every cycle, random traffic with flips
-   * - ``dv/unit/ecc/formal/secded.sby``
+   * - ``dv/formal/secded/wrappers/secded.sby``
      - a proof, for every data word, that both wrappers correct every single
        flip and report every double flip, at 11 data bits (tasks ``sp_11``
-       and ``tp_11``, about two minutes each). The storage module is replaced
-       by one that flips the bits named by the read address. Run it with
-       ``sby -f secded.sby`` in its folder. At 26 bits (``sp_26``) the base
-       case passes, but the induction did not finish within 45 minutes.
+       and ``tp_11``, about four minutes each, ``make formal-long``). The
+       storage module is replaced by one that flips the bits named by the
+       read address. The codec alone is proved at every ECC width by
+       ``make formal`` (``doc/arch/formal.rst``).
    * - ``mem_macros``, ``mem_flops``
      - the storage modules on macro tiles and on flops against a reference
        array, including a tiled 1R1W array without the read hold, which is

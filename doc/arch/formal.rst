@@ -1,0 +1,197 @@
+Formal proofs
+=============
+
+``make formal`` proves the SECDED codec at every ECC RAM width of every build,
+and the egress credit and scheduler match invariants at the FORMAL build
+(radix 4, two classes of one VC, 32-cell buffers, packets of up to 4 cells).
+Each property is computed by a checker module. The proof harness places the
+checker beside the unit, and the unit and top-level simulations bind the same
+checker into the unit, where concurrent assertions on the same bits run.
+
+Flow
+----
+
+``dv/formal/run_formal.py`` runs every proof in ``dv/formal/proofs.list``
+with status ``required`` and the SECDED codec at each width, two at a time.
+A proof passes only on an explicit pass from its prover. A failure, an error,
+an undecided result or the time limit (480 s a proof) fails the target.
+``make formal-long`` adds the proofs marked ``long``.
+
+The proofs read the RTL through Yosys's built-in ``read_slang``, which takes
+no SVA implication. We therefore read the RTL with ``--ignore-assertions``.
+A checker computes each property as a bit, and a small Verilog top (read by
+``read_verilog -formal``) assumes the rules of the neighbours and asserts the
+property bits in every cycle after reset. The free inputs of a harness come
+from one ``anyseq`` vector, because undriven nets may be folded to constants
+before the prover sees them.
+
+The commands are ``slang``, ``yosys`` with ``read_slang``, ``yosys-abc``,
+``sby``, ``yosys-smtbmc`` and ``yices-smt2``.
+
+SECDED codec
+------------
+
+``gr_secded_codec_check`` encodes a free data word, flips zero, one or two
+free positions of the stored word and decodes it. It requires the data and a
+clear error code with no flip, the data, the corrected code and the flipped
+bit with one flip, and the uncorrectable code with two. The widths are read
+from the elaborated builds on every run: slang dumps the RAM wrapper
+parameters of one input slice, one output slice, the statistics and the ECC
+counters of each build. The whole R8 core is dumped as well, and its
+wrapper parameters must equal those of its scoped dump, so a RAM moved
+outside the scopes fails the run. There are 24 widths with ECC, from 3 to
+1,064 bits.
+
+SAT does not finish here. At 26 bits Yosys's ``sat`` had not finished after
+10 minutes, yices after 5, and ABC's ``pdr`` and ``iprove`` took 2 minutes
+and 93 s, because the check bits of the flipped word cancel against those of
+the stored word only through long XOR trees. The miter is therefore
+collapsed to a BDD by ABC (``collapse``, static variable order), whose only
+output must come out constant false. ABC's ``sat`` then confirms it. With a
+one-line fault in the decoder's range check the output is satisfiable.
+
+The earlier wrapper proof (``dv/formal/secded/wrappers``) shows at 11 bits
+that both RAM wrappers store the check bits and decode what they read back.
+It takes about four minutes a task, so it runs in ``make formal-long``.
+
+Egress credits
+--------------
+
+``gr_egress_formal`` runs ``gr_egress_credit`` with the rest of the egress
+and the link partner as models:
+
+- a packet is picked only in the first cycle of a slot, while ``link_up`` is
+  high, from a valid head whose cell count (1 to 4) its VC's credits cover,
+  and its credits are taken in the second cycle, as ``gr_egress`` does;
+- the partner holds 32 cells per VC, grants (1 to 16 credits, only while
+  ``link_up`` is high) only credits it has not granted, adds the cells of a
+  started packet to its held cells, frees held cells at will, and takes back
+  released credits;
+- both ends void their credit state while ``link_up`` is low;
+- ``head_valid``, ``RELEASE.idle`` and ``RELEASE.keep`` are free in every
+  cycle.
+
+The properties are that, while ``link_up`` is high, the egress count of a
+VC, a release on its way on ``tx_rls`` and the partner's held and ungranted
+cells sum to the partner's 32 cells, that each counter equals the credits
+granted less the cells started and the credits released as seen at the
+ports (``gr_egress_credit_check``), and that a start never takes more
+credits than its VC holds. Three helper invariants of the unit are proved
+with them: the cover bits follow the counters, a start comes in the second
+cycle of a slot, and the started VC has not been idle since its pick.
+
+Scheduler match and admission
+-----------------------------
+
+``gr_sched_formal`` runs ``gr_sched`` with free announcements and output
+frees. The configuration is free and held, every port is enabled, and
+nothing is fenced or flushed. ``gr_sched_match_check`` keeps a shadow of
+every VOQ (the cell counts of the announced packets and the cells taken from
+the head packet) and, per output VC, the cells admitted at the dequeue of a
+first cell less the cells freed. The neighbour rules are the interface's: an
+announcement names a valid VC and 1 to 4 cells, and finds fewer than
+``CFG.ann_depth`` packets in its VOQ, and a free returns no more cells than
+were admitted. The properties are:
+
+- no output is dequeued by two inputs in one cycle (each input names one
+  VOQ, so every input is matched at most once);
+- every dequeue names a VOQ that holds a cell;
+- the shared use of each output (cells of each VC beyond its 16-cell reserve
+  at the full build, 4 at FORMAL) admitted by the dequeues fits the shared
+  pool, and so does the shared use in the scheduler's own admission counts;
+- the scheduler's admission count of each output VC covers the cells
+  admitted by dequeues.
+
+This proof is a BMC of depth 8 from reset, so it is not a proof of the
+invariants. An announcement in the first cycle after reset reaches ``deq``
+4 or 5 cycles later at every iteration count (a lone request goes to the
+oldest match), so the depth covers the first two slots of dequeues. It
+does not reach a full output buffer, which needs at least 8 admitted packets at
+one output. The admission checks are therefore exercised mainly in
+simulation (``sched_admit_alpha8`` fills the shared pool). We tried
+k-induction and ``abc pdr`` as well: the AIG of the harness has 2,255
+latches and 89,224 AND nodes after about a minute of Yosys CPU time, and
+both ``abc bmc3`` and ``smtbmc`` reach only about 10 steps in two and a half
+minutes, so neither induction nor a deeper bound fits the CI budget.
+
+Checkers in simulation
+----------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Checker
+     - Bound into
+     - Runs in
+   * - ``gr_egress_credit_check``
+     - ``gr_egress_credit``
+     - every egress unit test and every top-level test
+   * - ``gr_sched_match_check``
+     - ``gr_sched``
+     - every scheduler unit test and every top-level test
+
+With the checkers bound, we ran the egress tests ``egress_layout``,
+``egress_full`` and ``egress_formal``, the scheduler tests ``sched_formal``,
+``sched_r8``, ``sched_r8_heavy_i1`` to ``_i3``, ``sched_admit_alpha8`` and
+``sched_full_short``, and the top-level tests ``top_smoke``, ``top_random``,
+``top_drops``, ``top_link``, ``top_credits``, ``top_disable``,
+``top_converge``, ``top_lone``, ``top_reset_random_start``,
+``top_ecc_pointers`` and ``top_latency_full`` (radix 64). All passed. The
+other top-level tests were not run with them.
+
+In simulation the checkers also assert the neighbour rules. After a fence
+or a flush the admission checks of the affected outputs stop, because the
+obufs then return cells that were never admitted by a dequeue (a flush) or
+admit without a room check (a fence). The match checks go on.
+
+Not proved
+----------
+
+- The input buffer sum (free list, queued cells, reserves and the credits
+  held upstream) has no proof and no checker of its own. The unit's own
+  assertions on its counters run in simulation.
+- The scheduling bound in first-iteration accepts has no proof. A violation
+  needs more than ``N`` (8 at FORMAL with quanta 1) first-iteration accepts
+  at one output, which is at least 18 cycles past the first match, and the
+  BMC above does not reach that depth. The bound is checked in simulation by
+  ``sched_r8`` and ``top_lone``.
+
+Results
+-------
+
+``make formal`` on commit ``86042ef``, pinned to two cores
+(``taskset -c 0,1``) on a shared machine whose load average was 23 to 41 on
+8 cores:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Proof
+     - Engine
+     - Depth
+     - Result
+     - Wall time
+   * - SECDED codec, 24 widths from 3 to 1,064 bits
+     - ABC ``collapse`` (BDD) and ``sat``
+     - combinational
+     - proved at every width
+     - up to 8 s each to 293 bits, 37 to 44 s at 1,024 to 1,064 bits
+   * - Egress credits (``egress_credit.sby``)
+     - ``smtbmc`` with yices
+     - k-induction, 8 steps
+     - proved
+     - 57 s
+   * - Scheduler match and admission (``sched_match.sby``)
+     - ``smtbmc`` with yices
+     - BMC, 8 cycles
+     - no failure within the bound
+     - 122 s
+
+The whole target took 4 min 4 s of wall time, of which the width survey by
+slang took about one minute, and 3 min 12 s of CPU time (user and system).
+
+Each proof was also run against a fault to show that it can fail: the
+codec with the decoder's range check changed from ``<=`` to ``<``, the
+egress proof with the release left out of the counter update, and the
+scheduler proof with a property that no dequeue ever happens, which fails
+at step 5 with a full match of four dequeues.
