@@ -92,8 +92,9 @@ Weaknesses found
   minutes. The codec itself is proved at every ECC width by ``make formal``
   (``doc/arch/formal.rst``).
 - The scheduler match and admission proof is bounded at the depth given in
-  ``doc/arch/formal.rst``. k-induction and ``abc pdr`` were not usable on
-  the whole scheduler at the FORMAL build in the time that CI allows.
+  ``doc/arch/formal.rst``. Neither k-induction nor ``abc pdr`` finished on
+  the whole scheduler at the FORMAL build within a few minutes, and a
+  deeper bound does not fit the CI budget.
 - The scheduling bound has no formal proof. A violation needs more than
   ``N`` first-iteration accepts at one output, deeper than the bounded run
   reaches. ``sched_r8`` and ``top_lone`` check it in simulation.

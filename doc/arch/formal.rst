@@ -50,6 +50,9 @@ collapsed to a BDD by ABC (``collapse``, static variable order), whose only
 output must come out constant false. ABC's ``sat`` then confirms it. With a
 one-line fault in the decoder's range check the output is satisfiable.
 
+The codec has no checker of its own in simulation. There, ``ecc_ram`` flips
+every single bit and every pair of bits of one stored word in both wrappers.
+
 The earlier wrapper proof (``dv/formal/secded/wrappers``) shows at 11 bits
 that both RAM wrappers store the check bits and decode what they read back.
 It takes about four minutes a task, so it runs in ``make formal-long``.
@@ -108,11 +111,12 @@ invariants. An announcement in the first cycle after reset reaches ``deq``
 oldest match), so the depth covers the first two slots of dequeues. It
 does not reach a full output buffer, which needs at least 8 admitted packets at
 one output. The admission checks are therefore exercised mainly in
-simulation (``sched_admit_alpha8`` fills the shared pool). We tried
-k-induction and ``abc pdr`` as well: the AIG of the harness has 2,255
-latches and 89,224 AND nodes after about a minute of Yosys CPU time, and
-both ``abc bmc3`` and ``smtbmc`` reach only about 10 steps in two and a half
-minutes, so neither induction nor a deeper bound fits the CI budget.
+simulation (``sched_admit_alpha8`` fills the shared pool). k-induction was
+tried on an earlier form of the harness and had not finished its induction
+step after two minutes, and ``abc pdr`` was not run to an end. The AIG of
+the harness has 2,255 latches and 89,224 AND nodes, and both ``abc bmc3``
+and ``smtbmc`` reach only about 10 steps in two and a half minutes, so a
+deeper bound does not fit the CI budget either.
 
 Checkers in simulation
 ----------------------
