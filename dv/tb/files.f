@@ -5,3 +5,5 @@ dv/formal/egress/gr_egress_credit_check.sv
 dv/formal/egress/gr_egress_credit_bind.sv
 dv/formal/sched/gr_sched_match_check.sv
 dv/formal/sched/gr_sched_match_bind.sv
+dv/formal/sched/gr_sched_class_check.sv
+dv/formal/sched/gr_sched_class_bind.sv

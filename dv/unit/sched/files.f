@@ -11,3 +11,5 @@ rtl/sched/gr_sched.sv
 dv/unit/sched/tb_sched.sv
 dv/formal/sched/gr_sched_match_check.sv
 dv/formal/sched/gr_sched_match_bind.sv
+dv/formal/sched/gr_sched_class_check.sv
+dv/formal/sched/gr_sched_class_bind.sv
