@@ -32,8 +32,9 @@ First review
        ``top_throughput`` at 3 iterations, and the wait bound of 7 slots in
        the scheduler pipeline model (``make model``), and ``top_lone`` (a
        lone packet beside a hotspot at 3 iterations, served within the
-       scheduling bound). A formal bounded-wait proof is still planned, and
-       ``doc/arch/formal.rst`` says why ``make formal`` does not have it.
+       scheduling bound). ``make formal`` proves the class arbitration step
+       of the bound (``sched_class.sby``). A formal proof of the whole
+       bounded wait is still planned (``doc/arch/formal.rst``).
    * - A younger match claims a VOQ's first cell and an older one its second,
        so the claims issue out of order.
      - none

@@ -95,9 +95,10 @@ Weaknesses found
   ``doc/arch/formal.rst``. Neither k-induction nor ``abc pdr`` finished on
   the whole scheduler at the FORMAL build within a few minutes, and a
   deeper bound does not fit the CI budget.
-- The scheduling bound has no formal proof. A violation needs more than
-  ``N`` first-iteration accepts at one output, deeper than the bounded run
-  reaches. ``sched_r8`` and ``top_lone`` check it in simulation.
+- The scheduling bound has no formal proof. Only its class arbitration step
+  is proved (``sched_class.sby``). A violation of the whole bound needs more
+  than ``N`` first-iteration accepts at one output, deeper than the bounded
+  run reaches. ``sched_r8`` and ``top_lone`` check it in simulation.
 - The input buffer sum of free, queued and reserved cells and upstream
   credits has no formal proof and no port-level checker. Only the unit's
   own counter assertions check it, in simulation.

@@ -2,7 +2,9 @@ Formal proofs
 =============
 
 ``make formal`` proves the SECDED codec at every ECC RAM width of every build,
-and the egress credit and scheduler match invariants at the FORMAL build
+the egress credit invariant and the class arbitration step of the scheduling
+bound, and checks the scheduler match invariants to a bound, at the FORMAL
+build
 (radix 4, two classes of one VC, 32-cell buffers, packets of up to 4 cells).
 Each property is computed by a checker module. The proof harness places the
 checker beside the unit, and the unit and top-level simulations bind the same
@@ -118,6 +120,33 @@ the harness has 2,255 latches and 89,224 AND nodes, and both ``abc bmc3``
 and ``smtbmc`` reach only about 10 steps in two and a half minutes, so a
 deeper bound does not fit the CI budget either.
 
+Class arbitration step of the scheduling bound
+----------------------------------------------
+
+The specification derives the bound ``N = K * P * (1 + S_c)`` in steps. One
+of them is that at most ``S_c`` first-iteration accepts of other classes come
+between two of class ``c`` at one output. ``gr_sched_class_formal`` proves
+this step for ``gr_sched_class_pick`` alone, by k-induction of depth 12:
+
+- every engine grants the class picked in the grant cycle, and the accepts
+  of that class (0 to 3, one per engine, any of them the first-iteration
+  one) come only in the accept cycle that follows;
+- the requests of each class are free in every cycle, no class is strict,
+  and the quanta are free and held.
+
+``gr_sched_class_check`` counts, for each class ``c``, the first-iteration
+accepts of other classes since the last one of ``c`` and restarts the count
+whenever ``c`` has no request, a class is strict or a quantum changes. The
+count must stay within ``S_c`` (the other classes' quanta, 0 read as 1).
+Two helper invariants are proved with it: no deficit is above its class's
+refill, and while ``c`` waits in the other class's turn, that class's
+first-iteration accepts so far plus its deficit stay within its refill and
+the accepts stay below it. With the limit lowered by one the proof fails,
+so the bound is reached, and with the turn never ending it fails as well.
+
+The other steps (the input's accept pointer, the class input pointer, the
+VC pointer and the slot form) are not proved.
+
 Checkers in simulation
 ----------------------
 
@@ -132,6 +161,9 @@ Checkers in simulation
      - every egress unit test and every top-level test
    * - ``gr_sched_match_check``
      - ``gr_sched``
+     - every scheduler unit test and every top-level test
+   * - ``gr_sched_class_check``
+     - ``gr_sched_class_pick``
      - every scheduler unit test and every top-level test
 
 With the checkers bound, we ran the egress tests ``egress_layout``,
@@ -154,11 +186,12 @@ Not proved
 - The input buffer sum (free list, queued cells, reserves and the credits
   held upstream) has no proof and no checker of its own. The unit's own
   assertions on its counters run in simulation.
-- The scheduling bound in first-iteration accepts has no proof. A violation
-  needs more than ``N`` (8 at FORMAL with quanta 1) first-iteration accepts
-  at one output, which is at least 18 cycles past the first match, and the
-  BMC above does not reach that depth. The bound is checked in simulation by
-  ``sched_r8`` and ``top_lone``.
+- The scheduling bound itself, in first-iteration accepts or in slots, has
+  no proof, only its class arbitration step. A violation needs more than
+  ``N`` (8 at FORMAL with quanta 1) first-iteration accepts at one output,
+  which is at least 18 cycles past the first match, and the BMC above does
+  not reach that depth. The bound is checked in simulation by ``sched_r8``
+  and ``top_lone``.
 
 Results
 -------
