@@ -115,7 +115,8 @@ does not reach a full output buffer, which needs at least 8 admitted packets at
 one output. The admission checks are therefore exercised mainly in
 simulation (``sched_admit_alpha8`` fills the shared pool). k-induction was
 tried on an earlier form of the harness and had not finished its induction
-step after two minutes, and ``abc pdr`` was not run to an end. The AIG of
+step after two minutes, and ``abc pdr`` ran for 8 minutes on the final
+harness without a result. The AIG of
 the harness has 2,255 latches and 89,224 AND nodes, and both ``abc bmc3``
 and ``smtbmc`` reach only about 10 steps in two and a half minutes, so a
 deeper bound does not fit the CI budget either.
@@ -166,14 +167,18 @@ Checkers in simulation
      - ``gr_sched_class_pick``
      - every scheduler unit test and every top-level test
 
-With the checkers bound, we ran the egress tests ``egress_layout``,
-``egress_full`` and ``egress_formal``, the scheduler tests ``sched_formal``,
-``sched_r8``, ``sched_r8_heavy_i1`` to ``_i3``, ``sched_admit_alpha8`` and
-``sched_full_short``, and the top-level tests ``top_smoke``, ``top_random``,
-``top_drops``, ``top_link``, ``top_credits``, ``top_disable``,
-``top_converge``, ``top_lone``, ``top_reset_random_start``,
-``top_ecc_pointers`` and ``top_latency_full`` (radix 64). All passed. The
-other top-level tests were not run with them.
+With the egress and match checkers bound, we ran the egress tests
+``egress_layout``, ``egress_full`` and ``egress_formal``, the scheduler tests
+``sched_formal``, ``sched_r8``, ``sched_r8_heavy_i1`` to ``_i3``,
+``sched_admit_alpha8`` and ``sched_full_short``, and the top-level tests
+``top_smoke``, ``top_random``, ``top_drops``, ``top_link``,
+``top_credits``, ``top_disable``, ``top_converge``, ``top_lone``,
+``top_reset_random_start``, ``top_ecc_pointers``, ``top_ecc_fence`` and
+``top_latency_full`` (radix 64). With the class checker added, we ran
+``sched_formal``, ``sched_r8``, ``sched_r8_heavy_i2`` and ``_i3``,
+``sched_full_short``, ``top_smoke``, ``top_swap`` and
+``top_fairness_classes``. All passed. The other tests were not run with the
+checkers.
 
 In simulation the checkers also assert the neighbour rules. After a fence
 or a flush the admission checks of the affected outputs stop, because the
@@ -196,8 +201,8 @@ Not proved
 Results
 -------
 
-``make formal`` on commit ``86042ef``, pinned to two cores
-(``taskset -c 0,1``) on a shared machine whose load average was 23 to 41 on
+``make formal`` on commit ``09ae404``, pinned to two cores
+(``taskset -c 0,1``) on a shared machine whose load average was about 33 on
 8 cores:
 
 .. list-table::
@@ -212,23 +217,30 @@ Results
      - ABC ``collapse`` (BDD) and ``sat``
      - combinational
      - proved at every width
-     - up to 8 s each to 293 bits, 37 to 44 s at 1,024 to 1,064 bits
+     - up to 10 s each to 293 bits, 35 to 52 s at 1,024 to 1,064 bits
    * - Egress credits (``egress_credit.sby``)
      - ``smtbmc`` with yices
      - k-induction, 8 steps
      - proved
-     - 57 s
+     - 39 s
+   * - Class arbitration step (``sched_class.sby``)
+     - ``smtbmc`` with yices
+     - k-induction, 12 steps
+     - proved
+     - 6 s
    * - Scheduler match and admission (``sched_match.sby``)
      - ``smtbmc`` with yices
      - BMC, 8 cycles
      - no failure within the bound
-     - 122 s
+     - 101 s
 
-The whole target took 4 min 4 s of wall time, of which the width survey by
-slang took about one minute, and 3 min 12 s of CPU time (user and system).
+The whole target took 3 min 25 s of wall time, of which the width survey by
+slang took about 20 s, and 3 min 27 s of CPU time (user and system). The
+wall times are inflated by the load.
 
 Each proof was also run against a fault to show that it can fail: the
 codec with the decoder's range check changed from ``<=`` to ``<``, the
-egress proof with the release left out of the counter update, and the
-scheduler proof with a property that no dequeue ever happens, which fails
-at step 5 with a full match of four dequeues.
+egress proof with the release left out of the counter update, the class
+arbitration proof with a turn that never ends, and the scheduler proof with
+a property that no dequeue ever happens, which fails at step 5 with a full
+match of four dequeues.
