@@ -88,8 +88,8 @@ Weaknesses found
   top-level and output buffer builds alone take 10 to 45 minutes and 7 GB.
   The top-level Verilator build has not finished on the present design.
 - The SECDED proof through the RAM wrappers runs at 11 data bits only, and
-  outside CI (``make formal-long``), because each task takes about four
-  minutes. The codec itself is proved at every ECC width by ``make formal``
+  outside CI (``make formal-long``), because its two tasks take four to
+  seven minutes each. The codec itself is proved at every ECC width by ``make formal``
   (``doc/arch/formal.rst``).
 - The scheduler match and admission proof is bounded at the depth given in
   ``doc/arch/formal.rst``. Neither k-induction nor ``abc pdr`` finished on

@@ -298,7 +298,7 @@ Verification
    * - ``dv/formal/secded/wrappers/secded.sby``
      - a proof, for every data word, that both wrappers correct every single
        flip and report every double flip, at 11 data bits (tasks ``sp_11``
-       and ``tp_11``, about four minutes each, ``make formal-long``). The
+       and ``tp_11``, four to seven minutes each, ``make formal-long``). The
        storage module is replaced by one that flips the bits named by the
        read address. The codec alone is proved at every ECC width by
        ``make formal`` (``doc/arch/formal.rst``).

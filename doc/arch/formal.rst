@@ -57,7 +57,8 @@ every single bit and every pair of bits of one stored word in both wrappers.
 
 The earlier wrapper proof (``dv/formal/secded/wrappers``) shows at 11 bits
 that both RAM wrappers store the check bits and decode what they read back.
-It takes about four minutes a task, so it runs in ``make formal-long``.
+Its two tasks took 241 s and 411 s on the loaded machine, so they run in
+``make formal-long``.
 
 Egress credits
 --------------
