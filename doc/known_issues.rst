@@ -9,7 +9,10 @@ are reported on every run but do not fail it.
 Failing tests
 -------------
 
-None at present.
+- Mutants M009 and M010 (input buffer) report their line as gone. They
+  mutated the VOQ compare against stage 2 and the room check in the announce
+  eligibility, which the one-hot in-flight decode replaced, so ``make
+  mutants`` fails on them until the table gets rows for the new lines.
 
 Targets not yet met
 -------------------
@@ -24,13 +27,23 @@ Targets not yet met
   admission counts through the room check of every output into its grant
   arbiters over 64 inputs, and from the engine rank into the same grant
   registers. See the Synthesis section of ``doc/results.rst``.
-- The port slices fail static timing before repair (input slice -259 ps and
-  output slice -45 ps on commit ``f7207a8``, at the slow corner) and pass synthesis's layout estimate (+22 ps and +15 ps). In the
-  input slice the worst paths are the announce round robin's port pointer
-  into its first stage, and the link record into the head RAM's write data
-  and bypass. In the output slice they run from the egress read into the
-  output buffer's withheld-cell accounting. Only a layout run can show
-  whether repair closes them, and ``make pnr`` is not wired.
+- The input slice fails static timing before repair by 195 ps on 471
+  endpoints in 23 groups (commit ``4d240b6``, slow corner) and meets
+  synthesis's layout estimate by 2.2 ps. The best figure before repair,
+  after two rounds of RTL changes, was -154.7 ps on ``850d528``. Timed with
+  pin loads only, every failing group has 216 to 565 ps of slack, so the
+  shortfall is wire load on cells sized for area, which repair resizes and
+  buffers, not logic depth. The groups and their logic are listed in the
+  Synthesis section of ``doc/results.rst``. The worst are the credit
+  module's grant decision into its used and owed counts, the lookup of a
+  record's VOQ flags, the announce pointer update and the link RAM read into
+  the dequeue's head write. Only a layout run can confirm that repair closes
+  them, and ``make pnr`` is not wired.
+- The output slice fails static timing before repair (-45 ps on commit
+  ``f7207a8``, at the slow corner) and passes synthesis's layout estimate
+  (+15 ps). Its paths run from the egress read into the output buffer's
+  withheld-cell accounting. Only a layout run can show whether repair closes
+  them, and ``make pnr`` is not wired.
 - Paths between units are not timed. Each unit is synthesized alone with a
   fifth of the period on its ports, because a flat or hierarchical run of the
   whole core does not fit the machine's memory.
@@ -58,14 +71,32 @@ Weaknesses found
 - If a reassembly context word and its cell count copy are lost at once, the
   output VC keeps the packet's whole reservation and its stored cells until
   the port is reinitialized.
+- Some inter-unit wires have no register at one end, so the fifth of the
+  period that a unit's synthesis charges at its ports does not stand for
+  them (architecture note, Wires between units). The receiving logic uses
+  them in the cycle they arrive, and a register would add a cycle there,
+  which has not been weighed:
+
+  - crossbar to output slice: the output buffer forms the context index,
+    take and VC select from the arriving beat,
+  - depth broadcast: the route unit selects its candidates' depths into the
+    UGAL compare,
+  - announce: each scheduler crosspoint decodes it into its counts,
+  - grants (no register at the input row) and accepts (none at either end):
+    grant and accept take one cycle each, so the accept arbiters sit between
+    the grant registers and the output column's match state. The
+    whole-scheduler run times these paths.
+
 - The output buffer's drop walker waits while the egress streams multi-cell
   packets at full rate.
-- The full build holds about 3.48 M flops (2.07 M of them in the port
-  slices and 1.14 M in the scheduler), against the architecture's estimate
-  of 1.3 M.
-- The macro-mapped build (``GR_ASAP7_MACROS``) runs only in its own memory
-  test (``mem_macros``). The unit and top-level testbenches flip bits in the
-  behavioral arrays by hierarchical path, so they compile without macros.
+- The full build holds about 3.33 M flops (2.07 M of them in the port
+  slices, 1.14 M in the scheduler and 5,038 in the statistics unit on commit
+  ``66d5fda``), against the architecture's estimate of 1.3 M. The
+  architecture note lists the large groups and why each is in flops.
+- The macro-mapped build (``GR_ASAP7_MACROS``) runs only in the memory test
+  (``mem_macros``) and the statistics unit test (``stats_macros``). The other
+  unit and top-level testbenches flip bits in the behavioral arrays by
+  hierarchical path, so they compile without macros.
 - Verilator lints the full-size scheduler only outside CI
   (``make lint-sched-full``). CI lints it at radix 16 inside the whole core.
 - Verilator cannot build the full-size top-level testbench in 24 GB of
@@ -74,9 +105,12 @@ Weaknesses found
   this machine, and 4 to 6 GB each, so they run outside CI.
 - The protocol message model reaches an announce depth of two packets per
   VOQ, not three, at the size at which it completes in five minutes. The
-  scheduler pipeline model takes about five minutes on a loaded machine and
-  has no classes, so it does not check the class terms of the scheduling
-  bound.
+  scheduler pipeline model has no classes, so it does not check the class
+  terms of the scheduling bound.
+- The scheduler pipeline model needs about 8 minutes of processor time
+  (5,713,636 states). On two threads of a loaded machine it took 27 minutes,
+  so ``make model`` stopped it at its five-minute limit there and failed. The
+  same model run without the limit found no error.
 - Two register races cannot be lined up in one cycle from the ports and are
   not tested at the top level: a drop meeting a write of 1 to the same
   ``IRQ_STATUS`` bit, and an error meeting a write to ``ECC_COUNT``. The
@@ -102,12 +136,12 @@ Weaknesses found
 - The input buffer sum of free, queued and reserved cells and upstream
   credits has no formal proof and no port-level checker. Only the unit's
   own counter assertions check it, in simulation.
-- Synthesis lint warns of ten reads that index an array whose size is not a
-  power of two with a wider index: the scheduler crosspoint's per-VC arrays
-  (12 entries, 4-bit VC), the egress credit cover and idle flags, and the
-  flop model of the 1R1W RAM at depths 12, 20 and 768. The indices stay
-  below the array size by construction, but the reads are not guarded as
-  the FIFO, egress head and input buffer reads now are.
+- Synthesis lint warns of five reads that index an array whose size is not a
+  power of two with a wider index: the egress credit cover and idle flags,
+  and the flop model of the 1R1W RAM at depths 12, 20 and 768. The indices
+  stay below the array size by construction, but the reads are not guarded
+  as the FIFO, egress head, input buffer and scheduler crosspoint reads now
+  are.
 - Mutant M011 (input free list) stays waived: the shared credit rule stops
   granting while free shared cells remain, so the cleared list head is never
   the last cell and the mutant cannot be reached.

@@ -114,9 +114,10 @@ The same pipeline runs every slot for all engines at once.
      - Work
    * - phase 1 (slot s-1)
      - request registers, class summaries and the single-request flags load
-       from the request state (once per slot); room registers load from the
-       admission counters; every row and column loads its copy of the engine
-       decodes for slot s
+       from the request state (once per slot); the room of every engine and
+       VC loads at its rank from the admission counters and the free shared
+       pool; every row and column loads its copy of the engine decodes for
+       slot s
    * - phase 0 (slot s)
      - every active engine grants. Per output, the class comes from the
        registered summaries and the input from that class's round-robin
@@ -254,31 +255,73 @@ subtract.
 With capacity ``C = CFG.obuf_cells``, reserve ``R = CFG.vc_reserve``, largest
 packet ``M = CFG.max_pkt_cells`` and shared pool ``S = C - VCS * R``:
 
-* the shared part of VC ``v`` is ``s = max(0, u - R)`` and the free shared pool
-  is ``SF = S - sum(s)``;
+* the shared part of VC ``v`` is ``s = max(0, u - R)``;
+* the free shared pool ``F`` is a register of its own. It changes with the
+  counts and by the same events (a first-cell fold adds the packet's cells to
+  its VC, an ``ob_free`` record subtracts, a flush clears). ``F`` changes by
+  the change of the shared parts over the whole cycle, with a free taken off
+  its VC's shared part first and the reserves of the cycle filling the VC's
+  reserve in engine order, so a free and a fold on one VC across the reserve
+  line leave ``F`` exact. A flush sets ``F`` to ``S`` in the cycle the counts
+  clear. An assertion checks in every cycle that ``F`` equals
+  ``S - sum(s)``;
 * room at rank ``r`` needs ``need = max(0, r * M - (R - min(u, R)))`` to be 0,
-  or ``need <= SF`` and ``8 * (s + need) <= SF << code``, where ``code`` is
+  or ``need <= F`` and ``8 * (s + need) <= F << code``, where ``code`` is
   ``cfg.obuf_alpha`` of the VC's class (alpha = 2 ** (code - 3)).
 
 A packet therefore uses its VC's reserve first, and the shared pool only under
-the class's dynamic threshold. Room is registered for ranks 1 to
-``2 * CFG.max_iter`` a cycle ahead. An engine with ``k`` younger active
-engines uses rank ``k + 1 + a``, where ``a`` is the number of accepts at this
-output in the last accept cycle whose claims may start a packet, on any VC.
-Those accepts are not yet in the counters when the room registers load.
-Counting them on every VC is needed because a packet on another VC can still
-take up to one largest packet of the shared pool. The testbench found the
-shared pool overbooked when only same-VC accepts were counted. Accepts of
-continuations reserve nothing and are left out. We counted them at first, and
-under load every grant cycle then followed an accept, so first cells needed
-room for two largest packets while continuations went on, and a VOQ could wait
-for room far longer than the arbiters explain.
+the class's dynamic threshold. No cycle sums the shared parts of the VCs, so
+room is one add and compare per VC and rank.
+
+Each engine's room is registered per VC at the end of every accept cycle,
+from the counts and ``F`` of that cycle, at the engine's rank for the grant
+cycle that follows. An engine with ``k`` younger active engines uses rank
+``k + 1 + g``, where ``g`` is the number of grants this output made in the
+grant cycle just before that may start a packet, on any VC. A grant may start
+a packet if its room bit was set (the room of the granted input's VC at the
+engine's rank) and one of these holds:
+
+- the request's next cell starts a packet;
+- another engine of the output granted the same input in the same cycle,
+  because a later claim on the same VOQ can reach the next packet;
+- the output took a cell from the same input in the slot before and the
+  request's head packet had at most ``CFG.max_iter`` cells left when the
+  request register loaded. The register misses the takes of that slot, so its
+  first flag can be stale, but those takes are at most one per engine, so a
+  longer head packet still covers the next claim.
+
+An assertion in ``gr_sched_out`` checks that every accept whose claim may
+start a packet had its grant charged. The counts of that
+accept cycle hold every accept up to the accept cycle before, so the accepts
+of the current accept cycle are the ones left out, and each of them has one of
+these grants. A grant is charged whether or not it is accepted, because its
+accept is not known until the end of the cycle in which the room register
+loads. Ranks run from 1 to ``2 * CFG.max_iter``, and a rank past the last has
+no room.
+
+Charging every start on every VC is needed because a packet on another VC can
+still take up to one largest packet of the shared pool. The testbench found
+the shared pool overbooked when only same-VC accepts were counted. Grants to
+continuations reserve nothing and are left out. We counted every accept at
+first, and under load every grant cycle then followed an accept, so first
+cells needed room for two largest packets while continuations went on, and a
+VOQ could wait for room far longer than the arbiters explain.
+
+The charge is more than the earlier rule's only by grants that are refused or
+lose their claim, and like that rule it is at most ``I`` packets, so the
+youngest engine checks a rank of at most ``I + 1``. The scheduling bound and
+its room condition of ``I + 1`` largest packets are therefore unchanged.
+
+The crosspoints form their requests from rank-1 room (``room_first``), which
+is registered in every cycle from the counts and ``F`` without a charge.
 
 A fenced output VC (``ob_fence``) has room at every rank, so its waiting
 packets are granted without a room check and leave their VOQs. Its count goes
 on as for any VC, and the obuf returns every cell it frees there, so the count
 balances exactly. The capacity and shared-pool assertions hold only while no
-VC of the output is fenced.
+VC of the output is fenced. ``F`` is signed, because it goes below zero when a
+fenced VC takes more than the pool, and its equality with ``S - sum(s)`` holds
+at all times.
 
 ``adm_count[p][v]`` in ``gr_sched`` is the count ``u`` of output ``p`` and VC
 ``v``, for the top-level check against the obufs' ``held_count``:
@@ -299,11 +342,15 @@ VC of the output is fenced.
 Masks and flush
 ---------------
 
-A crosspoint whose input or output has ``cfg.port_en`` low forms no request,
-and every output also ANDs ``cfg.port_en`` of the input and its own into the
-grant, so the request registers loaded before the mask cannot grant a
-continuation. Matches accepted before the mask still issue, within ``I``
-slots, and the drain time before the flush covers them.
+Every row and output registers its own copy of ``cfg.port_en``, the strict
+classes, the alphas and the quanta, so the configuration reaches them a cycle
+late. A crosspoint whose input or output is masked in that copy forms no
+request, and every output also ANDs its copy of the input's enable and its own
+into the grant, so the request registers loaded before the mask cannot grant a
+continuation. A mask therefore blocks grants from the cycle after it reaches
+the scheduler. Matches accepted before that still issue, within ``I`` slots
+(``2 * I`` cycles of the mask), and the drain time before the flush covers
+them.
 
 ``fl_cmd`` is decoded per port and registered in every crosspoint and every
 output. In the next cycle ``fl_busy`` is high, and every
@@ -336,9 +383,13 @@ or after its start and the first request overall by prefix OR, in log depth.
 The class pick reads the registered summaries and the turn pointer and runs
 beside the arbiters. These things are prepared a cycle ahead for it:
 
-- The rank of each engine is kept one-hot, and the accepts of the last accept
-  cycle that admission has not folded yet are added before the rank register.
-  The ranked room is then an AND-OR of flops in front of the grant arbiters.
+- Each engine's room is registered per VC in the accept cycle before, at the
+  engine's rank, so no rank select or room arithmetic is left in the grant
+  cycle. The charge for accepts not yet counted is taken from the grant
+  registers and the request registers, which hold through the accept cycle,
+  not from the accepts, which arrive at its end.
+- The room flops are kept in four copies, each driving the room selects of
+  16 inputs, because their fan-out to all 64 inputs was the cost.
 - A request carries its VC as the offset within its class, so the room select
   at the output picks one of ``VPC`` bits, and each room bit drives only the
   requests of its own class.
@@ -395,11 +446,23 @@ have a cycle of their own, outside the grant and accept loop. Within them:
   request rotation only selects it.
 - The admission counters add the reserves of a cycle to the low bits only, and
   the carry selects between two high parts formed early.
-- The room rules are turned into two limits on the sum of shared parts,
-  ``S - need`` and ``S - ceil(8 * (s + need) / 2 ** code)``, formed from each
-  VC's own count beside the sum. Whenever ``need`` is above 0, ``s + need`` is
-  the count plus ``r * M - R``, so each limit is one constant add and a shift
-  away from the count. Only a compare is in series with the sum.
+- The free shared pool is a register, so room is one add and compare per VC
+  and rank from the VC's own count. Whenever ``need`` is above 0, ``s +
+  need`` is the count plus ``r * M - R``, a constant add, and ``F << code``
+  is formed once per class.
+
+The output unit met the layout estimate on its own but the whole scheduler
+did not, with the same synthesis settings and effort in both runs. A unit run
+gives every input an ideal driver and a fifth of the period. Inside the whole
+scheduler two kinds of input are much worse than that. The slot phase flop of
+the glue drove the load enables of every row and output, thousands of flop
+enables behind 128 module pins, and the whole-scheduler run named it as its
+latest path (101 ps short in the estimate, on the design before the copies).
+The configuration (port enables, strict classes, alphas, quanta) reaches every
+row and output from the scheduler's ports in the same way, into the grant and
+request terms. Every row and output now keeps its own phase flop and registers
+its own copy of the configuration, so no flop or port drives the enables of
+more than one unit.
 
 None of this adds a cycle. Announce to ``deq`` is still 4 or 5 cycles in an
 idle switch, and the ports behave as before, except that an iteration change
@@ -429,13 +492,32 @@ Invariants and assertions
    * - request state never holds more than ``ann_depth`` packets
      - ``gr_sched_xpoint``
    * - sum of the VC counts within ``obuf_cells``, shared parts within the pool,
-       no free beyond the count
+       no free beyond the count, free shared pool register equal to the pool
+       less the shared parts
      - ``gr_sched_admit``
+   * - every accept whose claim may start a packet had its grant charged in
+       the rank
+     - ``gr_sched_out``
+   * - the slot phase copies of the rows and outputs agree with the glue
+     - ``gr_sched_row``, ``gr_sched_out``
    * - at most one grant per engine and output, held for one cycle
      - ``gr_sched_out``
    * - a picked class has a request, and no deficit exceeds one largest
        quantum
      - ``gr_sched_class_pick``
+
+Two cover properties mark corner cases of the specification for the
+coverage run:
+
+- ``cov_queue_empties`` (``gr_sched_xpoint``): more engines grant a VOQ in
+  one cycle than it has cells left, so a later iteration still carries the
+  request of a queue that has emptied;
+- ``cov_vc_fills`` (``gr_sched_admit``): a packet is admitted to an output VC
+  that had rank-1 room, and two cycles later the VC has none, so it filled in
+  the slot its first cell was granted.
+
+A run of the FORMAL unit test at seed 1 with a print on each cover reached
+them 3,394 and 986 times.
 
 Verification
 ------------
@@ -523,6 +605,13 @@ made, ``adm_count`` must equal the model obuf's counts.
        offers a largest packet, which must stay waiting, and the other VCs
        fill their reserves. No output may be overbooked, and everything drains
        once returns resume, I = 1 and 3
+   * - first cell behind a stale continuation flag (``sched_stale_first``)
+     - I = 1, returns of output 0 held, reserves full and the free shared pool
+       at 16 and at 31 cells. One input sends two largest packets back to back
+       on one VC while another input's largest packet on a second VC of the
+       class is announced at each of 96 offsets over the stream. The second
+       packet and the other one must not both be admitted, and the counts
+       balance after the drain
 
 Each test reports six checks (the five above and the drain), and the latency,
 fairness, strict-class, share, fence and flush tests add their own.
@@ -548,16 +637,26 @@ fairness, strict-class, share, fence and flush tests add their own.
    * - R8, admission at alpha 8 (``sched_admit_alpha8``)
      - 20 passed, 0 failed
      - not run
+   * - R8, stale continuation flag (``sched_stale_first``)
+     - 8 passed, 0 failed
+     - not run
 
-Seed 2 gives the same counts. The class shares came out at 0.5333, 0.2667,
-0.1333 and 0.0667 at both iteration counts. At one iteration the longest wait
-was 95 cells of the output with quanta 1 (``N`` is 96) and 239 with quanta
-4:3:2:1 (``N`` is 240 for class 3) at every seed from 1 to 7, so the bound in
-accepts is reached and not passed. The longest waits in slots were 142 to 200
-with quanta 1 and 275 to 408 with 4:3:2:1, well inside ``W``. The admission
-test left 15 free shared cells after the fill at both iteration counts, below
-the 16 cells of a largest packet. With the pool check removed from the room
-rule, the same test fails on an output holding 520 cells with 328 shared.
+The class shares came out at 0.5333, 0.2667, 0.1333 and 0.0667 at both
+iteration counts. At one iteration the longest wait was 95 cells of the
+output with quanta 1 (``N`` is 96) and 239 with quanta 4:3:2:1 (``N`` is 240
+for class 3), so the bound in accepts is reached and not passed. The longest
+waits in slots were 162 with quanta 1 and 401 with 4:3:2:1, well inside
+``W``. These are seed 1 on the present design. Seeds 1 to 7 gave the same
+accept figures, and 142 to 200 and 275 to 408 slots, before the admission
+change. The admission test left 15 free shared cells after the fill at both
+iteration counts, below the 16 cells of a largest packet. With the pool check
+removed from the room rule, the same test fails on an output holding 520
+cells with 328 shared.
+
+The stale-flag test fails on the rule that charged only grants whose request
+flag said a packet starts: an output ends up holding 528 cells against a
+capacity of 512 (shared use 336 against 320), and both the model obuf and
+the admission assertions report it. The design passes it.
 
 The random tests also print the share of linked cells that left while traffic
 ran. The share stays below 100 % by the few cells in flight at the end, so it
@@ -571,7 +670,7 @@ is only a rough throughput figure (R8, seed 1).
      - I = 2
      - I = 3
    * - mixed sizes, 60 %, class 0 strict
-     - 91.5 %
+     - 91.4 %
      - 99.3 %
      - 99.4 %
    * - one cell, 95 %, round robin
@@ -579,15 +678,31 @@ is only a rough throughput figure (R8, seed 1).
      -
      - 97.5 %
    * - mixed sizes, 95 %, round robin
-     - 67.2 %
-     - 87.0 %
-     - 92.0 %
+     - 67.8 %
+     - 87.4 %
+     - 92.3 %
+
+The 97.5 % of one-cell traffic at three iterations is a window effect, not a
+rate. At 95 % load the VOQs hold a standing backlog, and the test counts what
+is still queued when the 3,000 slots end (578 of 22,800 cells). The same
+traffic over 12,000 slots (``sched_r8_window``, ``make test-long``) left 756
+of 91,200 cells queued, 99.2 %, so the backlog grows far more slowly than the
+load and the scheduler carries nearly all of it. The radix-64 throughput
+target counts offered packets that are delivered, including those that leave
+after the window, with the warm-up left out. It delivered every offered
+packet on the commit it was last measured on (measured results), and the
+radix-8 throughput test passes on the present design. The mixed-size
+figures count the same way and were not run over the longer window.
 
 The pipeline model (``dv/model/gr_sched_pipe.m``, one class, two ports, two
 VCs) holds its watched VOQ to 7 slots, inside the bound of 21 slots at that
 size. It takes a written iteration count a slot late, as the RTL does, and
-found no error in 5,699,628 states. It has no classes, so the class terms of
-the bound are checked only in simulation.
+charges every grant of the last grant cycle that may take a first cell, as
+the admission rule does. It found no error in 5,713,636 states. On two
+threads of a loaded machine that run took 27 minutes (8 minutes of processor
+time), so ``make model`` with two threads stops it at its five-minute limit
+there. It has no classes, so the class terms of the bound are checked only in
+simulation.
 
 Lint
 ----
@@ -609,10 +724,10 @@ Known issues
   after every turn, so the pointers of the outputs are not pushed apart by
   accepts as in iSLIP. A trial with one grant pointer per output shared by all
   classes reached 87 %, but the requirements keep the pointers per class.
-* At three iterations the scheduler kept up with 97.5 % of 95 % one-cell load
-  at R8 in this testbench. The architecture's target (99.5 % delivered over
-  200,000 cycles) was met at radix 64 on a commit before this round's timing
-  changes (measured results) and has not been measured since.
+* The architecture's throughput target (99.5 % delivered over 200,000
+  cycles) was met at radix 64 on a commit before the timing changes of the
+  scheduler (measured results) and has not been measured since. The radix-8
+  throughput test passes on the present design.
 * The stale-request mask before the grant arbiters only saves grants. No test
   fails when it is removed.
 * The whole scheduler (``sched``) still misses the clock, by 629 ps before

@@ -6,6 +6,8 @@ module gr_ram_1r1w #(
     parameter  bit          SCRUB      = 1'b0,
     parameter  bit          INIT       = SCRUB,
     parameter  bit          READ_STAGE = 1'b0,
+    parameter  bit          BYPASS     = 1'b1,
+    parameter  bit          HOLD       = 1'b1,
     localparam int unsigned ADDR_W     = (DEPTH <= 1) ? 1 : $clog2(DEPTH)
 ) (
     input  logic                          clk,
@@ -86,11 +88,12 @@ module gr_ram_1r1w #(
 
   // STORAGE
   // A scrubbed RAM holds the owner's word after the decoder, so its array
-  // keeps no copy of the last word read.
+  // keeps no copy of the last word read. Without HOLD neither does, and on
+  // the macros rd_data is good only in the cycle after a read.
   gr_mem_1r1w #(
       .DEPTH(DEPTH),
       .WIDTH(WORD_W),
-      .HOLD (!WRAPPER_HOLD)
+      .HOLD (!WRAPPER_HOLD && HOLD)
   ) u_mem (
       .clk    (clk),
       .wr_en  (mem_wr_en),
@@ -104,49 +107,67 @@ module gr_ram_1r1w #(
   // WRITE-FIRST BYPASS
   // The macros leave a same-address read and write undefined, so the wrapper
   // returns the word being written, whichever source wrote it. The address
-  // compare only steers bypass_sel_q, so it stays off the encoder path.
-  logic [WORD_W-1:0] bypass_q;
+  // compare only steers bypass_sel_q, so it stays off the encoder path. Only
+  // the data bits are kept, because a word being written needs no decode.
+  // Without BYPASS the owner must never read the word being written.
+  logic [ WIDTH-1:0] bypass_q;
   logic              bypass_sel_q;
   logic              read_q;
-  logic              owner_hit;
-  logic              idle_hit;
-
-  assign owner_hit = wr_en && (wr_addr == rd_addr);
-  assign idle_hit  = idle_wr_en && (idle_wr_addr == rd_addr);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      bypass_sel_q <= 1'b0;
-      read_q       <= 1'b0;
+      read_q <= 1'b0;
     end else begin
       read_q <= rd_en;
-      if (rd_en) begin
-        bypass_sel_q <= wr_en ? owner_hit : idle_hit;
-      end
     end
   end
 
-  // With the word held after the decoder, bypass_q is needed only in the
-  // cycle after the read, so it loads every cycle and keeps rd_en off its
-  // input.
-  always_ff @(posedge clk) begin
-    if (rd_en || WRAPPER_HOLD) begin
-      bypass_q <= mem_wr_data;
+  if (BYPASS) begin : g_bypass
+    logic owner_hit;
+    logic idle_hit;
+
+    assign owner_hit = wr_en && (wr_addr == rd_addr);
+    assign idle_hit  = idle_wr_en && (idle_wr_addr == rd_addr);
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        bypass_sel_q <= 1'b0;
+      end else if (rd_en) begin
+        bypass_sel_q <= wr_en ? owner_hit : idle_hit;
+      end
     end
+
+    // With the word held after the decoder, bypass_q is needed only in the
+    // cycle after the read, so it loads every cycle and keeps rd_en off its
+    // input.
+    always_ff @(posedge clk) begin
+      if (rd_en || WRAPPER_HOLD) begin
+        bypass_q <= mem_wr_data[WIDTH-1:0];
+      end
+    end
+  end else begin : g_no_bypass
+    assign bypass_sel_q = 1'b0;
+    assign bypass_q     = '0;
   end
 
   // DECODE
   // One decoder serves the owner and the scrubber. The scrubber reads only
-  // when the owner does not, so the two never need it in the same cycle.
-  logic [WORD_W-1:0] word;
-  logic [ WIDTH-1:0] corrected;
+  // when the owner does not, so the two never need it in the same cycle. The
+  // decoder reads the array alone, because a bypassed word was just written
+  // as a whole code word and needs no correction. That keeps the bypass select
+  // off the error flags, which start long paths in the owners.
+  logic              bypass_word;
+  logic [ WIDTH-1:0] array_data;
   /* verilator lint_off UNUSEDSIGNAL */
   logic [WORD_W-1:0] word_flip;
   /* verilator lint_on UNUSEDSIGNAL */
+  logic              array_corr;
+  logic              array_uncorr;
+  logic [ WIDTH-1:0] corrected;
   logic              error_corr;
   logic              error_uncorr;
 
-  assign word = (bypass_sel_q && !scrub_check_q) ? bypass_q : array_q;
+  assign bypass_word = bypass_sel_q && !scrub_check_q;
 
   if (ECC) begin : g_decode
     logic [1:0] decode_err;
@@ -154,19 +175,23 @@ module gr_ram_1r1w #(
     gr_secded_dec #(
         .WIDTH(WIDTH)
     ) u_decode (
-        .word(word),
-        .data(corrected),
+        .word(array_q),
+        .data(array_data),
         .flip(word_flip),
         .err (decode_err)
     );
 
-    assign {error_uncorr, error_corr} = decode_err;
+    assign {array_uncorr, array_corr} = decode_err;
   end else begin : g_plain
     assign word_flip    = '0;
-    assign corrected    = word;
-    assign error_corr   = 1'b0;
-    assign error_uncorr = 1'b0;
+    assign array_data   = array_q;
+    assign array_corr   = 1'b0;
+    assign array_uncorr = 1'b0;
   end
+
+  assign corrected    = bypass_word ? bypass_q : array_data;
+  assign error_corr   = !bypass_word && array_corr;
+  assign error_uncorr = !bypass_word && array_uncorr;
 
   // OWNER READ DATA
   // A scrub read replaces the array output, so a scrubbed RAM holds the
@@ -310,7 +335,7 @@ module gr_ram_1r1w #(
     always_ff @(posedge clk) begin
       if (check_writeback) begin
         writeback_addr_q <= scrub_check_addr_q;
-        writeback_word_q <= word ^ word_flip;
+        writeback_word_q <= array_q ^ word_flip;
       end
     end
   end else begin : g_no_scrub
@@ -325,6 +350,17 @@ module gr_ram_1r1w #(
   end
 
   // ASSERTIONS
+  if (!HOLD && ((SCRUB && ECC) || READ_STAGE)) begin : g_hold_check
+    $error("gr_ram_1r1w: HOLD off needs a RAM without scrubber and read stage");
+  end
+
+  if (!BYPASS) begin : g_collision_check
+    a_no_collision :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      rd_en && mem_wr_en |-> (rd_addr != mem_wr_addr))
+    else $error("gr_ram_1r1w: read of the word being written without bypass");
+  end
+
   a_wr_range :
   assert property (@(posedge clk) disable iff (!rst_n) wr_en |-> (32'(wr_addr) < DEPTH))
   else $error("gr_ram_1r1w: write address out of range");

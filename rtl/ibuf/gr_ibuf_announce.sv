@@ -6,7 +6,9 @@ module gr_ibuf_announce #(
     localparam int unsigned ADDR_W = gr_pkg::gr_ibuf_addr_w(CFG),
     localparam int unsigned CELLS_W = gr_pkg::gr_cells_w(CFG),
     localparam int unsigned PORT_W = gr_pkg::gr_port_w(CFG),
-    localparam int unsigned VCS = gr_pkg::gr_vcs(CFG)
+    localparam int unsigned VCS = gr_pkg::gr_vcs(CFG),
+    localparam int unsigned ANN_W = $clog2(CFG.ann_depth + 1),
+    localparam int unsigned VC_IDX_W = gr_pkg::gr_clog2(VCS)
 ) (
     input logic clk,
     input logic rst_n,
@@ -44,9 +46,7 @@ module gr_ibuf_announce #(
     input logic tail_hold,  // no tail read this cycle
     input logic link_taken,  // no link read this cycle
     input logic [VOQ_W-1:0] count_voq,
-    output logic [$clog2(
-CFG.ann_depth+1
-)-1:0] count,  // announced packets
+    output logic [ANN_W-1:0] count,  // announced packets
     input logic tail_uncorr,  // tail read for stage 1
     input logic link_uncorr,  // link read for stage 2
     input logic scrub_en,
@@ -54,7 +54,8 @@ CFG.ann_depth+1
     output logic ptr_corr,
     output logic ptr_uncorr,
     output logic ptr_ready,
-    // Packet linked, second cycle of a slot
+    // Record taken, first cycle of a slot, and the packet linked in the second
+    input logic [PORT_W+VC_IDX_W-1:0] rec_index,
     input logic link_valid,
     input logic [VOQ_W-1:0] link_voq,
     input logic [CELLS_W-1:0] link_cells,
@@ -83,9 +84,7 @@ CFG.ann_depth+1
 
   localparam int unsigned PORTS = CFG.ports;
   localparam int unsigned VOQS = gr_voqs(CFG);
-  localparam int unsigned VC_IDX_W = gr_clog2(VCS);
   localparam int unsigned VC_W = GR_VC_W;
-  localparam int unsigned ANN_W = $clog2(CFG.ann_depth + 1);
   localparam logic [ANN_W-1:0] ANN_DEPTH = ANN_W'(CFG.ann_depth);
 
   // Oldest unannounced packet of a VOQ
@@ -197,7 +196,11 @@ CFG.ann_depth+1
   assign deq_announced    = announced_at(announced_q, deq_voq);
 
   // ELIGIBILITY
-  // The pick two cycles back is not yet counted in announced_q, so it is added here.
+  // The pick of the last slot is announced in this cycle and is not yet counted in
+  // announced_q. Its port and VC are decoded a cycle ahead, so the room check takes
+  // one flop pair per VOQ instead of a VOQ compare.
+  logic [PORTS-1:0]          flight_port_q;
+  logic [  VCS-1:0]          flight_vc_q;
   logic [PORTS-1:0][VCS-1:0] eligible;
   logic [PORTS-1:0]          port_any;
 
@@ -205,103 +208,262 @@ CFG.ann_depth+1
     for (int port = 0; port < PORTS; port++) begin
       for (int vc = 0; vc < VCS; vc++) begin
         int unsigned voq;
-        logic        in_flight;
+        logic        room;
         voq = port * VCS + vc;
-        in_flight = stage2_q.valid && (stage2_q.voq == VOQ_W'(voq));
-        eligible[port][vc] = pending_q[voq] && ((announced_q[voq] + ANN_W'(in_flight)) < ANN_DEPTH);
-        if (fence_q[port][vc]) begin
-          eligible[port][vc] = 1'b0;
+        if (flight_port_q[port] && flight_vc_q[vc]) begin
+          room = announced_q[voq] < ANN_DEPTH - 1'b1;
+        end else begin
+          room = announced_q[voq] < ANN_DEPTH;
         end
+        eligible[port][vc] = pending_q[voq] && room && !fence_q[port][vc];
       end
       port_any[port] = |eligible[port];
     end
   end
 
   // ROUND ROBIN PICK
-  // Flat round robin over (port, vc) in two levels: the rest of the pointer's
-  // port first, then the next port with any eligible VOQ, lowest VC first.
-  logic [  PORT_W-1:0] port_ptr_q;
-  logic [VC_IDX_W-1:0] vc_ptr_q;
-  logic [     VCS-1:0] own_upper;
-  logic                own_hit;
-  logic [  PORT_W-1:0] port_rr_pointer;
-  logic                port_rr_valid;
-  /* verilator lint_off UNUSEDSIGNAL */
-  // The one-hot grant and the arbiter's pointer are not used: the pointer moves
-  // with the (port, vc) pick instead.
-  logic [   PORTS-1:0] port_rr_grant;
-  logic [  PORT_W-1:0] port_rr_index;
-  logic [  PORT_W-1:0] port_rr_next;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic [     VCS-1:0] pick_vector;
-  logic [VC_IDX_W-1:0] pick_vc;
+  // Flat round robin over (port, VC): the pointer port from the VC pointer up, then
+  // the ports above it, then from port 0 with the lowest VC. The pointer port is held
+  // one-hot, and its VOQ base beside it. The pointer port's own VCs are selected by an
+  // AND-OR beside the search over the other ports, and every port finds its lowest VC
+  // and VOQ beside the port search, so the grant only selects them.
+  logic [   PORTS-1:0]               ptr_port_q;  // one-hot
+  logic [  PORT_W-1:0]               ptr_index_q;
+  logic [   VOQ_W-1:0]               ptr_voq_q;  // VOQ of VC 0 of the pointer port
+  logic [VC_IDX_W-1:0]               vc_ptr_q;
+  logic [     VCS-1:0]               vc_upper;
+  logic [   PORTS-1:0]               ports_above;
+  logic [     VCS-1:0]               own_upper;
+  logic                              own_hit;
+  logic [VC_IDX_W-1:0]               own_vc;
+  logic                              own_last;
+  logic [   PORTS-1:0]               above_request;
+  logic [   PORTS-1:0]               grant;
+  logic [   PORTS-1:0][VC_IDX_W-1:0] port_vc;
+  logic [   PORTS-1:0][   VOQ_W-1:0] port_voq;
+  logic [   PORTS-1:0]               port_last_vc;
+  logic [   PORTS-1:0]               ptr_port_next;
+  logic [  PORT_W-1:0]               ptr_index_next;
+  logic [   VOQ_W-1:0]               ptr_voq_next;
+  logic [VC_IDX_W-1:0]               vc_ptr_next;
 
+  function automatic logic [PORTS-1:0] lowest_one(logic [PORTS-1:0] bits);
+    logic [PORTS-1:0] below;
+    below = bits << 1;
+    for (int step = 1; step < PORTS; step = step * 2) begin
+      below = below | (below << step);
+    end
+    return bits & ~below;
+  endfunction
+
+  function automatic logic [VC_IDX_W-1:0] lowest_vc(logic [VCS-1:0] bits);
+    lowest_vc = '0;
+    for (int vc = VCS - 1; vc >= 0; vc--) begin
+      if (bits[vc]) begin
+        lowest_vc = VC_IDX_W'(vc);
+      end
+    end
+  endfunction
+
+  // Pointer masks
   always_comb begin
     for (int vc = 0; vc < VCS; vc++) begin
-      own_upper[vc] = eligible[port_ptr_q][vc] && (VC_IDX_W'(vc) >= vc_ptr_q);
+      vc_upper[vc] = (VC_IDX_W'(vc) >= vc_ptr_q);
+    end
+    ports_above = ptr_port_q << 1;
+    for (int step = 1; step < PORTS; step = step * 2) begin
+      ports_above = ports_above | (ports_above << step);
     end
   end
 
-  assign own_hit         = |own_upper;
-  assign port_rr_pointer = (port_ptr_q == PORT_W'(PORTS - 1)) ? '0 : port_ptr_q + 1'b1;
-
-  gr_rr_arb #(
-      .N(PORTS)
-  ) u_port_arb (
-      .request     (port_any),
-      .pointer     (port_rr_pointer),
-      .valid       (port_rr_valid),
-      .grant       (port_rr_grant),
-      .index       (port_rr_index),
-      .next_pointer(port_rr_next)
-  );
-
+  // Pointer port
   always_comb begin
-    pick_vector = own_hit ? own_upper : eligible[port_rr_index];
-    pick_vc     = '0;
-    for (int vc = VCS - 1; vc >= 0; vc--) begin
-      if (pick_vector[vc]) begin
-        pick_vc = VC_IDX_W'(vc);
+    logic [VCS-1:0] own_eligible;
+    own_eligible = '0;
+    for (int port = 0; port < PORTS; port++) begin
+      own_eligible = own_eligible | (eligible[port] & {VCS{ptr_port_q[port]}});
+    end
+    own_upper = own_eligible & vc_upper;
+    own_hit   = |own_upper;
+    own_vc    = lowest_vc(own_upper);
+    own_last  = (own_vc == VC_IDX_W'(VCS - 1));
+  end
+
+  // Other ports
+  always_comb begin
+    for (int port = 0; port < PORTS; port++) begin
+      above_request[port] = ports_above[port] && port_any[port];
+      port_vc[port] = lowest_vc(eligible[port]);
+      port_voq[port] = voq_of(PORT_W'(port), port_vc[port]);
+      port_last_vc[port] = (port_vc[port] == VC_IDX_W'(VCS - 1));
+    end
+  end
+
+  assign grant = (|above_request) ? lowest_one(above_request) : lowest_one(port_any);
+
+  // The pointer moves to the picked port, or to the next port after its last VC. The
+  // next pointer of every port is formed beside the search and selected by the grant,
+  // and the pointer port's own candidates are summed from the flops, so no encoder or
+  // adder follows the search.
+  always_comb begin
+    logic [   VCS-1:0] own_first;
+    logic [ VOQ_W-1:0] own_voq;
+    logic [ VOQ_W-1:0] own_next_voq;
+    logic [PORT_W-1:0] own_next_index;
+    logic [VC_IDX_W-1:0] own_next_vc;
+    logic [PORT_W-1:0] grant_port;
+    logic [VC_IDX_W-1:0] grant_vc;
+    logic [ VOQ_W-1:0] grant_voq;
+    logic [PORT_W-1:0] grant_next_index;
+    logic [ VOQ_W-1:0] grant_next_voq;
+    logic [VC_IDX_W-1:0] grant_next_vc;
+
+    own_first = own_upper << 1;
+    for (int step = 1; step < VCS; step = step * 2) begin
+      own_first = own_first | (own_first << step);
+    end
+    own_first   = own_upper & ~own_first;
+    own_voq     = '0;
+    own_next_vc = '0;
+    for (int vc = 0; vc < VCS; vc++) begin
+      if (own_first[vc]) begin
+        own_voq     = own_voq | (ptr_voq_q + VOQ_W'(vc));
+        own_next_vc = own_next_vc | VC_IDX_W'((vc + 1) % VCS);
       end
     end
-    pick.valid = slot_start && port_rr_valid && !pick_hold && !link_gap;
-    pick.port  = own_hit ? port_ptr_q : port_rr_index;
-    pick.vc    = pick_vc;
-    pick.voq   = voq_of(pick.port, pick_vc);
+    own_next_index = ptr_index_q;
+    own_next_voq   = ptr_voq_q;
+    if (own_last) begin
+      own_next_index = (ptr_index_q == PORT_W'(PORTS - 1)) ? '0 : ptr_index_q + 1'b1;
+      own_next_voq   = (ptr_index_q == PORT_W'(PORTS - 1)) ? '0 : ptr_voq_q + VOQ_W'(VCS);
+    end
+
+    grant_port       = '0;
+    grant_vc         = '0;
+    grant_voq        = '0;
+    grant_next_index = '0;
+    grant_next_voq   = '0;
+    grant_next_vc    = '0;
+    for (int port = 0; port < PORTS; port++) begin
+      if (grant[port]) begin
+        grant_port = grant_port | PORT_W'(port);
+        grant_vc   = grant_vc | port_vc[port];
+        grant_voq  = grant_voq | port_voq[port];
+        if (port_last_vc[port]) begin
+          grant_next_index = grant_next_index | PORT_W'((port + 1) % PORTS);
+          grant_next_voq   = grant_next_voq | voq_of(PORT_W'((port + 1) % PORTS), '0);
+        end else begin
+          grant_next_index = grant_next_index | PORT_W'(port);
+          grant_next_voq   = grant_next_voq | voq_of(PORT_W'(port), '0);
+          grant_next_vc    = grant_next_vc | (port_vc[port] + 1'b1);
+        end
+      end
+    end
+
+    pick.valid = slot_start && (|port_any) && !pick_hold && !link_gap;
+    pick.port  = own_hit ? ptr_index_q : grant_port;
+    pick.vc    = own_hit ? own_vc : grant_vc;
+    pick.voq   = own_hit ? own_voq : grant_voq;
+
+    for (int port = 0; port < PORTS; port++) begin
+      if (own_hit) begin
+        ptr_port_next[port] = own_last ? ptr_port_q[(port+PORTS-1)%PORTS] : ptr_port_q[port];
+      end else begin
+        ptr_port_next[port] = (grant[port] && !port_last_vc[port])
+            || (grant[(port+PORTS-1)%PORTS] && port_last_vc[(port+PORTS-1)%PORTS]);
+      end
+    end
+    ptr_index_next = own_hit ? own_next_index : grant_next_index;
+    ptr_voq_next   = own_hit ? own_next_voq : grant_next_voq;
+    vc_ptr_next    = own_hit ? own_next_vc : grant_next_vc;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      port_ptr_q <= '0;
-      vc_ptr_q   <= '0;
+      ptr_port_q  <= PORTS'(1);
+      ptr_index_q <= '0;
+      ptr_voq_q   <= '0;
+      vc_ptr_q    <= '0;
     end else if (pick.valid) begin
-      if (pick.vc == VC_IDX_W'(VCS - 1)) begin
-        port_ptr_q <= (pick.port == PORT_W'(PORTS - 1)) ? '0 : pick.port + 1'b1;
-        vc_ptr_q   <= '0;
-      end else begin
-        port_ptr_q <= pick.port;
-        vc_ptr_q   <= pick.vc + 1'b1;
-      end
+      ptr_port_q  <= ptr_port_next;
+      ptr_index_q <= ptr_index_next;
+      ptr_voq_q   <= ptr_voq_next;
+      vc_ptr_q    <= vc_ptr_next;
     end
-  end  // LINK RAM SCRUB GAP
+  end
+
+  // LINK RAM SCRUB GAP
   // After about scrub_interval cycles with a link read in every first cycle of a
   // slot, the pick is skipped once, which leaves a first cycle free for the scrubber.
+  // The gap is formed from the next count and registered, so the configuration and
+  // the compare stay off the pick's valid. A new scrub setting takes effect a cycle
+  // later.
   logic [GR_SCRUB_W-1:0] link_busy_q;
+  logic [GR_SCRUB_W-1:0] link_busy_next;
+  logic                  link_gap_q;
+
+  always_comb begin
+    link_busy_next = link_busy_q;
+    if (slot_start) begin
+      if (!link_read) begin
+        link_busy_next = '0;
+      end else if (link_busy_q < GR_SCRUB_W'(2 ** GR_SCRUB_W - 2)) begin
+        link_busy_next = link_busy_q + GR_SCRUB_W'(2);
+      end
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       link_busy_q <= '0;
-    end else if (slot_start) begin
-      if (!link_read) begin
-        link_busy_q <= '0;
-      end else if (link_busy_q < GR_SCRUB_W'(2 ** GR_SCRUB_W - 2)) begin
-        link_busy_q <= link_busy_q + GR_SCRUB_W'(2);
+      link_gap_q  <= 1'b0;
+    end else begin
+      link_busy_q <= link_busy_next;
+      link_gap_q  <= scrub_en && (link_busy_next != '0)
+          && (({1'b0, link_busy_next} + (GR_SCRUB_W + 1)'(4)) >= {1'b0, scrub_interval});
+    end
+  end
+
+  assign link_gap = link_gap_q;
+
+  // VOQ STATE AHEAD OF A LINK
+  // The record's VOQ is looked up by port and VC in the cycle the record is taken, with
+  // that cycle's announce from stage 2 and flush applied to it, so the link in the next
+  // cycle reads the VOQ's flags from flops. Links and dequeues change VOQ state only in
+  // that second cycle.
+  logic             rec_pending;
+  logic [ANN_W-1:0] rec_announced;
+  logic             rec_announce;
+  logic             rec_pending_q;
+  logic [ANN_W-1:0] rec_announced_q;
+
+  always_comb begin
+    rec_pending   = 1'b0;
+    rec_announced = '0;
+    for (int port = 0; port < PORTS; port++) begin
+      for (int vc = 0; vc < VCS; vc++) begin
+        if (rec_index == {PORT_W'(port), VC_IDX_W'(vc)}) begin
+          rec_pending   = pending_q[port*VCS+vc];
+          rec_announced = announced_q[port*VCS+vc];
+        end
       end
     end
   end
 
-  assign link_gap = scrub_en && (link_busy_q != '0)
-      && (({1'b0, link_busy_q} + (GR_SCRUB_W + 1)'(4)) >= {1'b0, scrub_interval});
+  assign rec_announce = stage2_live && (rec_index == {stage2_q.port, stage2_q.vc});
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rec_pending_q   <= 1'b0;
+      rec_announced_q <= '0;
+    end else if (reinit || (clear_valid && (rec_index == {clear_port, clear_vc}))) begin
+      rec_pending_q   <= 1'b0;
+      rec_announced_q <= '0;
+    end else begin
+      rec_pending_q   <= rec_pending && !(rec_announce && !has_next);
+      rec_announced_q <= rec_announced + ANN_W'(rec_announce);
+    end
+  end
 
   // DIRECT ANNOUNCE
   // A link into a VOQ with nothing pending and room under the announce depth is
@@ -311,7 +473,7 @@ CFG.ann_depth+1
   logic [  PORT_W-1:0] link_voq_port;
   logic [VC_IDX_W-1:0] link_voq_vc;
 
-  assign link_direct = link_valid && !link_pending && (link_announced < ANN_DEPTH);
+  assign link_direct = link_valid && !rec_pending_q && (rec_announced_q < ANN_DEPTH);
 
   // The link names its VOQ by index, so port and VC are decoded against constants.
   always_comb begin
@@ -335,18 +497,17 @@ CFG.ann_depth+1
   pkt_ref_t             ann_ptr_wr_data;
   logic                 link_sets_ptr;
 
-  assign link_sets_ptr = link_valid && !link_pending && !link_direct;
+  assign link_sets_ptr = link_valid && !rec_pending_q && (rec_announced_q == ANN_DEPTH);
 
+  // The two writers fall in different cycles of a slot, so the registered link_valid
+  // steers address and data, and the late link_sets_ptr reaches only the enable.
   always_comb begin
-    ann_ptr_wr_en   = 1'b0;
-    ann_ptr_wr_addr = link_voq;
-    ann_ptr_wr_data = '{cells: link_cells, last: link_last};
-    if (link_sets_ptr) begin
-      ann_ptr_wr_en = 1'b1;
-    end else if (stage4_valid_q) begin
-      ann_ptr_wr_en   = 1'b1;
-      ann_ptr_wr_addr = stage4_voq_q;
-      ann_ptr_wr_data = stage4_next_q;
+    ann_ptr_wr_en   = link_sets_ptr || stage4_valid_q;
+    ann_ptr_wr_addr = stage4_voq_q;
+    ann_ptr_wr_data = stage4_next_q;
+    if (link_valid) begin
+      ann_ptr_wr_addr = link_voq;
+      ann_ptr_wr_data = '{cells: link_cells, last: link_last};
     end
   end
 
@@ -454,6 +615,24 @@ CFG.ann_depth+1
     end
   end
 
+  // Stage 2 decoded a cycle ahead, as stage2_q loads below
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      flight_port_q <= '0;
+      flight_vc_q   <= '0;
+    end else if (reinit) begin
+      flight_port_q <= '0;
+      flight_vc_q   <= '0;
+    end else begin
+      for (int port = 0; port < PORTS; port++) begin
+        flight_port_q[port] <= read_go && !cancel && (stage1_q.port == PORT_W'(port));
+      end
+      for (int vc = 0; vc < VCS; vc++) begin
+        flight_vc_q[vc] <= (stage1_q.vc == VC_IDX_W'(vc));
+      end
+    end
+  end
+
   // FENCE REQUESTS
   // A lost pointer or tail word comes back with stage 2, a lost link word with
   // stage 3. They never meet because stage 2 is in the first cycle of a slot.
@@ -525,16 +704,21 @@ CFG.ann_depth+1
   assign query_fenced = flag_at(fence_q, clear_port, clear_vc);
 
   // STATE UPDATE
+  // Each VOQ decides a direct announce from its own flags, so its update needs no
+  // lookup by the link's VOQ.
   logic [VOQS-1:0] announce_hit;
   logic [VOQS-1:0] dequeue_hit;
   logic [VOQS-1:0] link_hit;
 
   always_comb begin
     for (int voq = 0; voq < VOQS; voq++) begin
-      announce_hit[voq] = (stage2_live && (stage2_q.voq == VOQ_W'(voq)))
-                        || (link_direct && (link_voq == VOQ_W'(voq)));
+      logic link_at;
+      logic direct_at;
+      link_at = link_valid && (link_voq == VOQ_W'(voq));
+      direct_at = link_at && !pending_q[voq] && (announced_q[voq] < ANN_DEPTH);
+      announce_hit[voq] = (stage2_live && (stage2_q.voq == VOQ_W'(voq))) || direct_at;
       dequeue_hit[voq] = deq_valid && deq_last && (deq_voq == VOQ_W'(voq));
-      link_hit[voq] = link_valid && !link_direct && (link_voq == VOQ_W'(voq));
+      link_hit[voq] = link_at && !direct_at;
     end
   end
 
@@ -563,7 +747,7 @@ CFG.ann_depth+1
 
   // A dequeue and a link meet only in the second cycle of a slot, where the link
   // still sees the cell being dequeued and appends behind it.
-  assign link_empty = !link_pending && (link_announced == '0);
+  assign link_empty = !rec_pending_q && (rec_announced_q == '0);
   assign query_busy = query_pending || (query_announced != '0);
 
   // A fenced VOQ keeps its cells for good once nothing announced can leave it: at once
@@ -571,7 +755,40 @@ CFG.ann_depth+1
   // packets have gone.
   assign scan_stuck = scan_fenced && (scan_filler || (scan_announced == '0));
   assign count = announced_at(announced_q, count_voq);
-  assign remain = !remain_last || remain_pending || (remain_announced != '0);
+
+  // REMAINING PACKETS
+  // The dequeue's VOQ is looked up in the cycle of its head read, with that cycle's
+  // link, dequeue and flush applied to it, so the head write of the next cycle reads
+  // remain from a flop. The head word's last flag comes late and only picks one of the
+  // two outcomes.
+  logic             deq_pending;
+  logic             deq_link_at;
+  logic             deq_direct;
+  logic             deq_pending_next;
+  logic [ANN_W-1:0] deq_announced_next;
+  logic             deq_keep;
+  logic             deq_drop;
+  logic             remain_any_q;
+
+  assign deq_pending = pending_at(pending_q, deq_voq);
+  assign deq_link_at = link_valid && (link_voq == deq_voq);
+  assign deq_direct = deq_link_at && !deq_pending && (deq_announced < ANN_DEPTH);
+  assign deq_pending_next = deq_pending || (deq_link_at && !deq_direct);
+  assign deq_announced_next = deq_announced + ANN_W'(deq_direct);
+  assign deq_keep = deq_pending_next || (deq_announced_next != '0);
+  assign deq_drop = deq_pending_next || (deq_announced_next != ANN_W'(1));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      remain_any_q <= 1'b0;
+    end else if (reinit || (clear_valid && (clear_voq == deq_voq))) begin
+      remain_any_q <= 1'b0;
+    end else begin
+      remain_any_q <= (deq_valid && deq_last) ? deq_drop : deq_keep;
+    end
+  end
+
+  assign remain = !remain_last || remain_any_q;
 
   // ASSERTIONS
   a_link_phase :
@@ -600,12 +817,35 @@ CFG.ann_depth+1
   else $error("gr_ibuf_announce: announced cell count out of range");
 
   a_ann_ptr_port :
-  assert property (@(posedge clk) disable iff (!rst_n) !(link_sets_ptr && stage4_valid_q))
+  assert property (@(posedge clk) disable iff (!rst_n) !(link_valid && stage4_valid_q))
   else $error("gr_ibuf_announce: two announce pointer writes in one cycle");
+
+  a_pointer_onehot :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (ptr_port_q == (PORTS'(1) << ptr_index_q)) && (ptr_voq_q == voq_of(
+      ptr_index_q, '0
+  )))
+  else $error("gr_ibuf_announce: round robin pointer copies differ");
+
+  a_flight :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    stage2_q.valid ? (flight_port_q == (PORTS'(1) << stage2_q.port))
+        && (flight_vc_q == (VCS'(1) << stage2_q.vc)) : (flight_port_q == '0))
+  else $error("gr_ibuf_announce: in-flight decode differs from stage 2");
 
   a_direct_phase :
   assert property (@(posedge clk) disable iff (!rst_n) link_direct |-> !stage2_q.valid)
   else $error("gr_ibuf_announce: direct announce meets the pipeline");
+
+  a_link_state :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    link_valid |-> (rec_pending_q == link_pending) && (rec_announced_q == link_announced))
+  else $error("gr_ibuf_announce: VOQ flags registered for a link differ from the VOQ state");
+
+  a_remain :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    slot_start |-> (remain_any_q == (remain_pending || (remain_announced != '0))))
+  else $error("gr_ibuf_announce: registered remain differs from the VOQ state");
 
   a_pick_phase :
   assert property (@(posedge clk) disable iff (!rst_n) stage2_q.valid |-> slot_start)

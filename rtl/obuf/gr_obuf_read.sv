@@ -24,7 +24,7 @@ module gr_obuf_read #(
     output logic       [   VCS-1:0] read_link_error,
     // READ DECISION
     output logic       [   VCS-1:0] rd_select,
-    output logic                    read_started,
+    output logic       [   VCS-1:0] read_first,       // rd starts the head packet of its VC
     output logic                    read_cell,
     output logic       [ADDR_W-1:0] read_addr,
     // CELL RAM
@@ -58,6 +58,14 @@ module gr_obuf_read #(
   logic             read_mark;
 
   assign read_link_error = (read_link_done_q && link_error) ? read_link_select_q : '0;
+
+  // Each VC's own count says whether a rd starts its head packet, so the queue pops
+  // need no VC select.
+  logic read_started;
+
+  for (genvar vc = 0; vc < VCS; vc++) begin : g_read_first
+    assign read_first[vc] = rd_select[vc] && (read_left_q[vc] == '0);
+  end
 
   // The VC's state is picked by one-hot AND-OR so no index reads past the last VC.
   always_comb begin
@@ -185,15 +193,23 @@ module gr_obuf_read #(
     mark_due_q <= mark_q;
     if (beat0_due_q) begin
       out_mark_q <= mark_due_q;
-      if (fill_due_q) begin
-        out_data_q <= '0;
-        out_sb_q   <= fill_sb;
-      end else begin
-        out_data_q <= cell_rdata.beat0;
-        out_sb_q   <= cell_sb;
-      end
+      out_data_q <= cell_rdata.beat0;
+      out_sb_q   <= fill_due_q ? fill_sb : cell_sb;
     end else if (beat1_due_q) begin
-      out_data_q <= fill_due_q ? '0 : cell_rdata.beat1;
+      out_data_q <= cell_rdata.beat1;
+    end
+  end
+
+  // Filler data is zeroed after the register, on both beats, which keeps the
+  // select off the cell RAM decode. Beat 1 of a filler used to carry whatever
+  // the RAM output held.
+  logic out_fill_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      out_fill_q <= 1'b0;
+    end else if (beat0_due_q) begin
+      out_fill_q <= fill_due_q;
     end
   end
 
@@ -201,7 +217,7 @@ module gr_obuf_read #(
     rd_beat         = '0;
     rd_beat.valid   = out_valid_q;
     rd_beat.beat    = out_beat_q;
-    rd_beat.data    = out_data_q;
+    rd_beat.data    = out_fill_q ? '0 : out_data_q;
     rd_beat.sb      = out_sb_q;
     rd_beat.sb.mark = out_mark_q;
   end

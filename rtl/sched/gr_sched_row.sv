@@ -30,12 +30,13 @@ module gr_sched_row #(
     input logic [ CW-1:0] ann_cells,
 
     // REQUEST
-    input  logic [P-1:0][V-1:0]          room_first,
-    output logic [P-1:0][C-1:0]          req_next,
-    output logic [P-1:0][C-1:0]          req,
-    output logic [P-1:0][C-1:0]          req_first,
+    input logic [P-1:0][V-1:0] room_first,
+    output logic [P-1:0][C-1:0] req_next,
+    output logic [P-1:0][C-1:0] req,
+    output logic [P-1:0][C-1:0] req_first,
+    output logic [P-1:0][C-1:0] req_ending,  // head packet within max_iter cells of its end
     output logic [P-1:0][C-1:0][VPW-1:0] req_vc_offset,
-    input  logic [P-1:0]                 out_single,
+    input logic [P-1:0] out_single,
 
     // ENGINES
     input  logic [NE-1:0]         engine_first_next,   // decodes of the next slot
@@ -62,6 +63,38 @@ module gr_sched_row #(
     output logic [ PW-1:0] deq_port,
     output logic [VIW-1:0] deq_vc
 );
+
+  // CONFIGURATION COPIES
+  // The configuration holds still under traffic but comes from one place to every row and
+  // output, so each row registers its own copy and the broadcast gets a whole cycle.
+  logic         in_enable_q;
+  logic [P-1:0] out_enable_q;
+  logic [C-1:0] class_strict_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      in_enable_q    <= 1'b0;
+      out_enable_q   <= '0;
+      class_strict_q <= '0;
+    end else begin
+      in_enable_q    <= in_enable;
+      out_enable_q   <= out_enable;
+      class_strict_q <= class_strict;
+    end
+  end
+
+  // SLOT PHASE
+  // Each row keeps its own copy of the slot phase, so the phase flop of the glue drives
+  // none of the enables here. The copies leave reset together and toggle in every cycle.
+  logic accept_cycle;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      accept_cycle <= 1'b0;
+    end else begin
+      accept_cycle <= !accept_cycle;
+    end
+  end
 
   typedef struct packed {
     logic           valid;
@@ -96,7 +129,7 @@ module gr_sched_row #(
       engine_offset <= '0;
       order_young   <= '0;
       order_old     <= '0;
-    end else if (accept_phase) begin
+    end else if (accept_cycle) begin
       engine_first  <= engine_first_next;
       engine_issue  <= engine_issue_next;
       engine_offset <= engine_offset_next;
@@ -130,8 +163,8 @@ module gr_sched_row #(
     ) u_xpoint (
         .clk          (clk),
         .rst_n        (rst_n),
-        .accept_phase (accept_phase),
-        .port_ok      (in_enable && out_enable[out]),
+        .accept_phase (accept_cycle),
+        .port_ok      (in_enable_q && out_enable_q[out]),
         .flush        (flush_in || flush_out[out]),
         .room_first   (room_first[out]),
         .ann_valid    (ann_valid && (ann_port == PW'(out))),
@@ -140,6 +173,7 @@ module gr_sched_row #(
         .req_next     (req_next[out]),
         .req          (req[out]),
         .req_first    (req_first[out]),
+        .req_ending   (req_ending[out]),
         .req_vc_offset(req_vc_offset[out]),
         .grant        (grant_xp[out]),
         .grant_room   (grant_room_xp[out]),
@@ -183,7 +217,7 @@ module gr_sched_row #(
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       in_single_q <= 1'b0;
-    end else if (accept_phase) begin
+    end else if (accept_cycle) begin
       in_single_q <= req_seen && !req_many;
     end
   end
@@ -234,8 +268,8 @@ module gr_sched_row #(
 
     always_comb begin
       for (int out = 0; out < P; out++) begin
-        candidate[out]        = accept_phase && (grant[e][out] != '0) && claim_ok[e][out];
-        strict_candidate[out] = candidate[out] && |(class_strict & grant[e][out]);
+        candidate[out]        = accept_cycle && (grant[e][out] != '0) && claim_ok[e][out];
+        strict_candidate[out] = candidate[out] && |(class_strict_q & grant[e][out]);
       end
     end
 
@@ -306,7 +340,7 @@ module gr_sched_row #(
       if (engine_first[e] && accept_valid[e]) begin
         pointer_d = accept_next[e];
       end
-      if (accept_phase && engine_issue[e]) begin
+      if (accept_cycle && engine_issue[e]) begin
         issue_d = match_next[e];
       end
     end
@@ -320,7 +354,7 @@ module gr_sched_row #(
     end else begin
       accept_pointer_q <= pointer_d;
       issue_q          <= issue_d;
-      if (accept_phase) begin
+      if (accept_cycle) begin
         for (int e = 0; e < NE; e++) begin
           match_q[e] <= engine_issue[e] ? '0 : match_next[e];
         end
@@ -338,14 +372,17 @@ module gr_sched_row #(
     else $error("more than one accept in one engine");
 
     assert property (@(posedge clk) disable iff (!rst_n)
-        (accept[e] != '0) |-> accept_phase && !match_q[e].valid)
+        (accept[e] != '0) |-> accept_cycle && !match_q[e].valid)
     else $error("accept at an input already matched in this engine");
   end
 
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(engine_issue))
   else $error("two engines issue in one slot");
 
-  assert property (@(posedge clk) disable iff (!rst_n) deq_valid |-> !accept_phase)
+  assert property (@(posedge clk) disable iff (!rst_n) deq_valid |-> !accept_cycle)
   else $error("dequeue outside the first cycle of a slot");
+
+  assert property (@(posedge clk) disable iff (!rst_n) accept_cycle == accept_phase)
+  else $error("slot phase copy out of step with the glue");
 
 endmodule
