@@ -239,5 +239,6 @@ Unit notes
    arch/obuf
    arch/egress
    arch/csr
+   arch/formal
    arch/stats
    arch/ecc

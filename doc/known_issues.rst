@@ -64,7 +64,8 @@ Targets not yet met
 Features not built yet
 ----------------------
 
-- ``make pnr``, coverage and formal proofs are not wired.
+- ``make pnr`` and coverage are not wired, and ``make formal`` is not yet
+  part of ``make ci``.
 
 Weaknesses found
 ----------------
@@ -160,9 +161,22 @@ Weaknesses found
 - The scheduler crosspoints make up about half of the Verilator model at
   radix 8: 1.19 M of the 2.14 M lines of C++ of the RTL alone at LAYOUT,
   whose compile took 10.5 minutes on two cores.
-- The SECDED proof finishes at 11 data bits. At 26 bits its base case
-  passes and the induction had not finished after 45 minutes
-  (``doc/arch/ecc.rst``).
+  The top-level Verilator build has not finished on the present design.
+- The SECDED proof through the RAM wrappers runs at 11 data bits only, and
+  outside CI (``make formal-long``), because its two tasks take four to
+  seven minutes each. The codec itself is proved at every ECC width by ``make formal``
+  (``doc/arch/formal.rst``).
+- The scheduler match and admission proof is bounded at the depth given in
+  ``doc/arch/formal.rst``. Neither k-induction nor ``abc pdr`` finished on
+  the whole scheduler at the FORMAL build within a few minutes, and a
+  deeper bound does not fit the CI budget.
+- The scheduling bound has no formal proof. Only its class arbitration step
+  is proved (``sched_class.sby``). A violation of the whole bound needs more
+  than ``N`` first-iteration accepts at one output, deeper than the bounded
+  run reaches. ``sched_r8`` and ``top_lone`` check it in simulation.
+- The input buffer sum of free, queued and reserved cells and upstream
+  credits has no formal proof and no port-level checker. Only the unit's
+  own counter assertions check it, in simulation.
 - Synthesis lint warns of five reads that index an array whose size is not a
   power of two with a wider index: the egress credit cover and idle flags,
   and the flop model of the 1R1W RAM at depths 12, 20 and 768. The indices
