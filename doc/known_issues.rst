@@ -24,13 +24,12 @@ Targets not yet met
   admission counts through the room check of every output into its grant
   arbiters over 64 inputs, and from the engine rank into the same grant
   registers. See the Synthesis section of ``doc/results.rst``.
-- The port slices fail static timing before repair (input slice -259 ps and
-  output slice -45 ps on commit ``f7207a8``, at the slow corner) and pass synthesis's layout estimate (+22 ps and +15 ps). In the
-  input slice the worst paths are the announce round robin's port pointer
-  into its first stage, and the link record into the head RAM's write data
-  and bypass. In the output slice they run from the egress read into the
-  output buffer's withheld-cell accounting. Only a layout run can show
-  whether repair closes them, and ``make pnr`` is not wired.
+- The input slice fails static timing before repair (-259 ps on commit
+  ``f7207a8``, at the slow corner) and passes synthesis's layout estimate
+  (+22 ps). Its worst paths are the announce round robin's port pointer into
+  its first stage, and the link record into the head RAM's write data and
+  bypass. Only a layout run can show whether repair closes them, and
+  ``make pnr`` is not wired.
 - Paths between units are not timed. Each unit is synthesized alone with a
   fifth of the period on its ports, because a flat or hierarchical run of the
   whole core does not fit the machine's memory.
@@ -89,12 +88,16 @@ Weaknesses found
 - The SECDED proof finishes at 11 data bits. At 26 bits its base case
   passes and the induction had not finished after 45 minutes
   (``doc/arch/ecc.rst``).
-- Synthesis lint warns of ten reads that index an array whose size is not a
-  power of two with a wider index: the scheduler crosspoint's per-VC arrays
-  (12 entries, 4-bit VC), the egress credit cover and idle flags, and the
-  flop model of the 1R1W RAM at depths 12, 20 and 768. The indices stay
-  below the array size by construction, but the reads are not guarded as
-  the FIFO, egress head and input buffer reads now are.
+- Synthesis lint warns of reads that index an array whose size is not a
+  power of two with a wider index in the scheduler crosspoint's per-VC
+  arrays (12 entries, 4-bit VC). The indices stay below the array size by
+  construction, but the reads are not guarded as the FIFO, egress, RAM model
+  and input buffer reads now are.
+- The output slice meets 480 MHz with 22.7 ps of margin in synthesis's
+  layout estimate (commit ``a8ae0b3``). Its worst estimate path runs from the
+  cell RAM's read hold through the SECDED decode of the 1,064-bit cell word
+  into the output buffer's read data register, in the single-port RAM
+  wrapper.
 - Mutant M011 (input free list) stays waived: the shared credit rule stops
   granting while free shared cells remain, so the cleared list head is never
   the last cell and the mutant cannot be reached.

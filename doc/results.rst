@@ -192,8 +192,9 @@ Checks
      - ``make lint``
    * - Synthesis lint (latches, loops, undriven and multiply driven nets):
        full and layout builds
-     - clean, with ten warnings of array reads whose index is wider than
-       the array (``doc/known_issues.rst``)
+     - clean on commit ``a8ae0b3``, with five warnings in each build, all
+       of them reads of the scheduler crosspoint's per-VC arrays whose index
+       is wider than the array (``doc/known_issues.rst``)
      - ``make elab``
    * - Unit and top-level tests
      - on commit ``c43b478``: 71 passed, 0 failed, none with the status
@@ -255,7 +256,9 @@ parameters by ``make synth`` on ASAP7 RVT cells at the slow corner, against a
 logic outside it. Arrays over 4,096 bits are placed on the ASAP7 macros. The
 synthesis notes in ``syn/`` give the constraints, the memory mapping and how
 the units make up the core. Every figure below is for commit ``f7207a8``,
-from one ``make synth`` run on a machine that was running other jobs.
+from one ``make synth`` run on a machine that was running other jobs, except
+the rows of ``out_slice``, ``xbar`` and ``xbar_out``. Those are for commit
+``a8ae0b3``, from one run of ``make synth ONLY='^(out_slice|xbar_out|xbar)$'``.
 
 Two slacks are given. The worst slack is from static timing with ideal clocks
 and wires estimated by fan-out, before any repair. The estimate slack is
@@ -289,15 +292,15 @@ sizes that repair will add. A unit that fails both needs a change in the RTL.
      - 619
    * - ``out_slice``
      - 64
-     - -45.1
-     - 15.4
-     - 11
-     - 56,782
-     - 43,674
-     - 11,584
+     - 98.3
+     - 22.7
+     - 0
+     - 55,560
+     - 43,717
+     - 11,637
      - 38
-     - 9
-     - 321
+     - 22
+     - 307
    * - ``sched_row``
      - 64
      - 97.1
@@ -351,8 +354,8 @@ sizes that repair will add. A unit that fails both needs a change in the RTL.
      - 199,212
      - 107,264
      - 0
-     - 167
-     - 5,848
+     - 338
+     - 5,870
    * - ``xbar_out``
      - 64
      - 720.7
@@ -362,8 +365,8 @@ sizes that repair will add. A unit that fails both needs a change in the RTL.
      - 2,494
      - 554
      - 0
-     - 3
-     - 240
+     - 6
+     - 237
    * - ``csr``
      - 1
      - 444.0
@@ -414,9 +417,10 @@ the estimate), while its row unit meets the clock and its output unit meets
 the estimate on their own. Its failing paths all end at the grant registers
 of an output, from the admission counts through the room check of every VC
 and rank, and from the engine rank through the ranked room select. The
-slices meet the estimate and fail only before repair, and ``stats`` meets
-both with under 1 ps of estimate margin. The crossbar, the register file and
-the memory error unit meet the clock by both figures.
+input slice meets the estimate and fails only before repair, and ``stats``
+meets both with under 1 ps of estimate margin. The output slice, the
+crossbar, the register file and the memory error unit meet the clock by both
+figures.
 
 The five worst groups of each failing unit are below. A group is one start
 register (or port) and one end register, with bit indexes removed.
@@ -475,15 +479,3 @@ register (or port) and one end register, with bit indexes removed.
      - 6, 48
      - link record into the head word select, SECDED encode, write select to
        every head RAM row
-   * - ``out_slice``
-     - ``u_egress.rd_q``
-     - ``u_obuf.u_account.withhold_vc_q``, ``ob_free_q``, ``withhold_q``
-     - -45, -20, -8
-     - 7, 1, 2
-     - egress read into the accounting of withheld cells
-   * - ``out_slice``
-     - ``u_egress.u_credit.release_vc_q``
-     - ``u_egress.u_credit.cover_q``
-     - -11
-     - 1
-     - release and credit cover

@@ -493,8 +493,10 @@ It runs these phases on one seed:
      - 2,731,813
      - 0
 
-The split into submodules left every count of this table unchanged on the
-same seed. We also proved the split RTL equal to the single module it
+The simulator rows are from ``make test`` on the present design. The
+Verilator row was measured before the timing changes and has not been run
+again. The split into submodules left every count of this table unchanged on
+the same seed. We also proved the split RTL equal to the single module it
 replaced, at full parameters, with Yosys's equivalence passes: both designs
 flattened, registers and nets matched by name, asynchronous resets taken as
 synchronous, and an induction of two steps. All 11,874 compare points were
@@ -559,7 +561,10 @@ worst path ran from the output buffer's queue front through the picked head
 select and the take into the cover bits, next to paths from the link RAM
 decode into the queued counts and from the read data register through the
 CRC. The figures of the present design are in the Synthesis section of the
-results. No egress path is among the five worst of ``out_slice`` there.
+results. Its worst path before repair (+98 ps) runs from the ``tx_crd`` port,
+which gets a fifth of the period for the logic outside the unit, through the
+credit add into the cover bits. Its worst path in the layout estimate is in
+the output buffer.
 
 Decisions on the contract
 -------------------------

@@ -510,6 +510,10 @@ formed ahead and they only select at the registers:
 - A queue pops from its own VC's started flag and ``rd`` select, with no
   select of the started count across VCs.
 
+Filler data is zeroed after the read data register, on both beats, by a flag
+registered with beat 0, so the filler select is not behind the cell RAM
+decode.
+
 The RAM wrappers decode the array word alone. A word returned by the
 write-first bypass was just written as a whole code word, so it needs no
 correction and its error flags are zero. That keeps the bypass select out of
@@ -564,8 +568,9 @@ packet only when the buffer has room for all its cells, and frees room on
 ``ob_free`` in the cycle it is seen. An egress model reads with random gaps at
 either phase and switches between VCs. In every cycle it checks
 ``held_count`` against the model, and every beat on ``rd_beat`` (data,
-sideband, mark, beat index and timing), ``head[]``, a bound on how long a whole
-packet may wait to appear on ``head[]``, and the exact ``depth``. Each phase
+sideband, mark, beat index and timing, and zero data on filler), ``head[]``,
+a bound on how long a whole packet may wait to appear on ``head[]``, and the
+exact ``depth``. Each phase
 ends with every admitted cell returned once per VC, drops per cause, and mark
 reports per class against the marked first cells read.
 
@@ -658,7 +663,7 @@ The phases are:
    * - ``obuf_r8``
      - R8
      - 1
-     - 10,996,837 passed, 0 failed
+     - 10,996,853 passed, 0 failed
    * - ``obuf_r8``, ``obuf_full``, ``obuf_lost_context_r8``
      - R8, FULL, R8
      - 2 to 13
@@ -666,7 +671,7 @@ The phases are:
    * - ``obuf_full``
      - FULL
      - 1
-     - 18,119,977 passed, 0 failed
+     - 18,119,989 passed, 0 failed
    * - ``obuf_r8_vl`` (Verilator)
      - R8
      - 1
@@ -674,7 +679,11 @@ The phases are:
    * - ``obuf_lost_context_r8``
      - R8
      - 1
-     - 10,969,318 passed, 0 failed
+     - 10,969,334 passed, 0 failed
+
+The seed 1 rows of the simulator are from ``make test`` on the present
+design. The rows for seeds 2 to 13 and for Verilator were measured before the
+filler data check and the timing changes, and have not been run again.
 
 Mutants M020 to M024 are killed by ``obuf_r8``. The line of M020 is in
 ``gr_obuf_context.sv``.

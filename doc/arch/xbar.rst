@@ -81,10 +81,11 @@ beat).
    * - stage 3 flops (64 beats and valids)
      - 35,520
 
-Synthesis and timing of the crossbar have not been run with this structure.
-An earlier version with a per-output middle register (eight group winners per
-output) was synthesized for one output only, and it is not a figure for this
-design.
+``make synth`` times the whole crossbar (``xbar``) and one output tree with
+its register (``xbar_out``) at full parameters. Both meet 480 MHz before
+repair and in the layout estimate, and the figures are in the Synthesis
+section of the results. Placement and the wires across the array are not in
+those figures.
 
 Assertions
 ----------
@@ -132,5 +133,6 @@ The LAYOUT, R16 and FORMAL configurations also pass in the simulator.
 Not built yet
 -------------
 
-- Placement and timing of the whole crossbar with its wires have not been run.
+- Placement and timing of the whole crossbar with its wires have not been
+  run.
 - Port disable needs nothing here, because the scheduler masks a disabled port.
