@@ -52,11 +52,6 @@ Targets not yet met
   record's VOQ flags, the announce pointer update and the link RAM read into
   the dequeue's head write. Only a layout run can confirm that repair closes
   them, and ``make pnr`` is not wired.
-- The output slice fails static timing before repair (-45 ps on commit
-  ``f7207a8``, at the slow corner) and passes synthesis's layout estimate
-  (+15 ps). Its paths run from the egress read into the output buffer's
-  withheld-cell accounting. Only a layout run can show whether repair closes
-  them, and ``make pnr`` is not wired.
 - Paths between units are not timed. Each unit is synthesized alone with a
   fifth of the period on its ports, because a flat or hierarchical run of the
   whole core does not fit the machine's memory.
@@ -177,12 +172,11 @@ Weaknesses found
 - The input buffer sum of free, queued and reserved cells and upstream
   credits has no formal proof and no port-level checker. Only the unit's
   own counter assertions check it, in simulation.
-- Synthesis lint warns of five reads that index an array whose size is not a
-  power of two with a wider index: the egress credit cover and idle flags,
-  and the flop model of the 1R1W RAM at depths 12, 20 and 768. The indices
-  stay below the array size by construction, but the reads are not guarded
-  as the FIFO, egress head, input buffer and scheduler crosspoint reads now
-  are.
+- The output slice meets 480 MHz with 22.7 ps of margin in synthesis's
+  layout estimate (commit ``a8ae0b3``). Its worst estimate path runs from the
+  cell RAM's read hold through the SECDED decode of the 1,064-bit cell word
+  into the output buffer's read data register, in the single-port RAM
+  wrapper.
 - Mutant M011 (input free list) stays waived: the shared credit rule stops
   granting while free shared cells remain, so the cleared list head is never
   the last cell and the mutant cannot be reached.
