@@ -11,9 +11,8 @@ module gr_egress_credit_check #(
     input logic rst_n,
     input logic link_up,
     input crd_t tx_crd,
-    input logic start,
-    input logic [VC_INDEX_W-1:0] start_vc,
-    input logic [CELLS_W-1:0] start_cells,
+    input logic [VCS-1:0] start_select,  // one-hot VC of a start
+    input logic [VCS-1:0][CELLS_W-1:0] take_cells,  // cells a start takes, per VC
     input crd_t tx_rls,
     input logic [VCS-1:0][CREDIT_W-1:0] credit_q,
     output logic [VCS-1:0][CREDIT_W-1:0] outstanding,  // at the partner, as seen at the ports
@@ -37,7 +36,10 @@ module gr_egress_credit_check #(
       outstanding[vc] = CREDIT_W'(outstanding_q[vc]);
       agrees[vc] = !link_up || (WIDE'(credit_q[vc]) + releasing[vc] == outstanding_q[vc]);
     end
-    covered = !start || (credit_q[start_vc] >= CREDIT_W'(start_cells));
+    covered = 1'b1;
+    for (int vc = 0; vc < VCS; vc++) begin
+      covered = covered && (!start_select[vc] || (credit_q[vc] >= CREDIT_W'(take_cells[vc])));
+    end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -50,8 +52,8 @@ module gr_egress_credit_check #(
         if (tx_crd.valid && (tx_crd.vc == gr_pkg::GR_VC_W'(vc))) begin
           next = next + WIDE'(tx_crd.count);
         end
-        if (start && (start_vc == VC_INDEX_W'(vc))) begin
-          next = next - WIDE'(start_cells);
+        if (start_select[vc]) begin
+          next = next - WIDE'(take_cells[vc]);
         end
         outstanding_q[vc] <= link_up ? next : '0;
       end

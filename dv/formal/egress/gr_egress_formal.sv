@@ -49,14 +49,15 @@ module gr_egress_formal (
   logic [     gr_pkg::GR_IDLE_W-1:0]              release_idle;
   logic [gr_pkg::GR_CRD_COUNT_W-1:0]              release_keep;
   logic [                   VCS-1:0][CELLS_W-1:0] drain;
+  logic [                   VCS-1:0][CELLS_W-1:0] other_cells;
 
   localparam int unsigned CRD_W = $bits(crd_t);
   localparam int unsigned PICK_W = 1 + VC_INDEX_W + CELLS_W;
   localparam int unsigned RELEASE_W = gr_pkg::GR_IDLE_W + gr_pkg::GR_CRD_COUNT_W;
-  localparam int unsigned FREE_W = 1 + CRD_W + VCS + PICK_W + RELEASE_W + VCS * CELLS_W;
+  localparam int unsigned FREE_W = 1 + CRD_W + VCS + PICK_W + RELEASE_W + 2 * VCS * CELLS_W;
 
   assign {link_up, tx_crd, head_valid, pick, pick_vc, pick_cells, release_idle, release_keep,
-          drain} = free[FREE_W-1:0];
+          drain, other_cells} = free[FREE_W-1:0];
 
   // PICK
   // As in gr_egress, a packet is picked in the first cycle of a slot from a valid head
@@ -79,6 +80,25 @@ module gr_egress_formal (
     end
   end
 
+  // HEAD COUNTS
+  // Each VC shows its head's cell count. The picked head shows the picked count, and the
+  // obuf holds it until the start has taken it. Other heads change at will.
+  logic [VCS-1:0]              start_select;
+  logic [VCS-1:0][CELLS_W-1:0] head_cells;
+
+  always_comb begin
+    for (int vc = 0; vc < VCS; vc++) begin
+      start_select[vc] = start_q && (start_vc_q == VC_INDEX_W'(vc));
+      if (pick && (pick_vc == VC_INDEX_W'(vc))) begin
+        head_cells[vc] = pick_cells;
+      end else if (start_select[vc]) begin
+        head_cells[vc] = start_cells_q;
+      end else begin
+        head_cells[vc] = other_cells[vc];
+      end
+    end
+  end
+
   // DESIGN
   gr_egress_credit #(
       .CFG  (CFG),
@@ -90,9 +110,8 @@ module gr_egress_formal (
       .link_up     (link_up),
       .tx_crd      (tx_crd),
       .head_valid  (head_valid),
-      .start       (start_q),
-      .start_vc    (start_vc_q),
-      .start_cells (start_cells_q),
+      .head_cells  (head_cells),
+      .start_select(start_select),
       .release_idle(release_idle),
       .release_keep(release_keep),
       .credit_cover(credit_cover),
@@ -168,9 +187,8 @@ module gr_egress_formal (
       .rst_n      (rst_n),
       .link_up    (link_up),
       .tx_crd     (tx_crd),
-      .start      (start_q),
-      .start_vc   (start_vc_q),
-      .start_cells(start_cells_q),
+      .start_select(start_select),
+      .take_cells  (u_credit.head_cells_q),
       .tx_rls     (tx_rls),
       .credit_q   (u_credit.credit_q),
       .outstanding(outstanding),
