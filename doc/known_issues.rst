@@ -93,11 +93,10 @@ Weaknesses found
   ``make coverage`` has no top-level data and fails. The tests must move
   into class methods, or the test dispatch must call each task from fewer
   places, before the top level can be measured.
-- ``make coverage`` fails. The top-level build does not finish, and the
-  output buffer bench timed out in Verilator after 900 s, so the core,
-  slice and output buffer files have no data and the 90 % limits over
-  ``rtl/`` cannot be judged. The files that have data reach 98.3 % of
-  lines and 96.1 % of branches (Coverage section of ``doc/results.rst``).
+- ``make coverage`` fails. The top-level build does not finish, so the
+  core and slice files have no data and the 90 % limits over ``rtl/``
+  cannot be judged. The files that have data reach 98.6 % of lines and
+  96.4 % of branches (Coverage section of ``doc/results.rst``).
   Of the 53 cover points, the route and scheduler unit benches reach 20.
   The other 33 (drops, memory errors, iterations, pacing, ECN, credit
   stalls, swap under traffic, port disable and a disable mid-reassembly)

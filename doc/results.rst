@@ -503,16 +503,19 @@ points are the bound modules of ``dv/cover/`` (test plan, Cover points).
 The figures below come from one ``make coverage`` run on commit
 ``d098c5f``, pinned to two cores (``taskset -c 0,1``) while the machine ran
 at load averages of 40 to 53 on its 8 cores. Its data was judged again with
-``--report-only`` and the exclusions of commit ``31c2b5d``. The run failed,
+``--report-only`` and the script and exclusions of commit ``7dde16c``. The run failed,
 and its line and branch figures are not a figure for ``rtl/`` as a whole:
 
 - The top-level build was stopped by hand after 1,503 s, when the compiler
   process of the testbench's main ``initial`` block had passed 4.8 GB
   (see the next section). None of the 22 top-level tests ran.
 - The output buffer bench (R8) timed out at 900 s while still in
-  Verilator.
-- So 11 source files have no data at all: ``gr_core``, ``gr_in_slice``,
-  ``gr_out_slice``, ``gr_rst_sync`` and the seven files of ``rtl/obuf/``.
+  Verilator. We built it again alone on commit ``7dde16c``, which allows it
+  1,800 s: the build took 998 s at load averages of 10 to 38, and its run
+  passed 11,181,710 checks in 62 s. Its data is merged into the figures
+  below.
+- So 4 source files have no data at all: ``gr_core``, ``gr_in_slice``,
+  ``gr_out_slice`` and ``gr_rst_sync``, which only the top level builds.
   The run fails on each of them.
 - No cover point was counted, because all of them are reached only
   through the top level in this run list. The run fails on each of them.
@@ -553,8 +556,8 @@ user, 105 s system), against the 15 minutes set aside for it in CI.
      - 22,773 checks passed
    * - ``obuf``
      - R8
-     - 900, timed out
-     - not run
+     - 900, timed out (998 alone on ``7dde16c``)
+     - not run (11,181,710 checks passed alone)
    * - ``xbar``
      - R8
      - 109
@@ -591,7 +594,7 @@ Over the files that have data, after 17 excluded source lines (15 rows of
      - Branches
    * - ``common``
      - 158 of 159 (99.4 %)
-     - 1,487 of 1,553 (95.8 %)
+     - 1,815 of 1,891 (96.0 %)
    * - ``csr``
      - 460 of 465 (98.9 %)
      - 145 of 146 (99.3 %)
@@ -607,6 +610,9 @@ Over the files that have data, after 17 excluded source lines (15 rows of
    * - ``ingress``
      - 268 of 283 (94.7 %)
      - 136 of 147 (92.5 %)
+   * - ``obuf``
+     - 670 of 670 (100.0 %)
+     - 297 of 299 (99.3 %)
    * - ``route``
      - 234 of 241 (97.1 %)
      - 103 of 104 (99.0 %)
@@ -619,12 +625,12 @@ Over the files that have data, after 17 excluded source lines (15 rows of
    * - ``xbar``
      - 41 of 41 (100.0 %)
      - 14 of 14 (100.0 %)
-   * - ``core``, ``obuf``
+   * - ``core``
      - no data
      - no data
    * - measured files
-     - 3,513 of 3,573 (98.3 %)
-     - 3,435 of 3,576 (96.1 %)
+     - 4,183 of 4,243 (98.6 %)
+     - 4,060 of 4,213 (96.4 %)
 
 Verilator counts a point per statement block, so these are blocks, not
 source lines. The exclusions are the two mask functions of the SECDED
