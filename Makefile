@@ -16,7 +16,9 @@ export SIM_RUN SIM_TOP SIM_SEED SIM_RANDOM_START
 
 all: lint test elab
 
-ci: lint test elab mutants
+# Coverage runs outside CI: the top-level testbench does not build under Verilator within the
+# time CI has, and the unit benches alone take about 40 minutes on two cores (known issues).
+ci: lint test elab formal mutants
 
 # LINT
 # Verilator runs the whole layout build, the whole core at radix 16, and the full

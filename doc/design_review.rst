@@ -296,3 +296,45 @@ below was worked out on a concrete case.
      - medium
      - The rate rule is the lower of the pacing rate and the cell rate.
      - ``egress_layout`` and ``top_pacing`` (64-byte and mixed lengths).
+
+Review of the admission change
+------------------------------
+
+The output admission was changed for timing: the free shared pool became a
+register of its own, and each engine's room is registered per VC in the
+accept cycle before the grant, with the grants of the slot before charged at
+the rank. The new rule was reviewed from the specification and the scheduler
+note before it was built, by working cases cycle by cycle. These cases showed
+no fault: an output VC filling in the slot its first cell is granted, three
+engines granting one output in one cycle on one VC and on three VCs, a lone
+VOQ with reversed claim order, a free and an accept on one VC across the
+reserve line in one cycle, a flush and a fence in the grant and in the accept
+cycle, the largest packets at the dynamic threshold limits, the largest rank
+while the iteration count drops, the scheduling bound and the throughput at
+95 % load.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 30
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - One engine, an output with 16 to 31 free shared cells. Input 0 takes
+       the last cell of a 16-cell packet in one accept cycle. The request
+       register loaded in that cycle still says the next cell continues a
+       packet, so the output's grant in the next slot is not charged, yet
+       its claim lands on the first cell of the next 16-cell packet and is
+       accepted. The room registered for the slot after misses that packet,
+       a 16-cell packet on another VC is admitted too, and the output buffer
+       is overbooked by 16 cells.
+     - high
+     - A grant is also charged when the output took a cell from the same
+       input in the slot before and the head packet had at most
+       ``CFG.max_iter`` cells left when the request register loaded. An
+       assertion in ``gr_sched_out`` checks that every accept whose claim
+       may start a packet had its grant charged.
+     - ``sched_stale_first`` (the case above with 16 and with 31 free shared
+       cells, the second packet offered at each of 96 delays) and the
+       assertion in every scheduler and top-level test.
