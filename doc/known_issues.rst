@@ -14,16 +14,28 @@ None at present.
 Targets not yet met
 -------------------
 
-- Timing of the whole scheduler at radix 64 is missed after three rounds of
-  RTL changes. The best figures are -289 ps worst slack before repair and
-  -99 ps in synthesis's layout estimate, on 15,355 endpoints (commit
-  ``f7207a8``), from -4,260 ps and -2,540 ps at the start. The second round
-  gave -408 ps and -125 ps, and the third -629 ps and -67 ps before its last
-  change. The row unit meets 480 MHz on its own and the output unit meets
-  the estimate (-41 ps before repair). The remaining paths run from the
-  admission counts through the room check of every output into its grant
-  arbiters over 64 inputs, and from the engine rank into the same grant
-  registers. See the Synthesis section of ``doc/results.rst``.
+- Timing of the whole scheduler at radix 64 is missed after four rounds of
+  RTL changes. The best figures are -241 ps worst slack before repair and
+  -35 ps in synthesis's layout estimate, on 22,912 endpoints (commit
+  ``7c8a6b4``), from -289 ps and -99 ps on ``f7207a8`` and -4,260 ps and
+  -2,540 ps at the start. The row unit meets 480 MHz on its own and the
+  output unit meets the estimate (+22 ps, -124 ps before repair). The room
+  arithmetic, the rank select and the sum of the shared parts are gone from
+  the failing paths. What is left crosses the die between the units: the fold
+  of an accept from the crosspoint to its output's free shared pool and
+  counts, the ``ob_free`` records into the free shared pool, the engine room
+  flops into the grant arbiters, and the accept cycle from the rows into the
+  outputs' pointers. In the worst fold path the crosspoint selects the
+  packet size and start flag of the accepted VC through a priority chain of
+  36 compares, which a parallel AND-OR select would shorten. That change and
+  any further one were not made, because no second whole-scheduler run fitted
+  in the time (see the Synthesis section of ``doc/results.rst``).
+- The output unit fails before repair on its own (-124 ps), on the grant
+  arbiters over 64 inputs and on the free shared pool update. Synthesis aims
+  at its layout estimate and spends spare time on area, and it builds the
+  arbiters as chains of gates, so this is logic depth that the estimate
+  expects gate sizing to absorb, not fan-out. A synthesis run at high effort
+  gave a worse figure (-143 ps) for less area.
 - The port slices fail static timing before repair (input slice -259 ps and
   output slice -45 ps on commit ``f7207a8``, at the slow corner) and pass synthesis's layout estimate (+22 ps and +15 ps). In the
   input slice the worst paths are the announce round robin's port pointer

@@ -255,7 +255,10 @@ parameters by ``make synth`` on ASAP7 RVT cells at the slow corner, against a
 logic outside it. Arrays over 4,096 bits are placed on the ASAP7 macros. The
 synthesis notes in ``syn/`` give the constraints, the memory mapping and how
 the units make up the core. Every figure below is for commit ``f7207a8``,
-from one ``make synth`` run on a machine that was running other jobs.
+from one ``make synth`` run on a machine that was running other jobs, except
+the four scheduler units (``sched_row``, ``sched_out``, ``sched_glue`` and
+``sched``). Those are for commit ``7c8a6b4``, from one
+``make synth ONLY='^sched'`` run, also on a loaded machine.
 
 Two slacks are given. The worst slack is from static timing with ideal clocks
 and wires estimated by fan-out, before any repair. The estimate slack is
@@ -300,48 +303,48 @@ sizes that repair will add. A unit that fails both needs a change in the RTL.
      - 321
    * - ``sched_row``
      - 64
-     - 97.1
-     - 49.2
+     - 125.8
+     - 70.8
      - 0
-     - 289,300
-     - 33,436
-     - 16,815
+     - 315,496
+     - 35,376
+     - 17,141
      - 0
-     - 48
-     - 1,097
+     - 31
+     - 652
    * - ``sched_out``
      - 64
-     - -40.9
-     - 17.0
-     - 10
-     - 22,799
-     - 2,507
-     - 886
+     - -123.6
+     - 21.5
+     - 42
+     - 21,653
+     - 2,420
+     - 1,037
      - 0
-     - 5
-     - 191
+     - 8
+     - 185
    * - ``sched_glue``
      - 1
-     - 1172.1
+     - 1126.6
      - 341.7
      - 0
-     - 4,895
+     - 4,896
      - 984
      - 2,286
      - 0
-     - 17
-     - 1,345
+     - 39
+     - 1,396
    * - ``sched``
      - 1
-     - -289.4
-     - -98.5
-     - 15,355
-     - 20,557,671
-     - 2,353,209
-     - 1,135,150
+     - -241.2
+     - -34.6
+     - 22,912
+     - 20,826,006
+     - 2,372,577
+     - 1,165,678
      - 0
-     - 355
-     - 10,029
+     - 555
+     - 10,167
    * - ``xbar``
      - 1
      - 794.3
@@ -409,14 +412,22 @@ a 4,083-flop output FIFO in each egress. The scheduler holds 1.14 M. The
 statistics counters add 160,000 flops, because each counter RAM is just
 under the 4,096-bit macro limit.
 
-The whole scheduler fails by both figures (-289 ps before repair, -99 ps in
-the estimate), while its row unit meets the clock and its output unit meets
-the estimate on their own. Its failing paths all end at the grant registers
-of an output, from the admission counts through the room check of every VC
-and rank, and from the engine rank through the ranked room select. The
-slices meet the estimate and fail only before repair, and ``stats`` meets
-both with under 1 ps of estimate margin. The crossbar, the register file and
-the memory error unit meet the clock by both figures.
+The whole scheduler still fails by both figures (-241 ps before repair, -35
+ps in the estimate), from -289 ps and -99 ps on ``f7207a8``. Its row unit
+meets the clock and its output unit meets the estimate on their own. In the
+whole scheduler the failing paths are those that cross the die between the
+units: the fold of the accepts from the crosspoints into the free shared pool
+and the admission counts of every output, the ``ob_free`` records into the
+free shared pool, the engine room flops of an output into its grant
+registers, and the accept cycle from the crosspoints' lone flags through the
+claim check and the accept arbiters of a row into the search starts and
+pointers of the outputs. The room check of every VC and rank, the rank
+select and the sum of the shared parts are gone from them. The output unit
+fails before repair on the grant arbiters and on the free shared pool
+update, and meets the estimate by 22 ps. The slices meet the estimate and fail
+only before repair, and ``stats`` meets both with under 1 ps of estimate
+margin. The crossbar, the register file and the memory error unit meet the
+clock by both figures.
 
 The five worst groups of each failing unit are below. A group is one start
 register (or port) and one end register, with bit indexes removed.
@@ -431,36 +442,44 @@ register (or port) and one end register, with bit indexes removed.
      - Endpoints
      - Logic on the path
    * - ``sched``
+     - ``accept_vc_q``, ``voq_q`` (every ``gr_sched_xpoint``)
+     - ``u_admit.free_pool_q``, ``u_admit.count_q`` (the output of the
+       crosspoint's column)
+     - -241, -227, -184, -182
+     - 38, 19, 217, 2,932
+     - fold of an accept to the output across the die, OR over 64 inputs,
+       reserve left of the VC, pool and count update
+   * - ``sched``
+     - port ``ob_free``
+     - ``u_admit.free_pool_q`` (every ``gr_sched_out``)
+     - -215
+     - 842
+     - shared part and reserve left of the freed VC, pool update
+   * - ``sched``
      - ``u_admit.room`` (every ``gr_sched_out``)
-     - ``grant_index_q``, ``grant_next_q`` (same ``gr_sched_out``)
-     - -289, -266
-     - 576, 704
-     - room of every VC and rank into the eligible inputs, grant arbiters
-       over 64 inputs
+     - ``grant_next_q``, ``grant_index_q`` (same ``gr_sched_out``)
+     - -205, -201
+     - 1,152, 1,152
+     - room select by VC, grant arbiters over 64 inputs, class select
    * - ``sched``
-     - ``engine_rank`` (every ``gr_sched_out``)
-     - ``grant_index_q``, ``grant_next_q`` (same ``gr_sched_out``)
-     - -212, -205
-     - 576, 384
-     - ranked room select, grant arbiters over 64 inputs
-   * - ``sched``
-     - ``u_admit.count_q`` (every ``gr_sched_out``)
-     - ``u_admit.room`` (same ``gr_sched_out``)
-     - -180
-     - 4,608
-     - sum of 12 shared parts against the room limits of every VC and rank
+     - ``lone_q`` (every ``gr_sched_row``)
+     - ``search_start_q``, ``grant_pointer_q`` (every ``gr_sched_out``)
+     - -202, -200
+     - 4,602, 1,534
+     - claim order, claim check and accept arbiters of a row, then the accept
+       across the die into the pointer and search start of the outputs
    * - ``sched_out``
      - port ``req_vc_offset``
      - ``grant_next_q``, ``grant_index_q``
-     - -41, -25
-     - 4, 5
+     - -124, -102
+     - 14, 17
      - room select, grant arbiters over 64 inputs, class select
    * - ``sched_out``
-     - ``engine_rank``
-     - ``grant_next_q``
-     - -4
-     - 1
-     - ranked room select, grant arbiter
+     - port ``free_vc``
+     - ``u_admit.free_pool_q``
+     - -70
+     - 10
+     - shared part and reserve left of the freed VC, pool update
    * - ``in_slice``
      - ``u_announce.port_ptr_q``
      - ``u_announce.stage1_q``, ``port_ptr_q``, ``vc_ptr_q``

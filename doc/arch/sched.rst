@@ -456,13 +456,15 @@ did not, with the same synthesis settings and effort in both runs. A unit run
 gives every input an ideal driver and a fifth of the period. Inside the whole
 scheduler two kinds of input are much worse than that. The slot phase flop of
 the glue drove the load enables of every row and output, thousands of flop
-enables behind 128 module pins, and the whole-scheduler run named it as its
-latest path (101 ps short in the estimate, on the design before the copies).
+enables behind 128 module pins. A whole-scheduler run of a working state
+before the copies named it as its latest path, 101 ps short in the estimate,
+and then ran out of memory before its reports.
 The configuration (port enables, strict classes, alphas, quanta) reaches every
 row and output from the scheduler's ports in the same way, into the grant and
 request terms. Every row and output now keeps its own phase flop and registers
 its own copy of the configuration, so no flop or port drives the enables of
-more than one unit.
+more than one unit. With the copies the whole scheduler misses the estimate by
+35 ps, on paths that cross the die between the units (see Known issues).
 
 None of this adds a cycle. Announce to ``deq`` is still 4 or 5 cycles in an
 idle switch, and the ports behave as before, except that an iteration change
@@ -730,19 +732,18 @@ Known issues
   throughput test passes on the present design.
 * The stale-request mask before the grant arbiters only saves grants. No test
   fails when it is removed.
-* The whole scheduler (``sched``) still misses the clock, by 629 ps before
-  repair and 67 ps in the estimate on the last commit it was synthesized on
-  (measured results, Synthesis). The paths of the unfolded accept count, the
-  iteration count and the claim positions are gone from it. The flush clear,
-  the grant class sent to every row and the stale-request mask took their
-  place and were changed afterwards, and the room arithmetic and the fold into
-  the admission counters remain. The change was checked only on the row and
-  output units, which meet the estimate alone, so whether it closes those
-  three groups in the whole scheduler is not known.
+* The whole scheduler (``sched``) still misses the clock, by 241 ps before
+  repair and 35 ps in the estimate (measured results, Synthesis). The room
+  arithmetic, the rank select, the phase broadcast and the configuration
+  broadcast are gone from its failing paths. The fold of an accept into the
+  free shared pool and counts, the free records into the pool, the engine
+  room into the grant arbiters and the accept cycle from the rows into the
+  outputs' pointers remain. In the crosspoint, the guarded select of the
+  accepted VC's packet size and start flag is built as a priority chain, which
+  is most of the row's share of the worst fold path.
 * Synthesis trades the spare time of the 64-input arbiters for area, and then
-  builds them as chains of AND gates. The output unit fails before repair by
-  48 ps that way, although synthesis's own guess for a build for speed
-  leaves it about 1.1 ns to spare.
+  builds them as chains of gates. The output unit fails before repair by
+  124 ps that way, and meets the estimate by 22 ps.
 * The slot form of the scheduling bound assumes that no request appears ahead
   of the granted input. The accept form has no such assumption but can be
   checked from outside only at one iteration.
