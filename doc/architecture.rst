@@ -96,7 +96,7 @@ Flops
 -----
 
 The first estimate put the core at 1.3 M flops. The full build holds about
-3.33 M, with the statistics banks on macros (3.48 M before). The large groups
+3.38 M, with the statistics banks on macros (3.48 M before). The large groups
 are below, per copy. The whole-unit counts are from ``make synth`` (see
 Synthesis in :doc:`results`), and the split of the slices is our count of the
 register names in the netlists of ``make synth ONLY='^(in_slice|out_slice)$'``

@@ -254,11 +254,18 @@ parameters by ``make synth`` on ASAP7 RVT cells at the slow corner, against a
 2,083 ps clock (480 MHz). Each unit's ports get a fifth of the period for the
 logic outside it. Arrays over 4,096 bits are placed on the ASAP7 macros. The
 synthesis notes in ``syn/`` give the constraints, the memory mapping and how
-the units make up the core. Every figure below is for commit ``f7207a8``,
-from one ``make synth`` run on a machine that was running other jobs, except
-the ``in_slice`` row, which is from one ``make synth ONLY='^in_slice$'`` run on
-commit ``4d240b6`` after the input slice timing changes, and the ``stats``
-row, which is from ``make synth ONLY='^stats$'`` on commit ``66d5fda``.
+the units make up the core.
+
+The figures are for the RTL of commit ``29d0514``, the commit of the radix-64
+target runs above. Nine units come from one ``make synth`` run on that
+commit. The two largest units need 6 and 10 GB and could not run beside the
+target runs in the machine's memory, so their rows are from earlier runs on
+commits whose RTL of those units, configuration package and constraints are
+the same as on ``29d0514`` (only comments of ``syn/gr_unit.sdc`` differ):
+``sched`` from ``make synth ONLY='^sched'`` on ``7c8a6b4``, and ``xbar`` from
+``make synth ONLY='^(out_slice|xbar_out|xbar)$'`` on ``a8ae0b3``. Every run
+was made on a machine that was running other jobs, which changes the run
+times but not the netlists.
 
 Two slacks are given. The worst slack is from static timing with ideal clocks
 and wires estimated by fan-out, before any repair. The estimate slack is
@@ -281,70 +288,70 @@ sizes that repair will add. A unit that fails both needs a change in the RTL.
      - Peak memory (MB)
    * - ``in_slice``
      - 64
-     - -195.0
-     - 2.2
-     - 471
-     - 134,779
-     - 90,379
-     - 21,047
+     - -143.9
+     - 3.4
+     - 590
+     - 133,698
+     - 90,176
+     - 20,999
      - 82
-     - 244
-     - 611
+     - 171
+     - 586
    * - ``out_slice``
      - 64
-     - -45.1
-     - 15.4
-     - 11
-     - 56,782
-     - 43,674
-     - 11,584
+     - 51.0
+     - 4.5
+     - 0
+     - 56,199
+     - 43,723
+     - 11,637
      - 38
-     - 9
-     - 321
+     - 49
+     - 320
    * - ``sched_row``
      - 64
-     - 97.1
-     - 49.2
+     - 125.8
+     - 70.8
      - 0
-     - 289,300
-     - 33,436
-     - 16,815
+     - 315,496
+     - 35,376
+     - 17,141
      - 0
-     - 48
-     - 1,097
+     - 102
+     - 647
    * - ``sched_out``
      - 64
-     - -40.9
-     - 17.0
-     - 10
-     - 22,799
-     - 2,507
-     - 886
+     - -123.6
+     - 21.5
+     - 42
+     - 21,653
+     - 2,420
+     - 1,037
      - 0
-     - 5
-     - 191
+     - 26
+     - 186
    * - ``sched_glue``
      - 1
-     - 1172.1
+     - 1,126.6
      - 341.7
      - 0
-     - 4,895
+     - 4,896
      - 984
      - 2,286
      - 0
-     - 17
-     - 1,345
+     - 128
+     - 1,397
    * - ``sched``
      - 1
-     - -289.4
-     - -98.5
-     - 15,355
-     - 20,557,671
-     - 2,353,209
-     - 1,135,150
+     - -241.2
+     - -34.6
+     - 22,912
+     - 20,826,006
+     - 2,372,577
+     - 1,165,678
      - 0
-     - 355
-     - 10,029
+     - 555
+     - 10,167
    * - ``xbar``
      - 1
      - 794.3
@@ -354,8 +361,8 @@ sizes that repair will add. A unit that fails both needs a change in the RTL.
      - 199,212
      - 107,264
      - 0
-     - 167
-     - 5,848
+     - 338
+     - 5,870
    * - ``xbar_out``
      - 64
      - 720.7
@@ -365,8 +372,8 @@ sizes that repair will add. A unit that fails both needs a change in the RTL.
      - 2,494
      - 554
      - 0
-     - 3
-     - 240
+     - 13
+     - 238
    * - ``csr``
      - 1
      - 444.0
@@ -376,8 +383,8 @@ sizes that repair will add. A unit that fails both needs a change in the RTL.
      - 4,661
      - 6,324
      - 0
-     - 4
-     - 183
+     - 16
+     - 186
    * - ``stats``
      - 1
      - 378.6
@@ -387,8 +394,8 @@ sizes that repair will add. A unit that fails both needs a change in the RTL.
      - 21,750
      - 5,038
      - 192
-     - 14
-     - 255
+     - 29
+     - 261
    * - ``ecc``
      - 1
      - 55.2
@@ -398,33 +405,40 @@ sizes that repair will add. A unit that fails both needs a change in the RTL.
      - 4,412
      - 4,748
      - 4
-     - 3
+     - 13
      - 186
 
 ``sched`` contains ``sched_row``, ``sched_out`` and ``sched_glue``, and
 ``xbar`` contains ``xbar_out``. The core (``in_slice``, ``out_slice``,
 ``sched``, ``xbar``, ``csr``, ``stats`` and ``ecc`` with their copies) comes to
-33.9 M cells, 3.33 M flops, 7,876 macros and 11.1 mm² of cell and macro area.
+34.4 M cells, 3.38 M flops, 7,876 macros and 11.2 mm² of cell and macro area.
 The flop count is well over twice the 1.3 M of the first estimate. The slices
-hold 2.07 M of it, among them about 1,050 flops of read hold behind each
+hold 2.09 M of it, among them about 1,050 flops of read hold behind each
 slice's cell RAM macros, 4,502 flops of route tables in each input slice and
-a 4,083-flop output FIFO in each egress. The scheduler holds 1.14 M. The
-statistics counters take 5,038 flops and 192 register file macros on commit
-``66d5fda``. On ``f7207a8`` they took 160,432 flops, because every counter
-RAM was under the 4,096-bit macro limit, and the core came to 34.4 M cells,
-3.48 M flops, 7,684 macros and 11.2 mm². The architecture note lists the
-large flop groups and why each is in flops.
+a 4,083-flop output FIFO in each egress. The scheduler holds 1.17 M. The
+statistics counters take 5,038 flops and 192 register file macros. On
+``f7207a8`` they took 160,432 flops, because every counter RAM was under the
+4,096-bit macro limit, and the core came to 34.4 M cells and 3.48 M flops.
+The architecture note lists the large flop groups and why each is in flops.
 
-The whole scheduler fails by both figures (-289 ps before repair, -99 ps in
-the estimate), while its row unit meets the clock and its output unit meets
-the estimate on their own. Its failing paths all end at the grant registers
-of an output, from the admission counts through the room check of every VC
-and rank, and from the engine rank through the ranked room select. The
-slices meet the estimate and fail only before repair. The statistics unit,
-the crossbar, the register file and the memory error unit meet the clock by
-both figures.
+Every unit but the whole scheduler meets synthesis's layout estimate. The
+whole scheduler fails by both figures (-241 ps before repair, -35 ps in the
+estimate), from -289 ps and -99 ps on ``f7207a8``. Its row unit meets the
+clock and its output unit meets the estimate on their own. In the whole
+scheduler the failing paths are those that cross the die between the units:
+the fold of the accepts from the crosspoints into the free shared pool and
+the admission counts of every output, the ``ob_free`` records into the free
+shared pool, the engine room flops of an output into its grant registers,
+and the accept cycle from the crosspoints' lone flags through the claim
+check and the accept arbiters of a row into the search starts and pointers
+of the outputs. The room check of every VC and rank, the rank select and the
+sum of the shared parts are gone from them. The output unit fails before
+repair on the grant arbiters and on the free shared pool update. The input
+slice fails only before repair (next section). The output slice, the
+crossbar, the statistics unit, the register file and the memory error unit
+meet the clock by both figures.
 
-The five worst groups of each failing unit are below. A group is one start
+The worst groups of the scheduler units are below. A group is one start
 register (or port) and one end register, with bit indexes removed.
 
 .. list-table::
@@ -437,61 +451,62 @@ register (or port) and one end register, with bit indexes removed.
      - Endpoints
      - Logic on the path
    * - ``sched``
+     - ``accept_vc_q``, ``voq_q`` (every ``gr_sched_xpoint``)
+     - ``u_admit.free_pool_q``, ``u_admit.count_q`` (the output of the
+       crosspoint's column)
+     - -241, -227, -184, -182
+     - 38, 19, 217, 2,932
+     - fold of an accept to the output across the die, OR over 64 inputs,
+       reserve left of the VC, pool and count update
+   * - ``sched``
+     - port ``ob_free``
+     - ``u_admit.free_pool_q`` (every ``gr_sched_out``)
+     - -215
+     - 842
+     - shared part and reserve left of the freed VC, pool update
+   * - ``sched``
      - ``u_admit.room`` (every ``gr_sched_out``)
-     - ``grant_index_q``, ``grant_next_q`` (same ``gr_sched_out``)
-     - -289, -266
-     - 576, 704
-     - room of every VC and rank into the eligible inputs, grant arbiters
-       over 64 inputs
+     - ``grant_next_q``, ``grant_index_q`` (same ``gr_sched_out``)
+     - -205, -201
+     - 1,152, 1,152
+     - room select by VC, grant arbiters over 64 inputs, class select
    * - ``sched``
-     - ``engine_rank`` (every ``gr_sched_out``)
-     - ``grant_index_q``, ``grant_next_q`` (same ``gr_sched_out``)
-     - -212, -205
-     - 576, 384
-     - ranked room select, grant arbiters over 64 inputs
-   * - ``sched``
-     - ``u_admit.count_q`` (every ``gr_sched_out``)
-     - ``u_admit.room`` (same ``gr_sched_out``)
-     - -180
-     - 4,608
-     - sum of 12 shared parts against the room limits of every VC and rank
+     - ``lone_q`` (every ``gr_sched_row``)
+     - ``search_start_q``, ``grant_pointer_q`` (every ``gr_sched_out``)
+     - -202, -200
+     - 4,602, 1,534
+     - claim order, claim check and accept arbiters of a row, then the accept
+       across the die into the pointer and search start of the outputs
    * - ``sched_out``
      - port ``req_vc_offset``
      - ``grant_next_q``, ``grant_index_q``
-     - -41, -25
-     - 4, 5
+     - -124, -102
+     - 14, 17
      - room select, grant arbiters over 64 inputs, class select
    * - ``sched_out``
-     - ``engine_rank``
-     - ``grant_next_q``
-     - -4
-     - 1
-     - ranked room select, grant arbiter
-   * - ``out_slice``
-     - ``u_egress.rd_q``
-     - ``u_obuf.u_account.withhold_vc_q``, ``ob_free_q``, ``withhold_q``
-     - -45, -20, -8
-     - 7, 1, 2
-     - egress read into the accounting of withheld cells
-   * - ``out_slice``
-     - ``u_egress.u_credit.release_vc_q``
-     - ``u_egress.u_credit.cover_q``
-     - -11
-     - 1
-     - release and credit cover
+     - port ``free_vc``
+     - ``u_admit.free_pool_q``
+     - -70
+     - 10
+     - shared part and reserve left of the freed VC, pool update
 
 Input slice before repair
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The input slice run on ``4d240b6`` meets the layout estimate by 2.2 ps and
-leaves 471 endpoints in 23 groups short before repair. All of them are listed
-below. To tell logic depth from load, we timed the netlist of that run by hand
+On ``29d0514`` the input slice is 144 ps short before repair on 590
+endpoints and meets the layout estimate by 3.4 ps. Synthesis gives spare
+time back as area until its estimate is near zero, so the figure before
+repair moves between runs (from -155 to -480 ps over twelve runs while the
+slice was being changed). The groups below are those of the run on
+``4d240b6`` (-195 ps, +2.2 ps, 471 endpoints in 23 groups), which was timed
+by hand as well. To tell logic depth from load, we timed the netlist of that run by hand
 with OpenSTA (no make target), with the same constraints and cells and with
 pin loads only, so without the wire load that synthesis estimates per sink.
 Every group then has 216 to 565 ps of slack, so the logic fits the period with
 a margin and the shortfall is the wire load on cells sized for area. That is
 what layout repair resizes and buffers, and what the estimate slack counts.
-Only a layout run can confirm it, and ``make pnr`` is not wired.
+Only a layout run can confirm it, and the input slice's layout has not
+closed (Layout).
 
 .. list-table::
    :header-rows: 1
