@@ -8,6 +8,7 @@ set defines {}
 set boxes {}
 set keeps {}
 set sources {}
+set stages ""
 
 # ARGUMENTS
 set index 0
@@ -24,6 +25,7 @@ while {$index < [llength $argv]} {
     -define   { lappend defines $value }
     -blackbox { lappend boxes $value }
     -keep     { lappend keeps $value }
+    -stages   { set stages $value }
     -- {
       set sources [lrange $argv [expr {$index + 1}] end]
       break
@@ -70,7 +72,12 @@ if {[llength $keeps] > 0} {
 set_design_rules -same_polarity
 read_sdc $sdc
 
-synthesize
+# The stages folder lets the equivalence check pair the netlist with the RTL.
+if {$stages eq ""} {
+  synthesize
+} else {
+  synthesize -stages $stages
+}
 
 # REPORTS
 report_results > $out/results.txt
