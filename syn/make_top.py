@@ -32,7 +32,7 @@ def read_header(path, module):
     sys.exit(f"{path}: header of {module} does not end")
 
 
-def write_top(unit, source, top, path):
+def write_top(unit, source, top, path, cfg="GR_CFG_FULL", package="gr_syn_pkg"):
     params, ports = read_header(source, unit)
     header, overrides = [], []
     for kind, text in params:
@@ -40,15 +40,16 @@ def write_top(unit, source, top, path):
             name = text.split()[1]
             overrides.append(f".{name}({name})")
         elif kind == "parameter" and text.startswith("gr_pkg::gr_cfg_t "):
-            header.append("localparam gr_pkg::gr_cfg_t CFG = gr_pkg::GR_CFG_FULL")
+            header.append(f"localparam gr_pkg::gr_cfg_t CFG = gr_pkg::{cfg}")
             overrides.append(".CFG(CFG)")
         else:
             header.append(f"localparam {text.split(' ', 1)[1] if kind == 'parameter' else text}")
     names = [text.split()[-1] for _, text in ports]
 
-    out = [f"// Synthesis top of {unit} at full parameters.",
+    size = "full parameters" if cfg == "GR_CFG_FULL" else cfg
+    out = [f"// Synthesis top of {unit} at {size}.",
            f"module {top}",
-           "  import gr_syn_pkg::*;"]
+           f"  import {package}::*;"]
     if header:
         out.append("#(")
         out += [f"    {line}{',' if i < len(header) - 1 else ''}" for i, line in enumerate(header)]

@@ -56,7 +56,7 @@ def run_unit(unit, args, libraries, includes, sources):
             os.remove(os.path.join(out, stale))
     top = f"gr_syn_{unit['name']}"
     top_file = os.path.join(out, f"{top}.sv")
-    make_top.write_top(unit["module"], unit["source"], top, top_file)
+    make_top.write_top(unit["module"], unit["source"], top, top_file, args.cfg, args.package)
 
     command = [word.replace("{out}", out) for word in shlex.split(os.environ["SYNTH_RUN"])]
     command += ["-top", top, "-out", out, "-sdc", args.sdc, "-threads", str(args.threads)]
@@ -96,6 +96,8 @@ def main():
     parser.add_argument("--design", default="rtl/gr_core.f")
     parser.add_argument("--types", default="syn/tops/gr_syn_pkg.sv")
     parser.add_argument("--sdc", default="syn/gr_unit.sdc")
+    parser.add_argument("--cfg", default="GR_CFG_FULL")
+    parser.add_argument("--package", default="gr_syn_pkg")
     parser.add_argument("--build", required=True)
     parser.add_argument("--threads", type=int, default=2)
     parser.add_argument("--define", action="append", default=["GR_ASAP7_MACROS"])
