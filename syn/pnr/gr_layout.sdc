@@ -1,0 +1,27 @@
+# CLOCK
+set period 2083
+create_clock -name clk -period $period [get_ports clk]
+
+# PORT DELAYS
+# The neighbours of the core (link layer and register host) get a fifth of the
+# period on either side. The minimum delays stand for a flop next to the port,
+# so hold is checked against the clock tree's latency after it is built.
+set port_max [expr {0.2 * $period}]
+set port_min 20
+set inputs [all_inputs -no_clocks]
+set outputs [all_outputs]
+set_input_delay -clock clk -max $port_max $inputs
+set_input_delay -clock clk -min $port_min $inputs
+set_output_delay -clock clk -max $port_max $outputs
+set_output_delay -clock clk -min $port_min $outputs
+
+# PORT ELECTRICAL
+set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $inputs
+set_load 2.0 $outputs
+
+# RESET
+# The reset net has no buffers before placement, so only data pins are timed
+# until then. The hook syn/pnr/cts.tcl takes this exception back before the
+# clock tree is built, and recovery and removal at every flop are timed and
+# repaired from there to sign-off.
+set_false_path -from [get_ports rst_n]
