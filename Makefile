@@ -86,6 +86,66 @@ synth:
 	python3 syn/read_reports.py --build $(BUILD)/synth --only '$(ONLY)' \
 	  --rst $(BUILD)/synth/tables.rst && exit $$status
 
+# LAYOUT (outside CI)
+# The layout build is far past 40,000 cells, so each of its units is
+# synthesized, placed and routed alone from syn/pnr/config.mk and
+# syn/pnr/gr_layout.sdc, and each routed netlist is proved equal to its RTL.
+# The whole build is then synthesized once for the netlist simulations.
+# PNR_UNITS picks units; the netlist steps run only with all of them.
+PNR_BUILD = $(abspath $(BUILD))/pnr
+PNR_UNITS ?= in_slice out_slice sched_row sched_out xbar csr stats ecc
+PNR_ALL_UNITS := in_slice out_slice sched_row sched_out xbar csr stats ecc
+PNR_READ := -f rtl/gr_core.f -D GR_ASAP7_MACROS syn/pnr/gr_layout_pkg.sv
+
+.PHONY: pnr pnr-units pnr-netlist
+pnr: pnr-units
+ifeq ($(strip $(PNR_UNITS)),$(PNR_ALL_UNITS))
+pnr: pnr-netlist
+endif
+
+pnr-units:
+	@rm -rf $(addprefix $(PNR_BUILD)/synth/,$(PNR_UNITS)) $(addprefix $(PNR_BUILD)/,$(PNR_UNITS))
+	@mkdir -p $(PNR_BUILD)
+	@SYNTH_RUN='$(PNR_SYNTH_RUN)' python3 syn/run_synth.py --units syn/pnr/units.list \
+	  --types syn/pnr/gr_layout_pkg.sv --package gr_layout_pkg --cfg GR_CFG_LAYOUT \
+	  --sdc syn/pnr/gr_layout.sdc --build $(PNR_BUILD)/synth --threads $(SYNTH_THREADS) \
+	  --only '^($(subst $() ,|,$(strip $(PNR_UNITS))))$$'
+	@for unit in $(PNR_UNITS); do \
+	  top=gr_syn_$$unit; work=$(PNR_BUILD)/$$unit; mkdir -p $$work; \
+	  echo "layout: $$unit"; start=$$(date +%s); flow=0; \
+	  $(PNR_FLOW) DESIGN_CONFIG=$(CURDIR)/syn/pnr/config.mk DESIGN_NAME=$$top \
+	    SYNTH_NETLIST_FILES=$(PNR_BUILD)/synth/$$unit/netlist.v WORK_HOME=$$work \
+	    > $$work/flow.log 2>&1 || flow=$$?; \
+	  seconds=$$(( $$(date +%s) - start )); \
+	  [ $$flow = 0 ] || tail -20 $$work/flow.log; \
+	  equivalence=0; \
+	  $(PNR_EQUIV) $$top $$work/equivalence $$work/results/asap7/$$top/base/6_final.v \
+	    $(PNR_BUILD)/synth/$$unit/stages syn/libraries.f -- $(PNR_READ) \
+	    $(PNR_BUILD)/synth/$$unit/$$top.sv || equivalence=$$?; \
+	  printf 'flow_exit %s\nflow_seconds %s\nequivalence_exit %s\n' \
+	    $$flow $$seconds $$equivalence > $$work/status.txt; \
+	done
+	@python3 syn/pnr/read_reports.py --build $(PNR_BUILD) --units '$(PNR_UNITS)' \
+	  > $(PNR_BUILD)/layout.txt; status=$$?; cat $(PNR_BUILD)/layout.txt; exit $$status
+
+# The netlist of the whole layout build, from unknown values, with the PDK's cell
+# models and the project's macro models. It is synthesized whole for these runs.
+PNR_NETLIST = $(PNR_BUILD)/netlist
+PNR_LIBRARIES = $(shell grep -v '^\#' syn/libraries.f | envsubst)
+PNR_NETLIST_MODELS = $(PNR_NETLIST)/netlist.v $(PNR_CELL_MODELS) $(wildcard $(CURDIR)/dv/models/*.sv)
+
+pnr-netlist:
+	@rm -rf $(PNR_NETLIST) $(PNR_BUILD)/netlist_test
+	@mkdir -p $(PNR_NETLIST)
+	@echo "synthesis: gr_core_layout"
+	@$(subst {out},$(PNR_NETLIST),$(PNR_SYNTH_RUN)) -top gr_core_layout -out $(PNR_NETLIST) \
+	  -sdc syn/pnr/gr_layout.sdc -threads $(SYNTH_THREADS) $(addprefix -lib ,$(PNR_LIBRARIES)) \
+	  -include rtl/pkg -define GR_ASAP7_MACROS -- $(filter-out +incdir%,$(shell cat $(RTL_LIST))) \
+	  > $(PNR_NETLIST)/log.txt 2>&1 || { tail -20 $(PNR_NETLIST)/log.txt; exit 1; }
+	@grep -E '^(cells|flops|area|macros|worst_slack) ' $(PNR_NETLIST)/summary.txt
+	SIM_RUN='$(PNR_GATE_SIM) $(PNR_NETLIST_MODELS)' python3 dv/run_tests.py \
+	  --list dv/gate/netlist.list --build $(PNR_BUILD)/netlist_test --jobs $(JOBS) --seed $(SEED)
+
 # PROTOCOL MODELS (outside CI)
 model:
 	$(MAKE) -C dv/model BUILD=$(abspath $(BUILD))/model
