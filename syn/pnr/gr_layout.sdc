@@ -3,17 +3,23 @@ set period 2083
 create_clock -name clk -period $period [get_ports clk]
 
 # PORT DELAYS
-# The neighbours of the core (link layer and register host) get a fifth of the
-# period on either side. The minimum delays stand for a flop next to the port,
-# so hold is checked against the clock tree's latency after it is built.
+# A unit's ports face flops of the other units, on the same clock tree, so the
+# port delays are set on a virtual clock whose source latency stands for that
+# tree (80 ps, the low end of the units' trees at the slow corner). Against the
+# clock's own source, the minimum input delays would meet every clock tree
+# latency as a hold miss that no neighbour has.
+# The neighbours get a fifth of the period on either side, and the minimum
+# delays stand for a flop next to the port.
+create_clock -name clk_io -period $period
+set_clock_latency -source 80 [get_clocks clk_io]
 set port_max [expr {0.2 * $period}]
 set port_min 20
 set inputs [all_inputs -no_clocks]
 set outputs [all_outputs]
-set_input_delay -clock clk -max $port_max $inputs
-set_input_delay -clock clk -min $port_min $inputs
-set_output_delay -clock clk -max $port_max $outputs
-set_output_delay -clock clk -min $port_min $outputs
+set_input_delay -clock clk_io -max $port_max $inputs
+set_input_delay -clock clk_io -min $port_min $inputs
+set_output_delay -clock clk_io -max $port_max $outputs
+set_output_delay -clock clk_io -min $port_min $outputs
 
 # PORT ELECTRICAL
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $inputs
