@@ -38,10 +38,21 @@ Targets not yet met
 Features not built yet
 ----------------------
 
-- ``make pnr``, coverage and formal proofs are not wired.
+- Coverage and formal proofs are not wired.
 
 Weaknesses found
 ----------------
+
+- The layout build is laid out unit by unit (``make pnr``), because it is
+  about 2.0 million cells. The scheduler's glue between its rows and
+  outputs and the top level of the core (reset synchronizer, broadcast
+  registers, wiring) are not laid out, and no path between two units is
+  timed after layout.
+- The units' ports are timed against a virtual clock with 80 ps of source
+  latency, which stands for the neighbours' clock trees. The units' own
+  trees measured 97 to 157 ps at the slow corner, so the real hold and
+  setup margins at the unit borders are known only once the core is laid
+  out whole.
 
 - With a random two-state start, flops whose asynchronous reset net starts
   low see no reset edge and keep random values until the first clock edge.

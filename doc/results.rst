@@ -487,3 +487,196 @@ register (or port) and one end register, with bit indexes removed.
      - -11
      - 1
      - release and credit cover
+
+Layout
+------
+
+``make pnr`` lays out the layout build (radix 8, 128-bit beats, 256-cell
+buffers) on ASAP7 at 2,083 ps (480 MHz), unit by unit, because the whole
+build synthesizes to about 2.0 million cells. The layout notes in ``syn/``
+give the units, the constraints and the flow. Sign-off is at the slow
+(``WC``) and fast (``BC``) corners on extracted wires. Slacks are in ps, and
+the totals are the sums of negative slack. Every run used the RTL of commit
+``89181a0``, with two or four cores, on a machine that was running other
+jobs. Each unit was run by hand with the commands of ``make pnr``, one unit
+at a time. ``make pnr`` itself ran ``ecc`` alone, from an empty build folder.
+
+With the final settings (``a743f0c``):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Cells
+     - Area (um²)
+     - Macros
+     - Setup WC, worst / total
+     - Hold WC, worst / total
+     - Setup BC, worst / total
+     - Hold BC, worst / total
+     - Unrouted nets
+     - Routing violations
+     - Equivalence
+     - Flow time (s)
+   * - ``out_slice``
+     - 82,358
+     - 17,656
+     - 4
+     - 344.0 / 0.0
+     - 39.5 / 0.0
+     - 1061.7 / 0.0
+     - 17.2 / 0.0
+     - 0
+     - 0
+     - proved
+     - 510
+   * - ``stats``
+     - 65,808
+     - 9,948
+     - 0
+     - 718.3 / 0.0
+     - 41.5 / 0.0
+     - 1203.9 / 0.0
+     - 29.7 / 0.0
+     - 0
+     - 0
+     - proved
+     - 372
+
+The runs below used the first settings (``f2479a2``: port delays on the
+clock's own source, 40 % utilization, 2 um macro halo) and the netlists
+synthesized under them. The four units without macros were not run again
+with the final settings before these results were written.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Cells
+     - Area (um²)
+     - Macros
+     - Setup WC, worst / total
+     - Hold WC, worst / total
+     - Setup BC, worst / total
+     - Hold BC, worst / total
+     - Unrouted nets
+     - Routing violations
+     - Equivalence
+     - Flow time (s)
+   * - ``ecc``
+     - 11,293
+     - 1,627
+     - 0
+     - 887.7 / 0.0
+     - 72.8 / 0.0
+     - 1452.7 / 0.0
+     - 33.1 / 0.0
+     - 0
+     - 0
+     - proved
+     - 291
+   * - ``csr``
+     - 13,112
+     - 1,629
+     - 0
+     - 757.0 / 0.0
+     - 58.6 / 0.0
+     - 1019.8 / 0.0
+     - 13.3 / 0.0
+     - 0
+     - 0
+     - proved
+     - 179
+   * - ``xbar``
+     - 25,659
+     - 2,968
+     - 0
+     - 1362.8 / 0.0
+     - -130.7 / -23606.1
+     - 1501.0 / 0.0
+     - -78.2 / -14228.0
+     - 0
+     - 0
+     - proved
+     - 233
+   * - ``sched_out``
+     - 9,159
+     - 874
+     - 0
+     - 583.6 / 0.0
+     - 32.3 / 0.0
+     - 1153.7 / 0.0
+     - 20.1 / 0.0
+     - 0
+     - 0
+     - proved
+     - 148
+   * - ``sched_row``
+     - 39,963
+     - 3,783
+     - 0
+     - 315.4 / 0.0
+     - 78.6 / 0.0
+     - 796.6 / 0.0
+     - 33.7 / 0.0
+     - 0
+     - 0
+     - proved
+     - 388
+
+
+Every routed netlist in both tables was proved equal to its unit's RTL. The
+proofs of ``csr`` and ``sched_row`` ran with ``golden_x: dont_care``, because the reference holds an ``x`` where the RTL reads past
+an array's end (the SV-276 warnings of synthesis), and there the netlist
+may hold any value.
+
+The first input slice run, with a 2 um macro halo, ended with 1,032 routing
+violations, nearly all at the pin edges of the register-file macros, and the
+final report refused to extract its wires. A first crossbar run, with the
+port delays on the clock's own source, ended with hold misses of -131 ps
+(slow corner) and -78 ps (fast corner) on 1,421 inputs, after hold repair
+reached its buffer limit. The settings in ``syn/pnr/`` answer both, as the
+layout notes explain.
+
+Netlist checks
+--------------
+
+The netlist runs use the whole layout build, synthesized flat at the slow
+corner with the macro libraries: 2,022,659 cells, 422,041 of them flops, and
+176 macros, in 13.5 minutes and 4.7 GB. The simulator starts it from unknown
+values, with the PDK's cell models, the macro models of ``dv/models/`` and no
+timing. The figures below come from runs made by hand with the commands of
+``make pnr`` before the layout constraints took their final form, so this
+netlist was synthesized with ``syn/gr_unit.sdc`` (the same port budgets,
+without the virtual port clock, drive and load). ``make pnr`` has not yet run
+its netlist steps to the end.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Design
+     - Result
+     - Wall time, peak memory
+     - Measured by
+   * - ``gate_reset_layout``
+     - RTL of the layout build
+     - 939 checks passed, none failed
+     - 4 s
+     - ``make test``
+   * - ``netlist_reset``
+     - netlist of the layout build
+     - 939 checks passed, none failed: every control output known and
+       quiet in reset and in the first cycle after it, and the ``ID`` read
+       issued in that cycle answered ``OKAY`` with ``0x47525452``
+     - 98 s, 3.0 GB
+     - ``make pnr`` (``dv/gate/netlist.list``)
+   * - ``netlist_top_layout_random``
+     - netlist of the layout build
+     - 58,184 checks passed, none failed; 3,000 packets offered, 2,894
+       delivered and checked by the scoreboard, as on the RTL
+     - 232 s, 3.3 GB
+     - ``make pnr`` (``dv/gate/netlist.list``)
+
+The reset bench was also run on a copy of the RTL in which the two interrupt
+registers had lost their reset, and it failed there on ``irq``.
