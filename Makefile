@@ -138,7 +138,7 @@ pnr-netlist:
 	@rm -rf $(PNR_NETLIST) $(PNR_BUILD)/netlist_test
 	@mkdir -p $(PNR_NETLIST)
 	@echo "synthesis: gr_core_layout"
-	@$(subst {out},$(PNR_NETLIST),$(PNR_SYNTH_RUN)) -top gr_core_layout -out $(PNR_NETLIST) \
+	@$(subst {out},$(PNR_NETLIST),$(SYNTH_RUN)) -top gr_core_layout -out $(PNR_NETLIST) \
 	  -sdc syn/pnr/gr_layout.sdc -threads $(SYNTH_THREADS) $(addprefix -lib ,$(PNR_LIBRARIES)) \
 	  -include rtl/pkg -define GR_ASAP7_MACROS -- $(filter-out +incdir%,$(shell cat $(RTL_LIST))) \
 	  > $(PNR_NETLIST)/log.txt 2>&1 || { tail -20 $(PNR_NETLIST)/log.txt; exit 1; }

@@ -49,10 +49,10 @@ Weaknesses found
   registers, wiring) are not laid out, and no path between two units is
   timed after layout.
 - The units' ports are timed against a virtual clock with 80 ps of source
-  latency, which stands for the neighbours' clock trees. The units' own
-  trees measured 97 to 157 ps at the slow corner, so the real hold and
-  setup margins at the unit borders are known only once the core is laid
-  out whole.
+  latency, which stands for the neighbours' clock trees. The final reports
+  of the units give launch latencies of 97 to 256 ps at the slow corner
+  for their worst skew pairs, so the real hold and setup margins at the
+  unit borders are known only once the core is laid out whole.
 
 - With a random two-state start, flops whose asynchronous reset net starts
   low see no reset edge and keep random values until the first clock edge.
