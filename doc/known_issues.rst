@@ -29,8 +29,17 @@ Targets not yet met
   input slice the worst paths are the announce round robin's port pointer
   into its first stage, and the link record into the head RAM's write data
   and bypass. In the output slice they run from the egress read into the
-  output buffer's withheld-cell accounting. Only a layout run can show
-  whether repair closes them, and ``make pnr`` is not wired.
+  output buffer's withheld-cell accounting. At the layout build's size
+  (``make pnr``) the output slice meets both corners after layout, and the
+  input slice meets setup after global routing but does not route clean
+  (below). The full-size slices have not been laid out.
+- The input slice of the layout build does not route clean after two
+  attempts (``make pnr``). The best run left 1,032 routing violations
+  (2 um macro halo, 40 % utilization), and a wider halo and lower
+  utilization left 1,194. They sit beside the pin edges of the
+  register-file macros, whose M4 power stripes end 48 nm inside the macro
+  edge. The final report cannot extract the wires, so the slice has no
+  sign-off timing. Setup met after global routing (+441 ps).
 - Paths between units are not timed. Each unit is synthesized alone with a
   fifth of the period on its ports, because a flat or hierarchical run of the
   whole core does not fit the machine's memory.

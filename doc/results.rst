@@ -630,9 +630,37 @@ proofs of ``csr`` and ``sched_row`` ran with ``golden_x: dont_care``, because th
 an array's end (the SV-276 warnings of synthesis), and there the netlist
 may hold any value.
 
-The first input slice run, with a 2 um macro halo, ended with 1,032 routing
-violations, nearly all at the pin edges of the register-file macros, and the
-final report refused to extract its wires. A first crossbar run, with the
+The input slice does not close. Both of its runs ended with routing
+violations, nearly all beside the pin edges of its sixteen register-file
+macros, and the final report refused to extract the wires, so there are no
+sign-off figures for it. Setup met at the slow corner after global routing
+in both runs.
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``in_slice`` run
+     - Settings
+     - Routing violations
+     - Worst setup slack after global routing (ps)
+     - Flow time (s)
+   * - first
+     - ``f2479a2`` (2 um halo, 40 % utilization, ports on the clock's
+       source)
+     - 1,032 (434 metal spacing, 207 end-of-line spacing, 173 end-of-line
+       keep-out, 134 shorts, others)
+     - 441
+     - 842
+   * - second
+     - ``a743f0c`` (6 um halo, 35 % utilization, virtual port clock)
+     - 1,194 (466 metal spacing, 260 shorts, 245 end-of-line keep-out, 104
+       end-of-line spacing, others)
+     - 468
+     - 414
+
+The register-file macros hold their power stripes on M4, ending 48 nm inside
+the macro edge beside the M4 signal pins, and the router's wires to those
+pins break spacing rules against the stripe ends. A first crossbar run, with the
 port delays on the clock's own source, ended with hold misses of -131 ps
 (slow corner) and -78 ps (fast corner) on 1,421 inputs, after hold repair
 reached its buffer limit. The settings in ``syn/pnr/`` answer both, as the
