@@ -91,17 +91,20 @@ synth:
 # synthesized, placed and routed alone from syn/pnr/config.mk and
 # syn/pnr/gr_layout.sdc, and each routed netlist is proved equal to its RTL.
 # The whole build is then synthesized once for the netlist simulations.
-# PNR_UNITS picks units; the netlist steps run only with all of them.
+# PNR_UNITS picks units; the netlist steps run only with all of them, and
+# they run also where a unit fails.
 PNR_BUILD = $(abspath $(BUILD))/pnr
 PNR_UNITS ?= in_slice out_slice sched_row sched_out xbar csr stats ecc
 PNR_ALL_UNITS := in_slice out_slice sched_row sched_out xbar csr stats ecc
 PNR_READ := -f rtl/gr_core.f -D GR_ASAP7_MACROS syn/pnr/gr_layout_pkg.sv
 
 .PHONY: pnr pnr-units pnr-netlist
-pnr: pnr-units
-ifeq ($(strip $(PNR_UNITS)),$(PNR_ALL_UNITS))
-pnr: pnr-netlist
-endif
+pnr:
+	@status=0; $(MAKE) --no-print-directory pnr-units || status=1; \
+	if [ "$(strip $(PNR_UNITS))" = "$(PNR_ALL_UNITS)" ]; then \
+	  $(MAKE) --no-print-directory pnr-netlist || status=1; \
+	fi; \
+	exit $$status
 
 pnr-units:
 	@rm -rf $(addprefix $(PNR_BUILD)/synth/,$(PNR_UNITS)) $(addprefix $(PNR_BUILD)/,$(PNR_UNITS))
