@@ -542,11 +542,35 @@ With the final settings (``a743f0c``):
      - 0
      - proved
      - 372
+   * - ``xbar``
+     - 22,007
+     - 2,620
+     - 0
+     - 1430.2 / 0.0
+     - 39.0 / 0.0
+     - 1580.9 / 0.0
+     - 25.4 / 0.0
+     - 0
+     - 0
+     - proved
+     - 200
+   * - ``ecc``
+     - 10,810
+     - 1,580
+     - 0
+     - 986.4 / 0.0
+     - 39.7 / 0.0
+     - 1525.0 / 0.0
+     - 33.2 / 0.0
+     - 0
+     - 0
+     - proved
+     - 87
 
 The runs below used the first settings (``f2479a2``: port delays on the
 clock's own source, 40 % utilization, 2 um macro halo) and the netlists
-synthesized under them. The four units without macros were not run again
-with the final settings before these results were written.
+synthesized under them. These units were not run again with the final
+settings before these results were written.
 
 .. list-table::
    :header-rows: 1
@@ -563,42 +587,6 @@ with the final settings before these results were written.
      - Routing violations
      - Equivalence
      - Flow time (s)
-   * - ``ecc``
-     - 11,293
-     - 1,627
-     - 0
-     - 887.7 / 0.0
-     - 72.8 / 0.0
-     - 1452.7 / 0.0
-     - 33.1 / 0.0
-     - 0
-     - 0
-     - proved
-     - 291
-   * - ``csr``
-     - 13,112
-     - 1,629
-     - 0
-     - 757.0 / 0.0
-     - 58.6 / 0.0
-     - 1019.8 / 0.0
-     - 13.3 / 0.0
-     - 0
-     - 0
-     - proved
-     - 179
-   * - ``xbar``
-     - 25,659
-     - 2,968
-     - 0
-     - 1362.8 / 0.0
-     - -130.7 / -23606.1
-     - 1501.0 / 0.0
-     - -78.2 / -14228.0
-     - 0
-     - 0
-     - proved
-     - 233
    * - ``sched_out``
      - 9,159
      - 874
@@ -624,9 +612,9 @@ with the final settings before these results were written.
      - proved
      - 388
 
-
-Every routed netlist in both tables was proved equal to its unit's RTL. The
-proofs of ``csr`` and ``sched_row`` ran with ``golden_x: dont_care``, because the reference holds an ``x`` where the RTL reads past
+Every routed netlist in both tables was proved equal to its unit's RTL, and
+so was the routed netlist of the input slice's second run. The proofs of
+``csr``, ``sched_row`` and ``in_slice`` ran with ``golden_x: dont_care``, because the reference holds an ``x`` where the RTL reads past
 an array's end (the SV-276 warnings of synthesis), and there the netlist
 may hold any value.
 
