@@ -614,9 +614,10 @@ settings before these results were written.
 
 Every routed netlist in both tables was proved equal to its unit's RTL, and
 so was the routed netlist of the input slice's second run. The proofs of
-``csr``, ``sched_row`` and ``in_slice`` ran with ``golden_x: dont_care``, because the reference holds an ``x`` where the RTL reads past
-an array's end (the SV-276 warnings of synthesis), and there the netlist
-may hold any value.
+``csr``, ``sched_row`` and ``in_slice`` ran with ``golden_x: dont_care``,
+because the reference holds an ``x`` where the RTL reads past an array's
+end (the SV-276 warnings of synthesis), and there the netlist may hold any
+value.
 
 The input slice does not close. Both of its runs ended with routing
 violations, nearly all beside the pin edges of its sixteen register-file
@@ -648,11 +649,14 @@ in both runs.
 
 The register-file macros hold their power stripes on M4, ending 48 nm inside
 the macro edge beside the M4 signal pins, and the router's wires to those
-pins break spacing rules against the stripe ends. A first crossbar run, with the
-port delays on the clock's own source, ended with hold misses of -131 ps
-(slow corner) and -78 ps (fast corner) on 1,421 inputs, after hold repair
-reached its buffer limit. The settings in ``syn/pnr/`` answer both, as the
-layout notes explain.
+pins break spacing rules against the stripe ends.
+
+The crossbar's run with the first settings ended with hold misses of
+-131 ps (slow corner) and -78 ps (fast corner), totals of -23,606 ps and
+-14,228 ps, on 1,421 inputs, after hold repair reached its buffer limit.
+Its ports were then timed on the clock's own source, so every input met the
+whole clock tree latency as a hold miss. With the virtual port clock of the
+final settings it meets hold at both corners (table above).
 
 Netlist checks
 --------------
