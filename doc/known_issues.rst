@@ -57,6 +57,11 @@ Weaknesses found
   outputs and the top level of the core (reset synchronizer, broadcast
   registers, wiring) are not laid out, and no path between two units is
   timed after layout.
+- ``make pnr`` has run from an empty build folder on one unit (``ecc``)
+  only. The other units were laid out by hand with its commands, and its
+  netlist runs were made by hand on a whole-build netlist synthesized with
+  the unit constraints (``doc/results.rst``). Some units' figures are still
+  from the first layout settings.
 - The units' ports are timed against a virtual clock with 80 ps of source
   latency, which stands for the neighbours' clock trees. The final reports
   of the units give launch latencies of 97 to 256 ps at the slow corner
