@@ -60,8 +60,7 @@ Weaknesses found
 - ``make pnr`` has run from an empty build folder on one unit (``ecc``)
   only. The other units were laid out by hand with its commands, and its
   netlist runs were made by hand on a whole-build netlist synthesized with
-  the unit constraints (``doc/results.rst``). Some units' figures are still
-  from the first layout settings.
+  the unit constraints (``doc/results.rst``).
 - The units' ports are timed against a virtual clock with 80 ps of source
   latency, which stands for the neighbours' clock trees. The final reports
   of the units give launch latencies of 97 to 256 ps at the slow corner

@@ -530,18 +530,30 @@ With the final settings (``a743f0c``):
      - 0
      - proved
      - 510
-   * - ``stats``
-     - 65,808
-     - 9,948
+   * - ``sched_row``
+     - 39,815
+     - 3,743
      - 0
-     - 718.3 / 0.0
-     - 41.5 / 0.0
-     - 1203.9 / 0.0
-     - 29.7 / 0.0
+     - 321.0 / 0.0
+     - 64.0 / 0.0
+     - 808.6 / 0.0
+     - 36.1 / 0.0
      - 0
      - 0
      - proved
-     - 372
+     - 183
+   * - ``sched_out``
+     - 8,806
+     - 844
+     - 0
+     - 537.4 / 0.0
+     - 36.4 / 0.0
+     - 1089.6 / 0.0
+     - 35.9 / 0.0
+     - 0
+     - 0
+     - proved
+     - 90
    * - ``xbar``
      - 22,007
      - 2,620
@@ -554,6 +566,30 @@ With the final settings (``a743f0c``):
      - 0
      - proved
      - 200
+   * - ``csr``
+     - 11,300
+     - 1,504
+     - 0
+     - 801.9 / 0.0
+     - 30.5 / 0.0
+     - 1074.0 / 0.0
+     - 27.5 / 0.0
+     - 0
+     - 0
+     - proved
+     - 93
+   * - ``stats``
+     - 65,808
+     - 9,948
+     - 0
+     - 718.3 / 0.0
+     - 41.5 / 0.0
+     - 1203.9 / 0.0
+     - 29.7 / 0.0
+     - 0
+     - 0
+     - proved
+     - 372
    * - ``ecc``
      - 10,810
      - 1,580
@@ -567,52 +603,7 @@ With the final settings (``a743f0c``):
      - proved
      - 87
 
-The runs below used the first settings (``f2479a2``: port delays on the
-clock's own source, 40 % utilization, 2 um macro halo) and the netlists
-synthesized under them. These units were not run again with the final
-settings before these results were written.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Unit
-     - Cells
-     - Area (um²)
-     - Macros
-     - Setup WC, worst / total
-     - Hold WC, worst / total
-     - Setup BC, worst / total
-     - Hold BC, worst / total
-     - Unrouted nets
-     - Routing violations
-     - Equivalence
-     - Flow time (s)
-   * - ``sched_out``
-     - 9,159
-     - 874
-     - 0
-     - 583.6 / 0.0
-     - 32.3 / 0.0
-     - 1153.7 / 0.0
-     - 20.1 / 0.0
-     - 0
-     - 0
-     - proved
-     - 148
-   * - ``sched_row``
-     - 39,963
-     - 3,783
-     - 0
-     - 315.4 / 0.0
-     - 78.6 / 0.0
-     - 796.6 / 0.0
-     - 33.7 / 0.0
-     - 0
-     - 0
-     - proved
-     - 388
-
-Every routed netlist in both tables was proved equal to its unit's RTL, and
+Every routed netlist in the table was proved equal to its unit's RTL, and
 so was the routed netlist of the input slice's second run. The proofs of
 ``csr``, ``sched_row`` and ``in_slice`` ran with ``golden_x: dont_care``,
 because the reference holds an ``x`` where the RTL reads past an array's
