@@ -9,58 +9,97 @@ are reported on every run but do not fail it.
 Failing tests
 -------------
 
-- Mutants M009 and M010 (input buffer) report their line as gone. They
-  mutated the VOQ compare against stage 2 and the room check in the announce
-  eligibility, which the one-hot in-flight decode replaced, so ``make
-  mutants`` fails on them until the table gets rows for the new lines.
 - ``top_reset_disabled`` (``reset_ports`` with ``+part=disabled``). After
-  reset every port is disabled, and the Reset and initialization section
-  of the specification keeps ``rx_tready`` low until initialization has
-  ended and the port is enabled. From the cycle ``STATUS.init_done`` is set
-  (about 1,030 cycles after ``rst_n`` rises) ``rx_tready`` of every port is
-  high in every other cycle, although no port has been enabled. The one-beat
-  packet offered on each input since the first cycle after reset is taken
-  again at each of these cycles (808 packets on 8 ports in 200 cycles at
-  seed 1), none is delivered and none is counted in ``DROP_COUNT``, while
-  the Port disable section counts every beat a disabled port takes as LINK
-  or DISABLED. Either the core keeps ``rx_tready`` low on a port not
-  enabled since reset, or the specification says that such a port takes
-  and drops beats, and under which count.
+  reset no port is enabled, and a one-beat packet is offered on every input
+  from the first cycle after reset. From the cycle ``STATUS.init_done`` is
+  set (about 1,030 cycles after ``rst_n`` rises) ``rx_tready`` of every port
+  is high in every other cycle. The beats are taken (808 packets on 8 ports
+  in 200 cycles at seed 1), none is delivered and none is counted in
+  ``DROP_COUNT``. The test expects ``rx_tready`` low until the port is
+  enabled. The Reset and initialization section of the specification now
+  states what the core does (beats on a port that is not enabled are taken
+  and discarded without a count), so the test and the specification
+  disagree. Whether a port that is not enabled should refuse beats, or count
+  them as DISABLED drops, is open.
 
 Targets not yet met
 -------------------
 
-- Timing of the whole scheduler at radix 64 is missed after three rounds of
-  RTL changes. The best figures are -289 ps worst slack before repair and
-  -99 ps in synthesis's layout estimate, on 15,355 endpoints (commit
-  ``f7207a8``), from -4,260 ps and -2,540 ps at the start. The second round
-  gave -408 ps and -125 ps, and the third -629 ps and -67 ps before its last
-  change. The row unit meets 480 MHz on its own and the output unit meets
-  the estimate (-41 ps before repair). The remaining paths run from the
-  admission counts through the room check of every output into its grant
-  arbiters over 64 inputs, and from the engine rank into the same grant
-  registers. See the Synthesis section of ``doc/results.rst``.
-- The input slice fails static timing before repair by 195 ps on 471
-  endpoints in 23 groups (commit ``4d240b6``, slow corner) and meets
-  synthesis's layout estimate by 2.2 ps. The best figure before repair,
-  after two rounds of RTL changes, was -154.7 ps on ``850d528``. Timed with
-  pin loads only, every failing group has 216 to 565 ps of slack, so the
-  shortfall is wire load on cells sized for area, which repair resizes and
-  buffers, not logic depth. The groups and their logic are listed in the
-  Synthesis section of ``doc/results.rst``. The worst are the credit
-  module's grant decision into its used and owed counts, the lookup of a
-  record's VOQ flags, the announce pointer update and the link RAM read into
-  the dequeue's head write. Only a layout run can confirm that repair closes
-  them, and ``make pnr`` is not wired.
+- Timing of the whole scheduler at radix 64 is missed after four rounds of
+  RTL changes. The best figures are -241 ps worst slack before repair and
+  -35 ps in synthesis's layout estimate, on 22,912 endpoints (commit
+  ``7c8a6b4``, whose scheduler RTL is that of ``29d0514``), from -289 ps and
+  -99 ps on ``f7207a8`` and -4,260 ps and -2,540 ps at the start. The row
+  unit meets 480 MHz on its own and the output unit meets the estimate. The
+  room arithmetic, the rank select and the sum of the shared parts are gone
+  from the failing paths. What is left crosses the die between the units:
+  the fold of an accept from the crosspoint to its output's free shared pool
+  and counts, the ``ob_free`` records into the free shared pool, the engine
+  room flops into the grant arbiters, and the accept cycle from the rows
+  into the outputs' pointers. In the worst fold path the crosspoint selects
+  the packet size and start flag of the accepted VC through a priority chain
+  of 36 compares, which a parallel AND-OR select would shorten. Registering
+  ``ob_free`` at the scheduler was tried and taken back, because the
+  admission counts then lag the output buffers' held counts by a cycle,
+  which the top-level agreement check refuses. See the Synthesis section of
+  ``doc/results.rst``.
+- The scheduler's output unit fails before repair on its own (-124 ps), on
+  the grant arbiters over 64 inputs and on the free shared pool update, and
+  meets the estimate by 22 ps. This is logic depth that the estimate expects
+  gate sizing to absorb, not fan-out. A synthesis run at high effort gave a
+  worse figure (-143 ps).
+- The input slice fails static timing before repair (-144 ps on 590
+  endpoints on ``29d0514``) and meets synthesis's layout estimate (+3.4 ps),
+  after two rounds of RTL changes (from -260 ps). Timed with pin loads only,
+  every failing group of the run on ``4d240b6`` has 216 to 565 ps of slack,
+  so the shortfall is wire load on cells sized for area, which repair
+  resizes and buffers. At the layout build's size its layout does not route
+  clean (next item), so repair has not been seen to close it.
+- The input slice of the layout build does not route clean after two
+  attempts (``make pnr``). The best run left 1,032 routing violations
+  (2 um macro halo, 40 % utilization), and a wider halo and lower
+  utilization left 1,194. They sit beside the pin edges of the
+  register-file macros, whose M4 power stripes end 48 nm inside the macro
+  edge. The final report cannot extract the wires, so the slice has no
+  sign-off timing. Setup met after global routing (+441 ps).
+- Every layout of ``make pnr`` used the RTL of ``89181a0``, before this
+  round's timing changes of the slices, the scheduler and the statistics
+  unit. ``make pnr`` has run from an empty build folder on one unit
+  (``ecc``) only. The other units were laid out by hand with its commands,
+  and its netlist runs were made by hand on a whole-build netlist
+  synthesized with the unit constraints (``doc/results.rst``).
 - Paths between units are not timed. Each unit is synthesized alone with a
   fifth of the period on its ports, because a flat or hierarchical run of the
-  whole core does not fit the machine's memory.
+  whole core does not fit the machine's memory. The layout build is laid
+  out unit by unit, so the scheduler's glue and the core's top level are not
+  laid out and no path between two units is timed after layout. The units'
+  ports are timed against a virtual clock with 80 ps of source latency,
+  while the final reports give launch latencies of 97 to 256 ps at the slow
+  corner for their worst skew pairs.
+- ``make coverage`` fails and is not part of ``make ci``. The top-level
+  testbench does not build under Verilator within the time and memory the
+  run has, so the core and slice files have no data and the 90 % limits
+  over ``rtl/`` cannot be judged. The files that have data reach 98.6 % of
+  lines and 96.4 % of branches. Of the 53 cover points, the route and
+  scheduler unit benches reach 20, and the other 33 need the top level. The
+  unit benches alone took 41 minutes on two cores, against the 15 that CI
+  has for coverage (Coverage section of ``doc/results.rst``).
 
 Features not built yet
 ----------------------
 
-- ``make pnr`` and coverage are not wired, and ``make formal`` is not yet
-  part of ``make ci``.
+- Formal proofs of two of the three invariants are partial (``doc/arch/formal.rst``):
+
+  - the input buffer sum of free, queued and reserved cells and upstream
+    credits has no proof and no port-level checker. Only the unit's own
+    counter assertions check it, in simulation;
+  - the scheduler match and admission proof is a bounded run of depth 8.
+    Neither k-induction nor ``abc pdr`` finished on the whole scheduler at
+    the FORMAL build within a few minutes;
+  - of the scheduling bound only the class arbitration step is proved. A
+    violation of the whole bound needs more than ``N`` first-iteration
+    accepts at one output, deeper than the bounded run reaches.
+    ``sched_r8`` and ``top_lone`` check it in simulation.
 
 Weaknesses found
 ----------------
@@ -97,9 +136,9 @@ Weaknesses found
 
 - The output buffer's drop walker waits while the egress streams multi-cell
   packets at full rate.
-- The full build holds about 3.33 M flops (2.07 M of them in the port
-  slices, 1.14 M in the scheduler and 5,038 in the statistics unit on commit
-  ``66d5fda``), against the architecture's estimate of 1.3 M. The
+- The full build holds about 3.38 M flops (2.09 M of them in the port
+  slices, 1.17 M in the scheduler and 5,038 in the statistics unit on commit
+  ``29d0514``), against the architecture's estimate of 1.3 M. The
   architecture note lists the large groups and why each is in flops.
 - The macro-mapped build (``GR_ASAP7_MACROS``) runs only in the memory test
   (``mem_macros``) and the statistics unit test (``stats_macros``). The other
@@ -136,43 +175,17 @@ Weaknesses found
   ``make coverage`` has no top-level data and fails. The tests must move
   into class methods, or the test dispatch must call each task from fewer
   places, before the top level can be measured.
-- ``make coverage`` fails. The top-level build does not finish, so the
-  core and slice files have no data and the 90 % limits over ``rtl/``
-  cannot be judged. The files that have data reach 98.6 % of lines and
-  96.4 % of branches (Coverage section of ``doc/results.rst``).
-  Of the 53 cover points, the route and scheduler unit benches reach 20.
-  The other 33 (drops, memory errors, iterations, pacing, ECN, credit
-  stalls, swap under traffic, port disable and a disable mid-reassembly)
-  need the top level and were not counted. All inputs on one output in
-  all classes was counted at FORMAL only (two classes). The exclusions
-  written so far cover only the benches that ran, and no test was added
-  for an unreached branch.
-- ``make coverage`` does not fit the 15 minutes set aside for it in CI. Its
-  run took 41 minutes of wall time and 29.5 minutes of CPU time on two
-  cores of this machine at load averages of 40 to 53, without the top-level
-  tests. The top-level build needs more than 3 GB in one compiler process,
-  so on a shared machine it must run under the heavy-job lock.
 - The scheduler crosspoints make up about half of the Verilator model at
   radix 8: 1.19 M of the 2.14 M lines of C++ of the RTL alone at LAYOUT,
   whose compile took 10.5 minutes on two cores.
-  The top-level Verilator build has not finished on the present design.
 - The SECDED proof through the RAM wrappers runs at 11 data bits only, and
   outside CI (``make formal-long``), because its two tasks take four to
   seven minutes each. The codec itself is proved at every ECC width by ``make formal``
   (``doc/arch/formal.rst``).
-- The scheduler match and admission proof is bounded at the depth given in
-  ``doc/arch/formal.rst``. Neither k-induction nor ``abc pdr`` finished on
-  the whole scheduler at the FORMAL build within a few minutes, and a
-  deeper bound does not fit the CI budget.
-- The scheduling bound has no formal proof. Only its class arbitration step
-  is proved (``sched_class.sby``). A violation of the whole bound needs more
-  than ``N`` first-iteration accepts at one output, deeper than the bounded
-  run reaches. ``sched_r8`` and ``top_lone`` check it in simulation.
-- The input buffer sum of free, queued and reserved cells and upstream
-  credits has no formal proof and no port-level checker. Only the unit's
-  own counter assertions check it, in simulation.
-- The output slice meets 480 MHz with 22.7 ps of margin in synthesis's
-  layout estimate (commit ``a8ae0b3``). Its worst estimate path runs from the
+- The output slice meets 480 MHz with 4.5 ps of margin in synthesis's
+  layout estimate on ``29d0514`` (22.7 ps on ``a8ae0b3``, whose output
+  slice differs in the RAM wrapper's bypass and hold options, the SECDED
+  decoder's flip gating and the round-robin assertions). Its worst estimate path runs from the
   cell RAM's read hold through the SECDED decode of the 1,064-bit cell word
   into the output buffer's read data register, in the single-port RAM
   wrapper.

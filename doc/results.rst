@@ -671,6 +671,210 @@ unrelated paths from run to run, among them the slot phase flop into the free
 list count through one unsized inverter on 43 pins. The best run, on
 ``850d528``, gave -154.7 ps before repair on 105 endpoints.
 
+Layout
+------
+
+``make pnr`` lays out the layout build (radix 8, 128-bit beats, 256-cell
+buffers) on ASAP7 at 2,083 ps (480 MHz), unit by unit, because the whole
+build synthesizes to about 2.0 million cells. The layout notes in ``syn/``
+give the units, the constraints and the flow. Sign-off is at the slow
+(``WC``) and fast (``BC``) corners on extracted wires. Slacks are in ps, and
+the totals are the sums of negative slack. Every run used the RTL of commit
+``89181a0``, with two or four cores, on a machine that was running other
+jobs. Each unit was run by hand with the commands of ``make pnr``, one unit
+at a time. ``make pnr`` itself ran ``ecc`` alone, from an empty build folder.
+
+With the final settings (``a743f0c``):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Cells
+     - Area (um²)
+     - Macros
+     - Setup WC, worst / total
+     - Hold WC, worst / total
+     - Setup BC, worst / total
+     - Hold BC, worst / total
+     - Unrouted nets
+     - Routing violations
+     - Equivalence
+     - Flow time (s)
+   * - ``out_slice``
+     - 82,358
+     - 17,656
+     - 4
+     - 344.0 / 0.0
+     - 39.5 / 0.0
+     - 1061.7 / 0.0
+     - 17.2 / 0.0
+     - 0
+     - 0
+     - proved
+     - 510
+   * - ``sched_row``
+     - 39,815
+     - 3,743
+     - 0
+     - 321.0 / 0.0
+     - 64.0 / 0.0
+     - 808.6 / 0.0
+     - 36.1 / 0.0
+     - 0
+     - 0
+     - proved
+     - 183
+   * - ``sched_out``
+     - 8,806
+     - 844
+     - 0
+     - 537.4 / 0.0
+     - 36.4 / 0.0
+     - 1089.6 / 0.0
+     - 35.9 / 0.0
+     - 0
+     - 0
+     - proved
+     - 90
+   * - ``xbar``
+     - 22,007
+     - 2,620
+     - 0
+     - 1430.2 / 0.0
+     - 39.0 / 0.0
+     - 1580.9 / 0.0
+     - 25.4 / 0.0
+     - 0
+     - 0
+     - proved
+     - 200
+   * - ``csr``
+     - 11,300
+     - 1,504
+     - 0
+     - 801.9 / 0.0
+     - 30.5 / 0.0
+     - 1074.0 / 0.0
+     - 27.5 / 0.0
+     - 0
+     - 0
+     - proved
+     - 93
+   * - ``stats``
+     - 65,808
+     - 9,948
+     - 0
+     - 718.3 / 0.0
+     - 41.5 / 0.0
+     - 1203.9 / 0.0
+     - 29.7 / 0.0
+     - 0
+     - 0
+     - proved
+     - 372
+   * - ``ecc``
+     - 10,810
+     - 1,580
+     - 0
+     - 986.4 / 0.0
+     - 39.7 / 0.0
+     - 1525.0 / 0.0
+     - 33.2 / 0.0
+     - 0
+     - 0
+     - proved
+     - 87
+
+Every routed netlist in the table was proved equal to its unit's RTL, and
+so was the routed netlist of the input slice's second run. The proofs of
+``csr``, ``sched_row`` and ``in_slice`` ran with ``golden_x: dont_care``,
+because the reference holds an ``x`` where the RTL reads past an array's
+end (the SV-276 warnings of synthesis), and there the netlist may hold any
+value.
+
+The input slice does not close. Both of its runs ended with routing
+violations, nearly all beside the pin edges of its sixteen register-file
+macros, and the final report refused to extract the wires, so there are no
+sign-off figures for it. Setup met at the slow corner after global routing
+in both runs.
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``in_slice`` run
+     - Settings
+     - Routing violations
+     - Worst setup slack after global routing (ps)
+     - Flow time (s)
+   * - first
+     - ``f2479a2`` (2 um halo, 40 % utilization, ports on the clock's
+       source)
+     - 1,032 (434 metal spacing, 207 end-of-line spacing, 173 end-of-line
+       keep-out, 134 shorts, others)
+     - 441
+     - 842
+   * - second
+     - ``a743f0c`` (6 um halo, 35 % utilization, virtual port clock)
+     - 1,194 (466 metal spacing, 260 shorts, 245 end-of-line keep-out, 104
+       end-of-line spacing, others)
+     - 468
+     - 414
+
+The register-file macros hold their power stripes on M4, ending 48 nm inside
+the macro edge beside the M4 signal pins, and the router's wires to those
+pins break spacing rules against the stripe ends.
+
+The crossbar's run with the first settings ended with hold misses of
+-131 ps (slow corner) and -78 ps (fast corner), totals of -23,606 ps and
+-14,228 ps, on 1,421 inputs, after hold repair reached its buffer limit.
+Its ports were then timed on the clock's own source, so every input met the
+whole clock tree latency as a hold miss. With the virtual port clock of the
+final settings it meets hold at both corners (table above).
+
+Netlist checks
+--------------
+
+The netlist runs use the whole layout build, synthesized flat at the slow
+corner with the macro libraries: 2,022,659 cells, 422,041 of them flops, and
+176 macros, in 13.5 minutes and 4.7 GB. The simulator starts it from unknown
+values, with the PDK's cell models, the macro models of ``dv/models/`` and no
+timing. The figures below come from runs made by hand with the commands of
+``make pnr`` before the layout constraints took their final form, so this
+netlist was synthesized with ``syn/gr_unit.sdc`` (the same port budgets,
+without the virtual port clock, drive and load). ``make pnr`` has not yet run
+its netlist steps to the end.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Design
+     - Result
+     - Wall time, peak memory
+     - Measured by
+   * - ``gate_reset_layout``
+     - RTL of the layout build
+     - 939 checks passed, none failed
+     - 4 s
+     - ``make test``
+   * - ``netlist_reset``
+     - netlist of the layout build
+     - 939 checks passed, none failed: every control output known and
+       quiet in reset and in the first cycle after it, and the ``ID`` read
+       issued in that cycle answered ``OKAY`` with ``0x47525452``
+     - 98 s, 3.0 GB
+     - ``make pnr`` (``dv/gate/netlist.list``)
+   * - ``netlist_top_layout_random``
+     - netlist of the layout build
+     - 58,184 checks passed, none failed; 3,000 packets offered, 2,894
+       delivered and checked by the scoreboard, as on the RTL
+     - 232 s, 3.3 GB
+     - ``make pnr`` (``dv/gate/netlist.list``)
+
+The reset bench was also run on a copy of the RTL in which the two interrupt
+registers had lost their reset, and it failed there on ``irq``.
+
 Coverage
 --------
 
