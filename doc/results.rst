@@ -681,7 +681,9 @@ give the units, the constraints and the flow. Sign-off is at the slow
 (``WC``) and fast (``BC``) corners on extracted wires. Slacks are in ps, and
 the totals are the sums of negative slack. Every run used the RTL of commit
 ``89181a0``, with two or four cores, on a machine that was running other
-jobs. Each unit was run by hand with the commands of ``make pnr``, one unit
+jobs. The timing changes of the slices, the scheduler and the statistics
+unit on the way to ``29d0514`` came after that commit, and the layouts were
+not run again on them. Each unit was run by hand with the commands of ``make pnr``, one unit
 at a time. ``make pnr`` itself ran ``ecc`` alone, from an empty build folder.
 
 With the final settings (``a743f0c``):
