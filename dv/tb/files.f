@@ -7,3 +7,5 @@ dv/formal/sched/gr_sched_match_check.sv
 dv/formal/sched/gr_sched_match_bind.sv
 dv/formal/sched/gr_sched_class_check.sv
 dv/formal/sched/gr_sched_class_bind.sv
+dv/formal/ibuf/gr_ibuf_capacity_check.sv
+dv/formal/ibuf/gr_ibuf_capacity_bind.sv

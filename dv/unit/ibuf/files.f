@@ -17,3 +17,5 @@ rtl/ibuf/gr_ibuf_account.sv
 rtl/ibuf/gr_ibuf_deq.sv
 rtl/ibuf/gr_ibuf.sv
 dv/unit/ibuf/tb_ibuf.sv
+dv/formal/ibuf/gr_ibuf_capacity_check.sv
+dv/formal/ibuf/gr_ibuf_capacity_bind.sv

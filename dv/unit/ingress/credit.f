@@ -3,3 +3,5 @@ rtl/pkg/gr_pkg.sv
 rtl/common/gr_rr_arb.sv
 rtl/ibuf/gr_ibuf_credit.sv
 dv/unit/ingress/tb_ibuf_credit.sv
+dv/formal/ibuf/gr_ibuf_capacity_check.sv
+dv/formal/ibuf/gr_ibuf_capacity_bind.sv

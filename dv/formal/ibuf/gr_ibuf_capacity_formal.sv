@@ -1,0 +1,198 @@
+// Proof harness of the input buffer capacity at the FORMAL build, with the rest of the buffer and the sender as models.
+`include "gr_typedef.svh"
+
+module gr_ibuf_capacity_formal (
+    input  logic          clk,
+    input  logic [1023:0] free,       // a free value in every cycle
+    output logic          started,
+    output logic          rules_met,
+    output logic [  10:0] holds
+);
+
+  localparam gr_pkg::gr_cfg_t CFG = gr_pkg::GR_CFG_FORMAL;
+  localparam int unsigned VCS = gr_pkg::gr_vcs(CFG);
+  localparam int unsigned COUNT_W = gr_pkg::gr_ibuf_count_w(CFG);
+  localparam int unsigned VC_W = gr_pkg::GR_VC_W;
+  localparam int unsigned WIDE = COUNT_W + 3;
+  localparam logic [COUNT_W-1:0] RESERVE = COUNT_W'(CFG.vc_reserve);
+
+  `GR_TYPEDEF_ALL(CFG)
+
+  // RESET AND SLOT PHASE
+  logic started_q = 1'b0;
+  logic rst_n;
+  logic slot_phase_q;
+
+  always_ff @(posedge clk) begin
+    started_q <= 1'b1;
+  end
+
+  assign rst_n = started_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slot_phase_q <= 1'b0;
+    end else begin
+      slot_phase_q <= !slot_phase_q;
+    end
+  end
+
+  // FREE INPUTS
+  csr_cfg_t               cfg;
+  logic                   crd_enable;
+  crd_t                   crd_release;
+  logic                   take_valid;
+  logic     [   VC_W-1:0] take_vc;
+  logic                   release_valid;
+  logic     [   VC_W-1:0] release_vc;
+  logic                   recycle_valid;
+  logic     [   VC_W-1:0] recycle_vc;
+  logic                   fence_valid;
+  logic     [   VC_W-1:0] fence_vc;
+  logic     [COUNT_W-1:0] fence_cells;
+  logic                   lost_free;
+  logic                   restore;
+
+  localparam int unsigned FREE_W = $bits(csr_cfg_t) + 1 + $bits(crd_t) + 4 * (1 + VC_W) +
+      COUNT_W + 2;
+
+  assign {cfg, crd_enable, crd_release, take_valid, take_vc, release_valid, release_vc,
+          recycle_valid, recycle_vc, fence_valid, fence_vc, fence_cells, lost_free,
+          restore} = free[FREE_W-1:0];
+
+  // DESIGN
+  crd_t               crd_grant;
+  logic [COUNT_W-1:0] free_count;
+  logic [COUNT_W-1:0] credit_count;
+  logic [COUNT_W-1:0] occupied_count;
+
+  gr_ibuf_credit #(
+      .CFG      (CFG),
+      .crd_t    (crd_t),
+      .csr_cfg_t(csr_cfg_t)
+  ) u_credit (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .slot_start    (!slot_phase_q),
+      .cfg           (cfg),
+      .crd_enable    (crd_enable),
+      .crd_grant     (crd_grant),
+      .crd_release   (crd_release),
+      .take_valid    (take_valid),
+      .take_vc       (take_vc),
+      .release_valid (release_valid),
+      .release_vc    (release_vc),
+      .recycle_valid (recycle_valid),
+      .recycle_vc    (recycle_vc),
+      .fence_valid   (fence_valid),
+      .fence_vc      (fence_vc),
+      .fence_cells   (fence_cells),
+      .lost_free     (lost_free),
+      .restore       (restore),
+      .free_count    (free_count),
+      .credit_count  (credit_count),
+      .occupied_count(occupied_count)
+  );
+
+  // CHECKER
+  logic [VCS-1:0][WIDE-1:0] upstream;
+  logic [VCS-1:0][WIDE-1:0] held;
+  logic [ WIDE-1:0]         out_of_use;
+  logic                     port_rules_met;
+  logic [     5:0]          check_holds;
+
+  gr_ibuf_capacity_check #(
+      .CFG  (CFG),
+      .crd_t(crd_t)
+  ) u_check (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .crd_enable    (crd_enable),
+      .crd_grant     (crd_grant),
+      .crd_release   (crd_release),
+      .take_valid    (take_valid),
+      .take_vc       (take_vc),
+      .release_valid (release_valid),
+      .release_vc    (release_vc),
+      .recycle_valid (recycle_valid),
+      .recycle_vc    (recycle_vc),
+      .fence_valid   (fence_valid),
+      .fence_vc      (fence_vc),
+      .fence_cells   (fence_cells),
+      .lost_free     (lost_free),
+      .restore       (restore),
+      .free_count    (free_count),
+      .credit_count  (credit_count),
+      .occupied_count(occupied_count),
+      .upstream      (upstream),
+      .held          (held),
+      .out_of_use    (out_of_use),
+      .rules_met     (port_rules_met),
+      .holds         (check_holds)
+  );
+
+  // FREE LIST
+  // A free list entry can be lost only while the module counts a free cell that is
+  // neither held nor promised to the sender.
+  logic lost_ok;
+
+  assign lost_ok = !lost_free || (u_credit.free_q != '0);
+  assign rules_met = port_rules_met && lost_ok;
+
+  // HELPERS
+  // Invariants of the unit that the induction needs: its redundant counts agree with the
+  // counts they are kept beside.
+  logic [COUNT_W-1:0] credit_sum;
+  logic [COUNT_W-1:0] owed_sum;
+  logic [COUNT_W-1:0] occupied_sum;
+  logic               copies_agree;
+
+  always_comb begin
+    credit_sum   = '0;
+    owed_sum     = '0;
+    occupied_sum = '0;
+    copies_agree = 1'b1;
+    for (int vc = 0; vc < VCS; vc++) begin
+      credit_sum   = credit_sum + u_credit.outstanding_q[vc] + u_credit.owed_q[vc];
+      owed_sum     = owed_sum + u_credit.owed_q[vc];
+      occupied_sum = occupied_sum + u_credit.occupied_q[vc];
+      copies_agree = copies_agree && (u_credit.over_q[vc] == u_credit.used_q[vc] - RESERVE) &&
+          (u_credit.used_q[vc] == u_credit.occupied_q[vc] + u_credit.outstanding_q[vc] +
+           u_credit.owed_q[vc]);
+    end
+  end
+
+  logic totals_agree;
+  logic shadows_agree;
+  logic sum_agrees;
+
+  assign totals_agree = (credit_sum == u_credit.credit_q) &&
+      (owed_sum == u_credit.owed_total_q) && (occupied_sum == u_credit.occupied_total_q);
+
+  // The module's counts against the shadows of the checker, at the width of the counts
+  always_comb begin
+    shadows_agree = (u_credit.out_of_use_q == COUNT_W'(out_of_use)) &&
+        (u_credit.enable_seen_q || ((u_credit.credit_q == '0) && (u_credit.owed_total_q == '0)));
+    for (int vc = 0; vc < VCS; vc++) begin
+      shadows_agree = shadows_agree && (u_credit.occupied_q[vc] == COUNT_W'(held[vc])) &&
+          (u_credit.enable_seen_q || ((u_credit.outstanding_q[vc] == '0) &&
+                                      (u_credit.owed_q[vc] == '0) && (upstream[vc] == '0))) &&
+          (!crd_enable || !u_credit.enable_seen_q ||
+           (u_credit.outstanding_q[vc] == COUNT_W'(upstream[vc])));
+    end
+  end
+
+  // A picked grant is one that crd_grant can carry
+  logic pick_in_range;
+
+  assign pick_in_range = (u_credit.pick_count_q <= COUNT_W'(gr_pkg::GR_CRD_MAX)) &&
+      (!u_credit.pick_valid_q || (u_credit.pick_count_q != '0));
+
+  assign sum_agrees = u_credit.free_q + u_credit.occupied_total_q + u_credit.credit_q +
+      u_credit.out_of_use_q == COUNT_W'(CFG.ibuf_cells);
+
+  assign started = started_q;
+  assign holds = {pick_in_range, sum_agrees, shadows_agree, totals_agree, copies_agree,
+                  check_holds};
+
+endmodule

@@ -1,0 +1,27 @@
+[tasks]
+kind
+pool
+
+[options]
+mode prove
+kind: depth 4
+
+[engines]
+kind: smtbmc yices
+pool: abc pdr
+
+[script]
+read_slang --ignore-assertions -I rtl/pkg rtl/pkg/gr_pkg.sv rtl/common/gr_rr_arb.sv rtl/ibuf/gr_ibuf_credit.sv gr_ibuf_capacity_check.sv gr_ibuf_capacity_formal.sv --top gr_ibuf_capacity_formal
+kind: read_verilog -formal gr_ibuf_capacity_prove.v
+pool: read_verilog -formal -DPOOL gr_ibuf_capacity_prove.v
+prep -top gr_ibuf_capacity_prove
+async2sync
+
+[files]
+rtl/pkg/gr_pkg.sv ../../../rtl/pkg/gr_pkg.sv
+rtl/pkg/gr_typedef.svh ../../../rtl/pkg/gr_typedef.svh
+rtl/common/gr_rr_arb.sv ../../../rtl/common/gr_rr_arb.sv
+rtl/ibuf/gr_ibuf_credit.sv ../../../rtl/ibuf/gr_ibuf_credit.sv
+gr_ibuf_capacity_check.sv
+gr_ibuf_capacity_formal.sv
+gr_ibuf_capacity_prove.v
