@@ -209,7 +209,11 @@ below was worked out on a concrete case.
        holds.
      - ``ingress_credit_full`` and ``ingress_credit_layout`` (reserve at
        each link rise with cells held), ``top_credits`` (link drop and reset
-       under traffic, 16 credits held after draining).
+       under traffic, 16 credits held after draining), and the capacity
+       checker ``gr_ibuf_capacity_check`` (free, held, out-of-use cells and
+       the sender's credits sum to the buffer, and never pass it) bound in
+       those tests. Its proof (``ibuf_capacity.sby``) has not finished and
+       runs only in ``make formal-long``.
    * - With output alpha 2 a 16-cell packet passes the room check with 8
        free shared cells, committing 520 cells to a 512-cell buffer.
      - high

@@ -133,9 +133,21 @@ Weaknesses found
   is proved (``sched_class.sby``). A violation of the whole bound needs more
   than ``N`` first-iteration accepts at one output, deeper than the bounded
   run reaches. ``sched_r8`` and ``top_lone`` check it in simulation.
-- The input buffer sum of free, queued and reserved cells and upstream
-  credits has no formal proof and no port-level checker. Only the unit's
-  own counter assertions check it, in simulation.
+- The input buffer capacity proof (``ibuf_capacity.sby``, tasks ``kind``
+  and ``pool``) has not finished, so it runs only in ``make formal-long``.
+  Whether it finishes within that target's limit of 480 s was not run.
+  k-induction with yices, bitwuzla and
+  boolector and ``abc pdr`` were tried on the credit module with helper
+  invariants, and none finished within 5 minutes (``doc/arch/formal.rst``).
+  Its checker runs in the input buffer, credit and top-level tests.
+- A free list entry lost while every free cell is promised as a credit
+  (the credit module's free count at zero) leaves fewer cells than the
+  credits outstanding. The credit module's free count then wraps. This
+  follows from the module's counts and was not shown by a run. The
+  capacity proof assumes that no entry is lost in that state.
+- With the egress credit module as merged, the egress credit checker
+  (``a_start_covered``, ``a_credit_matches``) fires in ``top_smoke``,
+  ``top_disable`` and ``top_ecc_fence``.
 - Synthesis lint warns of five reads that index an array whose size is not a
   power of two with a wider index: the egress credit cover and idle flags,
   and the flop model of the 1R1W RAM at depths 12, 20 and 768. The indices

@@ -149,6 +149,83 @@ so the bound is reached, and with the turn never ending it fails as well.
 The other steps (the input's accept pointer, the class input pointer, the
 VC pointer and the slot form) are not proved.
 
+Input buffer capacity
+---------------------
+
+``gr_ibuf_capacity_formal`` runs the credit module of the input buffer
+(``gr_ibuf_credit``) with the rest of the buffer and the link partner as
+models. We chose the credit module over the whole ``gr_ibuf`` because it
+holds every count of the sum. The whole buffer, with its RAMs and linked
+lists, is much larger, and k-induction did not close even on the credit
+module alone. The held count of the module covers the queued cells, the
+cells in assembly and the cells between dequeue and free.
+``gr_ibuf_capacity_check`` keeps its own counts from the module's ports:
+
+- the credits at the sender per VC, which rise by every grant shown on
+  ``crd_grant``, fall by every presented cell and every credit given back on
+  ``crd_release`` while ``crd_enable`` is high, and are void after a cycle
+  with ``crd_enable`` low;
+- the cells held per VC, which rise by every presented cell and fall by
+  every cell freed (``release`` or ``recycle``) and every cell fenced;
+- the cells out of use, which rise by fenced cells and lost free list
+  entries and are cleared by a restore.
+
+The free count of the module (``free_count``) includes the credits it owes
+and has not yet sent, which are the reserve top-ups and earned credits still
+waiting for the grant arbiter. The properties are:
+
+- free count + held cells + credits at the sender + cells out of use =
+  ``ibuf_cells`` (32), compared modulo 64 (the width of the module's
+  counts), which shows every cell or credit gained or lost by an event;
+- the module's credit and occupancy counts equal the credits at the sender
+  and the held cells;
+- every grant carries 1 to 16 credits of a valid VC and is shown only while
+  ``crd_enable`` is high;
+- held cells, credits at the sender and cells out of use never exceed
+  ``ibuf_cells`` (task ``pool``);
+- the shared use of all VCs (held cells and credits above the 4-cell reserve)
+  never exceeds the pool of 24 cells (task ``pool``).
+
+In the first cycle with ``crd_enable`` low the module may still count a
+grant it decided and never showed, because ``crd_grant`` is masked then. In
+that cycle the sum is taken with the module's credit count, which may exceed
+the sender's by up to 16.
+
+The harness assumes the rules that the RTL's own assertions state for the
+neighbours:
+
+- a cell is presented only against a credit at the sender, counting a grant
+  shown in the same cycle;
+- a freed cell and a fenced cell are held by their VC, and no VC is freed
+  twice in one cycle;
+- a credit release names at most the credits at the sender less a cell
+  presented in the same cycle (the ingress cuts longer releases);
+- a restore comes without a fence or a lost entry in its cycle;
+- a free list entry is lost only while the module counts a free cell that is
+  neither held nor promised (``free_q`` above zero, read inside the module);
+- ``crd_enable``, the alpha codes and every event are otherwise free in every
+  cycle, and the slot phase alternates from reset.
+
+Helper invariants of the module are asserted with the properties: its used
+and shared copies agree with their parts, its totals with the per-VC counts,
+its occupancy, credit and out-of-use counts with the checker's, its own sum
+with ``ibuf_cells``, and a picked grant carries 1 to 16 credits.
+
+Neither task has finished. On the ``kind`` task, k-induction with yices had
+no result after 2.5 minutes at depth 4 and after 5 minutes at depth 1,
+bitwuzla and boolector had none after 90 s at depth 4, and ``abc pdr`` none
+after one minute. ``abc pdr`` had no result on the ``pool`` task after 3.5
+minutes. On an earlier form of the harness, which compared the sum at full
+width with the pool properties beside it, k-induction with yices at depth 6
+had no result after 5 minutes, and a BMC from reset with yices spent 8
+minutes on step 8 alone. Both tasks are therefore marked ``long``. The runs
+were pinned to one core each on the loaded machine.
+
+We planted one fault in a copy of ``gr_ibuf_credit.sv``: the credits given
+back were left out of the free count update. The base case of ``kind`` then
+fails at step 5 on the checker's sum, because a release of granted credits
+leaves the sum short.
+
 Checkers in simulation
 ----------------------
 
@@ -167,6 +244,9 @@ Checkers in simulation
    * - ``gr_sched_class_check``
      - ``gr_sched_class_pick``
      - every scheduler unit test and every top-level test
+   * - ``gr_ibuf_capacity_check``
+     - ``gr_ibuf_credit``
+     - every input buffer and credit unit test and every top-level test
 
 With the egress and match checkers bound, we ran the egress tests
 ``egress_layout``, ``egress_full`` and ``egress_formal``, the scheduler tests
@@ -181,6 +261,18 @@ With the egress and match checkers bound, we ran the egress tests
 ``top_fairness_classes``. All passed. The other tests were not run with the
 checkers.
 
+With the capacity checker added, the input buffer tests ``ibuf_r8``,
+``ibuf_full`` and ``ibuf_formal`` and the credit tests
+``ingress_credit_full`` and ``ingress_credit_layout`` passed. The top-level
+tests ``top_smoke``, ``top_disable`` and ``top_ecc_fence`` failed on the
+egress credit checker (``a_start_covered`` and ``a_credit_matches``), which
+no longer matches the egress credit module as merged. With the egress
+checker left out of the file list and the other checkers bound,
+``top_smoke``, ``top_random``, ``top_credits``, ``top_disable`` and
+``top_ecc_fence`` passed. The capacity checker fired in none of these runs.
+With the planted fault below in a copy of the credit module,
+``ingress_credit_full`` fails on the checker's sum.
+
 In simulation the checkers also assert the neighbour rules. After a fence
 or a flush the admission checks of the affected outputs stop, because the
 obufs then return cells that were never admitted by a dequeue (a flush) or
@@ -189,9 +281,10 @@ admit without a room check (a fence). The match checks go on.
 Not proved
 ----------
 
-- The input buffer sum (free list, queued cells, reserves and the credits
-  held upstream) has no proof and no checker of its own. The unit's own
-  assertions on its counters run in simulation.
+- The input buffer sum is not proved (see Input buffer capacity). Its
+  checker runs in simulation. The link from the credit module's free count
+  to the cells on the free list, in the bump region and in the holding
+  register is checked only by the unit's own assertions in simulation.
 - The scheduling bound itself, in first-iteration accepts or in slots, has
   no proof, only its class arbitration step. A violation needs more than
   ``N`` (8 at FORMAL with quanta 1) first-iteration accepts at one output,
