@@ -91,8 +91,8 @@ Features not built yet
 - Formal proofs of two of the three invariants are partial (``doc/arch/formal.rst``):
 
   - the input buffer sum of free, queued and reserved cells and upstream
-    credits has no proof and no port-level checker. Only the unit's own
-    counter assertions check it, in simulation;
+    credits has a harness and a checker, which runs in the input buffer,
+    credit and top-level tests, but its proof has not finished (below);
   - the scheduler match and admission proof is a bounded run of depth 8.
     Neither k-induction nor ``abc pdr`` finished on the whole scheduler at
     the FORMAL build within a few minutes;
@@ -189,6 +189,18 @@ Weaknesses found
   cell RAM's read hold through the SECDED decode of the 1,064-bit cell word
   into the output buffer's read data register, in the single-port RAM
   wrapper.
+- The input buffer capacity proof (``ibuf_capacity.sby``, tasks ``kind``
+  and ``pool``) has not finished, so it runs only in ``make formal-long``.
+  Whether it finishes within that target's limit of 480 s was not run.
+  k-induction with yices, bitwuzla and
+  boolector and ``abc pdr`` were tried on the credit module with helper
+  invariants, and none finished within 5 minutes (``doc/arch/formal.rst``).
+  Its checker runs in the input buffer, credit and top-level tests.
+- A free list entry lost while every free cell is promised as a credit
+  (the credit module's free count at zero) leaves fewer cells than the
+  credits outstanding. The credit module's free count then wraps. This
+  follows from the module's counts and was not shown by a run. The
+  capacity proof assumes that no entry is lost in that state.
 - Mutant M011 (input free list) stays waived: the shared credit rule stops
   granting while free shared cells remain, so the cleared list head is never
   the last cell and the mutant cannot be reached.
