@@ -135,11 +135,10 @@ Weaknesses found
   run reaches. ``sched_r8`` and ``top_lone`` check it in simulation.
 - The input buffer capacity proof (``ibuf_capacity.sby``, tasks ``kind``
   and ``pool``) has not finished, so it runs only in ``make formal-long``.
-  Whether it finishes within that target's limit of 480 s was not run.
-  k-induction with yices, bitwuzla and
-  boolector and ``abc pdr`` were tried on the credit module with helper
-  invariants, and none finished within 5 minutes (``doc/arch/formal.rst``).
-  Its checker runs in the input buffer, credit and top-level tests.
+  k-induction with yices, bitwuzla and boolector and ``abc pdr`` were tried
+  on the credit module with helper invariants, and none finished in runs of
+  1 to 5 minutes (``doc/arch/formal.rst``). In ``make formal-long`` both tasks reach the limit of 480 s and fail. Its checker runs in
+  the input buffer, credit and top-level tests.
 - A free list entry lost while every free cell is promised as a credit
   (the credit module's free count at zero) leaves fewer cells than the
   credits outstanding. The credit module's free count then wraps. This

@@ -211,15 +211,18 @@ and shared copies agree with their parts, its totals with the per-VC counts,
 its occupancy, credit and out-of-use counts with the checker's, its own sum
 with ``ibuf_cells``, and a picked grant carries 1 to 16 credits.
 
-Neither task has finished. On the ``kind`` task, k-induction with yices had
+Neither task has finished. The base case of ``kind`` (a BMC of 4 cycles
+from reset) passes within seconds, and only its induction step stays open.
+On the ``kind`` task, k-induction with yices had
 no result after 2.5 minutes at depth 4 and after 5 minutes at depth 1,
 bitwuzla and boolector had none after 90 s at depth 4, and ``abc pdr`` none
 after one minute. ``abc pdr`` had no result on the ``pool`` task after 3.5
 minutes. On an earlier form of the harness, which compared the sum at full
 width with the pool properties beside it, k-induction with yices at depth 6
 had no result after 5 minutes, and a BMC from reset with yices spent 8
-minutes on step 8 alone. Both tasks are therefore marked ``long``. The runs
-were pinned to one core each on the loaded machine.
+minutes on step 8 alone. The runs were pinned to one core each on the loaded
+machine. Both tasks are therefore marked ``long``, and ``make formal-long``
+fails on them, each reaching its limit of 480 s.
 
 We planted one fault in a copy of ``gr_ibuf_credit.sv``: the credits given
 back were left out of the free count update. The base case of ``kind`` then

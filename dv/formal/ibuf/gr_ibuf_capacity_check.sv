@@ -7,30 +7,30 @@ module gr_ibuf_capacity_check #(
     localparam int unsigned VC_W = gr_pkg::GR_VC_W,
     localparam int unsigned WIDE = COUNT_W + 3
 ) (
-    input  logic                      clk,
-    input  logic                      rst_n,
-    input  logic                      crd_enable,
-    input  crd_t                      crd_grant,
-    input  crd_t                      crd_release,
-    input  logic                      take_valid,
-    input  logic     [    VC_W-1:0]   take_vc,
-    input  logic                      release_valid,
-    input  logic     [    VC_W-1:0]   release_vc,
-    input  logic                      recycle_valid,
-    input  logic     [    VC_W-1:0]   recycle_vc,
-    input  logic                      fence_valid,
-    input  logic     [    VC_W-1:0]   fence_vc,
-    input  logic     [ COUNT_W-1:0]   fence_cells,
-    input  logic                      lost_free,
-    input  logic                      restore,
-    input  logic     [ COUNT_W-1:0]   free_count,
-    input  logic     [ COUNT_W-1:0]   credit_count,
-    input  logic     [ COUNT_W-1:0]   occupied_count,
-    output logic     [VCS-1:0][WIDE-1:0] upstream,    // credits at the sender or on the wire
-    output logic     [VCS-1:0][WIDE-1:0] held,        // cells presented and not yet freed
-    output logic     [    WIDE-1:0]   out_of_use,
-    output logic                      rules_met,
-    output logic     [         5:0]   holds
+    input  logic                         clk,
+    input  logic                         rst_n,
+    input  logic                         crd_enable,
+    input  crd_t                         crd_grant,
+    input  crd_t                         crd_release,
+    input  logic                         take_valid,
+    input  logic [   VC_W-1:0]           take_vc,
+    input  logic                         release_valid,
+    input  logic [   VC_W-1:0]           release_vc,
+    input  logic                         recycle_valid,
+    input  logic [   VC_W-1:0]           recycle_vc,
+    input  logic                         fence_valid,
+    input  logic [   VC_W-1:0]           fence_vc,
+    input  logic [COUNT_W-1:0]           fence_cells,
+    input  logic                         lost_free,
+    input  logic                         restore,
+    input  logic [COUNT_W-1:0]           free_count,
+    input  logic [COUNT_W-1:0]           credit_count,
+    input  logic [COUNT_W-1:0]           occupied_count,
+    output logic [    VCS-1:0][WIDE-1:0] upstream,        // credits at the sender or on the wire
+    output logic [    VCS-1:0][WIDE-1:0] held,            // cells presented and not yet freed
+    output logic [   WIDE-1:0]           out_of_use,
+    output logic                         rules_met,
+    output logic [        5:0]           holds
 );
 
   localparam logic [WIDE-1:0] CAPACITY = WIDE'(CFG.ibuf_cells);
@@ -50,8 +50,7 @@ module gr_ibuf_capacity_check #(
       taken[vc] = take_valid && (take_vc == VC_W'(vc));
       released[vc] = release_valid && (release_vc == VC_W'(vc));
       recycled[vc] = recycle_valid && (recycle_vc == VC_W'(vc));
-      granted[vc] = (crd_grant.valid && (crd_grant.vc == VC_W'(vc))) ?
-          WIDE'(crd_grant.count) : '0;
+      granted[vc] = (crd_grant.valid && (crd_grant.vc == VC_W'(vc))) ? WIDE'(crd_grant.count) : '0;
       given_back[vc] = (crd_enable && crd_release.valid && (crd_release.vc == VC_W'(vc))) ?
           WIDE'(crd_release.count) : '0;
       fenced[vc] = (fence_valid && (fence_vc == VC_W'(vc))) ? WIDE'(fence_cells) : '0;
@@ -64,10 +63,10 @@ module gr_ibuf_capacity_check #(
   // crd_enable low. A grant decided in the last cycle before crd_enable falls is never
   // shown, so in the first cycle with crd_enable low the module still counts credits
   // that the sender never sees.
-  logic [VCS-1:0][WIDE-1:0] upstream_q;
-  logic [VCS-1:0][WIDE-1:0] held_q;
-  logic [ WIDE-1:0]         out_of_use_q;
-  logic                     enable_seen_q;
+  logic [ VCS-1:0][WIDE-1:0] upstream_q;
+  logic [ VCS-1:0][WIDE-1:0] held_q;
+  logic [WIDE-1:0]           out_of_use_q;
+  logic                      enable_seen_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -77,8 +76,7 @@ module gr_ibuf_capacity_check #(
       enable_seen_q <= 1'b0;
     end else begin
       for (int vc = 0; vc < VCS; vc++) begin
-        upstream_q[vc] <= crd_enable ?
-            upstream[vc] - WIDE'(taken[vc]) - given_back[vc] : '0;
+        upstream_q[vc] <= crd_enable ? upstream[vc] - WIDE'(taken[vc]) - given_back[vc] : '0;
         held_q[vc] <= held_q[vc] + WIDE'(taken[vc]) - WIDE'(released[vc]) -
             WIDE'(recycled[vc]) - fenced[vc];
       end
@@ -139,7 +137,7 @@ module gr_ibuf_capacity_check #(
     upstream_sum = '0;
     shared_sum   = '0;
     for (int vc = 0; vc < VCS; vc++) begin
-      held_sum     = held_sum + held_q[vc];
+      held_sum = held_sum + held_q[vc];
       upstream_sum = upstream_sum + upstream[vc];
       shared_sum   = shared_sum + ((held_q[vc] + upstream[vc] > RESERVE) ?
           held_q[vc] + upstream[vc] - RESERVE : '0);
@@ -175,7 +173,10 @@ module gr_ibuf_capacity_check #(
 
   a_capacity :
   assert property (@(posedge clk) !rst_n || capacity_ok)
-  else $error("gr_ibuf_capacity_check: free, held, out of use and upstream credits differ from capacity");
+  else
+    $error(
+        "gr_ibuf_capacity_check: free, held, out of use and upstream credits differ from capacity"
+    );
 
   a_credits :
   assert property (@(posedge clk) !rst_n || credits_ok)
@@ -187,7 +188,10 @@ module gr_ibuf_capacity_check #(
 
   a_within :
   assert property (@(posedge clk) !rst_n || within_ok)
-  else $error("gr_ibuf_capacity_check: held cells, upstream credits and cells out of use above capacity");
+  else
+    $error(
+        "gr_ibuf_capacity_check: held cells, upstream credits and cells out of use above capacity"
+    );
 
   a_shared :
   assert property (@(posedge clk) !rst_n || shared_ok)

@@ -53,8 +53,11 @@ module gr_ibuf_capacity_formal (
   logic                   lost_free;
   logic                   restore;
 
-  localparam int unsigned FREE_W = $bits(csr_cfg_t) + 1 + $bits(crd_t) + 4 * (1 + VC_W) +
-      COUNT_W + 2;
+  localparam int unsigned FREE_W = $bits(
+      csr_cfg_t
+  ) + 1 + $bits(
+      crd_t
+  ) + 4 * (1 + VC_W) + COUNT_W + 2;
 
   assign {cfg, crd_enable, crd_release, take_valid, take_vc, release_valid, release_vc,
           recycle_valid, recycle_vc, fence_valid, fence_vc, fence_cells, lost_free,
@@ -95,11 +98,11 @@ module gr_ibuf_capacity_formal (
   );
 
   // CHECKER
-  logic [VCS-1:0][WIDE-1:0] upstream;
-  logic [VCS-1:0][WIDE-1:0] held;
-  logic [ WIDE-1:0]         out_of_use;
-  logic                     port_rules_met;
-  logic [     5:0]          check_holds;
+  logic [ VCS-1:0][WIDE-1:0] upstream;
+  logic [ VCS-1:0][WIDE-1:0] held;
+  logic [WIDE-1:0]           out_of_use;
+  logic                      port_rules_met;
+  logic [     5:0]           check_holds;
 
   gr_ibuf_capacity_check #(
       .CFG  (CFG),
@@ -136,7 +139,7 @@ module gr_ibuf_capacity_formal (
   // neither held nor promised to the sender.
   logic lost_ok;
 
-  assign lost_ok = !lost_free || (u_credit.free_q != '0);
+  assign lost_ok   = !lost_free || (u_credit.free_q != '0);
   assign rules_met = port_rules_met && lost_ok;
 
   // HELPERS
@@ -153,8 +156,8 @@ module gr_ibuf_capacity_formal (
     occupied_sum = '0;
     copies_agree = 1'b1;
     for (int vc = 0; vc < VCS; vc++) begin
-      credit_sum   = credit_sum + u_credit.outstanding_q[vc] + u_credit.owed_q[vc];
-      owed_sum     = owed_sum + u_credit.owed_q[vc];
+      credit_sum = credit_sum + u_credit.outstanding_q[vc] + u_credit.owed_q[vc];
+      owed_sum = owed_sum + u_credit.owed_q[vc];
       occupied_sum = occupied_sum + u_credit.occupied_q[vc];
       copies_agree = copies_agree && (u_credit.over_q[vc] == u_credit.used_q[vc] - RESERVE) &&
           (u_credit.used_q[vc] == u_credit.occupied_q[vc] + u_credit.outstanding_q[vc] +
@@ -192,7 +195,8 @@ module gr_ibuf_capacity_formal (
       u_credit.out_of_use_q == COUNT_W'(CFG.ibuf_cells);
 
   assign started = started_q;
-  assign holds = {pick_in_range, sum_agrees, shadows_agree, totals_agree, copies_agree,
-                  check_holds};
+  assign holds = {
+    pick_in_range, sum_agrees, shadows_agree, totals_agree, copies_agree, check_holds
+  };
 
 endmodule
