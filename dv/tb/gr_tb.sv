@@ -192,6 +192,8 @@ module gr_tb #(
   string test_name;
   int seed;
   int iterations;
+  bit tests_start = 1'b0;
+  bit test_found;
 
   // Inputs a test holds while the port models are stopped and the links are down: a one-beat packet offered
   // on every input, and a credit record and a release of 16 on every port
@@ -610,29 +612,6 @@ module gr_tb #(
     $fflush();
   endtask
 
-  // Wait until everything that must arrive has arrived, then a quiet tail for late or extra packets
-  task automatic drain(input int timeout);
-    longint start;
-    start = cycle;
-    forever begin
-      wait_cycles(64);
-      if ((cycle - start) % DRAIN_REPORT_CYCLES < 64 && cycle > start + 64)
-        report_speed($sformatf("drain, %0d packets outstanding", sb.pending()));
-      if (partners_idle() && !sb.any_pending()) break;
-      if (cycle - start > timeout) begin
-        int queued;
-        queued = 0;
-        foreach (partners[p]) queued += partners[p].queued();
-        gr_tb_log::fail($sformatf("drain timeout after %0d cycles: %0d packets outstanding, %0d not yet sent", timeout,
-                                  sb.pending(), queued));
-        dump_state();
-        break;
-      end
-      if (partners_idle()) gr_tb_log::progress();
-    end
-    wait_cycles(400);
-  endtask
-
   task automatic check_counters(input bit check_irq);
     int unsigned counts[CAUSES];
     int unsigned delta[CAUSES];
@@ -650,24 +629,60 @@ module gr_tb #(
     for (int c = 0; c < CAUSES; c++) if (delta[c] != 0) $display("  %s %0d", cause_name(c), delta[c]);
   endtask
 
-  // Port state for a stuck run
+  // The drain and the state dump are class methods, so the Verilator build compiles them once rather than into
+  // each of their forty callers. Keep signal writes out of class methods: Verilator commits a nonblocking
+  // assignment made in one after those the module makes in the same time step.
+  class run_steps;
+    // Wait until everything that must arrive has arrived, then a quiet tail for late or extra packets
+    static task automatic drain(input int timeout);
+      longint start;
+      start = cycle;
+      forever begin
+        wait_cycles(64);
+        if ((cycle - start) % DRAIN_REPORT_CYCLES < 64 && cycle > start + 64)
+          report_speed($sformatf("drain, %0d packets outstanding", sb.pending()));
+        if (partners_idle() && !sb.any_pending()) break;
+        if (cycle - start > timeout) begin
+          int queued;
+          queued = 0;
+          foreach (partners[p]) queued += partners[p].queued();
+          gr_tb_log::fail($sformatf("drain timeout after %0d cycles: %0d packets outstanding, %0d not yet sent",
+                                    timeout, sb.pending(), queued));
+          dump_state();
+          break;
+        end
+        if (partners_idle()) gr_tb_log::progress();
+      end
+      wait_cycles(400);
+    endtask
+
+    // Port state for a stuck run
+    static function automatic void dump_state();
+      foreach (partners[p]) begin
+        string credit_text;
+        credit_text = "";
+        foreach (partners[p].credits[v]) credit_text = {credit_text, $sformatf(" %0d", partners[p].credits[v])};
+        if (!partners[p].idle())
+          $display("  input %0d: %0d packets waiting, current %s beat %0d, credits%s, link %b ready %b", p,
+                   partners[p].queued(), partners[p].current == null ? "none" : partners[p].current.describe(),
+                   partners[p].beat, credit_text, link_up[p], port_ready[p]);
+      end
+      foreach (receivers[p]) begin
+        string held_text;
+        held_text = "";
+        foreach (receivers[p].held[v]) held_text = {held_text, $sformatf(" %0d", receivers[p].held[v])};
+        $display("  output %0d: in packet %b, beats %0d, credits held by the core%s", p, receivers[p].in_packet,
+                 receivers[p].beats, held_text);
+      end
+    endfunction
+  endclass
+
+  task automatic drain(input int timeout);
+    run_steps::drain(timeout);
+  endtask
+
   function automatic void dump_state();
-    foreach (partners[p]) begin
-      string credit_text;
-      credit_text = "";
-      foreach (partners[p].credits[v]) credit_text = {credit_text, $sformatf(" %0d", partners[p].credits[v])};
-      if (!partners[p].idle())
-        $display("  input %0d: %0d packets waiting, current %s beat %0d, credits%s, link %b ready %b", p,
-                 partners[p].queued(), partners[p].current == null ? "none" : partners[p].current.describe(),
-                 partners[p].beat, credit_text, link_up[p], port_ready[p]);
-    end
-    foreach (receivers[p]) begin
-      string held_text;
-      held_text = "";
-      foreach (receivers[p].held[v]) held_text = {held_text, $sformatf(" %0d", receivers[p].held[v])};
-      $display("  output %0d: in packet %b, beats %0d, credits held by the core%s", p, receivers[p].in_packet,
-               receivers[p].beats, held_text);
-    end
+    run_steps::dump_state();
   endfunction
 
   function automatic void finish_run();
@@ -728,6 +743,7 @@ module gr_tb #(
     s_axil_rready = 1'b0;
     foreach (link_want[p]) link_want[p] = 0;
     port_hold = 0;
+    test_found = 0;
 
     if (!$value$plusargs("test=%s", test_name)) test_name = "smoke";
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
@@ -746,41 +762,62 @@ module gr_tb #(
     running = 1;
     $display("test %s, seed %0d, %0d ports, %0d-bit beat", test_name, seed, P, DATA_W);
 
-    case (test_name)
-      "smoke": test_smoke();
-      "regs": test_regs();
-      "lengths": test_lengths();
-      "drops": test_drops();
-      "reset": test_reset();
-      "swap": test_swap();
-      "random": test_random();
-      "link": test_link();
-      "link_rx": test_link_rx();
-      "latency": test_latency();
-      "speed": test_speed();
-      "throughput": test_throughput();
-      "fairness": test_fairness();
-      "isolation": test_isolation();
-      "converge": test_converge();
-      "pacing": test_pacing();
-      "ecn": test_ecn();
-      "fill_slot": test_fill_slot();
-      "ugal": test_ugal();
-      "ugal_swap": test_ugal_swap();
-      "credits": test_credits();
-      "stats": test_stats();
-      "disable": test_disable();
-      "ecc": test_ecc();
-      "races": test_races();
-      "route_rules": test_route_rules();
-      "lone": test_lone();
-      "ordered": test_ordered();
-      "port_ready": test_port_ready();
-      "reset_ports": test_reset_ports();
-      "full_vc": test_full_vc();
-      default: gr_tb_log::fail($sformatf("unknown test %s", test_name));
-    endcase
-    finish_run();
+    tests_start = 1;
+  end
+
+  // TEST DISPATCH
+  // Each test runs in its own process. Verilator builds one function per process, with every task that waits
+  // on the clock copied in, and with one process for all tests that function did not compile.
+`define GR_TB_TEST(NAME, TASK) \
+  initial begin \
+    wait (tests_start); \
+    if (test_name == NAME) begin \
+      test_found = 1; \
+      TASK(); \
+      finish_run(); \
+    end \
+  end
+
+  `GR_TB_TEST("smoke", test_smoke)
+  `GR_TB_TEST("regs", test_regs)
+  `GR_TB_TEST("lengths", test_lengths)
+  `GR_TB_TEST("drops", test_drops)
+  `GR_TB_TEST("reset", test_reset)
+  `GR_TB_TEST("swap", test_swap)
+  `GR_TB_TEST("random", test_random)
+  `GR_TB_TEST("link", test_link)
+  `GR_TB_TEST("link_rx", test_link_rx)
+  `GR_TB_TEST("latency", test_latency)
+  `GR_TB_TEST("speed", test_speed)
+  `GR_TB_TEST("throughput", test_throughput)
+  `GR_TB_TEST("fairness", test_fairness)
+  `GR_TB_TEST("isolation", test_isolation)
+  `GR_TB_TEST("converge", test_converge)
+  `GR_TB_TEST("pacing", test_pacing)
+  `GR_TB_TEST("ecn", test_ecn)
+  `GR_TB_TEST("fill_slot", test_fill_slot)
+  `GR_TB_TEST("ugal", test_ugal)
+  `GR_TB_TEST("ugal_swap", test_ugal_swap)
+  `GR_TB_TEST("credits", test_credits)
+  `GR_TB_TEST("stats", test_stats)
+  `GR_TB_TEST("disable", test_disable)
+  `GR_TB_TEST("ecc", test_ecc)
+  `GR_TB_TEST("races", test_races)
+  `GR_TB_TEST("route_rules", test_route_rules)
+  `GR_TB_TEST("lone", test_lone)
+  `GR_TB_TEST("ordered", test_ordered)
+  `GR_TB_TEST("port_ready", test_port_ready)
+  `GR_TB_TEST("reset_ports", test_reset_ports)
+  `GR_TB_TEST("full_vc", test_full_vc)
+`undef GR_TB_TEST
+
+  initial begin
+    wait (tests_start);
+    #1;
+    if (!test_found) begin
+      gr_tb_log::fail($sformatf("unknown test %s", test_name));
+      finish_run();
+    end
   end
 
   function automatic bit check_crc_model();
