@@ -128,14 +128,14 @@ Weaknesses found
   The Verilator builds of the unit and top-level testbenches and the slow
   full-size runs moved out of CI to ``make test-long``, because the
   top-level and output buffer builds alone take 10 to 45 minutes and 7 GB.
-- The top-level testbench still does not build under Verilator within the
-  coverage budget. Its main ``initial`` block compiles as one C++ function
-  of 336,000 lines, because Verilator inlines every task that waits on the
-  clock at each call. The compiler was past 4.8 GB and 8.5 minutes on that
-  one file when the build was stopped (LAYOUT, on a machine at load 50), so
-  ``make coverage`` has no top-level data and fails. The tests must move
-  into class methods, or the test dispatch must call each task from fewer
-  places, before the top level can be measured.
+- The top-level Verilator build with coverage (LAYOUT, error injection)
+  takes 637 s on two cores, with 2.1 GB in the largest process and 4.8 GB
+  for all build processes together, so it must run under the heavy-job lock
+  on a shared machine. Its largest C++ function is the memory error test,
+  62,000 lines, because Verilator still copies the bus tasks into each of
+  their callers. They stay module tasks, because Verilator commits a
+  nonblocking assignment made in a class method after those of module code
+  in the same time step.
 - ``make coverage`` fails. The top-level build does not finish, so the
   core and slice files have no data and the 90 % limits over ``rtl/``
   cannot be judged. The files that have data reach 98.6 % of lines and
@@ -150,12 +150,10 @@ Weaknesses found
 - ``make coverage`` does not fit the 15 minutes set aside for it in CI. Its
   run took 41 minutes of wall time and 29.5 minutes of CPU time on two
   cores of this machine at load averages of 40 to 53, without the top-level
-  tests. The top-level build needs more than 3 GB in one compiler process,
-  so on a shared machine it must run under the heavy-job lock.
+  tests.
 - The scheduler crosspoints make up about half of the Verilator model at
   radix 8: 1.19 M of the 2.14 M lines of C++ of the RTL alone at LAYOUT,
   whose compile took 10.5 minutes on two cores.
-  The top-level Verilator build has not finished on the present design.
 - The SECDED proof through the RAM wrappers runs at 11 data bits only, and
   outside CI (``make formal-long``), because its two tasks take four to
   seven minutes each. The codec itself is proved at every ECC width by ``make formal``

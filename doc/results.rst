@@ -987,12 +987,75 @@ specification's corner case. The points bound into ``gr_core`` and
 Verilator build of the top-level testbench
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The top-level testbench had not finished its Verilator build after 45
-minutes (``top_random_vl``). We measured the RTL alone first, by
-``verilator --cc`` on the layout top and on a radix-8 copy of it, then the
-compiler on the generated C++, then the whole testbench. Every figure was
-taken on the shared machine at load averages of 30 to 50 on 8 cores, so
-the wall times are long against the CPU times.
+Since commit ``0bd0100`` every test of ``gr_tb`` starts from its own
+``initial`` block once the environment is set up, and the drain and the
+state dump are class methods. Verilator copies every task that waits on the
+clock into its caller, so it now builds one C++ coroutine per test instead of
+one for all of them, and the drain and the dump are compiled once.
+
+We built the top-level rows of ``dv/cover/runs.list`` (LAYOUT,
+``GR_TB_INJECT``, ``--coverage-line --coverage-user``) on that commit with
+``run_coverage.py``'s own build command, pinned to two cores (``taskset -c
+0,1``) under the heavy-job lock. The load average was 9 at the start and 6
+at the end, and other simulations held about 17 GB of the 23 GB.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - Measured
+   * - Verilation
+     - 232 s of wall time (186 s of CPU on two threads), 2.13 GB
+   * - Compiling and linking the C++, ``-O0``, two files at a time
+     - 389 s
+   * - Whole build
+     - 637 s of wall time, 861 s user and 92 s system CPU
+   * - Peak memory
+     - 2.13 GB in one process (Verilator, which stays resident while the
+       compiler runs), 4.8 GB for all build processes together
+   * - Generated C++
+     - 343 files, 3.74 M lines with headers, 633 MB
+   * - Largest file
+     - 9.3 MB (40,015 lines), a ``__Slow`` file of the testbench module
+   * - Largest function
+     - 62,264 lines (a 4.4 MB file), the memory error test, which holds
+       133 copies of the bus write task and 93 of the bus read task
+
+The old figures for the same build were a 27 MB file of 336,000 lines for
+the one dispatching ``initial`` block, whose compiler process passed 4.8 GB
+after 8.5 minutes and was stopped. With the bench alone (the core replaced
+by a stub with its ports) the largest generated function went from 215,791
+lines to 19,889, and the bench's C++ from 230,000 lines to 198,000.
+
+Moving the bus tasks into a class as well would shrink the error test
+further, but we left them as module tasks. In a small example Verilator
+committed a nonblocking assignment made in a class method after one made by
+module code in the same time step, the reverse of the order they ran in.
+Several tests drive the bus from module code right after a bus task
+returns, so those tasks must stay in the module. The drain and the dump
+drive no signal.
+
+The check count of every top-level row of ``dv/tests.list`` at seed 1 was
+the same in the simulator before and after the change, and so was every
+line of their logs apart from file paths and simulation speed
+(``make test BUILD=build JOBS=2 SEED=1 ONLY='^top_'``). That holds for 40
+rows, the known-issue row ``top_reset_disabled`` failing both times with the
+same counts. The 41st, ``top_latency_full`` (radix 64), was ended by a
+SIGTERM from outside the run after 198 s in the run before the change, so
+it was not compared. The radix-64 testbench, which every row of
+``dv/targets.list`` builds, elaborates in slang without error after the
+change (``-f rtl/gr_core.f`` with the testbench package and module,
+``GR_TB_CFG_FULL``).
+
+Earlier measurements
+^^^^^^^^^^^^^^^^^^^^
+
+Before the change the build had not finished after 45 minutes
+(``top_random_vl``). We measured the RTL alone first, by ``verilator --cc``
+on the layout top and on a radix-8 copy of it, then the compiler on the
+generated C++, then the whole testbench. Every figure was taken on the
+shared machine at load averages of 30 to 50 on 8 cores, so the wall times
+are long against the CPU times.
 
 .. list-table::
    :header-rows: 1
@@ -1044,10 +1107,9 @@ runner and ``make coverage`` pass ``--output-groups 0``, so the compiler
 takes the generated files one by one, two at a time (commits ``d098c5f``
 and ``a98883a``).
 
-Two causes remain, and the first still stops the build. The main
-``initial`` block of the testbench compiles as one function, because
-Verilator inlines every task that waits on the clock at each call, and it
-accepts no ``no_inline`` for such a task, since the tasks read the module's
-signals. Moving the tests into class methods would give one function per
-test. The scheduler crosspoints are about half of the model at radix 8,
-and their size follows from the unrolled per-VC logic of each crosspoint.
+Verilator refuses ``no_inline_task`` on a module task that reads the
+module's signals (an IMPURE error, which can be waived). In the small
+example a waived one committed its nonblocking assignments late in the same
+way as a class method, so the dispatch itself was split instead. The
+scheduler crosspoints are still about half of the model at radix 8, and
+their size follows from the unrolled per-VC logic of each crosspoint.
