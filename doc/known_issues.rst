@@ -136,17 +136,22 @@ Weaknesses found
   their callers. They stay module tasks, because Verilator commits a
   nonblocking assignment made in a class method after those of module code
   in the same time step.
-- ``make coverage`` fails. The top-level build does not finish, so the
-  core and slice files have no data and the 90 % limits over ``rtl/``
-  cannot be judged. The files that have data reach 98.6 % of lines and
-  96.4 % of branches (Coverage section of ``doc/results.rst``).
-  Of the 53 cover points, the route and scheduler unit benches reach 20.
-  The other 33 (drops, memory errors, iterations, pacing, ECN, credit
-  stalls, swap under traffic, port disable and a disable mid-reassembly)
-  need the top level and were not counted. All inputs on one output in
-  all classes was counted at FORMAL only (two classes). The exclusions
-  written so far cover only the benches that ran, and no test was added
+- ``make coverage`` fails, and has not been run whole since the top-level
+  testbench began to build under Verilator. The unit benches reach 98.6 %
+  of lines and 96.4 % of branches over the files they cover, and the route
+  and scheduler benches reach 20 of the 53 cover points. Of the 22
+  top-level tests under Verilator, 9 passed before we stopped the run, and
+  they alone reach 95.4 % of lines and 94.2 % of branches of ``rtl/`` and
+  31 cover points (Coverage section of ``doc/results.rst``). The other 13
+  did not finish, and no merged figure over all benches exists.
+  ``gr_in_slice`` and ``gr_out_slice`` give Verilator no point and have no
+  exclusion row yet, so the script fails them. All inputs on one output in
+  all classes was counted at FORMAL only (two classes). No test was added
   for an unreached branch.
+- The top-level tests run slowly under Verilator with ``-O0`` and coverage.
+  ``fill_slot`` (LAYOUT) took 859 s against 30 s in the simulator at R8,
+  so the 22
+  top-level runs alone exceed the time set aside for ``make coverage``.
 - ``make coverage`` does not fit the 15 minutes set aside for it in CI. Its
   run took 41 minutes of wall time and 29.5 minutes of CPU time on two
   cores of this machine at load averages of 40 to 53, without the top-level

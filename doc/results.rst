@@ -984,6 +984,124 @@ specification's corner case. The points bound into ``gr_core`` and
      - ``gr_obuf_context``
      - not built
 
+Top-level tests under Verilator
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+With the build of the next section, we ran the 22 top-level rows of
+``dv/cover/runs.list`` alone through ``run_coverage.py`` on commit
+``0bd0100`` (two runs at a time, ``taskset -c 0,1``, load averages of 6 to
+23). The runs were far slower than in the simulator, and we stopped the
+runner after 23 minutes. By then 9 tests had passed, two were still running
+and 11 had not started (``credits``, ``stats``, ``disable``, the four
+``ecc`` parts, ``races``, ``route_rules``, ``converge`` and ``ordered``).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Run time (s)
+     - Result
+   * - ``regs``
+     - 22.9
+     - 719 checks passed
+   * - ``lengths``
+     - 173.0
+     - 122,652 checks passed
+   * - ``drops``
+     - 30.0
+     - 1,716 checks passed
+   * - ``random``
+     - 241.4
+     - 58,165 checks passed, the count of ``top_layout_random`` in the simulator
+   * - ``reset``
+     - 57.6
+     - 20,417 checks passed
+   * - ``link``
+     - 31.2
+     - 2,955 checks passed
+   * - ``swap``
+     - 182.6
+     - 58,386 checks passed
+   * - ``ecn``
+     - 57.8
+     - 2,650 checks passed
+   * - ``fill_slot``
+     - 858.8
+     - 26,313 checks passed
+   * - ``pacing``
+     - 1,070, stopped
+     - not finished
+   * - ``ugal_swap``
+     - stopped
+     - not finished
+
+``fill_slot`` took 859 s against 30 s for ``top_fill_slot`` in the simulator
+at R8, so with ``-O0`` and coverage it is now the runs, not the build, that
+set the length of ``make coverage``.
+
+We judged the data of the 9 passing runs with ``--report-only`` and the
+exclusions of that commit. These are figures for part of the top level
+alone, not merged with the unit benches, and the run fails:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Lines
+     - Branches
+   * - ``common``
+     - 138 of 158 (87.3 %)
+     - 1,391 of 1,470 (94.6 %)
+   * - ``core``
+     - 38 of 38 (100.0 %)
+     - 12 of 12 (100.0 %)
+   * - ``csr``
+     - 458 of 465 (98.5 %)
+     - 139 of 146 (95.2 %)
+   * - ``ecc``
+     - 91 of 94 (96.8 %)
+     - 42 of 45 (93.3 %)
+   * - ``egress``
+     - 352 of 355 (99.2 %)
+     - 184 of 188 (97.9 %)
+   * - ``ibuf``
+     - 1,095 of 1,205 (90.9 %)
+     - 501 of 551 (90.9 %)
+   * - ``ingress``
+     - 268 of 283 (94.7 %)
+     - 136 of 147 (92.5 %)
+   * - ``obuf``
+     - 662 of 697 (95.0 %)
+     - 289 of 320 (90.3 %)
+   * - ``route``
+     - 234 of 241 (97.1 %)
+     - 102 of 104 (98.1 %)
+   * - ``sched``
+     - 837 of 840 (99.6 %)
+     - 509 of 511 (99.6 %)
+   * - ``stats``
+     - 227 of 239 (95.0 %)
+     - 176 of 203 (86.7 %)
+   * - ``xbar``
+     - 46 of 46 (100.0 %)
+     - 18 of 18 (100.0 %)
+   * - measured files
+     - 4,446 of 4,661 (95.4 %)
+     - 3,499 of 3,715 (94.2 %)
+
+- ``gr_in_slice`` and ``gr_out_slice`` hold only instances and continuous
+  assignments, so Verilator gives them no point and the script fails them
+  as files without data. They need rows in ``dv/cover/exclusions.txt``
+  like the layout top, which we have not added.
+- 31 of the 53 cover points of the test plan were hit, and both cover
+  properties of ``rtl/sched``. The 22 not hit are every memory error point,
+  ``c_drop_fenced``, ``c_drop_flush``, ``c_drop_poison``, ``c_pace_25g``,
+  ``c_pace_50g``, ``c_disable_mid_reassembly``, ``c_swap_during_ugal``,
+  ``c_all_inputs_all_classes``, and six of the twelve class and routing
+  mode points (``c_class0_adaptive``, ``c_class1_det``, ``c_class1_ugal``,
+  ``c_class2_det``, ``c_class3_adaptive``, ``c_class3_det``). The memory
+  error, pacing and disable tests are among those that did not finish.
+
 Verilator build of the top-level testbench
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
