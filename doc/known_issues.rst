@@ -150,8 +150,8 @@ Weaknesses found
   for an unreached branch.
 - The top-level tests run slowly under Verilator with ``-O0`` and coverage.
   ``fill_slot`` (LAYOUT) took 859 s against 30 s in the simulator at R8,
-  so the 22
-  top-level runs alone exceed the time set aside for ``make coverage``.
+  so the 22 top-level runs alone exceed the time set aside for
+  ``make coverage``.
 - ``make coverage`` does not fit the 15 minutes set aside for it in CI. Its
   run took 41 minutes of wall time and 29.5 minutes of CPU time on two
   cores of this machine at load averages of 40 to 53, without the top-level
