@@ -1156,11 +1156,11 @@ drive no signal.
 The check count of every top-level row of ``dv/tests.list`` at seed 1 was
 the same in the simulator before and after the change, and so was every
 line of their logs apart from file paths and simulation speed
-(``make test BUILD=build JOBS=2 SEED=1 ONLY='^top_'``). That holds for 40
-rows, the known-issue row ``top_reset_disabled`` failing both times with the
-same counts. The 41st, ``top_latency_full`` (radix 64), was ended by a
-SIGTERM from outside the run after 198 s in the run before the change, so
-it was not compared. The radix-64 testbench, which every row of
+(``make test BUILD=build JOBS=2 SEED=1 ONLY='^top_'``, 41 rows). The
+known-issue row ``top_reset_disabled`` failed both times with the same
+counts. ``top_latency_full`` (radix 64, 1,788 checks both times) was run
+again alone under the heavy-job lock, because a signal from outside the run
+had ended it in the first run. The radix-64 testbench, which every row of
 ``dv/targets.list`` builds, elaborates in slang without error after the
 change (``-f rtl/gr_core.f`` with the testbench package and module,
 ``GR_TB_CFG_FULL``).
