@@ -77,13 +77,17 @@ Targets not yet met
   while the final reports give launch latencies of 97 to 256 ps at the slow
   corner for their worst skew pairs.
 - ``make coverage`` fails and is not part of ``make ci``. The top-level
-  testbench does not build under Verilator within the time and memory the
-  run has, so the core and slice files have no data and the 90 % limits
-  over ``rtl/`` cannot be judged. The files that have data reach 98.6 % of
-  lines and 96.4 % of branches. Of the 53 cover points, the route and
-  scheduler unit benches reach 20, and the other 33 need the top level. The
-  unit benches alone took 41 minutes on two cores, against the 15 that CI
-  has for coverage (Coverage section of ``doc/results.rst``).
+  testbench now builds under Verilator (637 s on two cores at LAYOUT), but
+  its tests run slowly there, and no whole run with every bench has been
+  made, so the 90 % limits over ``rtl/`` have not been judged. The unit
+  benches reach 98.6 % of lines and 96.4 % of branches over the files they
+  cover. Nine of the 22 top-level tests, run alone under Verilator, reach
+  95.4 % of lines and 94.2 % of branches of ``rtl/`` and 31 of the 53
+  cover points (Coverage section of ``doc/results.rst``). The other 13 did
+  not finish. ``gr_in_slice`` and ``gr_out_slice`` give Verilator no point
+  and have no exclusion row yet, so the script fails them. No test was added
+  for an unreached branch. The unit benches alone took 41 minutes on two
+  cores, against the 15 that CI has for coverage.
 
 Features not built yet
 ----------------------
@@ -167,14 +171,18 @@ Weaknesses found
   The Verilator builds of the unit and top-level testbenches and the slow
   full-size runs moved out of CI to ``make test-long``, because the
   top-level and output buffer builds alone take 10 to 45 minutes and 7 GB.
-- The top-level testbench still does not build under Verilator within the
-  coverage budget. Its main ``initial`` block compiles as one C++ function
-  of 336,000 lines, because Verilator inlines every task that waits on the
-  clock at each call. The compiler was past 4.8 GB and 8.5 minutes on that
-  one file when the build was stopped (LAYOUT, on a machine at load 50), so
-  ``make coverage`` has no top-level data and fails. The tests must move
-  into class methods, or the test dispatch must call each task from fewer
-  places, before the top level can be measured.
+- The top-level Verilator build with coverage (LAYOUT, error injection)
+  takes 637 s on two cores, with 2.1 GB in the largest process and 4.8 GB
+  for all build processes together, so it must run under the heavy-job lock
+  on a shared machine. Its largest C++ function is the memory error test,
+  62,000 lines, because Verilator still copies the bus tasks into each of
+  their callers. They stay module tasks, because Verilator commits a
+  nonblocking assignment made in a class method after those of module code
+  in the same time step.
+- The top-level tests run slowly under Verilator with ``-O0`` and coverage.
+  ``fill_slot`` (LAYOUT) took 859 s against 30 s in the simulator at R8,
+  so the 22 top-level runs alone exceed the time set aside for
+  ``make coverage``.
 - The scheduler crosspoints make up about half of the Verilator model at
   radix 8: 1.19 M of the 2.14 M lines of C++ of the RTL alone at LAYOUT,
   whose compile took 10.5 minutes on two cores.

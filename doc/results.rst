@@ -1205,15 +1205,196 @@ specification's corner case. The points bound into ``gr_core`` and
      - ``gr_obuf_context``
      - not built
 
+Top-level tests under Verilator
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+With the build of the next section, we ran the 22 top-level rows of
+``dv/cover/runs.list`` alone through ``run_coverage.py`` on commit
+``0bd0100`` (two runs at a time, ``taskset -c 0,1``, load averages of 6 to
+23). The runs were far slower than in the simulator, and we stopped the
+runner after 23 minutes. By then 9 tests had passed, two were still running
+and 11 had not started (``credits``, ``stats``, ``disable``, the four
+``ecc`` parts, ``races``, ``route_rules``, ``converge`` and ``ordered``).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Run time (s)
+     - Result
+   * - ``regs``
+     - 22.9
+     - 719 checks passed
+   * - ``lengths``
+     - 173.0
+     - 122,652 checks passed
+   * - ``drops``
+     - 30.0
+     - 1,716 checks passed
+   * - ``random``
+     - 241.4
+     - 58,165 checks passed, the count of ``top_layout_random`` in the simulator
+   * - ``reset``
+     - 57.6
+     - 20,417 checks passed
+   * - ``link``
+     - 31.2
+     - 2,955 checks passed
+   * - ``swap``
+     - 182.6
+     - 58,386 checks passed
+   * - ``ecn``
+     - 57.8
+     - 2,650 checks passed
+   * - ``fill_slot``
+     - 858.8
+     - 26,313 checks passed
+   * - ``pacing``
+     - 1,070, stopped
+     - not finished
+   * - ``ugal_swap``
+     - stopped
+     - not finished
+
+``fill_slot`` took 859 s against 30 s for ``top_fill_slot`` in the simulator
+at R8, so with ``-O0`` and coverage it is now the runs, not the build, that
+set the length of ``make coverage``.
+
+We judged the data of the 9 passing runs with ``--report-only`` and the
+exclusions of that commit. These are figures for part of the top level
+alone, not merged with the unit benches, and the run fails:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Lines
+     - Branches
+   * - ``common``
+     - 138 of 158 (87.3 %)
+     - 1,391 of 1,470 (94.6 %)
+   * - ``core``
+     - 38 of 38 (100.0 %)
+     - 12 of 12 (100.0 %)
+   * - ``csr``
+     - 458 of 465 (98.5 %)
+     - 139 of 146 (95.2 %)
+   * - ``ecc``
+     - 91 of 94 (96.8 %)
+     - 42 of 45 (93.3 %)
+   * - ``egress``
+     - 352 of 355 (99.2 %)
+     - 184 of 188 (97.9 %)
+   * - ``ibuf``
+     - 1,095 of 1,205 (90.9 %)
+     - 501 of 551 (90.9 %)
+   * - ``ingress``
+     - 268 of 283 (94.7 %)
+     - 136 of 147 (92.5 %)
+   * - ``obuf``
+     - 662 of 697 (95.0 %)
+     - 289 of 320 (90.3 %)
+   * - ``route``
+     - 234 of 241 (97.1 %)
+     - 102 of 104 (98.1 %)
+   * - ``sched``
+     - 837 of 840 (99.6 %)
+     - 509 of 511 (99.6 %)
+   * - ``stats``
+     - 227 of 239 (95.0 %)
+     - 176 of 203 (86.7 %)
+   * - ``xbar``
+     - 46 of 46 (100.0 %)
+     - 18 of 18 (100.0 %)
+   * - measured files
+     - 4,446 of 4,661 (95.4 %)
+     - 3,499 of 3,715 (94.2 %)
+
+- ``gr_in_slice`` and ``gr_out_slice`` hold only instances and continuous
+  assignments, so Verilator gives them no point and the script fails them
+  as files without data. They need rows in ``dv/cover/exclusions.txt``
+  like the layout top, which we have not added.
+- 31 of the 53 cover points of the test plan were hit, and both cover
+  properties of ``rtl/sched``. The 22 not hit are every memory error point,
+  ``c_drop_fenced``, ``c_drop_flush``, ``c_drop_poison``, ``c_pace_25g``,
+  ``c_pace_50g``, ``c_disable_mid_reassembly``, ``c_swap_during_ugal``,
+  ``c_all_inputs_all_classes``, and six of the twelve class and routing
+  mode points (``c_class0_adaptive``, ``c_class1_det``, ``c_class1_ugal``,
+  ``c_class2_det``, ``c_class3_adaptive``, ``c_class3_det``). The memory
+  error, pacing and disable tests are among those that did not finish.
+
 Verilator build of the top-level testbench
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The top-level testbench had not finished its Verilator build after 45
-minutes (``top_random_vl``). We measured the RTL alone first, by
-``verilator --cc`` on the layout top and on a radix-8 copy of it, then the
-compiler on the generated C++, then the whole testbench. Every figure was
-taken on the shared machine at load averages of 30 to 50 on 8 cores, so
-the wall times are long against the CPU times.
+Since commit ``0bd0100`` every test of ``gr_tb`` starts from its own
+``initial`` block once the environment is set up, and the drain and the
+state dump are class methods. Verilator copies every task that waits on the
+clock into its caller, so it now builds one C++ coroutine per test instead of
+one for all of them, and the drain and the dump are compiled once.
+
+We built the top-level rows of ``dv/cover/runs.list`` (LAYOUT,
+``GR_TB_INJECT``, ``--coverage-line --coverage-user``) on that commit with
+``run_coverage.py``'s own build command, pinned to two cores (``taskset -c
+0,1``) under the heavy-job lock. The load average was 9 at the start and 6
+at the end, and other simulations held about 17 GB of the 23 GB.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - Measured
+   * - Verilation
+     - 232 s of wall time (186 s of CPU on two threads), 2.13 GB
+   * - Compiling and linking the C++, ``-O0``, two files at a time
+     - 389 s
+   * - Whole build
+     - 637 s of wall time, 861 s user and 92 s system CPU
+   * - Peak memory
+     - 2.13 GB in one process (Verilator, which stays resident while the
+       compiler runs), 4.8 GB for all build processes together
+   * - Generated C++
+     - 343 files, 3.74 M lines with headers, 633 MB
+   * - Largest file
+     - 9.3 MB (40,015 lines), a ``__Slow`` file of the testbench module
+   * - Largest function
+     - 62,264 lines (a 4.4 MB file), the memory error test, which holds
+       133 copies of the bus write task and 93 of the bus read task
+
+The old figures for the same build were a 27 MB file of 336,000 lines for
+the one dispatching ``initial`` block, whose compiler process passed 4.8 GB
+after 8.5 minutes and was stopped. With the bench alone (the core replaced
+by a stub with its ports) the largest generated function went from 215,791
+lines to 19,889, and the bench's C++ from 230,000 lines to 198,000.
+
+Moving the bus tasks into a class as well would shrink the error test
+further, but we left them as module tasks. In a small example Verilator
+committed a nonblocking assignment made in a class method after one made by
+module code in the same time step, the reverse of the order they ran in.
+Several tests drive the bus from module code right after a bus task
+returns, so those tasks must stay in the module. The drain and the dump
+drive no signal.
+
+The check count of every top-level row of ``dv/tests.list`` at seed 1 was
+the same in the simulator before and after the change, and so was every
+line of their logs apart from file paths and simulation speed
+(``make test BUILD=build JOBS=2 SEED=1 ONLY='^top_'``, 41 rows). The
+known-issue row ``top_reset_disabled`` failed both times with the same
+counts. ``top_latency_full`` (radix 64, 1,788 checks both times) was run
+again alone under the heavy-job lock, because a signal from outside the run
+had ended it in the first run. The radix-64 testbench, which every row of
+``dv/targets.list`` builds, elaborates in slang without error after the
+change (``-f rtl/gr_core.f`` with the testbench package and module,
+``GR_TB_CFG_FULL``).
+
+Earlier measurements
+^^^^^^^^^^^^^^^^^^^^
+
+Before the change the build had not finished after 45 minutes
+(``top_random_vl``). We measured the RTL alone first, by ``verilator --cc``
+on the layout top and on a radix-8 copy of it, then the compiler on the
+generated C++, then the whole testbench. Every figure was taken on the
+shared machine at load averages of 30 to 50 on 8 cores, so the wall times
+are long against the CPU times.
 
 .. list-table::
    :header-rows: 1
@@ -1265,10 +1446,9 @@ runner and ``make coverage`` pass ``--output-groups 0``, so the compiler
 takes the generated files one by one, two at a time (commits ``d098c5f``
 and ``a98883a``).
 
-Two causes remain, and the first still stops the build. The main
-``initial`` block of the testbench compiles as one function, because
-Verilator inlines every task that waits on the clock at each call, and it
-accepts no ``no_inline`` for such a task, since the tasks read the module's
-signals. Moving the tests into class methods would give one function per
-test. The scheduler crosspoints are about half of the model at radix 8,
-and their size follows from the unrolled per-VC logic of each crosspoint.
+Verilator refuses ``no_inline_task`` on a module task that reads the
+module's signals (an IMPURE error, which can be waived). In the small
+example a waived one committed its nonblocking assignments late in the same
+way as a class method, so the dispatch itself was split instead. The
+scheduler crosspoints are still about half of the model at radix 8, and
+their size follows from the unrolled per-VC logic of each crosspoint.
