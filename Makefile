@@ -16,8 +16,8 @@ export SIM_RUN SIM_TOP SIM_SEED SIM_RANDOM_START
 
 all: lint test elab
 
-# Coverage runs outside CI: the top-level testbench does not build under Verilator within the
-# time CI has, and the unit benches alone take about 40 minutes on two cores (known issues).
+# Coverage runs outside CI: the unit benches alone take about 40 minutes on two cores, and the
+# top-level tests under Verilator take far longer (known issues).
 ci: lint test elab formal mutants
 
 # LINT
