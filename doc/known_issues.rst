@@ -167,10 +167,12 @@ Weaknesses found
   ``IRQ_STATUS`` bit, and an error meeting a write to ``ECC_COUNT``. The
   register file and error counter unit tests cover them.
 - A statistics count past 2^32 is tested in the statistics unit test only.
-- ``make ci`` takes 17 to 21 minutes on two cores, above the aim of ten.
-  The Verilator builds of the unit and top-level testbenches and the slow
-  full-size runs moved out of CI to ``make test-long``, because the
-  top-level and output buffer builds alone take 10 to 45 minutes and 7 GB.
+- ``make ci`` took 17 to 21 minutes on two cores before ``make formal``
+  joined it, above the aim of ten. With the formal proofs (63 to 78 s on
+  two cores) it took about 26 minutes on six cores of a machine running two
+  radix-64 target runs beside it (commit ``108c1ad``). It has not been timed
+  on two cores since. The Verilator builds of the unit and top-level
+  testbenches and the slow full-size runs are in ``make test-long``.
 - The top-level Verilator build with coverage (LAYOUT, error injection)
   takes 637 s on two cores, with 2.1 GB in the largest process and 4.8 GB
   for all build processes together, so it must run under the heavy-job lock

@@ -12,10 +12,11 @@ radix 8 (the R8 build, full 512-bit beats and full buffers) on every commit.
 Targets at radix 64
 -------------------
 
-All six target runs were made on commit ``5a6f0a6``, three at a time, with
-seed 1. They were repeated on ``eaefc88``, after the scheduler timing, input
-buffer fence, output buffer flush and egress changes, and every figure below
-came out the same.
+The six target runs were made again on commit ``29d0514``, after this
+version's timing changes of the scheduler's admission, the slices and the
+statistics unit, three at a time with seed 1. The figures below are from
+those runs. The earlier runs on ``5a6f0a6`` and ``eaefc88`` gave the same
+figures, except where the table gives both.
 
 .. list-table::
    :header-rows: 1
@@ -28,7 +29,7 @@ came out the same.
    * - Idle-switch latency, 64-byte packet, port to port
      - at most 32 cycles
      - 28 cycles for each of four port pairs
-     - ``5a6f0a6``, ``eaefc88``, and every commit at 1 and 3 iterations
+     - ``29d0514``, and every commit at 1 and 3 iterations
      - ``make targets`` (``target_latency``), ``make test``
        (``top_latency_full``, ``top_latency_full_i3``)
    * - Throughput, uniform Bernoulli 64-byte packets on all 64 ports at 95 %
@@ -36,32 +37,33 @@ came out the same.
      - at least 99.5 % delivered, no drops
      - 3,769,320 packets delivered in the window against 3,769,281 offered in
        it (ratio 1.000), no drops
-     - ``5a6f0a6``, ``eaefc88``
+     - ``29d0514``
      - ``make targets`` (``target_throughput``)
    * - Class fairness, 32 inputs saturate one output in four classes with
        quanta 8:4:2:1, 200,000 cycles
      - byte shares within 3 % of the weights
      - 0.533, 0.267, 0.133, 0.067 against 0.533, 0.267, 0.133, 0.067
-     - ``5a6f0a6``, ``eaefc88``
+     - ``29d0514``
      - ``make targets`` (``target_fairness_classes``)
    * - Per-input fairness, 32 inputs saturate one output in one class,
        100,000 slots
      - each share within 10 % of 1/32
      - every share 1.000 of 1/32, 62,008 packets in the window
-     - ``5a6f0a6``, ``eaefc88``
+     - ``29d0514``
      - ``make targets`` (``target_fairness_inputs``)
    * - Isolation, 32 inputs offer class 1 at 40 % to one output while class 0
        runs uniform at 50 % to the other outputs, latency from the offer
      - class 0 99th percentile within 1.2 times its value without the hotspot
      - 43 cycles with the hotspot, 42 without (1.024), over 992,914 class 0
        packets in each run. Inside the core, 36 and 36 cycles.
-     - ``5a6f0a6``, ``eaefc88``
+     - ``29d0514``
      - ``make targets`` (``target_isolation``)
    * - All 64 inputs converge on one output in all four classes at once
      - every input and class served, output at line rate, no loss
      - all 256 input and class pairs served, output at 1.000 of 100 Gb/s,
-       37,248 packets accepted and every one delivered
-     - ``5a6f0a6``, ``eaefc88``
+       37,224 packets accepted and every one delivered (37,248 on
+       ``eaefc88``)
+     - ``29d0514``
      - ``make targets`` (``target_converge``)
 
 Every run checks each accepted packet out intact and in order and reads the
@@ -124,7 +126,12 @@ The run times on ``5a6f0a6`` are below.
      - 97 (42,000 cycles in 429 s)
      - 216,144 in 1,218
 
-``target_latency`` took 76 s. The runs shared the machine's 8 cores with
+On ``29d0514`` the load runs took 2,556 s (convergence) to 3,694 s (class
+fairness) and the latency run 80 s, three at a time on a machine running
+synthesis, layout and coverage jobs beside them, with windows at 61 to 87
+cycles per second.
+
+On ``5a6f0a6`` ``target_latency`` took 76 s. The runs shared the machine's 8 cores with
 other builds and tests, at load averages of 13 to 34. The first isolation and
 convergence runs met two large lint jobs and were stopped by the kernel for
 lack of memory, and were started again. Each full-size run holds 4 to 6 GB.
