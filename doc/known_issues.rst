@@ -169,7 +169,7 @@ Weaknesses found
 - A statistics count past 2^32 is tested in the statistics unit test only.
 - ``make ci`` took 17 to 21 minutes on two cores before ``make formal``
   joined it, above the aim of ten. With the formal proofs (63 to 78 s on
-  two cores) it took about 26 minutes on six cores of a machine running two
+  two cores) it took about 20 minutes on six cores of a machine running two
   radix-64 target runs beside it (commit ``108c1ad``). It has not been timed
   on two cores since. The Verilator builds of the unit and top-level
   testbenches and the slow full-size runs are in ``make test-long``.
