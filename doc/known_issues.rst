@@ -38,7 +38,11 @@ Targets not yet met
   room flops into the grant arbiters, and the accept cycle from the rows
   into the outputs' pointers. In the worst fold path the crosspoint selects
   the packet size and start flag of the accepted VC through a priority chain
-  of 36 compares, which a parallel AND-OR select would shorten. Registering
+  of 36 compares. An AND-OR select of the same terms, proved equivalent with
+  eqy at the full build, was tried and taken back: the whole scheduler gave
+  -263.9 ps before repair and -35.7 ps in the estimate on 14,098 endpoints,
+  no better, with the same worst groups. The fold path needs a register
+  between the crosspoint and the output's pool, not a faster select. Registering
   ``ob_free`` at the scheduler was tried and taken back, because the
   admission counts then lag the output buffers' held counts by a cycle,
   which the top-level agreement check refuses. See the Synthesis section of
