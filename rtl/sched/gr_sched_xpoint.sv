@@ -189,15 +189,13 @@ module gr_sched_xpoint #(
       fold_valid[e] = accept_q[e];
       fold_first[e] = 1'b0;
       fold_cells[e] = '0;
-      // The VC index is wider than the array, so the VC and position are selected by
-      // constant compares. At most one compare hits, so an AND-OR select replaces a
-      // priority chain of V * NE compares.
+      // The VC index is wider than the array, so the VC is selected by constant compares.
       for (int v = 0; v < V; v++) begin
         for (int k = 0; k < NE; k++) begin
-          logic hit;
-          hit = (accept_vc_q[e] == VIW'(v)) && (k == ahead);
-          fold_first[e] = fold_first[e] | (hit && accept_q[e] && start_at[v][k]);
-          fold_cells[e] = fold_cells[e] | (size_at[v][k] & {CW{hit}});
+          if ((accept_vc_q[e] == VIW'(v)) && (k == ahead)) begin
+            fold_first[e] = accept_q[e] && start_at[v][k];
+            fold_cells[e] = size_at[v][k];
+          end
         end
       end
       fold_vc[e] = accept_vc_q[e];
