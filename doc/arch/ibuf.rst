@@ -112,6 +112,10 @@ Ports
    * - ``fenced``
      - out
      - high while any VOQ is fenced
+   * - ``fence_raised``
+     - out
+     - high for one cycle after a VOQ fence flag is set that was clear, so a
+       second fenced VOQ of the port raises it again
 
 The pointer RAM wrappers and the VOQ cell count RAM write every word with
 valid check bits after reset, so no unwritten word is ever read. The largest
@@ -266,8 +270,10 @@ K0 also drops a packet the ingress passed, when its output VC is fenced in
 output is disabled (``cfg.port_en`` low). Its cells are freed like those of
 any dropped packet, and a ``drop`` record is sent in the next cycle with the
 class of its arrival VC, which the ingress has checked against the header
-class. The cause is FLUSH while the output is being flushed, DISABLED for a
-disabled output otherwise, and FENCED for a fence. Every
+class. The cause is the lowest-numbered one that applies, as for every drop:
+DISABLED for a disabled output, then FENCED for a fence, then FLUSH while the
+output is being flushed. In the core an output is flushed only while it is
+disabled, so FLUSH is seen here only in the unit testbench. Every
 linked packet gives an ``rx_pkt`` record one cycle after K1, with its class
 and the header length. K0 looks the fences up in flops indexed by the record's
 port and VC, so a fence raised while a record waits takes effect for it. A

@@ -290,11 +290,11 @@ module gr_ibuf_enq #(
   assign own_drop       = rec_go && !rec_head.drop && (rec_fenced || rec_flushed || rec_disabled);
 
   always_comb begin
-    own_drop_cause = GR_DROP_FENCED;
-    if (rec_flushed) begin
-      own_drop_cause = GR_DROP_FLUSH;
-    end else if (rec_disabled) begin
+    own_drop_cause = GR_DROP_FLUSH;
+    if (rec_disabled) begin
       own_drop_cause = GR_DROP_DISABLED;
+    end else if (rec_fenced) begin
+      own_drop_cause = GR_DROP_FENCED;
     end
   end
 

@@ -51,6 +51,7 @@ module tb;
   st_pkt_t                         rx_pkt;
   ecc_evt_t                        ecc;
   logic                            fenced;
+  logic                            fence_raised;
 
   initial clk = 1'b0;
   always #5 clk = !clk;
@@ -88,7 +89,8 @@ module tb;
       .drop       (drop),
       .rx_pkt     (rx_pkt),
       .ecc        (ecc),
-      .fenced     (fenced)
+      .fenced     (fenced),
+      .fence_raised(fence_raised)
   );
 
   // MODEL TYPES
@@ -611,9 +613,6 @@ module tb;
       record.inter_group = 8'(packet.inter_group);
       if (packet.drop) begin
         occupied[packet.in_vc] -= packet.presented;
-      end else if (packet.port == flush_masked) begin
-        occupied[packet.in_vc] -= packet.presented;
-        drops_expected.push_back('{cause: GR_DROP_FLUSH, cls: packet.in_vc / CFG.vcs_per_class});
       end else if (!cfg.port_en[packet.port]) begin
         occupied[packet.in_vc] -= packet.presented;
         drops_expected.push_back('{cause: GR_DROP_DISABLED, cls: packet.in_vc / CFG.vcs_per_class
@@ -623,6 +622,9 @@ module tb;
           )]) begin
         occupied[packet.in_vc] -= packet.presented;
         drops_expected.push_back('{cause: GR_DROP_FENCED, cls: packet.in_vc / CFG.vcs_per_class});
+      end else if (packet.port == flush_masked) begin
+        occupied[packet.in_vc] -= packet.presented;
+        drops_expected.push_back('{cause: GR_DROP_FLUSH, cls: packet.in_vc / CFG.vcs_per_class});
       end else begin
         unannounced[voq_of(packet.port, packet.vc)].push_back(packet);
         rx_expected.push_back('{cls: packet.in_vc / CFG.vcs_per_class, bytes: packet.bytes});
@@ -1032,7 +1034,7 @@ module tb;
       if (u_dut.u_enq.own_drop && u_dut.u_enq.own_drop_cause == GR_DROP_FENCED) begin
         cover_hits[COVER_FENCED_DROP]++;
       end
-      if (u_dut.u_enq.own_drop && u_dut.u_enq.own_drop_cause == GR_DROP_FLUSH) begin
+      if (u_dut.u_enq.own_drop && u_dut.u_enq.rec_flushed) begin
         cover_hits[COVER_FLUSH_LINK_DROP]++;
       end
       if (u_dut.u_free.flush_valid && u_dut.u_free.first_held_q) begin
