@@ -212,7 +212,7 @@ are set by these events:
      - ``ecc_corr``, ``ecc_uncorr`` high in cycle e
      - e + 1
    * - 18
-     - a bit of ``ib_fenced`` or ``ob_fence`` rising in cycle e
+     - ``ib_fence_raised`` high, or a bit of ``ob_fence`` rising, in cycle e
      - e + 1
    * - 19
      - ``disable_done`` high in cycle e

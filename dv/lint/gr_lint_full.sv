@@ -60,6 +60,7 @@ module gr_lint_full;
   st_upd_t                                      in_upd;
   ecc_evt_t                                     ib_ecc;
   logic                                         ib_fenced;
+  logic                                         ib_fence_raised;
   csr_shadow_t                                  profile;
   logic                                         out_fl_busy;
   crd_t                                         tx_rls;
@@ -72,6 +73,7 @@ module gr_lint_full;
   drop_t       [         P-1:0]                 ob_drops;
   drop_t       [         P-1:0]                 eg_drops;
   logic        [         P-1:0]                 ib_fenced_all;
+  logic        [         P-1:0]                 ib_fence_raised_all;
   logic        [         P-1:0]                 port_en;
   logic        [         P-1:0]                 port_active;
   logic                                         fl_busy;
@@ -144,7 +146,8 @@ module gr_lint_full;
       .ib_drop        (ib_drop),
       .st_upd         (in_upd),
       .ecc            (ib_ecc),
-      .fenced         (ib_fenced)
+      .fenced         (ib_fenced),
+      .fence_raised   (ib_fence_raised)
   );
 
   // OUTPUT SLICE
@@ -234,6 +237,7 @@ module gr_lint_full;
       .ob_drop        (ob_drops),
       .eg_drop        (eg_drops),
       .ib_fenced      (ib_fenced_all),
+      .ib_fence_raised(ib_fence_raised_all),
       .ob_fence       (ob_fence),
       .port_ready     ({P{port_ready}}),
       .disable_busy   (disable_busy),

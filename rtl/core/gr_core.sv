@@ -97,6 +97,7 @@ module gr_core #(
   drop_t       [P-1:0]               ob_drop;
   drop_t       [P-1:0]               eg_drop;
   logic        [P-1:0]               ib_fenced;
+  logic        [P-1:0]               ib_fence_raised;
   logic        [P-1:0][VCS-1:0]      ob_fence;
   logic        [P-1:0]               port_active;
   logic        [P-1:0]               disable_busy;
@@ -181,6 +182,7 @@ module gr_core #(
       .ob_drop     (ob_drop),
       .eg_drop     (eg_drop),
       .ib_fenced   (ib_fenced),
+      .ib_fence_raised(ib_fence_raised),
       .ob_fence    (ob_fence),
       .port_ready  (port_ready),
       .disable_busy(disable_busy),
@@ -358,7 +360,8 @@ module gr_core #(
         .ib_drop        (ib_drop[port]),
         .st_upd         (in_upd[port]),
         .ecc            (ib_ecc[port]),
-        .fenced         (ib_fenced[port])
+        .fenced         (ib_fenced[port]),
+        .fence_raised   (ib_fence_raised[port])
     );
 
     assign rx_crd_valid[port] = rx_crd[port].valid;

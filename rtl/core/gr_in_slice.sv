@@ -53,7 +53,8 @@ module gr_in_slice #(
     output drop_t                                                ib_drop,
     output st_upd_t                                              st_upd,
     output ecc_evt_t                                             ecc,
-    output logic                                                 fenced
+    output logic                                                 fenced,
+    output logic                                                 fence_raised
 );
 
   rt_req_t  rt_req;
@@ -160,7 +161,8 @@ module gr_in_slice #(
       .drop       (ib_drop),
       .rx_pkt     (rx_pkt),
       .ecc        (ecc),
-      .fenced     (fenced)
+      .fenced     (fenced),
+      .fence_raised(fence_raised)
   );
 
   // STATISTICS

@@ -17,6 +17,7 @@ module gr_csr_events #(
     input  drop_t [      P-1:0]          eg_drop,
     input  logic  [      P-1:0]          port_ready,
     input  logic  [      P-1:0]          ib_fenced,
+    input  logic  [      P-1:0]          ib_fence_raised,
     input  logic  [      P-1:0][VCS-1:0] ob_fence,
     input  logic  [      P-1:0]          disable_busy,
     input  logic  [      P-1:0]          disable_flushed,
@@ -77,7 +78,7 @@ module gr_csr_events #(
       ib_fenced_q    <= ib_fenced;
       ob_fence_q     <= ob_fence;
       for (int port = 0; port < P; port++) begin
-        fence_rise_q[port] <= (ib_fenced[port] && !ib_fenced_q[port]) ||
+        fence_rise_q[port] <= ib_fence_raised[port] ||
             ((ob_fence[port] & ~ob_fence_q[port]) != '0);
       end
     end

@@ -36,7 +36,8 @@ module gr_ibuf #(
     output drop_t                                               drop,
     output st_pkt_t                                             rx_pkt,
     output ecc_evt_t                                            ecc,
-    output logic                                                fenced
+    output logic                                                fenced,
+    output logic                                                fence_raised
 );
 
   import gr_pkg::*;
@@ -444,6 +445,7 @@ module gr_ibuf #(
       .fence               (voq_fence),
       .filler              (voq_filler),
       .fenced              (fenced),
+      .fence_raised        (fence_raised),
       .tail_hold           (tail_wait),
       .link_taken          (filler_read),
       .count_voq           (deq3_voq),

@@ -42,6 +42,7 @@ module gr_ibuf_announce #(
     output logic [CFG.ports-1:0][VCS-1:0] fence,
     output logic [CFG.ports-1:0][VCS-1:0] filler,
     output logic fenced,
+    output logic fence_raised,  // a VOQ fence flag went from clear to set
     // Pointer errors: a VOQ whose pointers were lost is fenced
     input logic tail_hold,  // no tail read this cycle
     input logic link_taken,  // no link read this cycle
@@ -656,49 +657,64 @@ module gr_ibuf_announce #(
   // reinit clears both flags.
   localparam int unsigned HEAD_W = PORT_W + VC_IDX_W;
 
-  logic fenced_any_q;
+  logic                             fenced_any_q;
+  logic                             fence_raised_q;
+  logic [PORTS-1:0][VCS-1:0]        fence_next;
+  logic [PORTS-1:0][VCS-1:0]        filler_next;
 
+  always_comb begin
+    fence_next  = fence_q;
+    filler_next = filler_q;
+    if (reinit) begin
+      fence_next  = '0;
+      filler_next = '0;
+    end else begin
+      if (head_lost) begin
+        fence_next[head_lost_index[HEAD_W-1:VC_IDX_W]][head_lost_index[VC_IDX_W-1:0]]  = 1'b1;
+        filler_next[head_lost_index[HEAD_W-1:VC_IDX_W]][head_lost_index[VC_IDX_W-1:0]] = 1'b1;
+      end
+      if (deq_link_lost) begin
+        fence_next[deq_link_lost_index[HEAD_W-1:VC_IDX_W]][deq_link_lost_index[VC_IDX_W-1:0]] =
+            1'b1;
+        filler_next[deq_link_lost_index[HEAD_W-1:VC_IDX_W]][deq_link_lost_index[VC_IDX_W-1:0]] =
+            1'b1;
+      end
+      if (link_tail_lost) begin
+        fence_next[link_tail_lost_index[HEAD_W-1:VC_IDX_W]][link_tail_lost_index[VC_IDX_W-1:0]] =
+            1'b1;
+        filler_next[link_tail_lost_index[HEAD_W-1:VC_IDX_W]][link_tail_lost_index[VC_IDX_W-1:0]] =
+            1'b1;
+      end
+      if (fence_valid) begin
+        fence_next[fence_port][fence_vc] = 1'b1;
+      end
+      if (clear_valid) begin
+        fence_next[clear_port][clear_vc]  = 1'b0;
+        filler_next[clear_port][clear_vc] = 1'b0;
+      end
+    end
+  end
+
+  // The scrubber finds a lost word again on every pass, so only a flag that was clear
+  // counts as a new fence.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      fence_q      <= '0;
-      filler_q     <= '0;
-      fenced_any_q <= 1'b0;
+      fence_q        <= '0;
+      filler_q       <= '0;
+      fenced_any_q   <= 1'b0;
+      fence_raised_q <= 1'b0;
     end else begin
-      fenced_any_q <= |fence_q;
-      if (reinit) begin
-        fence_q  <= '0;
-        filler_q <= '0;
-      end else begin
-        if (head_lost) begin
-          fence_q[head_lost_index[HEAD_W-1:VC_IDX_W]][head_lost_index[VC_IDX_W-1:0]]  <= 1'b1;
-          filler_q[head_lost_index[HEAD_W-1:VC_IDX_W]][head_lost_index[VC_IDX_W-1:0]] <= 1'b1;
-        end
-        if (deq_link_lost) begin
-          fence_q[deq_link_lost_index[HEAD_W-1:VC_IDX_W]][deq_link_lost_index[VC_IDX_W-1:0]] <=
-              1'b1;
-          filler_q[deq_link_lost_index[HEAD_W-1:VC_IDX_W]][deq_link_lost_index[VC_IDX_W-1:0]] <=
-              1'b1;
-        end
-        if (link_tail_lost) begin
-          fence_q[link_tail_lost_index[HEAD_W-1:VC_IDX_W]][link_tail_lost_index[VC_IDX_W-1:0]] <=
-              1'b1;
-          filler_q[link_tail_lost_index[HEAD_W-1:VC_IDX_W]][link_tail_lost_index[VC_IDX_W-1:0]] <=
-              1'b1;
-        end
-        if (fence_valid) begin
-          fence_q[fence_port][fence_vc] <= 1'b1;
-        end
-        if (clear_valid) begin
-          fence_q[clear_port][clear_vc]  <= 1'b0;
-          filler_q[clear_port][clear_vc] <= 1'b0;
-        end
-      end
+      fence_q        <= fence_next;
+      filler_q       <= filler_next;
+      fenced_any_q   <= |fence_q;
+      fence_raised_q <= (fence_next & ~fence_q) != '0;
     end
   end
 
   assign fence = fence_q;
   assign filler = filler_q;
   assign fenced = fenced_any_q;
+  assign fence_raised = fence_raised_q;
 
   // A VC code past the last VC reads as not fenced.
   assign query_fenced = flag_at(fence_q, clear_port, clear_vc);

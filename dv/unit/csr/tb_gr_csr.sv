@@ -73,6 +73,7 @@ module tb_gr_csr;
   logic                         irq;
   csr_shadow_t                  profile;
   logic        [P-1:0]          ib_fenced;
+  logic        [P-1:0]          ib_fence_raised;
   logic        [P-1:0][VCS-1:0] ob_fence;
   logic        [P-1:0]          port_ready;
   logic        [P-1:0]          disable_busy;
@@ -117,6 +118,7 @@ module tb_gr_csr;
       .ob_drop        (ob_drop),
       .eg_drop        (eg_drop),
       .ib_fenced      (ib_fenced),
+      .ib_fence_raised(ib_fence_raised),
       .ob_fence       (ob_fence),
       .port_ready     (port_ready),
       .disable_busy   (disable_busy),
@@ -707,10 +709,13 @@ module tb_gr_csr;
       disable_busy[port]    = ($urandom_range(3) == 0);
       disable_flushed[port] = ($urandom_range(3) == 0);
       ib_fenced[port]       = ($urandom_range(3) == 0);
+      ib_fence_raised[port] = ($urandom_range(3) == 0);
       ob_fence[port]        = VCS'($urandom) & VCS'($urandom);
       ready_value[port]     = ($urandom_range(1) == 0);
     end
-    repeat (3) @(negedge clk);
+    @(negedge clk);
+    ib_fence_raised = '0;
+    repeat (2) @(negedge clk);
   endtask
 
   // AXI4-LITE HOST
@@ -909,6 +914,7 @@ module tb_gr_csr;
     disable_busy    = '0;
     disable_flushed = '0;
     ib_fenced       = '0;
+    ib_fence_raised = '0;
     ob_fence        = '0;
     repeat (3) @(posedge clk);
     model_reset();
@@ -979,7 +985,6 @@ module tb_gr_csr;
   longint                  event_cycle;
   longint                  last_event_cycle;
   longint                  last_fence_cycle;  // last cycle with a fence rising
-  logic   [P-1:0]          ib_fenced_prev;
   logic   [P-1:0][VCS-1:0] ob_fence_prev;
 
   always @(posedge clk) begin
@@ -987,14 +992,12 @@ module tb_gr_csr;
       event_cycle      = 0;
       last_event_cycle = -100;
       last_fence_cycle = -100;
-      ib_fenced_prev   = ib_fenced;
       ob_fence_prev    = ob_fence;
     end else begin
       if (ecc_corr || ecc_uncorr || disable_done) last_event_cycle = event_cycle;
-      if (((ib_fenced & ~ib_fenced_prev) != '0) || ((ob_fence & ~ob_fence_prev) != '0)) begin
+      if ((ib_fence_raised != '0) || ((ob_fence & ~ob_fence_prev) != '0)) begin
         last_fence_cycle = event_cycle;
       end
-      ib_fenced_prev = ib_fenced;
       ob_fence_prev  = ob_fence;
       event_cycle++;
       ecc_corr     <= event_on && (event_source == 16);
@@ -1379,8 +1382,11 @@ module tb_gr_csr;
       if (source == 18) begin
         // A fence rising on an input or on one output VC
         @(negedge clk);
-        ib_fenced[P-1] = 1'b1;
-        repeat (4) @(negedge clk);
+        ib_fenced[P-1]       = 1'b1;
+        ib_fence_raised[P-1] = 1'b1;
+        @(negedge clk);
+        ib_fence_raised[P-1] = 1'b0;
+        repeat (3) @(negedge clk);
         m_irq_status[18] = 1'b1;
       end else begin
         pulse_event(source);
