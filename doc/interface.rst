@@ -159,8 +159,13 @@ bad packet. Beats ``2k`` and ``2k + 1`` of a packet form its cell ``k``, so a
 packet takes ``ceil(L / cell_bytes)`` cells and credits.
 
 The core accepts at most one cell per slot (two cycles) on each input, so
-``rx_tready`` can drop for a cycle after a one-beat cell. ``tx_tvalid`` can
-be low between beats of a packet, and ``tx_tready`` can drop at any beat.
+``rx_tready`` can drop for a cycle after a one-beat cell. ``rx_tready`` is
+low in every cycle in which ``port_ready`` of its port is low, so a port
+that is not enabled, or whose initialization has not ended, takes no beat
+and holds its MAC back. While ``port_ready`` is high, ``rx_tready`` is high
+in at least one of every two consecutive cycles, whether or not ``link_up``
+is high. ``tx_tvalid`` can be low between beats of a packet, and
+``tx_tready`` can drop at any beat.
 
 Routing header
 --------------
@@ -275,7 +280,8 @@ granted again.
      - the output port is disabled
    * - 10
      - LINK
-     - ``link_up`` fell while the packet was arriving
+     - ``link_up`` or the input port's ``port_ready`` fell while the packet
+       was arriving
    * - 11
      - FENCED
      - the packet's queue is fenced after an uncorrectable pointer error
@@ -380,9 +386,9 @@ of a port is valid only while ``link_up`` is high.
   rise of ``link_up`` every VC is granted its reserve less the cells it still
   holds (``max(0, 16 - held)``). When
   ``link_up`` falls, every outstanding credit is void and a packet in progress
-  is dropped (cause LINK). Beats offered while ``link_up`` is low are taken
-  and discarded without a count, and the first beat taken after it rises is
-  beat 0 of a packet.
+  is dropped (cause LINK). Beats offered while ``port_ready`` is high and
+  ``link_up`` is low are taken and discarded without a count, and the first
+  beat taken after ``link_up`` rises is beat 0 of a packet.
 - Input buffer sharing. The input buffer has 16 reserved cells per VC and a
   shared pool of the rest (832 cells in the full build). For VC ``v`` let
   ``held`` be its cells in the buffer and ``out`` its outstanding credits.
@@ -613,11 +619,15 @@ Clearing ``PORT_CTRL.enable`` of an enabled port ``p`` starts a disable
 sequence. Clearing it on a port that is not enabled, or whose sequence has
 already started, does nothing.
 
-#. ``port_ready`` of ``p`` falls, so its MAC takes the link down. The
-   ingress drops a packet in progress (LINK), voids the outstanding credits
-   and grants no more. It takes any further beats and discards them without
-   a count, whether or not ``link_up`` is still high. The egress ends any packet in progress with one beat
-   that carries ``tlast`` and ``tuser.err``.
+#. ``port_ready`` of ``p`` falls, so its MAC takes the link down.
+   ``rx_tready`` of ``p`` falls in the same cycle and stays low until
+   ``port_ready`` rises again, so no further beat is taken, whether or not
+   ``link_up`` is still high. A packet whose beat 0 was taken and whose last
+   beat was not is dropped (LINK, counted at input ``p``), and the MAC
+   discards the rest of it when it takes the link down. A packet whose last
+   beat was taken is handled as any other packet (see below). The ingress
+   voids the outstanding credits and grants no more. The egress ends any
+   packet in progress with one beat that carries ``tlast`` and ``tuser.err``.
 #. The scheduler stops matching ``p`` as input and as output, and the
    pipeline drains. From here on, a packet routed to ``p`` before the
    disable that reaches the point of being queued is dropped there
@@ -635,7 +645,8 @@ already started, does nothing.
    ``IRQ_STATUS`` bit 19 is raised.
 
 Setting ``PORT_CTRL.enable`` again brings the port back clean: empty
-buffers, no fences, and credits granted afresh when ``link_up`` rises. Every
+buffers, no fences, ``rx_tready`` back with ``port_ready``, and credits
+granted afresh when ``link_up`` rises. Every
 other port keeps forwarding throughout, and its packets are delivered intact
 and in order. A packet to or from ``p`` is delivered, counted as dropped, or
 lost without a count when it was in ``p``'s own input or output buffer at
@@ -714,13 +725,12 @@ initialization ends. Low-word reads of ``STATS`` and accesses to
 ``ECC_COUNT`` are held until those counters are cleared, which happens
 before ``init_done`` is set. Every other register answers at once.
 
-``rx_tready`` stays low until initialization has ended. From then on it
-follows the slot phase whether or not the port is enabled and whether or
-not ``link_up`` is high. Beats offered while ``link_up`` is low or the port
-is disabled are taken and discarded without a count (see Credits and link
-state and Port disable). ``port_ready`` rises once initialization has ended
-and the port is enabled. No credits are granted until ``port_ready`` is high
-and ``link_up`` has risen.
+``port_ready`` rises once initialization has ended and the port is enabled.
+``rx_tready`` stays low until then (see Packets), so a port that software
+has not enabled takes no beat after reset, however long its MAC offers one.
+Once ``port_ready`` is high, beats offered while ``link_up`` is low are
+taken and discarded without a count (see Credits and link state). No
+credits are granted until ``port_ready`` is high and ``link_up`` has risen.
 
 Registers
 ---------
