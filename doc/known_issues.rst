@@ -9,18 +9,7 @@ are reported on every run but do not fail it.
 Failing tests
 -------------
 
-- ``top_reset_disabled`` (``reset_ports`` with ``+part=disabled``). After
-  reset no port is enabled, and a one-beat packet is offered on every input
-  from the first cycle after reset. From the cycle ``STATUS.init_done`` is
-  set (about 1,030 cycles after ``rst_n`` rises) ``rx_tready`` of every port
-  is high in every other cycle. The beats are taken (808 packets on 8 ports
-  in 200 cycles at seed 1), none is delivered and none is counted in
-  ``DROP_COUNT``. The test expects ``rx_tready`` low until the port is
-  enabled. The Reset and initialization section of the specification now
-  states what the core does (beats on a port that is not enabled are taken
-  and discarded without a count), so the test and the specification
-  disagree. Whether a port that is not enabled should refuse beats, or count
-  them as DISABLED drops, is open.
+None at present.
 
 Targets not yet met
 -------------------

@@ -53,7 +53,8 @@ Beat acceptance and cells
 The unit keeps a slot phase flop, reset to 0 (the first cycle of a slot). The
 first beat of a cell is accepted only in phase 1 and the second beat only in
 phase 0. ``rx_ready`` is a register that follows this rule, and it is low in
-reset and until ``init_done``. A stream that sends back to back therefore runs
+reset and whenever ``cfg.port_en[port_index]`` or ``init_done`` was low in the
+cycle before, so it is never high while ``port_ready`` is low. A stream that sends back to back therefore runs
 at a beat per cycle, and a packet with an odd number of beats costs one idle
 cycle before the next packet starts.
 
@@ -199,11 +200,12 @@ onto ``crd_release`` on the same edge, two cycles after the record, so the input
 buffer never sees more given back than it granted. Releases are ignored while
 ``crd_enable`` or ``link_up`` is low.
 
-``crd_enable`` is registered from ``link_up && cfg.port_en[port_index] &&
-init_done``, and the unit uses the same register. While it is low the counters
-and pending returns are cleared, and beats are still accepted (after
-``init_done``) and thrown away. ``port_ready`` is registered from
-``cfg.port_en[port_index] && init_done``.
+``port_ready`` is registered from ``cfg.port_en[port_index] && init_done``,
+and ``crd_enable`` from ``link_up && port_ready``, which the unit uses as its
+own enable. While it is low the counters and pending returns are cleared. Taking
+the enable from ``port_ready`` puts it a cycle behind ``rx_ready``, so a beat
+taken in the last cycle before a disable is still checked and routed as a live
+one, and no packet can start silently.
 
 Link and port state
 -------------------
@@ -221,12 +223,12 @@ still sends the rest of a cut packet while the link is down is handled the same
 way. ``link_up`` is used as it arrives, like ``rx_valid``, because a registered
 copy would disagree with the MAC in the cycle the link changes.
 
-A port disable closes the port in the same way, because the MAC takes the link
-down when ``port_ready`` falls. Beats that still arrive between the disable and
-the fall of ``link_up`` are discarded. A packet whose beat 0 arrives while the
-link is up and the port is closed is discarded silently up to its tlast or the
-fall of ``link_up``, with no route request, record or drop, even if the port
-opens in the meantime.
+A port disable closes the port in the same way. ``rx_ready`` falls with
+``port_ready``, so no beat is taken between the disable and the fall of
+``link_up``, and the MAC abandons the rest of an open packet when it takes the
+link down. The open packet is dropped as ``GR_DROP_LINK`` when ``crd_enable``
+falls a cycle later. A port that is not enabled takes no beat at all, with the
+link up or down.
 
 Decisions beyond the interface contract
 ---------------------------------------
@@ -236,7 +238,8 @@ Decisions beyond the interface contract
 - Credits of cells that were not presented go back to the partner from the
   ingress, as described above.
 - A port disable with ``link_up`` still high is treated as a link cut, so a
-  partial packet is dropped as ``GR_DROP_LINK``.
+  partial packet is dropped as ``GR_DROP_LINK``, the cause that the
+  specification gives for it.
 - The contract does not say what the MAC does with the rest of a packet when
   ``link_up`` falls. We assume that it abandons the packet, as the output side
   requires of the core, so beats are framed only while ``link_up`` is high.
@@ -247,8 +250,10 @@ Assertions
 
 - Cells only in phase 1 and never in two consecutive cycles. Route requests at
   least two cycles apart, and no response without an outstanding request.
-- ``rx_ready`` only after ``init_done``. ``rx_valid`` known, and last, err and
-  VC known with it.
+- ``rx_ready`` only after ``init_done`` and only while ``port_ready`` is high,
+  and low in the cycle after the port enable is seen low. A beat taken is
+  always seen by the check stage with ``crd_enable`` high. ``rx_valid`` known,
+  and last, err and VC known with it.
 - Grants only while ``crd_enable``, with a VC inside the build and a count from
   1 to 16. A presented cell always has a credit.
 - Records carry 1 to ``max_pkt_cells`` cells. Neither queue overflows, and no
@@ -271,8 +276,10 @@ against it in order. Every cause of the unit is injected (CRC, VC, class, short
 and long length, early and late tlast, bad keep on the last and on a middle beat,
 err on the last and on a middle beat, CRC with err), as are overruns with no
 credit, with partial credit and with credit arriving after the overrun, link
-drops in mid-packet, a packet on a down link, a port disable, and a reset in
-mid-traffic with a beat offered from the first cycle after it. At a link drop
+drops in mid-packet, a packet on a down link, a port disable, a port disable in
+mid-packet with the next beat held offered, beats offered to a port that is not
+enabled, and a reset in mid-traffic with a beat offered from the first cycle
+after it. At a link drop
 the partner either abandons the packet or sends its rest while the link is
 down. The partner also gives credits back: 60 single releases in a quiet link,
 a third of them asking for up to 16 so that many are clipped, each checked for

@@ -122,6 +122,8 @@ module gr_ingress #(
   endfunction
 
   // PORT STATE
+  // The datapath enable follows port_ready, a cycle behind rx_ready, so a beat taken in the
+  // last cycle of rx_ready before a disable is still checked and routed as an enabled one.
   logic phase_q;
   logic enable_q;
 
@@ -132,7 +134,7 @@ module gr_ingress #(
       port_ready <= 1'b0;
     end else begin
       phase_q    <= !phase_q;
-      enable_q   <= link_up && cfg.port_en[port_index] && init_done;
+      enable_q   <= link_up && port_ready;
       port_ready <= cfg.port_en[port_index] && init_done;
     end
   end
@@ -160,8 +162,12 @@ module gr_ingress #(
       half_q     <= 1'b0;
       beat_idx_q <= '0;
     end else begin
-      rx_ready <= init_done && (half_d ? phase_q : !phase_q);
-      half_q   <= half_d;
+      if (cfg.port_en[port_index]) begin
+        rx_ready <= init_done && (half_d ? phase_q : !phase_q);
+      end else begin
+        rx_ready <= 1'b0;
+      end
+      half_q <= half_d;
       if (!link_up) begin
         beat_idx_q <= '0;
       end else if (accept) begin
@@ -752,6 +758,18 @@ module gr_ingress #(
   a_ready_after_init :
   assert property (@(posedge clk) disable iff (!rst_n) rx_ready |-> $past(init_done))
   else $error("gr_ingress: rx_ready before initialization");
+
+  a_ready_needs_port :
+  assert property (@(posedge clk) disable iff (!rst_n) rx_ready |-> port_ready)
+  else $error("gr_ingress: rx_ready while port_ready is low");
+
+  a_closed_when_disabled :
+  assert property (@(posedge clk) disable iff (!rst_n) !cfg.port_en[port_index] |=> !rx_ready)
+  else $error("gr_ingress: rx_ready on a port that is not enabled");
+
+  a_accept_enabled :
+  assert property (@(posedge clk) disable iff (!rst_n) accept |=> enable_q)
+  else $error("gr_ingress: beat taken that the check stage sees as disabled");
 
   a_rx_valid_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(rx_valid))

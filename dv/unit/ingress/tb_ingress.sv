@@ -405,6 +405,8 @@ module tb;
   int   cut_after_beat;  // beat index of the next packet after which link_up drops, or -1
   int   cut_cycles;
   logic cut_flush;  // the MAC sends the rest of a cut packet while the link is down
+  int   disable_after_beat;  // beat index of the next packet after which the port is disabled
+  int   disable_hold;  // cycles the MAC keeps the next beat offered before the link falls
 
   task automatic send_beat(data_t data, keep_t keep, logic last, logic err, int unsigned vc);
     while ($urandom_range(0, 99) < idle_percent) @(negedge clk);
@@ -460,6 +462,37 @@ module tb;
     // down. Either way the next packet after the link rises starts with its header beat.
     for (int i = 0; i < pkt.data.size(); i++) begin
       send_beat(pkt.data[i], pkt.keep[i], i == pkt.data.size() - 1, pkt.err[i], pkt.vc);
+      if (i == disable_after_beat) begin
+        pkt_t cut;
+        cfg.port_en[MY_PORT] = 1'b0;
+        cut = sent[sent.size()-1];
+        cut.link_cut = 1'b1;
+        model_packet(cut);
+        sent[sent.size()-1] = cut;
+        disable_after_beat  = -1;
+        // rx_ready may still be high at the next edge, so the MAC waits one cycle first.
+        @(negedge clk);
+        rx_valid     = 1'b1;
+        rx_beat.data = pkt.data[i+1];
+        rx_beat.keep = pkt.keep[i+1];
+        rx_beat.last = (i + 1 == pkt.data.size() - 1);
+        rx_beat.err  = pkt.err[i+1];
+        rx_beat.vc   = 4'(pkt.vc);
+        repeat (disable_hold) begin
+          @(posedge clk);
+          check(!rx_ready && !port_ready, "disabled port takes no beat");
+          @(negedge clk);
+        end
+        link_up  = 1'b0;
+        rx_valid = 1'b0;
+        rx_beat  = 'x;
+        repeat (4) @(negedge clk);
+        cfg.port_en[MY_PORT] = 1'b1;
+        repeat (3) @(negedge clk);
+        link_up = 1'b1;
+        repeat (3) @(negedge clk);
+        break;
+      end
       if (i == cut_after_beat) begin
         pkt_t cut;
         link_up      = 1'b0;
@@ -733,17 +766,19 @@ module tb;
 
   // MAIN
   initial begin
-    passed          = 0;
-    failed          = 0;
-    cycle           = 0;
-    grants_seen     = 0;
-    request_count   = 0;
-    checked_packets = 0;
-    idle_percent    = 20;
-    grant_rate      = 30;
-    cut_after_beat  = -1;
-    cut_cycles      = 20;
-    cut_flush       = 1'b0;
+    passed             = 0;
+    failed             = 0;
+    cycle              = 0;
+    grants_seen        = 0;
+    request_count      = 0;
+    checked_packets    = 0;
+    idle_percent       = 20;
+    grant_rate         = 30;
+    cut_after_beat     = -1;
+    disable_after_beat = -1;
+    disable_hold       = 1;
+    cut_cycles         = 20;
+    cut_flush          = 1'b0;
     foreach (grant_pause[v]) grant_pause[v] = 1'b0;
     grant_only_vc = -1;
     foreach (kind_seen[k]) kind_seen[k] = 0;
@@ -1005,6 +1040,51 @@ module tb;
     link_up = 1'b1;
     repeat (3) @(negedge clk);
     check(crd_enable, "credits enabled once the link is up");
+    for (int k = 0; k < 20; k++) send_packet(random_packet(K_GOOD));
+    quiesce_and_check();
+
+    // Port disable in the middle of a longest packet. The MAC keeps the next beat offered,
+    // which must not be taken, until it takes the link down and abandons the packet. The
+    // packet ends as a LINK drop with the cells taken before the disable.
+    for (int n = 0; n < 8; n++) begin
+      pkt_t        pkt;
+      int unsigned length;
+      int unsigned cls;
+      int unsigned class_vc;
+      length = MAX_BYTES - $urandom_range(0, CELL_BYTES);
+      cls = $urandom_range(0, CFG.classes - 1);
+      class_vc = $urandom_range(0, VPC - 1);
+      pkt = make_packet(length, cls, class_vc);
+      disable_after_beat = $urandom_range(0, pkt.data.size() - 2);
+      disable_hold = $urandom_range(1, 40);
+      send_packet(pkt);
+      for (int k = 0; k < 10; k++)
+      send_packet(random_packet(
+                  kind_e'($urandom_range(0, 2) == 0 ? $urandom_range(1, K_KINDS - 1) : K_GOOD)));
+      quiesce_and_check();
+    end
+
+    // A port that is not enabled takes nothing, link up or down.
+    @(negedge clk);
+    cfg.port_en[MY_PORT] = 1'b0;
+    repeat (2) @(negedge clk);
+    rx_valid = 1'b1;
+    rx_beat = '0;
+    rx_beat.last = 1'b1;
+    for (int k = 0; k < 60; k++) begin
+      if (k == 30) link_up = 1'b0;
+      @(posedge clk);
+      check(!rx_ready, "rx_ready low on a port that is not enabled");
+      @(negedge clk);
+    end
+    rx_valid = 1'b0;
+    cfg.port_en[MY_PORT] = 1'b1;
+    repeat (3) @(negedge clk);
+    check(port_ready, "port ready again after the enable");
+    link_up = 1'b1;
+    repeat (3) @(negedge clk);
+    check(cells_seen.size() == 0 && drops_seen.size() == 0 && route_rsp.size() == 0,
+          "beats offered to a port that is not enabled leave no trace");
     for (int k = 0; k < 20; k++) send_packet(random_packet(K_GOOD));
     quiesce_and_check();
 
