@@ -267,7 +267,9 @@ granted again.
      - length below 16 or above the largest packet
    * - 6
      - FRAMING
-     - ``tlast`` or the last beat's ``tkeep`` disagrees with the length
+     - ``tlast`` is not on the beat the length gives, the last beat's
+       ``tkeep`` disagrees with the length, or an earlier beat's ``tkeep`` is
+       not all ones
    * - 7
      - MISS
      - the route table entry used is invalid, or names a port that does not exist
@@ -344,7 +346,8 @@ other packet of a UGAL class is routed as in adaptive minimal mode.
 - A packet whose minimal route is a miss is dropped (MISS) whatever the
   draw. The packet routes minimally (as in adaptive minimal mode) when the
   drawn group equals the own group or the destination group, or when the
-  group table entry of the drawn group is invalid.
+  group table entry of the drawn group is invalid or names a port that does
+  not exist.
 - Otherwise ``q_min`` is the quantized depth of the minimal port (the port
   adaptive minimal mode would choose) and ``q_nonmin`` that of the group
   table's primary port for the drawn group. The packet takes the non-minimal
@@ -604,7 +607,10 @@ affected. A double-bit error is detected and counted, with these effects:
   corrects single-bit errors it finds. When no such cycle comes for
   ``ECC_CTRL.interval`` cycles it takes one. Scrubbing is on while
   ``ECC_CTRL.scrub`` is set. An uncorrectable word stays in memory until it
-  is written again, so the scrubber counts it on every pass.
+  is written again, so the scrubber counts it on every pass. The output
+  buffer's reassembly context and cell count memories are not scrubbed,
+  because every context in use is rewritten with each of its cells. An error
+  there is found only when a cell or a flush reads the word.
 
 Each error is counted in ``ECC_COUNT`` and raises ``IRQ_STATUS`` bit 16
 (corrected) or 17 (uncorrectable). A new fence raises bit 18.
@@ -626,8 +632,13 @@ already started, does nothing.
    beat was not is dropped (LINK, counted at input ``p``), and the MAC
    discards the rest of it when it takes the link down. A packet whose last
    beat was taken is handled as any other packet (see below). The ingress
-   voids the outstanding credits and grants no more. The egress ends any
-   packet in progress with one beat that carries ``tlast`` and ``tuser.err``.
+   voids the outstanding credits and grants no more. The egress starts no
+   further packet, and a beat it has already offered stays offered until it
+   is taken. After that it ends a packet in progress with one beat that
+   carries ``tlast`` and ``tuser.err``, and discards without offering them
+   the beats of packets it has already started reading. Each packet ended or
+   discarded this way is counted once at output ``p``, as POISON if it met a
+   poisoned cell and as FLUSH otherwise.
 #. The scheduler stops matching ``p`` as input and as output, and the
    pipeline drains. From here on, a packet routed to ``p`` before the
    disable that reaches the point of being queued is dropped there
@@ -997,7 +1008,9 @@ The testbench injects memory errors by flipping bits of a stored word in the
 simulation model of a RAM, never through the core's ports. Each RAM stores
 its data in the low bits of a word and its SECDED check bits above them, in
 the array ``mem`` of the storage module ``u_mem`` inside each RAM wrapper.
-These are the instances, under the ``gr_core`` instance:
+The array exists in the build without RAM macros (``GR_ASAP7_MACROS`` not
+defined), which the testbench uses. These are the instances, under the
+``gr_core`` instance:
 
 .. list-table::
    :header-rows: 1
