@@ -163,8 +163,8 @@ The core accepts at most one cell per slot (two cycles) on each input, so
 low in every cycle in which ``port_ready`` of its port is low, so a port
 that is not enabled, or whose initialization has not ended, takes no beat
 and holds its MAC back. While ``port_ready`` is high, ``rx_tready`` is high
-in at least one of every two consecutive cycles, whether or not ``link_up``
-is high. ``tx_tvalid`` can be low between beats of a packet, and
+in at least one of every three consecutive cycles, whether or not ``link_up``
+is high, and in at least one of every two while ``link_up`` stays high. ``tx_tvalid`` can be low between beats of a packet, and
 ``tx_tready`` can drop at any beat.
 
 Routing header

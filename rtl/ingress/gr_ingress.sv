@@ -767,6 +767,16 @@ module gr_ingress #(
   assert property (@(posedge clk) disable iff (!rst_n) !cfg.port_en[port_index] |=> !rx_ready)
   else $error("gr_ingress: rx_ready on a port that is not enabled");
 
+  a_ready_alternate :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    port_ready && !rx_ready && link_up |=> rx_ready || !port_ready)
+  else $error("gr_ingress: rx_ready low for two cycles on a ready port with the link up");
+
+  a_ready_gap :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (port_ready && !rx_ready) [* 2] |=> rx_ready || !port_ready)
+  else $error("gr_ingress: rx_ready low for three cycles on a ready port");
+
   a_accept_enabled :
   assert property (@(posedge clk) disable iff (!rst_n) accept |=> enable_q)
   else $error("gr_ingress: beat taken that the check stage sees as disabled");
