@@ -321,8 +321,8 @@ group otherwise.
 
 The output VC is ``class * 3 + hop phase``. A packet whose header hop phase is
 3 is dropped (PHASE). In deterministic mode the group table's primary port is
-used. In adaptive minimal mode (a non-ordered class and a valid alternate
-different from the primary) the port with the lower quantized output depth is
+used. In adaptive minimal mode (a non-ordered class and an alternate that names
+a port of the build other than the primary) the port with the lower quantized output depth is
 used, ties to the primary. A class marked ordered always routes
 deterministically, whatever its mode field says. The adaptive and UGAL
 choices never pick a port whose ``PORT_CTRL.enable`` is clear while the other
