@@ -101,6 +101,16 @@ Features not built yet
 Weaknesses found
 ----------------
 
+- ``IRQ_STATUS`` bit 18 rises only when the first VOQ of an input is fenced,
+  because it follows the rise of the per-port fence flag. A later fence of
+  another VOQ of the same input raises nothing, so software that cleared
+  the bit is not told. The specification says that every new fence raises
+  it. Found by reading the RTL against the specification, not by a run.
+- A packet whose last beat is already in the egress output FIFO when the
+  output link falls is sent with ``tuser.err`` clear and counted as sent,
+  although the MAC discards it, so it is lost without a drop count. Up to
+  the FIFO depth (7 beats) of packets can be affected. Found by reading,
+  not by a run.
 - With a random two-state start, flops whose asynchronous reset net starts
   low see no reset edge and keep random values until the first clock edge.
   Silicon clears them at once because the reset is level-sensitive. The
