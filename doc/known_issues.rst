@@ -108,9 +108,9 @@ Weaknesses found
   it. Found by reading the RTL against the specification, not by a run.
 - A packet whose last beat is already in the egress output FIFO when the
   output link falls is sent with ``tuser.err`` clear and counted as sent,
-  although the MAC discards it, so it is lost without a drop count. Up to
-  the FIFO depth (7 beats) of packets can be affected. Found by reading,
-  not by a run.
+  although it leaves while the link is down and the MAC discards it. It is
+  lost without a drop count. The FIFO holds 7 beats, so up to seven packets
+  can be affected at one link fall. Found by reading, not by a run.
 - With a random two-state start, flops whose asynchronous reset net starts
   low see no reset edge and keep random values until the first clock edge.
   Silicon clears them at once because the reset is level-sensitive. The
