@@ -9,7 +9,13 @@ are reported on every run but do not fail it.
 Failing tests
 -------------
 
-None at present.
+- ``top_ecc_fence_twice`` (``ecc`` with ``+part=fence_twice``). Two VOQs of
+  input 0 are fenced one after the other, and ``IRQ_STATUS`` is cleared
+  between the fences. The second fence sets bit 17 but not bit 18
+  (``IRQ_STATUS`` reads ``0x00021000`` at seed 1), because bit 18 follows
+  the rise of the per-port fence flag (``PORT_STATUS[3]``), which is
+  already set. The specification says that every new fence raises bit 18.
+  Every other check of the test passes.
 
 Targets not yet met
 -------------------
@@ -101,11 +107,6 @@ Features not built yet
 Weaknesses found
 ----------------
 
-- ``IRQ_STATUS`` bit 18 rises only when the first VOQ of an input is fenced,
-  because it follows the rise of the per-port fence flag. A later fence of
-  another VOQ of the same input raises nothing, so software that cleared
-  the bit is not told. The specification says that every new fence raises
-  it. Found by reading the RTL against the specification, not by a run.
 - A packet whose last beat is already in the egress output FIFO when the
   output link falls is sent with ``tuser.err`` clear and counted as sent,
   although it leaves while the link is down and the MAC discards it. It is

@@ -48,7 +48,7 @@ chosen by a define and the test by plusargs.
        turns release off)
    * - Memory error injection
      - the define ``GR_TB_INJECT`` and ``+part=cells``, ``+part=pointers``,
-       ``+part=free`` or ``+part=fence`` (``ecc``)
+       ``+part=free``, ``+part=fence`` or ``+part=fence_twice`` (``ecc``)
    * - Delivery trace
      - ``+trace``
 
@@ -313,7 +313,12 @@ Tests
        of cell 8 of the packet at the head of the VOQ. VC 7 of input 0 then
        runs at 50 % to the outputs other than 5 and 6 over a 256-cycle
        credit loop. Port 0 is disabled and enabled, and the same fill is
-       repeated towards output 6. Scrubbing is off.
+       repeated towards output 6. ``fence_twice``: outputs 5 and 3 have
+       no VC 7 credits and are filled from inputs 1 and 2 and from inputs 3
+       and 4. Input 0 then holds a largest packet in each of its two VOQs,
+       and two bits flip in the link word of cell 8 of each. Output 5 is
+       released first and output 3 after the first fence has been seen and
+       ``IRQ_STATUS`` cleared. Scrubbing is off.
      - Single errors delivered intact, double errors counted as POISON.
        ``ECC_COUNT`` of the right kind is 1, ``IRQ_STATUS`` bits 16 to 18.
        A fenced input VOQ shows in ``PORT_STATUS``, the packets behind are
@@ -324,7 +329,8 @@ Tests
        ``fence``: the fenced VC delivers at least 0.995 of what it is
        offered, every partner VC holds exactly its reserve afterwards, and
        after the enable the fill takes at least as many cells as before the
-       fence, less 16.
+       fence, less 16. ``fence_twice``: each fence counted in ``ECC_COUNT``
+       and each one setting ``IRQ_STATUS`` bits 17 and 18.
    * - ``route_rules``
      - Hop phase 3 in every class, and group entries whose primary, whose
        alternate, or both name a disabled port, from endpoint inputs in

@@ -671,6 +671,63 @@ task automatic ecc_fence();
   check_counters(0);
 endtask
 
+// Two VOQs of input 0 fenced one after the other, each by a lost link word of a largest packet held behind a
+// blocked output VC. IRQ_STATUS bit 18 is cleared after the first fence and must be set again by the second.
+task automatic ecc_fence_twice();
+  localparam int VC = 7;
+  int outs[2];
+  int address;
+  int unsigned count;
+  logic [31:0] status;
+  gr_tb_packet held[2];
+  outs = '{5, 3};
+
+  set_receivers(0, 8, 16, 32, 32);
+  foreach (outs[i]) receivers[outs[i]].initial_grant[VC] = 0;
+  bring_up(0, 0);
+  foreach (receivers[p]) receivers[p].err_allowed = 1;
+  axil_write(REG_ECC_CTRL, 32'h0100_0000);
+  axil_write(REG_IRQ_STATUS, IRQ_ALL);
+  foreach (outs[i]) fill_blocked_vc(outs[i], VC, 1 + 2 * i);
+  foreach (outs[i]) begin
+    held[i] = make_packet(0, VC, to_port(outs[i], VC, MAX_BYTES), MAX_BYTES);
+    held[i].forced_cause = CAUSE_POISON;
+    send(held[i]);
+  end
+  wait_cycles(3000);
+  foreach (outs[i]) begin
+    find_cell(MEM_IN_CELL, 0, held[i], 8, address);
+    flip_bits(MEM_IN_LINK, 0, address, 0, 1);
+  end
+
+  foreach (outs[i]) begin
+    unblock(outs[i], VC);
+    if (i == 0) begin
+      // the second output stays blocked, so wait for the error count rather than for a drain
+      longint start;
+      start = cycle;
+      count = 0;
+      while (count == 0 && cycle - start < 100000) begin
+        wait_cycles(500);
+        read_ecc(0, 3, count);
+      end
+      wait_cycles(100);
+    end else begin
+      drain(200000);
+    end
+    read_ecc(0, 3, count);
+    gr_tb_log::check(count == i + 1, $sformatf("input pointer errors counted %0d times after fence %0d", count, i));
+    axil_read(REG_PORT_STATUS, status);
+    gr_tb_log::check(status[3] === 1'b1, $sformatf("PORT_STATUS[0] %h does not show the fenced VOQ", status));
+    check_irq_bits(32'h6_0000, $sformatf("fence %0d of input 0", i));
+  end
+
+  restart_input_port();
+  send(make_packet(0, VC, to_port(outs[1], VC, 700), 700));
+  drain(50000);
+  check_counters(0);
+endtask
+
 task automatic test_ecc();
   string part;
   if (!$value$plusargs("part=%s", part)) part = "cells";
@@ -678,6 +735,7 @@ task automatic test_ecc();
   else if (part == "pointers") ecc_pointers();
   else if (part == "free") ecc_free();
   else if (part == "fence") ecc_fence();
+  else if (part == "fence_twice") ecc_fence_twice();
   else gr_tb_log::fail($sformatf("unknown part %s", part));
 endtask
 `else
