@@ -163,8 +163,9 @@ The core accepts at most one cell per slot (two cycles) on each input, so
 low in every cycle in which ``port_ready`` of its port is low, so a port
 that is not enabled, or whose initialization has not ended, takes no beat
 and holds its MAC back. While ``port_ready`` is high, ``rx_tready`` is high
-in at least one of every three consecutive cycles, whether or not ``link_up``
-is high, and in at least one of every two while ``link_up`` stays high. ``tx_tvalid`` can be low between beats of a packet, and
+in at least one of every three consecutive cycles, whether or not
+``link_up`` is high, and in at least one of every two while ``link_up``
+stays high. ``tx_tvalid`` can be low between beats of a packet, and
 ``tx_tready`` can drop at any beat.
 
 Routing header
@@ -321,9 +322,9 @@ group otherwise.
 
 The output VC is ``class * 3 + hop phase``. A packet whose header hop phase is
 3 is dropped (PHASE). In deterministic mode the group table's primary port is
-used. In adaptive minimal mode (a non-ordered class and an alternate that names
-a port of the build other than the primary) the port with the lower quantized output depth is
-used, ties to the primary. A class marked ordered always routes
+used. In adaptive minimal mode (a non-ordered class and an alternate that
+names a port of the build other than the primary) the port with the lower
+quantized output depth is used, ties to the primary. A class marked ordered always routes
 deterministically, whatever its mode field says. The adaptive and UGAL
 choices never pick a port whose ``PORT_CTRL.enable`` is clear while the other
 candidate is enabled, so only a packet whose every candidate is disabled is
@@ -635,8 +636,8 @@ already started, does nothing.
    voids the outstanding credits and grants no more. The egress starts no
    further packet, and a beat it has already offered stays offered until it
    is taken. After that it ends a packet in progress with one beat that
-   carries ``tlast`` and ``tuser.err``, and discards without offering them
-   the beats of packets it has already started reading. Each packet ended or
+   carries ``tlast`` and ``tuser.err``, and discards the beats of packets it
+   has already started reading without offering them. Each packet ended or
    discarded this way is counted once at output ``p``, as POISON if it met a
    poisoned cell and as FLUSH otherwise.
 #. The scheduler stops matching ``p`` as input and as output, and the
@@ -657,9 +658,8 @@ already started, does nothing.
 
 Setting ``PORT_CTRL.enable`` again brings the port back clean: empty
 buffers, no fences, ``rx_tready`` back with ``port_ready``, and credits
-granted afresh when ``link_up`` rises. Every
-other port keeps forwarding throughout, and its packets are delivered intact
-and in order. A packet to or from ``p`` is delivered, counted as dropped, or
+granted afresh when ``link_up`` rises. Every other port keeps forwarding
+throughout, and its packets are delivered intact and in order. A packet to or from ``p`` is delivered, counted as dropped, or
 lost without a count when it was in ``p``'s own input or output buffer at
 the flush.
 
