@@ -159,8 +159,14 @@ bad packet. Beats ``2k`` and ``2k + 1`` of a packet form its cell ``k``, so a
 packet takes ``ceil(L / cell_bytes)`` cells and credits.
 
 The core accepts at most one cell per slot (two cycles) on each input, so
-``rx_tready`` can drop for a cycle after a one-beat cell. ``tx_tvalid`` can
-be low between beats of a packet, and ``tx_tready`` can drop at any beat.
+``rx_tready`` can drop for a cycle after a one-beat cell. ``rx_tready`` is
+low in every cycle in which ``port_ready`` of its port is low, so a port
+that is not enabled, or whose initialization has not ended, takes no beat
+and holds its MAC back. While ``port_ready`` is high, ``rx_tready`` is high
+in at least one of every three consecutive cycles, whether or not
+``link_up`` is high, and in at least one of every two while ``link_up``
+stays high. ``tx_tvalid`` can be low between beats of a packet, and
+``tx_tready`` can drop at any beat.
 
 Routing header
 --------------
@@ -262,7 +268,9 @@ granted again.
      - length below 16 or above the largest packet
    * - 6
      - FRAMING
-     - ``tlast`` or the last beat's ``tkeep`` disagrees with the length
+     - ``tlast`` is not on the beat the length gives, the last beat's
+       ``tkeep`` disagrees with the length, or an earlier beat's ``tkeep`` is
+       not all ones
    * - 7
      - MISS
      - the route table entry used is invalid, or names a port that does not exist
@@ -275,7 +283,8 @@ granted again.
      - the output port is disabled
    * - 10
      - LINK
-     - ``link_up`` fell while the packet was arriving
+     - ``link_up`` or the input port's ``port_ready`` fell while the packet
+       was arriving
    * - 11
      - FENCED
      - the packet's queue is fenced after an uncorrectable pointer error
@@ -313,9 +322,9 @@ group otherwise.
 
 The output VC is ``class * 3 + hop phase``. A packet whose header hop phase is
 3 is dropped (PHASE). In deterministic mode the group table's primary port is
-used. In adaptive minimal mode (a non-ordered class and a valid alternate
-different from the primary) the port with the lower quantized output depth is
-used, ties to the primary. A class marked ordered always routes
+used. In adaptive minimal mode (a non-ordered class and an alternate that
+names a port of the build other than the primary) the port with the lower
+quantized output depth is used, ties to the primary. A class marked ordered always routes
 deterministically, whatever its mode field says. The adaptive and UGAL
 choices never pick a port whose ``PORT_CTRL.enable`` is clear while the other
 candidate is enabled, so only a packet whose every candidate is disabled is
@@ -338,7 +347,8 @@ other packet of a UGAL class is routed as in adaptive minimal mode.
 - A packet whose minimal route is a miss is dropped (MISS) whatever the
   draw. The packet routes minimally (as in adaptive minimal mode) when the
   drawn group equals the own group or the destination group, or when the
-  group table entry of the drawn group is invalid.
+  group table entry of the drawn group is invalid or names a port that does
+  not exist.
 - Otherwise ``q_min`` is the quantized depth of the minimal port (the port
   adaptive minimal mode would choose) and ``q_nonmin`` that of the group
   table's primary port for the drawn group. The packet takes the non-minimal
@@ -380,9 +390,9 @@ of a port is valid only while ``link_up`` is high.
   rise of ``link_up`` every VC is granted its reserve less the cells it still
   holds (``max(0, 16 - held)``). When
   ``link_up`` falls, every outstanding credit is void and a packet in progress
-  is dropped (cause LINK). Beats offered while ``link_up`` is low are taken
-  and discarded without a count, and the first beat taken after it rises is
-  beat 0 of a packet.
+  is dropped (cause LINK). Beats offered while ``port_ready`` is high and
+  ``link_up`` is low are taken and discarded without a count, and the first
+  beat taken after ``link_up`` rises is beat 0 of a packet.
 - Input buffer sharing. The input buffer has 16 reserved cells per VC and a
   shared pool of the rest (832 cells in the full build). For VC ``v`` let
   ``held`` be its cells in the buffer and ``out`` its outstanding credits.
@@ -598,7 +608,10 @@ affected. A double-bit error is detected and counted, with these effects:
   corrects single-bit errors it finds. When no such cycle comes for
   ``ECC_CTRL.interval`` cycles it takes one. Scrubbing is on while
   ``ECC_CTRL.scrub`` is set. An uncorrectable word stays in memory until it
-  is written again, so the scrubber counts it on every pass.
+  is written again, so the scrubber counts it on every pass. The output
+  buffer's reassembly context and cell count memories are not scrubbed,
+  because every context in use is rewritten with each of its cells. An error
+  there is found only when a cell or a flush reads the word.
 
 Each error is counted in ``ECC_COUNT`` and raises ``IRQ_STATUS`` bit 16
 (corrected) or 17 (uncorrectable). A new fence raises bit 18.
@@ -613,11 +626,20 @@ Clearing ``PORT_CTRL.enable`` of an enabled port ``p`` starts a disable
 sequence. Clearing it on a port that is not enabled, or whose sequence has
 already started, does nothing.
 
-#. ``port_ready`` of ``p`` falls, so its MAC takes the link down. The
-   ingress drops a packet in progress (LINK), voids the outstanding credits
-   and grants no more. It takes any further beats and discards them without
-   a count, whether or not ``link_up`` is still high. The egress ends any packet in progress with one beat
-   that carries ``tlast`` and ``tuser.err``.
+#. ``port_ready`` of ``p`` falls, so its MAC takes the link down.
+   ``rx_tready`` of ``p`` falls in the same cycle and stays low until
+   ``port_ready`` rises again, so no further beat is taken, whether or not
+   ``link_up`` is still high. A packet whose beat 0 was taken and whose last
+   beat was not is dropped (LINK, counted at input ``p``), and the MAC
+   discards the rest of it when it takes the link down. A packet whose last
+   beat was taken is handled as any other packet (see below). The ingress
+   voids the outstanding credits and grants no more. The egress starts no
+   further packet, and a beat it has already offered stays offered until it
+   is taken. After that it ends a packet in progress with one beat that
+   carries ``tlast`` and ``tuser.err``, and discards the beats of packets it
+   has already started reading without offering them. Each packet ended or
+   discarded this way is counted once at output ``p``, as POISON if it met a
+   poisoned cell and as FLUSH otherwise.
 #. The scheduler stops matching ``p`` as input and as output, and the
    pipeline drains. From here on, a packet routed to ``p`` before the
    disable that reaches the point of being queued is dropped there
@@ -635,9 +657,9 @@ already started, does nothing.
    ``IRQ_STATUS`` bit 19 is raised.
 
 Setting ``PORT_CTRL.enable`` again brings the port back clean: empty
-buffers, no fences, and credits granted afresh when ``link_up`` rises. Every
-other port keeps forwarding throughout, and its packets are delivered intact
-and in order. A packet to or from ``p`` is delivered, counted as dropped, or
+buffers, no fences, ``rx_tready`` back with ``port_ready``, and credits
+granted afresh when ``link_up`` rises. Every other port keeps forwarding
+throughout, and its packets are delivered intact and in order. A packet to or from ``p`` is delivered, counted as dropped, or
 lost without a count when it was in ``p``'s own input or output buffer at
 the flush.
 
@@ -714,13 +736,12 @@ initialization ends. Low-word reads of ``STATS`` and accesses to
 ``ECC_COUNT`` are held until those counters are cleared, which happens
 before ``init_done`` is set. Every other register answers at once.
 
-``rx_tready`` stays low until initialization has ended. From then on it
-follows the slot phase whether or not the port is enabled and whether or
-not ``link_up`` is high. Beats offered while ``link_up`` is low or the port
-is disabled are taken and discarded without a count (see Credits and link
-state and Port disable). ``port_ready`` rises once initialization has ended
-and the port is enabled. No credits are granted until ``port_ready`` is high
-and ``link_up`` has risen.
+``port_ready`` rises once initialization has ended and the port is enabled.
+``rx_tready`` stays low until then (see Packets), so a port that software
+has not enabled takes no beat after reset, however long its MAC offers one.
+Once ``port_ready`` is high, beats offered while ``link_up`` is low are
+taken and discarded without a count (see Credits and link state). No
+credits are granted until ``port_ready`` is high and ``link_up`` has risen.
 
 Registers
 ---------
@@ -987,7 +1008,9 @@ The testbench injects memory errors by flipping bits of a stored word in the
 simulation model of a RAM, never through the core's ports. Each RAM stores
 its data in the low bits of a word and its SECDED check bits above them, in
 the array ``mem`` of the storage module ``u_mem`` inside each RAM wrapper.
-These are the instances, under the ``gr_core`` instance:
+The array exists in the build without RAM macros (``GR_ASAP7_MACROS`` not
+defined), which the testbench uses. These are the instances, under the
+``gr_core`` instance:
 
 .. list-table::
    :header-rows: 1

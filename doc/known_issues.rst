@@ -9,18 +9,13 @@ are reported on every run but do not fail it.
 Failing tests
 -------------
 
-- ``top_reset_disabled`` (``reset_ports`` with ``+part=disabled``). After
-  reset no port is enabled, and a one-beat packet is offered on every input
-  from the first cycle after reset. From the cycle ``STATUS.init_done`` is
-  set (about 1,030 cycles after ``rst_n`` rises) ``rx_tready`` of every port
-  is high in every other cycle. The beats are taken (808 packets on 8 ports
-  in 200 cycles at seed 1), none is delivered and none is counted in
-  ``DROP_COUNT``. The test expects ``rx_tready`` low until the port is
-  enabled. The Reset and initialization section of the specification now
-  states what the core does (beats on a port that is not enabled are taken
-  and discarded without a count), so the test and the specification
-  disagree. Whether a port that is not enabled should refuse beats, or count
-  them as DISABLED drops, is open.
+- ``top_ecc_fence_twice`` (``ecc`` with ``+part=fence_twice``). Two VOQs of
+  input 0 are fenced one after the other, and ``IRQ_STATUS`` is cleared
+  between the fences. The second fence sets bit 17 but not bit 18
+  (``IRQ_STATUS`` reads ``0x00021000`` at seed 1), because bit 18 follows
+  the rise of the per-port fence flag (``PORT_STATUS[3]``), which is
+  already set. The specification says that every new fence raises bit 18.
+  Every other check of the test passes.
 
 Targets not yet met
 -------------------
@@ -112,6 +107,11 @@ Features not built yet
 Weaknesses found
 ----------------
 
+- A packet whose last beat is already in the egress output FIFO when the
+  output link falls is sent with ``tuser.err`` clear and counted as sent,
+  although it leaves while the link is down and the MAC discards it. It is
+  lost without a drop count. The FIFO holds 7 beats, so up to seven packets
+  can be affected at one link fall. Found by reading, not by a run.
 - With a random two-state start, flops whose asynchronous reset net starts
   low see no reset edge and keep random values until the first clock edge.
   Silicon clears them at once because the reset is level-sensitive. The
