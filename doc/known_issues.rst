@@ -9,13 +9,7 @@ are reported on every run but do not fail it.
 Failing tests
 -------------
 
-- ``top_ecc_fence_twice`` (``ecc`` with ``+part=fence_twice``). Two VOQs of
-  input 0 are fenced one after the other, and ``IRQ_STATUS`` is cleared
-  between the fences. The second fence sets bit 17 but not bit 18
-  (``IRQ_STATUS`` reads ``0x00021000`` at seed 1), because bit 18 follows
-  the rise of the per-port fence flag (``PORT_STATUS[3]``), which is
-  already set. The specification says that every new fence raises bit 18.
-  Every other check of the test passes.
+None.
 
 Targets not yet met
 -------------------
