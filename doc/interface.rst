@@ -402,8 +402,9 @@ of a port is valid only while ``link_up`` is high.
   ``alpha * free shared space`` (alpha from ``THRESHOLD.input_alpha`` of its
   class). After each cell of ``v`` leaves the buffer (or is freed as a drop),
   the core grants ``v`` one credit if ``held + out < 16`` or if the shared
-  use is below the same limit. Whenever ``held + out`` is below 16 for any
-  other reason (a release, a link rise), the core grants the difference. A
+  use is below the same limit. A grant above the reserve is also held while
+  fewer than 9 shared cells are free. Whenever ``held + out`` is below 16 for
+  any other reason (a release, a link rise), the core grants the difference. A
   grant counts as outstanding from the cycle it is decided. Grants may be
   merged (count 1 to 16) and leave at most one per cycle, at most 8 cycles
   after the event. A VC can therefore run
@@ -476,7 +477,9 @@ quantum per class from ``CLASS_QUANTUM``.
 - Scheduler. At each output, in each slot, the class of the grant is chosen
   among the classes with a request. Deficit round robin counts cells, with
   ``CLASS_QUANTUM.sched`` cells per round. The input is then chosen by that
-  class's round-robin pointer. Pointers move only on first-iteration accepts.
+  class's round-robin pointer. An input offered grants of several classes
+  accepts one of a strict class first. Pointers move only on first-iteration
+  accepts.
 - Egress. Among the packets that head their VC queue and have credits for
   all their cells, the egress picks a class by strict priority and then by
   deficit round robin in bytes, with ``CLASS_QUANTUM.egress`` bytes per
@@ -523,17 +526,20 @@ The VOQ then has a cell accepted within ``N = K * P * (1 + S_c)``
 first-iteration accepts at output ``o``. With one iteration every match is a
 first-iteration accept, so ``o`` sends at most ``N`` other cells before the
 VOQ's cell. In slots, the VOQ's cell is dequeued within
-``W = 2 * P * N + I + 2`` slots. For the R8 build with every quantum 1 and
-one iteration, ``N`` is 96 and ``W`` is 1,539.
+``W = 2 * P * N + I + 2`` slots. For the R8 build with no strict class, every
+quantum 1 and one iteration, ``N`` is 96 and ``W`` is 1,539. With the reset
+value of ``CLASS_STRICT`` (class 0 strict) a class other than 0 has ``N`` of 72
+and ``W`` of 1,155.
 
 The admission charge for the grants of the slot before is at most ``I``
 packets, so under the room condition above the first-iteration match always
 has room. The bound follows from the arbiters:
 
-- An input accepts the first valid grant at or after its accept pointer, and
-  a first-iteration accept moves the pointer one past that output. An output
-  that grants the input in the first iteration of every slot is therefore
-  accepted within ``P`` slots.
+- An input accepts the first valid grant of a strict class at or after its
+  accept pointer, and when it holds none, the first valid grant at or after
+  the pointer. A first-iteration accept moves the pointer one past that
+  output. Under the conditions above, an output that grants the input in the
+  first iteration of every slot is therefore accepted within ``P`` slots.
 - Between two first-iteration accepts at ``o``, the class in turn and the
   class input pointers of ``o`` do not move. A turn ends only on a
   first-iteration accept that leaves the class deficit at or below zero, and
