@@ -578,7 +578,8 @@ affected. A double-bit error is detected and counted, with these effects:
   those of packets the scheduler has already been told of are sent as
   poisoned filler and freed at the output as POISON. Packets that arrive for
   a fenced VOQ are dropped (FENCED, counted at the input). Other packets left
-  in a fenced VOQ are not delivered, and their cells stay out of use until
+  in a fenced VOQ are neither delivered nor counted, because its broken links
+  hide how many there are, and their cells stay out of use until
   the input port is disabled and enabled again. Cells out of use leave their
   VC's ``held`` count and shrink the shared pool instead, so the VC keeps its
   reserve and its credits for every other output. A reserve left short is
@@ -623,7 +624,10 @@ Each error is counted in ``ECC_COUNT`` and raises ``IRQ_STATUS`` bit 16
 (corrected) or 17 (uncorrectable). A new fence raises bit 18.
 ``PORT_STATUS`` shows which queues of a port are fenced. Disabling and
 enabling a port clears its fences and returns its fenced cells. It leaves
-``ECC_COUNT`` as it is, which only a reset or a write clears.
+``ECC_COUNT`` as it is, which only a reset or a write clears. The disable of
+port ``p`` also clears the fences of the VOQs for output ``p`` at every other
+input, whose flush empties them, but the cells those VOQs held stay out of
+use until their own input port is reinitialized.
 
 Port disable
 ------------
@@ -667,7 +671,7 @@ buffers, no fences, ``rx_tready`` back with ``port_ready``, and credits
 granted afresh when ``link_up`` rises. Every other port keeps forwarding
 throughout, and its packets are delivered intact and in order. A packet to or from ``p`` is delivered, counted as dropped, or
 lost without a count when it was in ``p``'s own input or output buffer at
-the flush.
+the flush or in a fenced VOQ.
 
 Statistics
 ----------
