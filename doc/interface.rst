@@ -621,7 +621,10 @@ affected. A double-bit error is detected and counted, with these effects:
   there is found only when a cell or a flush reads the word.
 
 Each error is counted in ``ECC_COUNT`` and raises ``IRQ_STATUS`` bit 16
-(corrected) or 17 (uncorrectable). A new fence raises bit 18.
+(corrected) or 17 (uncorrectable). Errors of one ``ECC_COUNT`` kind that
+several memories of one port report in the same cycle are counted once. The
+input buffer's packet descriptor memory counts as a cell memory. A new fence
+raises bit 18.
 ``PORT_STATUS`` shows which queues of a port are fenced. Disabling and
 enabling a port clears its fences and returns its fenced cells. It leaves
 ``ECC_COUNT`` as it is, which only a reset or a write clears. The disable of
