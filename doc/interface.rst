@@ -576,7 +576,10 @@ affected. A double-bit error is detected and counted, with these effects:
 - An uncorrectable error in an input buffer pointer of a VOQ fences that VOQ.
   A packet that has started leaving is never cut off: its remaining cells and
   those of packets the scheduler has already been told of are sent as
-  poisoned filler and freed at the output as POISON. Packets that arrive for
+  poisoned filler and freed at the output as POISON. An error found while
+  the input buffer reads a word to announce the VOQ's next packet fences the
+  VOQ but leaves the links of the packets already announced intact, so those
+  packets leave from memory and are delivered. Packets that arrive for
   a fenced VOQ are dropped (FENCED, counted at the input). Other packets left
   in a fenced VOQ are neither delivered nor counted, because its broken links
   hide how many there are, and their cells stay out of use until
