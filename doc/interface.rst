@@ -405,9 +405,11 @@ of a port is valid only while ``link_up`` is high.
   use is below the same limit. A grant above the reserve is also held while
   fewer than 9 shared cells are free. Whenever ``held + out`` is below 16 for
   any other reason (a release, a link rise), the core grants the difference. A
-  grant counts as outstanding from the cycle it is decided. Grants may be
-  merged (count 1 to 16) and leave at most one per cycle, at most 8 cycles
-  after the event. A VC can therefore run
+  grant counts as outstanding from the cycle it is decided. Grants are
+  merged per VC (count 1 to 16) and leave at most one per slot, taken in
+  turn among the VCs that are owed credits, so a credit appears on
+  ``rx_crd`` at most ``2 * V + 6`` cycles after its event, where ``V`` is
+  the number of VCs of a port (30 cycles with 12 VCs), and the reserves after a link rise within the same time. A VC can therefore run
   at line rate over a long link while the others are idle, and an idle VC
   holds only its reserve once its sender has released the rest.
 - Credit release from upstream. The sender may give back credits it holds

@@ -16,16 +16,6 @@ Failing tests
   the rise of the per-port fence flag (``PORT_STATUS[3]``), which is
   already set. The specification says that every new fence raises bit 18.
   Every other check of the test passes.
-- ``ingress_credit_latency`` (unit test of the input credit module). The
-  specification grants each earned credit at most 8 cycles after its
-  event, but the module sends one merged grant per slot, chosen by round
-  robin over the VCs that are owed credits. With one arrival and one
-  departure per slot on random VCs (seed 1), 449 of 600 credits left later
-  than 8 cycles after their event, the worst after 27 cycles, and the
-  last of the 12 reserves left 26 cycles after the link rise. A lone event
-  is granted after 5 cycles, and every earned credit is granted. The times
-  are taken at the module's grant output, and ``rx_crd`` follows a cycle
-  later.
 
 Targets not yet met
 -------------------

@@ -13,7 +13,8 @@ module tb_ibuf_credit_latency;
   localparam int VCS = gr_vcs(CFG);
   localparam int RESERVE = CFG.vc_reserve;
   localparam int COUNT_W = gr_ibuf_count_w(CFG);
-  localparam int LATENCY_LIMIT = 8;  // cycles from the event to the grant
+  // The bound of the specification at rx_crd, less the ingress register
+  localparam int LATENCY_LIMIT = 2 * VCS + 5;  // cycles from the event to the grant
   localparam int MIXED_SLOTS = 300;
 
   `GR_TYPEDEF_ALL(CFG)
