@@ -402,11 +402,14 @@ of a port is valid only while ``link_up`` is high.
   ``alpha * free shared space`` (alpha from ``THRESHOLD.input_alpha`` of its
   class). After each cell of ``v`` leaves the buffer (or is freed as a drop),
   the core grants ``v`` one credit if ``held + out < 16`` or if the shared
-  use is below the same limit. Whenever ``held + out`` is below 16 for any
-  other reason (a release, a link rise), the core grants the difference. A
-  grant counts as outstanding from the cycle it is decided. Grants may be
-  merged (count 1 to 16) and leave at most one per cycle, at most 8 cycles
-  after the event. A VC can therefore run
+  use is below the same limit. A grant above the reserve is also held while
+  fewer than 9 shared cells are free. Whenever ``held + out`` is below 16 for
+  any other reason (a release, a link rise), the core grants the difference. A
+  grant counts as outstanding from the cycle it is decided. Grants are
+  merged per VC (count 1 to 16) and leave at most one per slot, taken in
+  turn among the VCs that are owed credits, so a credit appears on
+  ``rx_crd`` at most ``2 * V + 6`` cycles after its event, where ``V`` is
+  the number of VCs of a port (30 cycles with 12 VCs), and the reserves after a link rise within the same time. A VC can therefore run
   at line rate over a long link while the others are idle, and an idle VC
   holds only its reserve once its sender has released the rest.
 - Credit release from upstream. The sender may give back credits it holds
@@ -476,7 +479,9 @@ quantum per class from ``CLASS_QUANTUM``.
 - Scheduler. At each output, in each slot, the class of the grant is chosen
   among the classes with a request. Deficit round robin counts cells, with
   ``CLASS_QUANTUM.sched`` cells per round. The input is then chosen by that
-  class's round-robin pointer. Pointers move only on first-iteration accepts.
+  class's round-robin pointer. An input offered grants of several classes
+  accepts one of a strict class first. Pointers move only on first-iteration
+  accepts.
 - Egress. Among the packets that head their VC queue and have credits for
   all their cells, the egress picks a class by strict priority and then by
   deficit round robin in bytes, with ``CLASS_QUANTUM.egress`` bytes per
@@ -523,17 +528,20 @@ The VOQ then has a cell accepted within ``N = K * P * (1 + S_c)``
 first-iteration accepts at output ``o``. With one iteration every match is a
 first-iteration accept, so ``o`` sends at most ``N`` other cells before the
 VOQ's cell. In slots, the VOQ's cell is dequeued within
-``W = 2 * P * N + I + 2`` slots. For the R8 build with every quantum 1 and
-one iteration, ``N`` is 96 and ``W`` is 1,539.
+``W = 2 * P * N + I + 2`` slots. For the R8 build with no strict class, every
+quantum 1 and one iteration, ``N`` is 96 and ``W`` is 1,539. With the reset
+value of ``CLASS_STRICT`` (class 0 strict) a class other than 0 has ``N`` of 72
+and ``W`` of 1,155.
 
 The admission charge for the grants of the slot before is at most ``I``
 packets, so under the room condition above the first-iteration match always
 has room. The bound follows from the arbiters:
 
-- An input accepts the first valid grant at or after its accept pointer, and
-  a first-iteration accept moves the pointer one past that output. An output
-  that grants the input in the first iteration of every slot is therefore
-  accepted within ``P`` slots.
+- An input accepts the first valid grant of a strict class at or after its
+  accept pointer, and when it holds none, the first valid grant at or after
+  the pointer. A first-iteration accept moves the pointer one past that
+  output. Under the conditions above, an output that grants the input in the
+  first iteration of every slot is therefore accepted within ``P`` slots.
 - Between two first-iteration accepts at ``o``, the class in turn and the
   class input pointers of ``o`` do not move. A turn ends only on a
   first-iteration accept that leaves the class deficit at or below zero, and
@@ -570,9 +578,13 @@ affected. A double-bit error is detected and counted, with these effects:
 - An uncorrectable error in an input buffer pointer of a VOQ fences that VOQ.
   A packet that has started leaving is never cut off: its remaining cells and
   those of packets the scheduler has already been told of are sent as
-  poisoned filler and freed at the output as POISON. Packets that arrive for
+  poisoned filler and freed at the output as POISON. An error found while
+  the input buffer reads a word to announce the VOQ's next packet fences the
+  VOQ but leaves the links of the packets already announced intact, so those
+  packets leave from memory and are delivered. Packets that arrive for
   a fenced VOQ are dropped (FENCED, counted at the input). Other packets left
-  in a fenced VOQ are not delivered, and their cells stay out of use until
+  in a fenced VOQ are neither delivered nor counted, because its broken links
+  hide how many there are, and their cells stay out of use until
   the input port is disabled and enabled again. Cells out of use leave their
   VC's ``held`` count and shrink the shared pool instead, so the VC keeps its
   reserve and its credits for every other output. A reserve left short is
@@ -614,10 +626,16 @@ affected. A double-bit error is detected and counted, with these effects:
   there is found only when a cell or a flush reads the word.
 
 Each error is counted in ``ECC_COUNT`` and raises ``IRQ_STATUS`` bit 16
-(corrected) or 17 (uncorrectable). A new fence raises bit 18.
+(corrected) or 17 (uncorrectable). Errors of one ``ECC_COUNT`` kind that
+several memories of one port report in the same cycle are counted once. The
+input buffer's packet descriptor memory counts as a cell memory. A new fence
+raises bit 18.
 ``PORT_STATUS`` shows which queues of a port are fenced. Disabling and
 enabling a port clears its fences and returns its fenced cells. It leaves
-``ECC_COUNT`` as it is, which only a reset or a write clears.
+``ECC_COUNT`` as it is, which only a reset or a write clears. The disable of
+port ``p`` also clears the fences of the VOQs for output ``p`` at every other
+input, whose flush empties them, but the cells those VOQs held stay out of
+use until their own input port is reinitialized.
 
 Port disable
 ------------
@@ -661,7 +679,7 @@ buffers, no fences, ``rx_tready`` back with ``port_ready``, and credits
 granted afresh when ``link_up`` rises. Every other port keeps forwarding
 throughout, and its packets are delivered intact and in order. A packet to or from ``p`` is delivered, counted as dropped, or
 lost without a count when it was in ``p``'s own input or output buffer at
-the flush.
+the flush or in a fenced VOQ.
 
 Statistics
 ----------
