@@ -618,7 +618,8 @@ affected. A double-bit error is detected and counted, with these effects:
   a next-packet word that no queue follows) is only counted.
 - A scrubber reads the pointer memories in cycles without a traffic read and
   corrects single-bit errors it finds. When no such cycle comes for
-  ``ECC_CTRL.interval`` cycles it takes one. Scrubbing is on while
+  ``ECC_CTRL.interval`` cycles it takes one (an interval of 0 or 1 acts as
+  2). Scrubbing is on while
   ``ECC_CTRL.scrub`` is set. An uncorrectable word stays in memory until it
   is written again, so the scrubber counts it on every pass. The output
   buffer's reassembly context and cell count memories are not scrubbed,
