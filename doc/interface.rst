@@ -238,7 +238,9 @@ Drops
 -----
 
 A packet is dropped whole. It is counted once, under the lowest-numbered
-cause that applies, in ``DROP_COUNT`` and ``IRQ_STATUS``. Nothing is dropped
+cause that applies, in ``DROP_COUNT`` and ``IRQ_STATUS``. The one exception
+is at the output port, where a packet that held a poisoned cell is counted
+as POISON even when its link also fell, because its data was lost first. Nothing is dropped
 for congestion. Every cell of a dropped packet is freed and its credit is
 granted again.
 
