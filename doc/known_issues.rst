@@ -211,9 +211,11 @@ Weaknesses found
   the input buffer, credit and top-level tests.
 - A free list entry lost while every free cell is promised as a credit
   (the credit module's free count at zero) leaves fewer cells than the
-  credits outstanding. The credit module's free count then wraps. This
-  follows from the module's counts and was not shown by a run. The
-  capacity proof assumes that no entry is lost in that state.
+  credits outstanding. The credit module's free count then wraps.
+  ``ingress_credit_lost_zero`` fills the pool, loses free cells until the
+  free count is zero and then one more, and fails on the wrapped count and
+  on the module's own cover assertion. The capacity proof assumes that no
+  entry is lost in that state.
 - Mutant M011 (input free list) stays waived: the shared credit rule stops
   granting while free shared cells remain, so the cleared list head is never
   the last cell and the mutant cannot be reached.

@@ -133,6 +133,8 @@ module tb_ibuf_credit;
   int release_pending_vc;
   int release_pending_count;
   int out_of_use;  // fenced and lost cells, which shrink the pool
+  int debt;  // cells lost while every free cell was promised, not yet paid back
+  int grants_in_debt;
   int side_to_send;
   int probe_to_send;
   bit filling;
@@ -160,6 +162,9 @@ module tb_ibuf_credit;
 
       // Events seen at the DUT ports in this cycle
       if (crd_grant.valid) begin
+        if (debt > 0) begin
+          grants_in_debt++;
+        end
         check(crd_enable, "grant while credits are disabled");
         check(crd_grant.count >= 1 && crd_grant.count <= 16, "grant count out of range");
         outstanding[crd_grant.vc] += int'(crd_grant.count);
@@ -182,11 +187,28 @@ module tb_ibuf_credit;
       if (crd_release.valid) begin
         outstanding[crd_release.vc] -= int'(crd_release.count);
       end
+      if (release_valid) begin
+        debt = (debt > 0) ? debt - 1 : 0;
+      end
+      if (recycle_valid) begin
+        debt = (debt > 0) ? debt - 1 : 0;
+      end
+      if (crd_release.valid && crd_enable) begin
+        debt = (debt > int'(crd_release.count)) ? debt - int'(crd_release.count) : 0;
+      end
       if (fence_valid) begin
         held[fence_vc] -= int'(fence_cells);
         out_of_use += int'(fence_cells);
       end
       if (lost_free) begin
+        int unpromised;
+        unpromised = CAPACITY - out_of_use;
+        for (int vc = 0; vc < VCS; vc++) begin
+          unpromised -= held[vc] + outstanding[vc];
+        end
+        if (unpromised <= 0) begin
+          debt++;
+        end
         out_of_use++;
       end
       if (fence_valid || lost_free) begin
@@ -202,6 +224,7 @@ module tb_ibuf_credit;
         for (int vc = 0; vc < VCS; vc++) begin
           outstanding[vc] = 0;
         end
+        debt = 0;
       end
 
       // The shared rules, checked against what the ports show. A shrink near a full pool
@@ -213,8 +236,12 @@ module tb_ibuf_credit;
         total_shared += shared_use(vc);
         total_used += held[vc] + outstanding[vc];
       end
-      check(total_used <= CAPACITY, $sformatf(
-            "%0d cells held, granted or out of use in a buffer of %0d", total_used, CAPACITY));
+      check(total_used <= CAPACITY + debt, $sformatf(
+            "%0d cells held, granted or out of use in a buffer of %0d with a debt of %0d",
+            total_used,
+            CAPACITY,
+            debt
+            ));
       if (total_shared > POOL - out_of_use) begin
         check(shrunk, $sformatf(
               "shared use %0d above the pool of %0d", total_shared, POOL - out_of_use));
@@ -561,6 +588,64 @@ module tb_ibuf_credit;
     check_idle_reserves("after the pool emptied");
   endtask
 
+  // Free cells are lost one at a time at a full pool until every free cell is promised,
+  // and then once more. The count must not wrap, no credit may be granted until the debt
+  // is paid, and the first freed cell must pay it.
+  task automatic lose_at_zero();
+    int losses;
+    int model_free;
+    fill_pool();
+    losses = 0;
+    while (free_count != '0 && losses < CAPACITY) begin
+      @(negedge clk);
+      lost_free = 1'b1;
+      @(negedge clk);
+      lost_free = 1'b0;
+      losses++;
+      wait_cycles(6);
+    end
+    $display("free count at zero after %0d lost cells, %0d credits outstanding", losses,
+             credit_count);
+    check(free_count == '0, "free count reaches zero");
+    check(debt == 0, "no debt before the last loss");
+    @(negedge clk);
+    lost_free = 1'b1;
+    @(negedge clk);
+    lost_free = 1'b0;
+    wait_cycles(20);
+    check(debt == 1, $sformatf("one cell owed after the loss at zero, model has %0d", debt));
+    model_free = CAPACITY - out_of_use;
+    for (int vc = 0; vc < VCS; vc++) begin
+      model_free -= held[vc] + outstanding[vc];
+    end
+    check(int'(free_count) == ((model_free > 0) ? model_free : 0), $sformatf(
+          "free count %0d after the loss at zero, want %0d", free_count, model_free));
+    check(int'(free_count) <= CAPACITY, $sformatf("free count wrapped to %0d", free_count));
+    wait_cycles(100);
+    check(grants_in_debt == 0, $sformatf("%0d grants while a cell is owed", grants_in_debt));
+
+    // The first departure pays the debt
+    holding = 1'b0;
+    while (debt != 0) @(posedge clk);
+    wait_cycles(20);
+    check(grants_in_debt == 0, $sformatf("%0d grants before the debt was paid", grants_in_debt));
+    empty_pool();
+    check_free("after the debt was paid");
+    restore_with_link_down();
+    link_up();
+    wait_cycles(100);
+    check_reserves("after the restore");
+    check_free("after the restore");
+  endtask
+
+  task automatic finish();
+    $display("%0d passed, %0d failed", pass_count, fail_count);
+    if (fail_count != 0) begin
+      $fatal(1, "tb_ibuf_credit: %0d checks failed", fail_count);
+    end
+    $finish;
+  endtask
+
   // WATCHDOG
   initial begin
     #5_000_000;
@@ -578,6 +663,8 @@ module tb_ibuf_credit;
     release_pending_count = 0;
     release_pending_vc    = 0;
     out_of_use            = 0;
+    debt                  = 0;
+    grants_in_debt        = 0;
     side_to_send          = 0;
     probe_to_send         = 0;
     filling               = 1'b0;
@@ -609,6 +696,12 @@ module tb_ibuf_credit;
     wait_cycles(100);
     check_reserves("link up");
     check(int'(credit_count) == VCS * RESERVE, "credit count after the reserves");
+
+    if ($test$plusargs("lost_at_zero")) begin
+      $display("phase: free cell lost at a free count of zero");
+      lose_at_zero();
+      finish();
+    end
 
     // One VC at line rate over the long round trip while eleven stay idle
     $display("phase: line rate");
@@ -807,12 +900,7 @@ module tb_ibuf_credit;
     wait_cycles(100);
     check_reserves("after the second restore");
     check_free("at the end");
-
-    $display("%0d passed, %0d failed", pass_count, fail_count);
-    if (fail_count != 0) begin
-      $fatal(1, "tb_ibuf_credit: %0d checks failed", fail_count);
-    end
-    $finish;
+    finish();
   end
 
 endmodule
