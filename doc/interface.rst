@@ -583,7 +583,12 @@ affected. A double-bit error is detected and counted, with these effects:
   broken pointer makes unreachable stay counted until the port is
   reinitialized.
 - An uncorrectable error in a free-list entry takes that cell out of use and
-  traffic continues.
+  traffic continues. A cell taken or freed in the cycle after the error
+  earns no credit. When every free cell was already promised as a credit,
+  the lost cell is owed: the next cell freed at that input, or the next
+  credit given back, pays for it and earns no credit, and no credit is
+  granted until it is paid. Credits already granted are kept, so the sender
+  can hold one credit more than there are free cells until then.
 - A flush that meets an uncorrectable pointer stops walking that list. The
   cells it could not reach stay out of use, counted as fenced, until their
   port is reinitialized. Only the cells actually freed, and the reserved

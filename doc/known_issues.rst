@@ -210,12 +210,12 @@ Weaknesses found
   1 to 5 minutes (``doc/arch/formal.rst``). In ``make formal-long`` both tasks reach the limit of 480 s and fail. Its checker runs in
   the input buffer, credit and top-level tests.
 - A free list entry lost while every free cell is promised as a credit
-  (the credit module's free count at zero) leaves fewer cells than the
-  credits outstanding. The credit module's free count then wraps.
-  ``ingress_credit_lost_zero`` fills the pool, loses free cells until the
-  free count is zero and then one more, and fails on the wrapped count and
-  on the module's own cover assertion. The capacity proof assumes that no
-  entry is lost in that state.
+  (the credit module's free count at zero) is kept as a debt that the next
+  freed cell pays, but the credits already at the sender are not taken
+  back. Until a cell is freed or a credit given back, the sender holds one
+  credit more than there are free cells, and if it uses them all first its
+  last cell finds no free address and is written at a stale one, which can
+  overwrite a queued cell. No test reaches that case.
 - Mutant M011 (input free list) stays waived: the shared credit rule stops
   granting while free shared cells remain, so the cleared list head is never
   the last cell and the mutant cannot be reached.

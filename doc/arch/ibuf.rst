@@ -558,6 +558,22 @@ Two exceptions keep the hold safe and the other VCs moving:
   fit in the buffer. Reserve grants are then held until the reinit restores
   the cells, and only departures below the reserve earn credits.
 
+A free list entry can be lost while every free cell is already promised (the
+credit module's free count at zero). The credit module then keeps the lost
+cell as a debt, and its free count goes no lower than zero:
+
+- Every cell that comes back to the free count (a freed cell, a credit given
+  back, credits voided by ``crd_enable`` low, or a restore) pays the debt
+  first.
+- No credit is earned while a debt is open, in the cycle after it is paid,
+  or in the cycle after any lost entry, because that entry may have taken the
+  cell of an arrival or departure judged then. Top-ups wait as well.
+- No grant is picked while a debt is open or in the cycle of a lost entry,
+  so a grant already picked can still be shown in the next two cycles.
+- Credits already at the sender are not taken back. Until the debt is paid,
+  the sender holds one credit more than there are free cells for each lost
+  entry (see Limitations).
+
 The free and outstanding credit counts come from the credit module. The
 buffer keeps these counters itself:
 
@@ -601,7 +617,7 @@ output. There are four cases:
 - the cells a flush walk could not reach after a lost head or link word;
 - a dropped cell lost with its arrival log entry;
 - a free cell lost with its free list entry, which leaves the free count
-  instead of a held count.
+  instead of a held count, or becomes a debt when the free count is zero.
 
 The cells of each VOQ are counted per arrival VC in the VOQ cell count RAM.
 Only the three arrival VCs of the VOQ's class are counted, because the
@@ -661,11 +677,12 @@ Invariants
 These hold in every cycle and are concurrent assertions in the RTL:
 
 - Free + queued + in assembly + stranded + out of use + outstanding credits +
-  discarded = ``ibuf_cells``, and in the credit module free + held + owed +
-  outstanding + out of use = ``ibuf_cells``.
+  discarded = ``ibuf_cells`` + debt, and in the credit module free + held +
+  owed + outstanding + out of use = ``ibuf_cells`` + debt.
 - The cells in the bump region, the free list and its prefetched head, plus
-  a free list entry lost in the last two cycles, equal free plus outstanding
-  credits plus a cell in the holding register plus discarded.
+  a free list entry lost in the last two cycles, plus the debt, equal free
+  plus outstanding credits plus a cell in the holding register plus
+  discarded.
 - The credit module's occupancy equals queued + in assembly + stranded +
   discarded, and equals the sum of the held counts.
 - Discarded cells are handed back only while ``crd_enable`` is low.
@@ -673,8 +690,9 @@ These hold in every cycle and are concurrent assertions in the RTL:
   frees nor a flush walk take more cells of a VC than the VOQ's count holds.
 - A VOQ flagged as handed out frees no cell.
 - A packet is linked only into a VOQ of its arrival VC's class.
-- Credits promised never exceed the free cells, and the restore meets no cell
-  going out of use.
+- Credits promised never exceed the free cells, no credit is earned while a
+  debt is open or just paid, the debt never exceeds the cells out of use, and
+  the restore meets no cell going out of use.
 - At most one ``drop`` record per cycle, and no traffic while a reinit runs
   or before ``init_done``.
 - The scrubbers of the head and link RAMs never hold their reads.
@@ -866,7 +884,15 @@ The tests are:
 
 The credit module's own test (``ingress_credit_full`` and
 ``ingress_credit_layout``) is described in the ingress note, section "Input
-buffer credit policy".
+buffer credit policy". A third run of the same bench
+(``ingress_credit_lost_zero``) fills the pool at the largest alpha, loses
+free cells one at a time until the free count is zero, and then loses one
+more. The bench keeps the debt from the ports (a loss while the cells held,
+granted and out of use fill the buffer, paid by every freed cell and credit
+given back). It requires the free count to stay at zero, no grant while the
+debt is open, no more than the debt in excess cells in any cycle, and the
+reserves and the full free count back after the pool drains and the port is
+reinitialized.
 
 .. list-table::
    :header-rows: 1
@@ -928,3 +954,9 @@ Limitations
 - Filler lengths are tracked for one VOQ at a time and only after a lost
   link. The other cases send one-cell filler packets, which the obuf counts
   one drop each.
+- A free list entry lost while no free cell is left unpromised leaves the
+  sender one credit more than there are free cells until a cell is freed or
+  a credit given back. If the sender uses every credit it holds before that,
+  its last cell finds no free address. This needs a lost entry at a free
+  count of zero and no cell leaving the buffer for as long as the sender
+  takes to use its credits.

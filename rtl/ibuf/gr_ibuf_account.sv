@@ -76,6 +76,7 @@ module gr_ibuf_account #(
   logic [COUNT_W-1:0] out_cells;
   logic               out_free;  // one free cell lost
   logic [COUNT_W-1:0] free_count;
+  logic [COUNT_W-1:0] debt_count;
   logic [COUNT_W-1:0] credit_count;
   logic [COUNT_W-1:0] occupied_count;
 
@@ -104,6 +105,7 @@ module gr_ibuf_account #(
       .lost_free     (out_free),
       .restore       (reinit),
       .free_count    (free_count),
+      .debt_count    (debt_count),
       .credit_count  (credit_count),
       .occupied_count(occupied_count)
   );
@@ -627,7 +629,7 @@ module gr_ibuf_account #(
   a_capacity :
   assert property (@(posedge clk) disable iff (!rst_n)
     (free_count + queued_q + assembly_q + stranded_q + out_of_use_q + credit_count + discarded_q)
-      == COUNT_W'(CFG.ibuf_cells))
+      == COUNT_W'(CFG.ibuf_cells) + debt_count)
   else
     $error(
         "gr_ibuf_account: free + queued + assembly + credits + out of use differs from capacity"
@@ -638,7 +640,7 @@ module gr_ibuf_account #(
   // cycles later.
   a_free_list :
   assert property (@(posedge clk) disable iff (!rst_n)
-    (free_cells + COUNT_W'(lost_free) + COUNT_W'(out_free_q)) ==
+    (free_cells + COUNT_W'(lost_free) + COUNT_W'(out_free_q) + debt_count) ==
         (free_count + credit_count + COUNT_W'(hold_valid) + discarded_q))
   else $error("gr_ibuf_account: free list disagrees with free and promised cells");
 

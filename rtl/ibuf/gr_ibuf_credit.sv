@@ -30,6 +30,7 @@ module gr_ibuf_credit #(
     input  logic                   lost_free,      // one free cell leaves use
     input  logic                   restore,        // own port reinitialized, cells come back
     output logic     [COUNT_W-1:0] free_count,
+    output logic     [COUNT_W-1:0] debt_count,     // lost cells that no free cell covered
     output logic     [COUNT_W-1:0] credit_count,
     output logic     [COUNT_W-1:0] occupied_count
 );
@@ -56,7 +57,7 @@ module gr_ibuf_credit #(
   logic [     VCS-1:0][COUNT_W-1:0] owed_q;  // credits decided, not yet sent
   logic [     VCS-1:0][COUNT_W-1:0] used_q;  // the three above, kept as one count
   logic [     VCS-1:0][COUNT_W-1:0] over_q;  // used_q less the reserve, modulo
-  logic [ COUNT_W-1:0]              free_q;
+  logic [   COUNT_W:0]              free_q;  // below zero while lost cells are owed
   logic [ COUNT_W-1:0]              credit_q;  // outstanding plus owed, all VCs
   logic [ COUNT_W-1:0]              occupied_total_q;
   logic                             enable_seen_q;
@@ -72,6 +73,25 @@ module gr_ibuf_credit #(
   logic                             link_rise;
 
   assign link_rise = crd_enable && !enable_seen_q;
+
+  // DEBT
+  // A free cell lost while every free cell is promised takes the free count below zero, and
+  // freed cells pay that debt before any of them earns a credit. A loss can also take the
+  // cell of an event judged in the next cycle, so nothing is earned in that cycle either.
+  logic in_debt;
+  logic debt_recent_q;
+  logic debt_hold;
+
+  assign in_debt   = free_q[COUNT_W];
+  assign debt_hold = in_debt || debt_recent_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      debt_recent_q <= 1'b0;
+    end else begin
+      debt_recent_q <= in_debt || lost_free;
+    end
+  end
 
   always_comb begin
     for (int vc = 0; vc < VCS; vc++) begin
@@ -150,14 +170,15 @@ module gr_ibuf_credit #(
     assign room_next = shared_room(
         over_one, below_first, limit_q[vc/CFG.vcs_per_class], reserve_open, shared_open_q
     );
-    assign first_grant = !link_rise && (taken_q[vc] || departed_q[vc]) && room;
-    assign second_grant = !link_rise && taken_q[vc] && departed_q[vc] && room && room_next;
+    assign first_grant = !link_rise && !debt_hold && (taken_q[vc] || departed_q[vc]) && room;
+    assign second_grant = !link_rise && !debt_hold && taken_q[vc] && departed_q[vc] && room &&
+        room_next;
 
     // Below the reserve after the event grants, compared against constants beside them
     assign below = used < RESERVE;
     assign below_first = used < RESERVE - 1'b1;
     assign below_second = used < RESERVE - COUNT_W'(2);
-    assign top_up = reserve_open &&
+    assign top_up = reserve_open && !debt_hold &&
         (second_grant ? below_second : (first_grant ? below_first : below));
 
     // The cells that left are taken off each outcome beside the grant decision
@@ -253,7 +274,7 @@ module gr_ibuf_credit #(
       pick_next_q  <= '0;
       pick_count_q <= '0;
     end else if (!slot_start) begin
-      pick_valid_q <= grant_any;
+      pick_valid_q <= grant_any && !in_debt && !lost_free;
       pick_vc_q    <= grant_vc;
       pick_next_q  <= grant_next_pointer;
       pick_count_q <= (grant_owed > CRD_MAX) ? CRD_MAX : grant_owed;
@@ -369,7 +390,7 @@ module gr_ibuf_credit #(
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      free_q           <= COUNT_W'(CFG.ibuf_cells);
+      free_q           <= (COUNT_W + 1)'(CFG.ibuf_cells);
       credit_q         <= '0;
       occupied_total_q <= '0;
       out_of_use_q     <= '0;
@@ -377,8 +398,9 @@ module gr_ibuf_credit #(
       shared_open_q    <= 1'b1;
       limit_q          <= '0;
     end else begin
-      free_q <= free_q + departed_cells + voided_cells + returned_cells + restored_cells -
-          earned_cells - COUNT_W'(lost_free);
+      free_q <= free_q + (COUNT_W + 1)'(departed_cells) + (COUNT_W + 1)'(voided_cells) +
+          (COUNT_W + 1)'(returned_cells) + (COUNT_W + 1)'(restored_cells) -
+          (COUNT_W + 1)'(earned_cells) - (COUNT_W + 1)'(lost_free);
       credit_q <= crd_enable ? credit_q - COUNT_W'(take_valid) - returned_cells + earned_cells : '0;
       occupied_total_q <= occupied_total_q + COUNT_W'(take_valid) - departed_cells - fenced_cells;
       if (restore) begin
@@ -429,7 +451,14 @@ module gr_ibuf_credit #(
     end
   end
 
-  assign free_count     = free_q + owed_total_q;
+  // The free count is shown as zero while in debt, and the debt beside it.
+  logic [COUNT_W-1:0] free_plain;
+  logic [COUNT_W-1:0] debt_plain;
+
+  assign free_plain     = in_debt ? '0 : free_q[COUNT_W-1:0];
+  assign debt_plain     = in_debt ? '0 - free_q[COUNT_W-1:0] : '0;
+  assign free_count     = free_plain + owed_total_q;
+  assign debt_count     = debt_plain;
   assign credit_count   = credit_q - owed_total_q;
   assign occupied_count = occupied_total_q;
 
@@ -494,14 +523,22 @@ module gr_ibuf_credit #(
 
   a_free_cover :
   assert property (@(posedge clk) disable iff (!rst_n)
-    ({1'b0, free_q} + {1'b0, departed_cells} + {1'b0, voided_cells} + {1'b0, returned_cells} +
-     {1'b0, restored_cells}) >= ({1'b0, earned_cells} + {1'b0, COUNT_W'(lost_free)}))
-  else $error("gr_ibuf_credit: credits promised or cells lost beyond the free cells");
+    ({1'b0, free_plain} + {1'b0, departed_cells} + {1'b0, voided_cells} +
+     {1'b0, returned_cells} + {1'b0, restored_cells}) >= {1'b0, earned_cells})
+  else $error("gr_ibuf_credit: credits promised beyond the free cells");
+
+  a_debt_no_credit :
+  assert property (@(posedge clk) disable iff (!rst_n) debt_hold |-> (earned_cells == '0))
+  else $error("gr_ibuf_credit: credit earned while a lost cell is owed");
+
+  a_debt_lost :
+  assert property (@(posedge clk) disable iff (!rst_n) debt_plain <= out_of_use_q)
+  else $error("gr_ibuf_credit: debt above the cells out of use");
 
   a_capacity :
   assert property (@(posedge clk) disable iff (!rst_n)
-    ({1'b0, free_q} + {1'b0, occupied_total_q} + {1'b0, credit_q} + {1'b0, out_of_use_q}) ==
-        (COUNT_W + 1)'(CFG.ibuf_cells))
+    ({2'b0, free_plain} + {2'b0, occupied_total_q} + {2'b0, credit_q} + {2'b0, out_of_use_q}) ==
+        (COUNT_W + 2)'(CFG.ibuf_cells) + {2'b0, debt_plain})
   else
     $error("gr_ibuf_credit: free + held + owed + outstanding + out of use differs from capacity");
 

@@ -20,11 +20,13 @@ bind gr_ibuf_credit gr_ibuf_capacity_check #(
     .lost_free     (lost_free),
     .restore       (restore),
     .free_count    (free_count),
+    .debt_count    (debt_count),
     .credit_count  (credit_count),
     .occupied_count(occupied_count),
     .upstream      (),
     .held          (),
     .out_of_use    (),
+    .unpaid        (),
     .rules_met     (),
     .holds         ()
 );

@@ -24,13 +24,15 @@ module gr_ibuf_capacity_check #(
     input  logic                         lost_free,
     input  logic                         restore,
     input  logic [COUNT_W-1:0]           free_count,
+    input  logic [COUNT_W-1:0]           debt_count,
     input  logic [COUNT_W-1:0]           credit_count,
     input  logic [COUNT_W-1:0]           occupied_count,
     output logic [    VCS-1:0][WIDE-1:0] upstream,        // credits at the sender or on the wire
     output logic [    VCS-1:0][WIDE-1:0] held,            // cells presented and not yet freed
     output logic [   WIDE-1:0]           out_of_use,
+    output logic [   WIDE-1:0]           unpaid,          // lost cells not yet paid back
     output logic                         rules_met,
-    output logic [        5:0]           holds
+    output logic [        7:0]           holds
 );
 
   localparam logic [WIDE-1:0] CAPACITY = WIDE'(CFG.ibuf_cells);
@@ -66,14 +68,19 @@ module gr_ibuf_capacity_check #(
   logic [ VCS-1:0][WIDE-1:0] upstream_q;
   logic [ VCS-1:0][WIDE-1:0] held_q;
   logic [WIDE-1:0]           out_of_use_q;
+  logic [WIDE-1:0]           unpaid_q;
+  logic [WIDE-1:0]           paid;
   logic                      enable_seen_q;
+  logic [     1:0]           debt_seen_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       upstream_q    <= '0;
       held_q        <= '0;
       out_of_use_q  <= '0;
+      unpaid_q      <= '0;
       enable_seen_q <= 1'b0;
+      debt_seen_q   <= '0;
     end else begin
       for (int vc = 0; vc < VCS; vc++) begin
         upstream_q[vc] <= crd_enable ? upstream[vc] - WIDE'(taken[vc]) - given_back[vc] : '0;
@@ -83,8 +90,25 @@ module gr_ibuf_capacity_check #(
       out_of_use_q <= restore ? '0 :
           out_of_use_q + (fence_valid ? WIDE'(fence_cells) : '0) + WIDE'(lost_free);
       enable_seen_q <= crd_enable;
+      debt_seen_q <= {debt_seen_q[0], debt_count != '0};
+
+      // Every freed cell and every credit given back may pay a lost cell
+      if (restore) begin
+        unpaid_q <= '0;
+      end else begin
+        unpaid_q <= (unpaid_q + WIDE'(lost_free) > paid) ? unpaid_q + WIDE'(lost_free) - paid : '0;
+      end
     end
   end
+
+  always_comb begin
+    paid = '0;
+    for (int vc = 0; vc < VCS; vc++) begin
+      paid = paid + WIDE'(released[vc]) + WIDE'(recycled[vc]) + given_back[vc];
+    end
+  end
+
+  assign unpaid = unpaid_q;
 
   always_comb begin
     for (int vc = 0; vc < VCS; vc++) begin
@@ -96,13 +120,16 @@ module gr_ibuf_capacity_check #(
   assign out_of_use = out_of_use_q;
 
   // RULES OF THE NEIGHBOURS
-  // A cell comes only against a credit, a freed or fenced cell is held, and a release
-  // names at most the credits left after this cycle's cell.
+  // A cell comes only against a credit, a freed or fenced cell is held, a release names at
+  // most the credits left after this cycle's cell, and a free list entry is lost only while
+  // some cell is neither held nor out of use.
   logic take_ok;
   logic free_ok;
   logic fence_ok;
   logic give_back_ok;
   logic restore_ok;
+  logic lost_ok;
+  logic [WIDE-1:0] held_cells;
 
   always_comb begin
     take_ok = !take_valid || ((32'(take_vc) < VCS) && (upstream[take_vc] != '0));
@@ -115,9 +142,14 @@ module gr_ibuf_capacity_check #(
     give_back_ok = !(crd_enable && crd_release.valid) || ((32'(crd_release.vc) < VCS) &&
         (WIDE'(crd_release.count) + WIDE'(taken[crd_release.vc]) <= upstream[crd_release.vc]));
     restore_ok = !restore || (!fence_valid && !lost_free);
+    held_cells = '0;
+    for (int vc = 0; vc < VCS; vc++) begin
+      held_cells = held_cells + held_q[vc];
+    end
+    lost_ok = !lost_free || (held_cells + out_of_use_q < CAPACITY);
   end
 
-  assign rules_met = take_ok && free_ok && fence_ok && give_back_ok && restore_ok;
+  assign rules_met = take_ok && free_ok && fence_ok && give_back_ok && restore_ok && lost_ok;
 
   // PROPERTIES
   logic [WIDE-1:0] held_sum;
@@ -131,6 +163,8 @@ module gr_ibuf_capacity_check #(
   logic            within_ok;
   logic            shared_ok;
   logic            grant_ok;
+  logic            debt_ok;
+  logic            debt_hold_ok;
 
   always_comb begin
     held_sum     = '0;
@@ -150,21 +184,26 @@ module gr_ibuf_capacity_check #(
   assign settled = crd_enable || !enable_seen_q;
   assign credits = settled ? upstream_sum : WIDE'(credit_count);
 
-  // The sums are compared at the width of the module's counts, which shows every cell or
-  // credit gained or lost by an event. That the held cells, upstream credits and cells
-  // out of use never pass the capacity is a property of its own.
+  // The sum is compared at the width of the module's counts, which shows every cell or
+  // credit gained or lost by an event. A lost cell that no free cell covered is a debt
+  // beside the free count. That the counts stay in range is shown by the bounds below.
   assign capacity_ok = COUNT_W'(WIDE'(free_count) + held_sum + credits + out_of_use_q) ==
-      COUNT_W'(CFG.ibuf_cells);
+      COUNT_W'(CAPACITY + WIDE'(debt_count));
   assign credits_ok = settled ? (credit_count == COUNT_W'(upstream_sum)) :
       (credit_count - COUNT_W'(upstream_sum) <= COUNT_W'(gr_pkg::GR_CRD_MAX));
   assign held_ok = occupied_count == COUNT_W'(held_sum);
-  assign within_ok = held_sum + upstream_sum + out_of_use_q <= CAPACITY;
+  assign within_ok = held_sum + upstream_sum + out_of_use_q <= CAPACITY + unpaid_q;
   assign shared_ok = shared_sum <= POOL;
   assign grant_ok = !crd_grant.valid || (crd_enable && (32'(crd_grant.vc) < VCS) &&
       (crd_grant.count != '0) && (32'(crd_grant.count) <= gr_pkg::GR_CRD_MAX));
+  assign debt_ok = WIDE'(debt_count) <= unpaid_q;
+  // A grant picked before the debt arose can still be shown in the next two cycles
+  assign debt_hold_ok = !(crd_grant.valid && debt_seen_q[1]);
 
   // The proof reads these bits, because its front end takes no implication.
-  assign holds = {grant_ok, shared_ok, within_ok, held_ok, credits_ok, capacity_ok};
+  assign holds = {
+    debt_hold_ok, debt_ok, grant_ok, shared_ok, within_ok, held_ok, credits_ok, capacity_ok
+  };
 
   // ASSERTIONS
   a_rules :
@@ -200,5 +239,13 @@ module gr_ibuf_capacity_check #(
   a_grant :
   assert property (@(posedge clk) !rst_n || grant_ok)
   else $error("gr_ibuf_capacity_check: grant out of range or while credits are disabled");
+
+  a_debt :
+  assert property (@(posedge clk) !rst_n || debt_ok)
+  else $error("gr_ibuf_capacity_check: debt above the lost cells not yet paid back");
+
+  a_debt_hold :
+  assert property (@(posedge clk) !rst_n || debt_hold_ok)
+  else $error("gr_ibuf_capacity_check: grant shown while a lost cell is owed");
 
 endmodule

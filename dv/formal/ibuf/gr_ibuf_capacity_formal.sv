@@ -6,7 +6,7 @@ module gr_ibuf_capacity_formal (
     input  logic [1023:0] free,       // a free value in every cycle
     output logic          started,
     output logic          rules_met,
-    output logic [  10:0] holds
+    output logic [  13:0] holds
 );
 
   localparam gr_pkg::gr_cfg_t CFG = gr_pkg::GR_CFG_FORMAL;
@@ -66,6 +66,7 @@ module gr_ibuf_capacity_formal (
   // DESIGN
   crd_t               crd_grant;
   logic [COUNT_W-1:0] free_count;
+  logic [COUNT_W-1:0] debt_count;
   logic [COUNT_W-1:0] credit_count;
   logic [COUNT_W-1:0] occupied_count;
 
@@ -93,6 +94,7 @@ module gr_ibuf_capacity_formal (
       .lost_free     (lost_free),
       .restore       (restore),
       .free_count    (free_count),
+      .debt_count    (debt_count),
       .credit_count  (credit_count),
       .occupied_count(occupied_count)
   );
@@ -101,8 +103,8 @@ module gr_ibuf_capacity_formal (
   logic [ VCS-1:0][WIDE-1:0] upstream;
   logic [ VCS-1:0][WIDE-1:0] held;
   logic [WIDE-1:0]           out_of_use;
-  logic                      port_rules_met;
-  logic [     5:0]           check_holds;
+  logic [WIDE-1:0]           unpaid;
+  logic [     7:0]           check_holds;
 
   gr_ibuf_capacity_check #(
       .CFG  (CFG),
@@ -125,22 +127,16 @@ module gr_ibuf_capacity_formal (
       .lost_free     (lost_free),
       .restore       (restore),
       .free_count    (free_count),
+      .debt_count    (debt_count),
       .credit_count  (credit_count),
       .occupied_count(occupied_count),
       .upstream      (upstream),
       .held          (held),
       .out_of_use    (out_of_use),
-      .rules_met     (port_rules_met),
+      .unpaid        (unpaid),
+      .rules_met     (rules_met),
       .holds         (check_holds)
   );
-
-  // FREE LIST
-  // A free list entry can be lost only while the module counts a free cell that is
-  // neither held nor promised to the sender.
-  logic lost_ok;
-
-  assign lost_ok   = !lost_free || (u_credit.free_q != '0);
-  assign rules_met = port_rules_met && lost_ok;
 
   // HELPERS
   // Invariants of the unit that the induction needs: its redundant counts agree with the
@@ -175,6 +171,7 @@ module gr_ibuf_capacity_formal (
   // The module's counts against the shadows of the checker, at the width of the counts
   always_comb begin
     shadows_agree = (u_credit.out_of_use_q == COUNT_W'(out_of_use)) &&
+        (u_credit.enable_seen_q == u_check.enable_seen_q) &&
         (u_credit.enable_seen_q || ((u_credit.credit_q == '0) && (u_credit.owed_total_q == '0)));
     for (int vc = 0; vc < VCS; vc++) begin
       shadows_agree = shadows_agree && (u_credit.occupied_q[vc] == COUNT_W'(held[vc])) &&
@@ -191,12 +188,19 @@ module gr_ibuf_capacity_formal (
   assign pick_in_range = (u_credit.pick_count_q <= COUNT_W'(gr_pkg::GR_CRD_MAX)) &&
       (!u_credit.pick_valid_q || (u_credit.pick_count_q != '0));
 
-  assign sum_agrees = u_credit.free_q + u_credit.occupied_total_q + u_credit.credit_q +
+  // The signed free count and the debt it holds
+  logic [COUNT_W:0] free_signed;
+  logic             debt_within;
+
+  assign free_signed = u_credit.free_q;
+  assign sum_agrees = COUNT_W'(free_signed) + u_credit.occupied_total_q + u_credit.credit_q +
       u_credit.out_of_use_q == COUNT_W'(CFG.ibuf_cells);
+  assign debt_within = !free_signed[COUNT_W] ||
+      ((COUNT_W + 1)'(0) - free_signed <= (COUNT_W + 1)'(u_credit.out_of_use_q));
 
   assign started = started_q;
   assign holds = {
-    pick_in_range, sum_agrees, shadows_agree, totals_agree, copies_agree, check_holds
+    debt_within, pick_in_range, sum_agrees, shadows_agree, totals_agree, copies_agree, check_holds
   };
 
 endmodule

@@ -4,7 +4,7 @@ module gr_ibuf_capacity_prove;
   (* anyseq *) reg [1023:0] free;
   wire       started;
   wire       rules_met;
-  wire [10:0] holds;
+  wire [13:0] holds;
 
   gr_ibuf_capacity_formal u_harness (
       .clk      (clk),
@@ -20,16 +20,19 @@ module gr_ibuf_capacity_prove;
 `ifdef POOL
       assert (holds[3]);
       assert (holds[4]);
+      assert (holds[6]);
+      assert (holds[13]);
 `else
       assert (holds[0]);
       assert (holds[1]);
       assert (holds[2]);
       assert (holds[5]);
-      assert (holds[6]);
       assert (holds[7]);
       assert (holds[8]);
       assert (holds[9]);
       assert (holds[10]);
+      assert (holds[11]);
+      assert (holds[12]);
 `endif
     end
   end

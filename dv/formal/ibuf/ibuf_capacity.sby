@@ -15,6 +15,8 @@ read_slang --ignore-assertions -I rtl/pkg rtl/pkg/gr_pkg.sv rtl/common/gr_rr_arb
 kind: read_verilog -formal gr_ibuf_capacity_prove.v
 pool: read_verilog -formal -DPOOL gr_ibuf_capacity_prove.v
 prep -top gr_ibuf_capacity_prove
+flatten
+kind: cutpoint w:u_harness.u_credit.limit_q w:u_harness.u_credit.shared_open_q w:u_harness.u_credit.overdrawn_q w:u_harness.u_credit.shrink_recent_q
 async2sync
 
 [files]
