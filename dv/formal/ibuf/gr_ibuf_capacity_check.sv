@@ -69,7 +69,9 @@ module gr_ibuf_capacity_check #(
   logic [ VCS-1:0][WIDE-1:0] held_q;
   logic [WIDE-1:0]           out_of_use_q;
   logic [WIDE-1:0]           unpaid_q;
+  logic [WIDE-1:0]           short_q;  // lost while every cell was held, granted or out of use
   logic [WIDE-1:0]           paid;
+  logic                      lost_short;
   logic                      enable_seen_q;
   logic [     1:0]           debt_seen_q;
 
@@ -79,6 +81,7 @@ module gr_ibuf_capacity_check #(
       held_q        <= '0;
       out_of_use_q  <= '0;
       unpaid_q      <= '0;
+      short_q       <= '0;
       enable_seen_q <= 1'b0;
       debt_seen_q   <= '0;
     end else begin
@@ -98,6 +101,11 @@ module gr_ibuf_capacity_check #(
       end else begin
         unpaid_q <= (unpaid_q + WIDE'(lost_free) > paid) ? unpaid_q + WIDE'(lost_free) - paid : '0;
       end
+      if (restore || !crd_enable) begin
+        short_q <= '0;
+      end else begin
+        short_q <= ((short_q > paid) ? short_q - paid : '0) + WIDE'(lost_short);
+      end
     end
   end
 
@@ -109,6 +117,20 @@ module gr_ibuf_capacity_check #(
   end
 
   assign unpaid = unpaid_q;
+
+  // A loss leaves a credit without a cell when the cells held, granted and out of use after
+  // this cycle's events already fill the buffer
+  logic [WIDE-1:0] taken_after;
+
+  always_comb begin
+    taken_after = out_of_use_q + (fence_valid ? WIDE'(fence_cells) : '0);
+    for (int vc = 0; vc < VCS; vc++) begin
+      taken_after = taken_after + held_q[vc] + WIDE'(taken[vc]) - WIDE'(released[vc]) -
+          WIDE'(recycled[vc]) - fenced[vc] + upstream[vc] - WIDE'(taken[vc]) - given_back[vc];
+    end
+  end
+
+  assign lost_short = lost_free && (taken_after >= CAPACITY);
 
   always_comb begin
     for (int vc = 0; vc < VCS; vc++) begin
@@ -192,7 +214,7 @@ module gr_ibuf_capacity_check #(
   assign credits_ok = settled ? (credit_count == COUNT_W'(upstream_sum)) :
       (credit_count - COUNT_W'(upstream_sum) <= COUNT_W'(gr_pkg::GR_CRD_MAX));
   assign held_ok = occupied_count == COUNT_W'(held_sum);
-  assign within_ok = held_sum + upstream_sum + out_of_use_q <= CAPACITY + unpaid_q;
+  assign within_ok = held_sum + upstream_sum + out_of_use_q <= CAPACITY + short_q;
   assign shared_ok = shared_sum <= POOL;
   assign grant_ok = !crd_grant.valid || (crd_enable && (32'(crd_grant.vc) < VCS) &&
       (crd_grant.count != '0) && (32'(crd_grant.count) <= gr_pkg::GR_CRD_MAX));

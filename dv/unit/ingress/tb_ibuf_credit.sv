@@ -140,6 +140,7 @@ module tb_ibuf_credit;
   bit filling;
   int fill_turn;
   bit holding;  // cells stay in the buffer
+  bit probe_holding;  // probe cells stay as well
   int shrink_age;
   bit shrunk;
   int shared_before;
@@ -327,7 +328,7 @@ module tb_ibuf_credit;
           release_valid <= 1'b1;
           release_vc    <= GR_VC_W'(item.vc);
         end
-      end else if (probe_buffer.size() > 0 && probe_buffer[0].due <= cycle) begin
+      end else if (!probe_holding && probe_buffer.size() > 0 && probe_buffer[0].due <= cycle) begin
         event_t item;
         item = probe_buffer.pop_front();
         release_valid <= 1'b1;
@@ -590,10 +591,26 @@ module tb_ibuf_credit;
 
   // Free cells are lost one at a time at a full pool until every free cell is promised,
   // and then once more. The count must not wrap, no credit may be granted until the debt
-  // is paid, and the first freed cell must pay it.
+  // is paid, and the first freed cell must pay it. That cell is a probe cell below its VC's
+  // reserve, which would otherwise earn its credit during the reserve hold.
   task automatic lose_at_zero();
     int losses;
     int model_free;
+    int probe_granted;
+    probe_holding = 1'b1;
+    probe_to_send = 1;
+    wait_cycles(3 * HALF_TRIP + 50);
+    check(grant_wire.size() == 0, "no grant on its way to the sender");
+    if (sender[PROBE_VC] > RESERVE - 1) begin
+      give_back(PROBE_VC, sender[PROBE_VC] - (RESERVE - 1));
+    end
+    wait_cycles(10);
+    check(held[PROBE_VC] == 1 && outstanding[PROBE_VC] == RESERVE - 1, $sformatf(
+          "probe VC holds %0d cells and %0d credits, want 1 and %0d",
+          held[PROBE_VC],
+          outstanding[PROBE_VC],
+          RESERVE - 1
+          ));
     fill_pool();
     losses = 0;
     while (free_count != '0 && losses < CAPACITY) begin
@@ -624,11 +641,17 @@ module tb_ibuf_credit;
     wait_cycles(100);
     check(grants_in_debt == 0, $sformatf("%0d grants while a cell is owed", grants_in_debt));
 
-    // The first departure pays the debt
-    holding = 1'b0;
+    // The probe cell pays the debt and earns nothing
+    probe_granted = granted[PROBE_VC];
+    probe_holding = 1'b0;
     while (debt != 0) @(posedge clk);
     wait_cycles(20);
+    check(held[PROBE_VC] == 0, "probe cell left");
+    check(granted[PROBE_VC] == probe_granted, $sformatf(
+          "the probe cell that paid the debt earned %0d credits", granted[PROBE_VC] - probe_granted
+          ));
     check(grants_in_debt == 0, $sformatf("%0d grants before the debt was paid", grants_in_debt));
+    holding = 1'b0;
     empty_pool();
     check_free("after the debt was paid");
     restore_with_link_down();
@@ -670,6 +693,7 @@ module tb_ibuf_credit;
     filling               = 1'b0;
     fill_turn             = 0;
     holding               = 1'b0;
+    probe_holding         = 1'b0;
     shrink_age            = SHRINK_GRACE;
     shrunk                = 1'b0;
     shared_before         = 0;
