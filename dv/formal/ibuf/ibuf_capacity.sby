@@ -1,22 +1,26 @@
 [tasks]
-kind
+sum
 pool
+kind
 
 [options]
-mode prove
+sum: mode bmc
+sum: depth 7
+pool: mode bmc
+pool: depth 10
+kind: mode prove
 kind: depth 4
 
 [engines]
-kind: smtbmc yices
-pool: abc pdr
+smtbmc yices
 
 [script]
 read_slang --ignore-assertions -I rtl/pkg rtl/pkg/gr_pkg.sv rtl/common/gr_rr_arb.sv rtl/ibuf/gr_ibuf_credit.sv gr_ibuf_capacity_check.sv gr_ibuf_capacity_formal.sv --top gr_ibuf_capacity_formal
-kind: read_verilog -formal gr_ibuf_capacity_prove.v
+~pool: read_verilog -formal gr_ibuf_capacity_prove.v
 pool: read_verilog -formal -DPOOL gr_ibuf_capacity_prove.v
 prep -top gr_ibuf_capacity_prove
 flatten
-kind: cutpoint w:u_harness.u_credit.limit_q w:u_harness.u_credit.shared_open_q w:u_harness.u_credit.overdrawn_q w:u_harness.u_credit.shrink_recent_q
+~pool: cutpoint w:u_harness.u_credit.limit_q w:u_harness.u_credit.shared_open_q w:u_harness.u_credit.overdrawn_q w:u_harness.u_credit.shrink_recent_q
 async2sync
 
 [files]
