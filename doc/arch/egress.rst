@@ -31,13 +31,14 @@ The unit is split along its pipeline into five submodules under
        picked head, the read context and read tag, the pacing bucket
    * - ``gr_egress_arb`` (``u_arb``)
      - eligibility from the cover bits, class requests, strict pick, the
-       deficit and refill class arbiters, the VC arbiters, ``stall``
+       deficit and refill class arbiters, the VC arbiters, ``stall`` and the
+       registered ``class_idle`` flags
    * - ``gr_egress_credit`` (``u_credit``)
      - credit counters and cover bits, the head counts registered at the pick,
        idle counters, the release pick and ``tx_rls``
    * - ``gr_egress_deficit`` (``u_deficit``)
-     - registered quanta, class deficits and the ``deficit_ok_q`` and
-       ``refill_ok_q`` flags
+     - registered quanta, class deficits with the clear of idle classes, and
+       the ``deficit_ok_q`` and ``refill_ok_q`` flags
    * - ``gr_egress_return`` (``u_return``)
      - read tag delay, beat classification, in-flight entries with their
        link-loss flags, header rewrite and CRC, the FIFO entry of each beat
@@ -144,7 +145,11 @@ cell count are set. A class is eligible when one of its VCs is.
    packet. When no eligible class has a deficit left, every non-strict class
    gets its quantum (``profile.egress_quantum``, 0 acting as 1) and a deficit
    never exceeds one quantum after the refill. A class that cannot send
-   therefore banks at most one round.
+   therefore banks at most one round. A class none of whose VCs has a head
+   (``head[v].valid`` low on all of them) has its deficit cleared to zero,
+   so it comes back from idle with neither a debt nor a bank. A class whose
+   head waits for credits or for the pacing bucket still has a head, so it
+   keeps its deficit.
 #. The class pointer rests on the class last served, so a class keeps the
    port while its deficit lasts and the next class in order follows.
 #. Within the chosen class a round-robin arbiter per class picks the VC. Its
@@ -164,7 +169,16 @@ plus one quantum, so the second cycle only subtracts the packet's length and
 compares. The quanta are registered from ``profile`` (0 becomes 1), and the
 deficit is 19 bits wide so that a deficit plus two quanta fits.
 
-Strict classes leave their deficits untouched. A swap changes the quanta from
+``gr_egress_arb`` registers ``class_idle`` every cycle from the head valid
+bits, so in the second cycle of a slot it tells which classes had no head in
+the decision cycle. The clear is folded into the select of the base (kept,
+refilled or zero) ahead of the subtract, and both selects start at flops, so
+the path through the charge is no longer than with the refill alone. A class
+picked in the decision cycle had a head then, so a clear and a charge never
+meet (``a_idle_no_charge``).
+
+Refills and charges leave strict classes untouched, and an idle strict class
+is cleared like any other. A swap changes the quanta from
 the next refill, and the deficits carry over. A quantum lowered under traffic
 can leave a class that is refilled with the new quantum below zero by up to
 the old quantum, and its next packet takes it that much further than one
@@ -399,6 +413,13 @@ Invariants and assertions
    * - ``a_ok_sign``
      - ``gr_egress_deficit``
      - ``deficit_ok_q`` is set exactly when the deficit is not negative
+   * - ``a_idle_no_pick``, ``a_idle_no_charge``
+     - ``gr_egress_arb``, ``gr_egress_deficit``
+     - a class picked or charged is never flagged idle
+   * - ``a_idle_cleared``
+     - ``gr_egress_deficit``
+     - a class flagged idle in the second cycle of a slot has a zero deficit
+       and ``refill_ok_q`` set after it
    * - ``a_start_in_phase``, ``a_charge_size``
      - ``gr_egress_deficit``
      - a charge comes in the second cycle of a slot, for 1 byte to a largest
@@ -450,7 +471,8 @@ It runs these phases on one seed:
 * poisoned cells;
 * twelve link drops of 1 to 30 cycles under traffic;
 * back-to-back packets with an even beat count, as many as the full bucket
-  allows (at most 40), which must leave no idle cycle on ``tx``;
+  allows in any order of start (at most 40), which must leave no idle cycle
+  on ``tx``;
 * 60 one-cell packets, which must start in consecutive slots;
 * one packet on an idle port, which must be valid on ``tx`` within 6 cycles
   of becoming eligible;
@@ -458,6 +480,13 @@ It runs these phases on one seed:
   packet) over at least 100 rounds, each byte share within 3 % of 8/15,
   4/15, 2/15 and 1/15;
 * a strict class preempting three saturated classes;
+* a class coming back from idle against a saturated class, with quanta of four
+  cells and one-cell packets. Rounds of 2 and of exactly one run of packets
+  leave it idle above and below zero, and the rounds that follow (after 300
+  cycles and after 4) check the bytes of its first run against a reference
+  computed in the testbench: from a zero deficit it sends one packet, gets the
+  one refill when it falls below zero, and sends while it is at or above
+  zero;
 * pacing at 100, 50 and 25 Gb/s with 64-byte and mixed lengths, each over a
   window of 100,000 cycles, within 0.5 % of the rate counted as length plus
   20 bytes (rates above the line rate of the build are skipped);
@@ -570,7 +599,8 @@ Decisions on the contract
 -------------------------
 
 - The deficit round robin is the variant that lets a deficit go negative and
-  refills when no eligible class has one left. Its long-run shares equal the
+  refills when no eligible class has one left, and it clears the deficit of
+  a class with no head. Its long-run shares equal the
   quanta ratio, and it needs no compare of a deficit with a length in the
   decision cycle.
 - A packet ended by a disable is counted as ``GR_DROP_FLUSH``, or as

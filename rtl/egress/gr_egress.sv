@@ -139,6 +139,7 @@ module gr_egress #(
   logic                                      pick_valid;
   logic                                      pick_drr;
   logic                                      refill_only;
+  logic [      CLASSES-1:0]                  class_idle;
 
   gr_egress_arb #(
       .CFG      (CFG),
@@ -159,7 +160,8 @@ module gr_egress #(
       .pick_vc      (pick_vc),
       .vc_next      (vc_next),
       .refill_only  (refill_only),
-      .stall        (stall)
+      .stall        (stall),
+      .class_idle   (class_idle)
   );
 
   // DECISION
@@ -344,6 +346,7 @@ module gr_egress #(
       .slot_phase    (slot_phase_q),
       .egress_quantum(profile.egress_quantum),
       .refill_mask   (refill_mask_q),
+      .class_idle    (class_idle),
       .start         (start_q),
       .start_drr     (pick_drr_q),
       .start_class   (pick_class_q),

@@ -24,7 +24,8 @@ module gr_egress_arb #(
     output logic     [   VC_INDEX_W-1:0]                  pick_vc,
     output logic     [      CLASSES-1:0][VPC_INDEX_W-1:0] vc_next,
     output logic                                          refill_only,
-    output logic     [      CLASSES-1:0]                  stall
+    output logic     [      CLASSES-1:0]                  stall,
+    output logic     [      CLASSES-1:0]                  class_idle
 );
 
   import gr_pkg::*;
@@ -150,7 +151,7 @@ module gr_egress_arb #(
   assign pick_vc = VC_INDEX_W'(pick_class) * VC_INDEX_W'(VPC) + VC_INDEX_W'(vc_index[pick_class]);
   assign refill_only = !strict_any && !(|drr_request) && (|drr_eligible);
 
-  // STALLS
+  // STALLS AND IDLE CLASSES
   logic [VCS-1:0] head_present;
 
   for (genvar vc = 0; vc < VCS; vc++) begin : g_head_present
@@ -159,10 +160,12 @@ module gr_egress_arb #(
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      stall <= '0;
+      stall      <= '0;
+      class_idle <= '1;
     end else begin
       for (int cls = 0; cls < CLASSES; cls++) begin
-        stall[cls] <= |(head_present[cls*VPC+:VPC] & ~covered[cls*VPC+:VPC]);
+        stall[cls]      <= |(head_present[cls*VPC+:VPC] & ~covered[cls*VPC+:VPC]);
+        class_idle[cls] <= !(|head_present[cls*VPC+:VPC]);
       end
     end
   end
@@ -198,6 +201,11 @@ module gr_egress_arb #(
       pick_valid && pick_drr && (pick_class == CLASS_INDEX_W'(cls)) |->
           !class_strict[cls] && (deficit_ok[cls] || (refill_only && refill_ok[cls])))
     else $error("gr_egress_arb: round-robin pick of class %0d without deficit or refill", cls);
+
+    a_idle_no_pick :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      pick_valid && (pick_class == CLASS_INDEX_W'(cls)) |=> !class_idle[cls])
+    else $error("gr_egress_arb: class %0d marked idle in the cycle after its pick", cls);
   end
 
 endmodule

@@ -11,6 +11,7 @@ module gr_egress_deficit #(
     input  logic                                    slot_phase,
     input  logic [      CLASSES-1:0][QUANTUM_W-1:0] egress_quantum,
     input  logic [      CLASSES-1:0]                refill_mask,
+    input  logic [      CLASSES-1:0]                class_idle,
     input  logic                                    start,
     input  logic                                    start_drr,
     input  logic [CLASS_INDEX_W-1:0]                start_class,
@@ -47,7 +48,7 @@ module gr_egress_deficit #(
   // A class may be picked while its deficit is not negative and pays the packet's bytes
   // at its start, so the deficit can go below zero by up to one packet. When no eligible
   // class is left with a deficit, every class gets its quantum, capped at one quantum so
-  // a class that cannot send does not bank rounds.
+  // a class that cannot send does not bank rounds. A class with no head at all is cleared.
   deficit_t [CLASSES-1:0] deficit_q;
   logic     [CLASSES-1:0] deficit_ok_q;
   logic     [CLASSES-1:0] refill_ok_q;
@@ -81,12 +82,21 @@ module gr_egress_deficit #(
       refill_ok_q  <= '1;
     end else if (slot_phase) begin
       for (int cls = 0; cls < CLASSES; cls++) begin
+        logic     take_topped;
+        logic     take_deficit;
         deficit_t base;
         deficit_t base_plus;
         deficit_t charge;
-        base = refill_mask[cls] ? topped_q[cls] : deficit_q[cls];
-        base_plus = refill_mask[cls] ? topped_plus_q[cls] : deficit_plus_q[cls];
-        charge    = (start && start_drr && (start_class == CLASS_INDEX_W'(cls))) ?
+        // The clear of an idle class is folded into the base select, which starts at flops,
+        // and not placed after the subtract, so the charge path is no longer. An idle class
+        // is never charged in the same slot.
+        take_topped = refill_mask[cls] && !class_idle[cls];
+        take_deficit = !refill_mask[cls] && !class_idle[cls];
+        base = ({DEFICIT_W{take_topped}} & topped_q[cls]) |
+            ({DEFICIT_W{take_deficit}} & deficit_q[cls]);
+        base_plus = ({DEFICIT_W{take_topped}} & topped_plus_q[cls]) |
+            ({DEFICIT_W{take_deficit}} & deficit_plus_q[cls]);
+        charge = (start && start_drr && (start_class == CLASS_INDEX_W'(cls))) ?
             deficit_t'({1'b0, start_bytes}) : '0;
         deficit_q[cls]    <= base - charge;
         deficit_ok_q[cls] <= (base >= charge);
@@ -121,6 +131,16 @@ module gr_egress_deficit #(
     assert property (@(posedge clk) disable iff (!rst_n)
       deficit_q[cls] >= -deficit_t'(MAX_BYTES + QUANTUM_MAX))
     else $error("gr_egress_deficit: deficit of class %0d below its floor", cls);
+
+    a_idle_no_charge :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      start && start_drr && (start_class == CLASS_INDEX_W'(cls)) |-> !class_idle[cls])
+    else $error("gr_egress_deficit: class %0d charged while it has no head", cls);
+
+    a_idle_cleared :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      slot_phase && class_idle[cls] |=> (deficit_q[cls] == '0) && refill_ok_q[cls])
+    else $error("gr_egress_deficit: deficit of idle class %0d not cleared", cls);
 
     a_ok_sign :
     assert property (@(posedge clk) disable iff (!rst_n) deficit_ok_q[cls] == (deficit_q[cls] >= 0))

@@ -215,6 +215,10 @@ module tb_gr_egress;
   bit                           cut_done;
   int                           cut_packets;
   bit         [        VCS-1:0] saturate;
+  bit         [CFG.classes-1:0] class_idle_prev;
+  int                           cleared_deficit     [CFG.classes];
+  int                           start_class_log     [          $];
+  int                           start_bytes_log     [          $];
 
   // SCENARIO KNOBS
   int                           ready_percent;
@@ -321,8 +325,8 @@ module tb_gr_egress;
 
   // Deficit round robin as specified: a class is served while its deficit is not
   // negative, and when no eligible class has one every class gets a quantum (at most one
-  // quantum banked). Quanta in these tests cover the largest packet, so one refill is
-  // always enough.
+  // quantum banked). A class with no packet has its deficit cleared in the cycle model.
+  // Quanta in these tests cover the largest packet, so one refill is always enough.
   function automatic int drr_pick();
     bit [CFG.classes-1:0] candidates;
     bit [CFG.classes-1:0] ready;
@@ -354,6 +358,34 @@ module tb_gr_egress;
       end
     end
     return -1;
+  endfunction
+
+  // Bytes that a class back from idle sends in its first run, against a saturated class
+  // that has just run out of deficit. It starts from a cleared deficit, and the one refill
+  // comes when its first packet takes it below zero. The run ends when it is below zero
+  // again.
+  function automatic int first_run_bytes(int lengths[$], int quantum_bytes);
+    int deficit_bytes;
+    int bytes;
+    bit refilled;
+    deficit_bytes = 0;
+    bytes         = 0;
+    refilled      = 1'b0;
+    foreach (lengths[index]) begin
+      if (deficit_bytes < 0) begin
+        if (refilled) begin
+          break;
+        end
+        deficit_bytes += quantum_bytes;
+        if (deficit_bytes > quantum_bytes) begin
+          deficit_bytes = quantum_bytes;
+        end
+        refilled = 1'b1;
+      end
+      deficit_bytes -= lengths[index];
+      bytes += lengths[index];
+    end
+    return bytes;
   endfunction
 
   function automatic int saturate_bytes();
@@ -513,6 +545,7 @@ module tb_gr_egress;
     rd_run             = 0;
     saturate           = '0;
     eligible_prev      = '0;
+    class_idle_prev    = '1;
     link_prev          = 1'b0;
     rx_last_seen       = 1'b0;
     prev_stall         = 1'b0;
@@ -711,6 +744,8 @@ module tb_gr_egress;
               started       = 1'b1;
               started_bytes = pkt.bytes;
               class_bytes[vc/CFG.vcs_per_class] += pkt.bytes;
+              start_class_log.push_back(vc / CFG.vcs_per_class);
+              start_bytes_log.push_back(pkt.bytes);
               paced_bytes += pkt.bytes + 20;
               starts++;
               pkt.start_cycle = cycle - 1;
@@ -753,9 +788,27 @@ module tb_gr_egress;
         pace_prev   = int'(cfg.port_pace[PORT]);
       end
 
+      // Deficit of a class that had no head in the decision cycle
+      if (model_phase) begin
+        for (int cls = 0; cls < CFG.classes; cls++) begin
+          if (class_idle_prev[cls] && deficit[cls] != 0) begin
+            cleared_deficit[cls] = deficit[cls];
+            deficit[cls] = 0;
+          end
+        end
+      end
+
       // Eligibility as the DUT sees it in this cycle
       for (int vc = 0; vc < VCS; vc++) begin
         eligible_prev[vc] = head[vc].valid && (model_credit[vc] >= int'(head[vc].cells));
+      end
+      for (int cls = 0; cls < CFG.classes; cls++) begin
+        class_idle_prev[cls] = 1'b1;
+        for (int vc = cls * CFG.vcs_per_class; vc < (cls + 1) * CFG.vcs_per_class; vc++) begin
+          if (head[vc].valid) begin
+            class_idle_prev[cls] = 1'b0;
+          end
+        end
       end
       link_prev    = link_up;
       enabled_prev = enabled_reg;
@@ -1032,16 +1085,22 @@ module tb_gr_egress;
       int beats;
       int budget;
       int count;
-      // The bucket starts full and refills by 26 bytes per beat sent before each start.
+      // The bucket starts full and refills by 26 bytes per beat sent before each start. The
+      // classes may send the packets in any order, so every packet that costs more than it
+      // refills is charged to the budget in advance.
       budget = 4096 - 4 * 26;
       count  = 0;
       while (count < 40) begin
         int bytes;
+        int cost;
         bytes = random_bytes();
-        if (budget < 0) begin
-          break;
+        cost  = (bytes + 20) - 26 * ((bytes + BEAT_BYTES - 1) / BEAT_BYTES);
+        if (cost > 0) begin
+          if (budget < cost) begin
+            break;
+          end
+          budget -= cost;
         end
-        budget += 26 * ((bytes + BEAT_BYTES - 1) / BEAT_BYTES) - (bytes + 20);
         vc_queue[count%VCS].push_back(make_packet(count % VCS, bytes, -1));
         count++;
       end
@@ -1176,6 +1235,104 @@ module tb_gr_egress;
     end
     for (int cls = 0; cls < CFG.classes; cls++) begin
       profile.egress_quantum[cls] = 16'h0800;
+    end
+    set_defaults();
+
+    // A class back from idle starts from a cleared deficit. One class runs in bursts of
+    // one-cell packets on one VC against a saturated class. Rounds 0 and 2 leave it idle
+    // above and below zero, and rounds 1 and 3 measure its first run when it comes back,
+    // after a long idle time and after one of a few cycles.
+    $display("phase: idle class deficit");
+    begin
+      int returning;
+      int saturated;
+      int returning_vc;
+      int quantum_bytes;
+      returning        = 1;
+      saturated        = 0;
+      returning_vc     = returning * CFG.vcs_per_class;
+      quantum_bytes    = 4 * CELL_BYTES;
+      cfg.class_strict = '0;
+      ready_percent    = 100;
+      credit_percent   = 100;
+      min_bytes        = GR_HDR_BYTES;
+      max_bytes        = CELL_BYTES;
+      for (int cls = 0; cls < CFG.classes; cls++) begin
+        profile.egress_quantum[cls] = 16'(quantum_bytes);
+      end
+      for (int index = 0; index < CFG.vcs_per_class; index++) begin
+        saturate[saturated*CFG.vcs_per_class+index] = 1'b1;
+      end
+      wait_cycles(300);
+      for (int round = 0; round < 4; round++) begin
+        int lengths[$];
+        int expected;
+        int measured;
+        int first;
+        int log_start;
+        lengths.delete();
+        repeat ((round == 0) ? 2 : 20) lengths.push_back(random_bytes());
+        expected = first_run_bytes(lengths, quantum_bytes);
+        if (round == 2) begin
+          // Cut the burst at the end of its first run, so the class goes idle below zero
+          int kept;
+          kept = 0;
+          for (int index = 0; index < lengths.size(); index++) begin
+            if (kept < expected) begin
+              kept += lengths[index];
+            end else begin
+              lengths = lengths[0:index-1];
+              break;
+            end
+          end
+        end
+        cleared_deficit[returning] = 0;
+        log_start = start_class_log.size();
+        @(negedge clk);
+        foreach (lengths[index]) begin
+          vc_queue[returning_vc].push_back(make_packet(returning_vc, lengths[index], -1));
+        end
+        while (vc_queue[returning_vc].size() > 0) @(posedge clk);
+        first = -1;
+        measured = 0;
+        for (int index = log_start; index < start_class_log.size(); index++) begin
+          if (start_class_log[index] == returning) begin
+            if (first < 0) begin
+              first = index;
+            end
+            if (index == first || start_class_log[index-1] == returning) begin
+              measured += start_bytes_log[index];
+            end else begin
+              break;
+            end
+          end else if (first >= 0) begin
+            break;
+          end
+        end
+        $display("idle deficit round %0d: first run %0d bytes, expected %0d", round, measured,
+                 expected);
+        check(measured == expected, $sformatf(
+              "idle deficit round %0d: first run of %0d bytes, expected %0d",
+              round,
+              measured,
+              expected
+              ));
+        wait_cycles((round == 2) ? 4 : 300);
+        if (round == 0) begin
+          check(cleared_deficit[returning] > 0, $sformatf(
+                "idle deficit: class went idle at %0d, not above zero", cleared_deficit[returning]
+                ));
+        end
+        if (round == 2) begin
+          check(cleared_deficit[returning] < 0, $sformatf(
+                "idle deficit: class went idle at %0d, not below zero", cleared_deficit[returning]
+                ));
+        end
+      end
+      drain_saturation();
+      for (int cls = 0; cls < CFG.classes; cls++) begin
+        profile.egress_quantum[cls] = 16'h0800;
+      end
     end
     set_defaults();
 
