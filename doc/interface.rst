@@ -410,8 +410,13 @@ of a port is valid only while ``link_up`` is high.
   packet starts only when its VC holds credits for all its cells, and they are
   all taken at its start. When ``link_up`` falls, the counts are cleared. A
   packet in progress is still sent to its end with ``tuser.err`` set on its
-  last beat, and the MAC discards every beat of it. The first packet after
-  ``link_up`` rises starts with a header beat.
+  last beat, and the MAC discards every beat of it. A packet is in progress
+  from its start until its last beat is taken, even when none of its beats
+  has been offered yet. Its last beat keeps ``tuser.err`` clear only when it
+  was already offered in the cycle ``link_up`` fell, because an offered beat
+  must not change. A packet whose last beat is taken after a fall that found
+  it in progress, or while ``link_up`` is low, is counted as LINK and not as
+  sent. The first packet after ``link_up`` rises starts with a header beat.
 - Credit release downstream. When a VC has had no packet waiting at the
   egress and has started none for ``RELEASE.idle`` cycles, and it holds more
   than ``RELEASE.keep`` credits, the core gives the excess back on
@@ -658,7 +663,7 @@ header class field.
      - packets and bytes received (length field), for packets queued
      - input port
    * - 2, 3
-     - packets and bytes sent without ``tuser.err``
+     - packets and bytes sent without ``tuser.err`` and not lost to the link
      - output port
    * - 4
      - packets dropped at the input (any cause decided there)

@@ -43,8 +43,9 @@ The unit is split along its pipeline into five submodules under
      - read tag delay, beat classification, in-flight entries with their
        link-loss flags, header rewrite and CRC, the FIFO entry of each beat
    * - ``gr_egress_out`` (``u_out``)
-     - output FIFO and its reservations, the room check, port disable and the
-       filler beat, ``tx``, the ``tx_pkt`` and ``drop`` records
+     - output FIFO and its reservations, the room check, the link-loss marks
+       of FIFO entries, port disable and the filler beat, ``tx``, the
+       ``tx_pkt`` and ``drop`` records
 
 The class and VC pointers stay in ``gr_egress`` beside the other pick
 registers and are passed to ``gr_egress_arb``, which is combinational apart
@@ -304,7 +305,7 @@ field of its first beat as that beat leaves.
      - ``drop`` with ``GR_DROP_POISON``
    * - drained by a disable, not poisoned
      - ``drop`` with ``GR_DROP_FLUSH``
-   * - sent with ``err`` because ``link_up`` fell, not poisoned
+   * - sent while or after ``link_up`` fell (see below), not poisoned
      - ``drop`` with ``GR_DROP_LINK``
 
 Every packet that leaves with ``err`` set therefore has a drop record and is
@@ -342,15 +343,29 @@ its normal ``tlast``, and ``tuser.err`` is set on that beat when either of
 these holds:
 
 * a cell of the packet arrived with ``sb.poison`` set;
-* ``link_up`` was low in any cycle between the packet's start and the cycle
-  its last beat entered the output FIFO.
+* ``link_up`` was low in any cycle from the packet's start to the cycle
+  before its last beat is first offered on ``tx``.
 
-The second rule uses four in-flight entries, one per packet between its start
-and its last beat, each recording whether the link dropped in that window. A
-link drop after the last beat has entered the FIFO, but before ``tx`` accepts
-it, leaves ``err`` clear, because the beat is already offered and must stay
-stable. The MAC discards that packet anyway, since it was in progress when
-the link fell. No new packet starts while ``link_up`` is low, and afterwards
+Two mechanisms cover the second rule. Up to the FIFO, four in-flight entries,
+one per packet between its start and its last beat, record whether the link
+dropped in that window, and the last beat is pushed with ``err`` set. In the
+FIFO, ``lost_count_q`` marks the oldest entries. In every cycle with
+``link_up`` low it is loaded with the number of entries the FIFO will hold
+after that cycle, and each pop lowers it by one. Entries are popped in order,
+so the marked ones are always at the head. A marked last beat leaves with
+``err`` ORed in.
+
+The head entry is the exception. When it is already offered and not taken in
+a cycle with ``link_up`` low, ``head_exempt_q`` keeps its mark out of ``err``
+until it is popped, because AXI4-Stream does not let an offered beat change.
+This only leaves ``err`` clear when the offered head is a last beat.
+
+The MAC discards every packet in progress when the link falls, so the record
+follows a wider rule than ``err``. A packet whose last beat is taken with
+``err`` set, while marked (exempt or not) or in a cycle with ``link_up`` low
+gets a LINK record and no ``tx_pkt``. That is exactly the packets for which
+``link_up`` was low in some cycle from their start to the cycle their last
+beat was taken. No new packet starts while ``link_up`` is low, and afterwards
 only against fresh credits.
 
 Invariants and assertions
@@ -436,6 +451,15 @@ Invariants and assertions
    * - ``a_room``, ``a_push_room``
      - ``gr_egress_out``
      - FIFO occupancy plus reserved places never exceeds its depth
+   * - ``a_link_marked``
+     - ``gr_egress_out``
+     - after a cycle with ``link_up`` low and entries left in the FIFO, the
+       head is marked
+   * - ``a_link_err``, ``a_link_not_sent``
+     - ``gr_egress_out``
+     - a marked last beat is first offered with ``err``, and a last beat taken
+       while marked or with ``link_up`` low gives a drop record and no
+       ``tx_pkt``
    * - ``a_slot_open``
      - ``gr_egress_return``
      - every kept beat belongs to an open in-flight entry
@@ -454,8 +478,12 @@ model, written from the rules above, predicts every start exactly (strict
 classes, deficits and refills, class and VC pointers), checks the pacing
 bucket at each start, predicts every release record (VC and count) and every
 stall bit cycle by cycle, and expects a ``tx_pkt`` or ``drop`` record for
-each packet. A packet sent with ``err`` must have a POISON record if a cell
-was poisoned and a LINK record otherwise. After the link and disable phases it
+each packet. It expects ``err`` on a last beat exactly by the rule above,
+from the cycle in which the beat was first offered. It expects a POISON record
+for a packet with a poisoned cell, a LINK record for a packet during whose
+start-to-last-beat window ``link_up`` was low, and ``tx_pkt`` otherwise. The
+deficit of a class is cleared in the model in the second cycle of every slot
+whose first cycle showed no head of the class. After the link and disable phases it
 checks that every started packet ended in exactly one record. Each release
 must leave its VC at least ``max_pkt_cells`` credits. The CRC
 in the testbench is written separately from the RTL and is checked against
@@ -470,6 +498,11 @@ It runs these phases on one seed:
 * two strict classes with scarce credits;
 * poisoned cells;
 * twelve link drops of 1 to 30 cycles under traffic;
+* a link drop of 5 cycles with ``tready`` held low, first with one packet of
+  three beats in the output FIFO and then with as many one-beat packets as
+  fit (at least 3). Every packet waiting at the drop must give a LINK record,
+  and each must end with ``err`` except a one-beat packet that was already on
+  offer;
 * back-to-back packets with an even beat count, as many as the full bucket
   allows in any order of start (at most 40), which must leave no idle cycle
   on ``tx``;
@@ -507,7 +540,7 @@ It runs these phases on one seed:
      - Failed
    * - LAYOUT
      - simulator
-     - 4,086,572
+     - 4,112,935
      - 0
    * - LAYOUT
      - Verilator
@@ -515,17 +548,17 @@ It runs these phases on one seed:
      - 0
    * - FULL
      - simulator
-     - 6,206,737
+     - 6,208,846
      - 0
    * - FORMAL (two classes of one VC, quanta 8:4)
      - simulator
-     - 2,731,813
+     - 2,750,387
      - 0
 
 The simulator rows are from ``make test`` on the present design. The
 Verilator row was measured before the timing changes and has not been run
-again. The split into submodules left every count of this table unchanged on
-the same seed. We also proved the split RTL equal to the single module it
+again. When the unit was split into submodules, every count stayed the same
+on the same seed. We also proved the split RTL equal to the single module it
 replaced, at full parameters, with Yosys's equivalence passes: both designs
 flattened, registers and nets matched by name, asynchronous resets taken as
 synchronous, and an induction of two steps. All 11,874 compare points were
@@ -535,7 +568,11 @@ minutes, because every moved register changed its name.
 
 With ``release_keep`` used as given, the FULL run fails 20 checks in the
 release phase, and without the LINK record it fails at the first packet sent
-with ``err`` after a link drop.
+with ``err`` after a link drop. On the RTL without the clear of idle classes
+and the link-loss marks, the present testbench fails 2,727, 2,654 and 1,054
+checks in LAYOUT, FULL and FORMAL. There the first runs after idle in LAYOUT
+are 278 and 254 bytes where the reference gives 144 and 144, and none of the
+packets waiting in the FIFO at a link drop gets a LINK record or ``err``.
 
 .. list-table::
    :header-rows: 1
@@ -544,17 +581,17 @@ with ``err`` after a link drop.
      - LAYOUT
      - FULL
    * - Byte shares, quanta 8:4:2:1
-     - 0.530, 0.268, 0.135, 0.067
-     - 0.535, 0.266, 0.133, 0.067
+     - 0.528, 0.270, 0.134, 0.067
+     - 0.533, 0.266, 0.133, 0.067
    * - 100 Gb/s (26.042 bytes per cycle), 64 bytes and mixed
      - above the line rate
-     - 26.043, 26.043
+     - 26.043, 26.036
    * - 50 Gb/s (13.021), 64 bytes and mixed
-     - 13.020, 13.018
-     - 13.020, 13.023
+     - 13.019, 13.018
+     - 13.020, 13.011
    * - 25 Gb/s (6.510), 64 bytes and mixed
-     - 6.512, 6.512
-     - 6.512, 6.515
+     - 6.512, 6.514
+     - 6.512, 6.509
    * - Idle-port latency, head to ``tvalid``
      - 6 cycles
      - 5 cycles
@@ -604,7 +641,8 @@ Decisions on the contract
   quanta ratio, and it needs no compare of a deficit with a length in the
   decision cycle.
 - A packet ended by a disable is counted as ``GR_DROP_FLUSH``, or as
-  ``GR_DROP_POISON`` when it also met a poisoned cell. A packet ended with
-  err only because ``link_up`` fell gets no record at this port.
+  ``GR_DROP_POISON`` when it also met a poisoned cell, also when the link fell
+  while it was drained. A packet lost to the link on ``tx`` is counted as
+  ``GR_DROP_LINK`` at this port.
 - The pacing bucket starts full after reset.
 - Releases come at most once per slot, within the limit of one per cycle.

@@ -439,6 +439,7 @@ module gr_egress #(
       .clk       (clk),
       .rst_n     (rst_n),
       .enabled   (enabled_q),
+      .link_up   (link_up),
       .issue     (issue),
       .beat_valid(beat_valid),
       .push      (push),

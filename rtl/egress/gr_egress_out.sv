@@ -12,6 +12,7 @@ module gr_egress_out #(
     input  logic    rst_n,
     /* verilator lint_on SYNCASYNCNET */
     input  logic    enabled,
+    input  logic    link_up,
     input  logic    issue,
     input  logic    beat_valid,
     input  logic    push,
@@ -97,6 +98,7 @@ module gr_egress_out #(
   logic                discard;
   logic                drained;
   beat_t               end_beat;
+  beat_t               fifo_beat;
 
   assign offer_fifo = !out_empty && (!cut_q || hold_fifo_q);
   assign offer_end  = cut_q && !hold_fifo_q && tx_open_q;
@@ -113,7 +115,7 @@ module gr_egress_out #(
   end
 
   assign tx_valid = offer_fifo || offer_end;
-  assign tx_beat  = offer_fifo ? out_entry.beat : end_beat;
+  assign tx_beat  = offer_fifo ? fifo_beat : end_beat;
   assign cut      = cut_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -136,15 +138,55 @@ module gr_egress_out #(
     end
   end
 
+  // LINK LOSS
+  // Every entry in the FIFO in a cycle with link_up low belongs to a packet the MAC will
+  // discard. Those entries are always the oldest ones, so a count from the head marks them.
+  // A marked last beat leaves with err, except the head when it is already offered and
+  // not taken, because an offered beat must stay as it is. Its packet is still counted
+  // as LINK.
+  logic [OUT_COUNT_W-1:0] lost_count_q;
+  logic                   head_exempt_q;
+  logic                   head_lost;
+  logic                   head_marked;
+  logic [OUT_COUNT_W-1:0] count_next;
+
+  assign head_lost   = (lost_count_q != '0);
+  assign head_marked = head_lost && !head_exempt_q;
+  assign count_next  = out_count + OUT_COUNT_W'(push) - OUT_COUNT_W'(out_pop);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lost_count_q  <= '0;
+      head_exempt_q <= 1'b0;
+    end else begin
+      if (!link_up) begin
+        lost_count_q <= count_next;
+      end else if (out_pop && head_lost) begin
+        lost_count_q <= lost_count_q - 1'b1;
+      end
+      if (out_pop) begin
+        head_exempt_q <= 1'b0;
+      end else if (!link_up && offer_fifo && !head_marked) begin
+        head_exempt_q <= 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    fifo_beat     = out_entry.beat;
+    fifo_beat.err = out_entry.beat.err || (out_entry.beat.last && head_marked);
+  end
+
   // PACKET RECORDS
   // Every packet is reported once, when its last beat leaves the FIFO, whether it was sent
-  // or drained by a disable. A packet sent with err because the link fell is dropped at
-  // this port as LINK.
+  // or drained by a disable. A packet sent while or after the link fell is dropped at this
+  // port as LINK, even when its offered last beat could not take err.
   logic                  pop_first_q;
   logic [  GR_LEN_W-1:0] pop_bytes_q;
   logic [  GR_LEN_W-1:0] pop_length;
   logic [GR_CLASS_W-1:0] pop_class;
   logic                  pop_sent;
+  logic                  pop_lost;
   logic [  GR_LEN_W-1:0] pop_header_length;
 
   assign pop_header_length = {
@@ -153,6 +195,7 @@ module gr_egress_out #(
   assign pop_length = pop_first_q ? pop_header_length : pop_bytes_q;
   assign pop_class = class_of(out_entry.beat.vc);
   assign pop_sent = offer_fifo && tx_ready;
+  assign pop_lost = fifo_beat.err || head_lost || !link_up;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -169,12 +212,12 @@ module gr_egress_out #(
           pop_bytes_q <= pop_header_length;
         end
         if (out_entry.beat.last) begin
-          if (pop_sent && !out_entry.beat.err) begin
+          if (pop_sent && !pop_lost) begin
             tx_pkt.valid <= 1'b1;
             tx_pkt.cls   <= pop_class;
             tx_pkt.bytes <= pop_length;
           end
-          if (out_entry.poison || !pop_sent || out_entry.beat.err) begin
+          if (out_entry.poison || !pop_sent || pop_lost) begin
             drop.valid <= 1'b1;
             drop.cause <= out_entry.poison ? GR_DROP_POISON :
                 (pop_sent ? GR_DROP_LINK : GR_DROP_FLUSH);
@@ -197,6 +240,20 @@ module gr_egress_out #(
   assert property (@(posedge clk) disable iff (!rst_n)
     ({1'b0, out_count} + {1'b0, pending_q}) <= (OUT_COUNT_W + 1)'(OUT_DEPTH))
   else $error("gr_egress_out: output FIFO overcommitted");
+
+  a_link_marked :
+  assert property (@(posedge clk) disable iff (!rst_n) !link_up && (count_next != '0) |=> head_lost)
+  else $error("gr_egress_out: FIFO entries left unmarked after link_up was low");
+
+  a_link_not_sent :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    pop_sent && out_entry.beat.last && (head_lost || !link_up) |=> !tx_pkt.valid && drop.valid)
+  else $error("gr_egress_out: packet lost to the link counted as sent");
+
+  a_link_err :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    offer_fifo && !hold_fifo_q && out_entry.beat.last && head_lost |-> tx_beat.err)
+  else $error("gr_egress_out: marked last beat offered without err");
 
   a_push_room :
   assert property (@(posedge clk) disable iff (!rst_n) push |-> !out_full)

@@ -219,6 +219,8 @@ module tb_gr_egress;
   int                           cleared_deficit     [CFG.classes];
   int                           start_class_log     [          $];
   int                           start_bytes_log     [          $];
+  longint                       link_drops;
+  longint                       err_last_beats;
 
   // SCENARIO KNOBS
   int                           ready_percent;
@@ -392,7 +394,13 @@ module tb_gr_egress;
     return random_bytes();
   endfunction
 
-  // Statistics records the DUT must issue for a packet whose last beat was just taken.
+  // Statistics records the DUT must issue for a packet whose last beat was just taken. A
+  // packet is lost when a cell was poisoned or the link was down at any time from its start
+  // to the cycle its last beat was taken.
+  function automatic bit packet_lost(tb_pkt pkt);
+    return (pkt.poison_cell >= 0) || link_low_between(pkt.start_cycle, cycle);
+  endfunction
+
   function automatic void expect_records(tb_pkt pkt, bit err);
     if (!err) begin
       expect_pkt_valid = 1'b1;
@@ -450,7 +458,6 @@ module tb_gr_egress;
     int           beats;
     int           final_lanes;
     bit           must_err;
-    bit           may_err;
     bit           framing_ok;
     bit           data_ok;
     bit           vc_ok;
@@ -494,18 +501,17 @@ module tb_gr_egress;
     check(data_ok, $sformatf("packet %0d: data or rewritten header wrong", pkt.id));
     check(vc_ok, $sformatf("packet %0d: tuser vc wrong", pkt.id));
 
-    // The packet must be aborted if the link was down between its start and its last beat
-    // reaching the output FIFO, and must not be if the link stayed up until that beat was
-    // offered on tx and no cell was poisoned.
-    must_err = (pkt.poison_cell >= 0) || link_low_between(
-        pkt.start_cycle, pkt.last_rd_cycle + GR_OBUF_RD_LAT + (((pkt.bytes - 1) / BEAT_BYTES) % 2));
-    may_err = (pkt.poison_cell >= 0) || link_low_between(pkt.start_cycle, pkt.last_seen_cycle);
+    // err marks a poisoned packet and one whose link was down at any time from its start to
+    // the cycle before its last beat was first offered. A last beat already offered when
+    // the link falls must stay as it is.
+    must_err = (pkt.poison_cell >= 0) || link_low_between(pkt.start_cycle, pkt.last_seen_cycle - 1);
     if (rx_beats.size() == beats) begin
-      if (must_err) begin
-        check(rx_beats[beats-1].err === 1'b1, $sformatf("packet %0d: err missing", pkt.id));
-      end else if (!may_err) begin
-        check(rx_beats[beats-1].err === 1'b0, $sformatf("packet %0d: unexpected err", pkt.id));
-      end
+      check(rx_beats[beats-1].err === must_err, $sformatf(
+            "packet %0d: err %b on its last beat, expected %b",
+            pkt.id,
+            rx_beats[beats-1].err,
+            must_err
+            ));
     end
   endfunction
 
@@ -675,6 +681,9 @@ module tb_gr_egress;
       end
       if (drop.valid) begin
         drop_records++;
+        if (drop.cause == GR_DROP_LINK) begin
+          link_drops++;
+        end
       end
       expect_pkt_valid = 1'b0;
       expect_drop_valid = 1'b0;
@@ -835,6 +844,9 @@ module tb_gr_egress;
         rx_last_seen       = 1'b1;
         rx_last_seen_cycle = cycle;
       end
+      if (tx_valid && tx_ready && tx_beat.last && tx_beat.err) begin
+        err_last_beats++;
+      end
       if (tx_valid && tx_ready) begin
         check(!cut_done, "beat sent after a disabled port ended its packet");
         rx_beats.push_back(tx_beat);
@@ -850,7 +862,7 @@ module tb_gr_egress;
               check_cut_packet(pkt);
             end else begin
               check_packet(pkt);
-              expect_records(pkt, tx_beat.err);
+              expect_records(pkt, packet_lost(pkt));
             end
             delivered++;
           end
@@ -1068,6 +1080,60 @@ module tb_gr_egress;
       end
     join
     check_accounting("link down");
+
+    // Link loss with whole packets waiting in the output FIFO, first one packet of three
+    // beats and then several of one beat. The receiver holds tready low so that the
+    // packets pile up behind the offered beat.
+    $display("phase: link loss in the output FIFO");
+    for (int trial = 0; trial < 2; trial++) begin
+      int     count;
+      int     bytes;
+      int     expected_err;
+      longint starts_before;
+      longint started;
+      longint link_before;
+      longint err_before;
+      cfg.class_strict = '0;
+      ready_percent    = 0;
+      credit_percent   = 100;
+      wait_cycles(200);
+      count         = (trial == 0) ? 1 : 6;
+      bytes         = (trial == 0) ? 2 * BEAT_BYTES + 1 : BEAT_BYTES;
+      starts_before = starts;
+      link_before   = link_drops;
+      err_before    = err_last_beats;
+      @(negedge clk);
+      for (int index = 0; index < count; index++) begin
+        vc_queue[0].push_back(make_packet(0, bytes, -1));
+      end
+      wait_cycles(60);
+      started = starts - starts_before;
+      check((trial == 0) ? (started == 1) : (started >= 3), $sformatf(
+            "link loss: %0d packets waiting in the FIFO at the fall", started));
+      @(negedge clk);
+      link_up = 1'b0;
+      wait_cycles(5);
+      @(negedge clk);
+      link_up       = 1'b1;
+      ready_percent = 100;
+      while (queued_packets() > 0 || expect_queue.size() > 0) @(posedge clk);
+      wait_cycles(20);
+      // Every packet waiting at the fall is lost to the link. Its last beat carries err
+      // unless it was the beat on offer, which only the first one-beat packet can be.
+      expected_err = (trial == 0) ? int'(started) : int'(started) - 1;
+      $display("link loss: %0d packets waiting, %0d LINK records, %0d ended with err", started,
+               link_drops - link_before, err_last_beats - err_before);
+      check(link_drops - link_before == started, $sformatf(
+            "link loss: %0d LINK records for %0d packets waiting", link_drops - link_before, started
+            ));
+      check(err_last_beats - err_before == expected_err, $sformatf(
+            "link loss: %0d packets ended with err, expected %0d",
+            err_last_beats - err_before,
+            expected_err
+            ));
+      check_accounting("link loss in the FIFO");
+    end
+    set_defaults();
 
     // Throughput: back-to-back even-beat packets with plentiful credits, as many as the
     // full pacing bucket allows
