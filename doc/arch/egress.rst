@@ -179,11 +179,11 @@ picked in the decision cycle had a head then, so a clear and a charge never
 meet (``a_idle_no_charge``).
 
 Refills and charges leave strict classes untouched, and an idle strict class
-is cleared like any other. A swap changes the quanta from
-the next refill, and the deficits carry over. A quantum lowered under traffic
-can leave a class that is refilled with the new quantum below zero by up to
-the old quantum, and its next packet takes it that much further than one
-packet below zero. The floor that the assertions check allows for this.
+is cleared like any other. A swap changes the quanta from the next refill,
+and the deficits carry over. A quantum lowered under traffic can leave a
+class that is refilled with the new quantum below zero by up to the old
+quantum, and its next packet takes it that much further than one packet
+below zero. The floor that the assertions check allows for this.
 
 Pacing
 ------
@@ -361,11 +361,11 @@ until it is popped, because AXI4-Stream does not let an offered beat change.
 This only leaves ``err`` clear when the offered head is a last beat.
 
 The MAC discards every packet in progress when the link falls, so the record
-follows a wider rule than ``err``. A packet whose last beat is taken with
-``err`` set, while marked (exempt or not) or in a cycle with ``link_up`` low
-gets a LINK record and no ``tx_pkt``. That is exactly the packets for which
-``link_up`` was low in some cycle from their start to the cycle their last
-beat was taken. No new packet starts while ``link_up`` is low, and afterwards
+follows a wider rule than ``err``. A packet that is not poisoned and whose
+last beat is taken with ``err`` set, while marked (exempt or not) or in a
+cycle with ``link_up`` low gets a LINK record and no ``tx_pkt``. Those are
+exactly the packets for which ``link_up`` was low in some cycle from their
+start to the cycle their last beat was taken. No new packet starts while ``link_up`` is low, and afterwards
 only against fresh credits.
 
 Invariants and assertions
@@ -544,7 +544,7 @@ It runs these phases on one seed:
      - 0
    * - LAYOUT
      - Verilator
-     - 4,091,982
+     - 4,111,017
      - 0
    * - FULL
      - simulator
@@ -555,9 +555,9 @@ It runs these phases on one seed:
      - 2,750,387
      - 0
 
-The simulator rows are from ``make test`` on the present design. The
-Verilator row was measured before the timing changes and has not been run
-again. When the unit was split into submodules, every count stayed the same
+The simulator rows are from ``make test`` and the Verilator row from
+``make test-long ONLY='^egress_layout_vl$'``, both on the present design.
+When the unit was split into submodules, every count stayed the same
 on the same seed. We also proved the split RTL equal to the single module it
 replaced, at full parameters, with Yosys's equivalence passes: both designs
 flattened, registers and nets matched by name, asynchronous resets taken as
@@ -631,6 +631,12 @@ results. Its worst path before repair (+98 ps) runs from the ``tx_crd`` port,
 which gets a fifth of the period for the logic outside the unit, through the
 credit add into the cover bits. Its worst path in the layout estimate is in
 the output buffer.
+
+With the clear of idle classes and the link-loss marks in place,
+``make synth ONLY='^out_slice$'`` gave +1.4 ps before repair and +8.0 ps in
+the layout estimate, where the RTL just before them gave +51.0 and +4.5 ps.
+In both runs the worst path runs from the output buffer's context RAM read
+register into its queue registers, and that RTL did not change.
 
 Decisions on the contract
 -------------------------
