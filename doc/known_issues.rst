@@ -101,11 +101,6 @@ Features not built yet
 Weaknesses found
 ----------------
 
-- A packet whose last beat is already in the egress output FIFO when the
-  output link falls is sent with ``tuser.err`` clear and counted as sent,
-  although it leaves while the link is down and the MAC discards it. It is
-  lost without a drop count. The FIFO holds 7 beats, so up to seven packets
-  can be affected at one link fall. Found by reading, not by a run.
 - With a random two-state start, flops whose asynchronous reset net starts
   low see no reset edge and keep random values until the first clock edge.
   Silicon clears them at once because the reset is level-sensitive. The
