@@ -701,6 +701,7 @@ module gr_tb #(
   `include "gr_tb_tests_reset.svh"
   `include "gr_tb_tests_errors.svh"
   `include "gr_tb_tests_stats.svh"
+  `include "gr_tb_tests_corners.svh"
 
   // MAIN
   initial begin
@@ -809,6 +810,14 @@ module gr_tb #(
   `GR_TB_TEST("port_ready", test_port_ready)
   `GR_TB_TEST("reset_ports", test_reset_ports)
   `GR_TB_TEST("full_vc", test_full_vc)
+  `GR_TB_TEST("corner_modes", test_corner_modes)
+  `GR_TB_TEST("corner_spent", test_corner_spent)
+  `GR_TB_TEST("corner_fill", test_corner_fill)
+  `GR_TB_TEST("corner_swap_ugal", test_corner_swap_ugal)
+  `GR_TB_TEST("corner_disable", test_corner_disable)
+  `GR_TB_TEST("corner_converge", test_corner_converge)
+  `GR_TB_TEST("corner_pace", test_corner_pace)
+  `GR_TB_TEST("corner_ecc", test_corner_ecc)
 `undef GR_TB_TEST
 
   initial begin
