@@ -403,11 +403,31 @@ task automatic test_corner_pace();
   check_counters(1);
 endtask
 
+// Largest packets one output VC admits while the other VCs are empty, at an output alpha of 1
+function automatic int vc_fill_packets();
+  int largest;
+  int pool;
+  int count;
+  largest = CFG.max_pkt_cells;
+  pool = OBUF_CELLS - VCS * CREDIT_RESERVE;
+  count = 0;
+  forever begin
+    int need;
+    int shared;
+    need = largest - (CREDIT_RESERVE - ((count * largest < CREDIT_RESERVE) ? count * largest : CREDIT_RESERVE));
+    if (need < 0) need = 0;
+    shared = (count * largest > CREDIT_RESERVE) ? count * largest - CREDIT_RESERVE : 0;
+    if (need != 0 && (need > pool - shared || shared + need > pool - shared)) break;
+    count++;
+  end
+  return count;
+endfunction
+
 // CELL ERRORS AT EITHER BUFFER
 // Output 5 has no downstream credits on VCs 7 to 10. A three-cell packet of input 0 waits in its input buffer
-// behind VC 7 (then VC 8) filled with largest packets of input 1, and a ten-cell packet waits in the output
-// buffer on VC 9 (then VC 10). One bit and then two bits flip in the first beat of a stored cell, so the same
-// positions lie within the cell at every build.
+// behind VC 7 (then VC 8) filled past its limit with largest packets of input 1, and a ten-cell packet waits in
+// the output buffer on VC 9 (then VC 10). One bit and then two bits flip in the first beat of a stored cell, so
+// the same positions lie within the cell at every build.
 task automatic test_corner_ecc();
 `ifdef GR_TB_INJECT
   int out_port;
@@ -441,8 +461,11 @@ task automatic test_corner_ecc();
     counter = (at_output ? 4 : 0) + (double_bit ? 1 : 0);
 
     if (!at_output) begin
-      for (int i = 0; i < 4; i++) send_kept(make_packet(1, vc, to_port(out_port, vc, MAX_BYTES), MAX_BYTES), sent);
-      wait_cycles(600);
+      int fillers;
+      fillers = vc_fill_packets() + 1;
+      for (int i = 0; i < fillers; i++)
+        send_kept(make_packet(1, vc, to_port(out_port, vc, MAX_BYTES), MAX_BYTES), sent);
+      wait_cycles(fillers * CFG.max_pkt_cells * CELL_BEATS + 400);
     end
     held = make_packet(0, vc, to_port(out_port, vc, (at_output ? 10 : 3) * cell_bytes),
                        (at_output ? 10 : 3) * cell_bytes);
