@@ -220,3 +220,26 @@ Weaknesses found
 - The input side of the idle-switch latency takes 9 cycles against the
   architecture's budget of 8 (``doc/arch/latency.rst``). The total is within
   the limit.
+- The cover point ``c_vc_fills_on_grant`` (``dv/cover/gr_cover_admit.sv``)
+  declares ``room`` as VC by rank, but the vector it is bound to is rank by
+  VC. In a simulator run of ``corner_fill`` at LAYOUT, output 6 showed the
+  rank 1 to 3 room of every VC in bits 0 to 35 and nothing in bits 36 to
+  71, and a full VC 7 cleared bits 7, 19 and 31. The point therefore reads
+  the intended bit only for VC 0, and its counts on other VCs are
+  coincidences. ``corner_fill`` fills VC 0 to reach it. The cover module
+  needs ``room`` declared rank by VC.
+- Three top-level rows of ``dv/cover/runs.list`` fail at LAYOUT in the
+  simulator (seed 1), so the coverage run merges none of their data.
+
+  - ``converge`` measures the output at 0.690 of 100 Gb/s against its limit
+    of 0.95. A LAYOUT port cannot reach it, because one 32-byte cell per
+    slot is about 61 Gb/s.
+  - ``ecc`` with ``+part=cells`` flips bits 321 and 566 of the input cell
+    word, which lie past the 256 data bits of a LAYOUT cell, so no input
+    cell error is made.
+  - ``ecc`` with ``+part=fence`` delivers 474 of the 3,107 packets offered
+    on the fenced VC, against its limit of 0.995. This was not analysed
+    further.
+
+  ``corner_converge`` and ``corner_ecc`` reach the cover points of the first
+  two at LAYOUT.

@@ -89,6 +89,11 @@ module, so every test shares the harness's signals and helpers.
      - errors and ECC: ``drops``, ``ecc``
    * - ``gr_tb_tests_stats.svh``
      - statistics and port disable: ``stats``, ``disable``
+   * - ``gr_tb_tests_corners.svh``
+     - short corner and cover point tests: ``corner_modes``,
+       ``corner_spent``, ``corner_fill``, ``corner_swap_ugal``,
+       ``corner_disable``, ``corner_converge``, ``corner_pace``,
+       ``corner_ecc``
 
 The environment has these parts, all in ``dv/tb``:
 
@@ -397,6 +402,67 @@ Tests
        of the class at the egress. The VC 4 packets, for which the bound's
        conditions do not hold, are only checked to arrive once VC 3 gets
        credits.
+   * - ``corner_modes``
+     - Ports 0 to 3 endpoint, 4 to 7 global. The destination group leaves
+       by port 4 or 5 (port 4 returns credits after 100 to 150 cycles), and
+       two listed groups by ports 6 and 7. Four rounds, each after a swap:
+       class ``c`` runs mode ``(c + round) mod 3`` in rounds 0 to 2, and
+       every class is ordered in round 3. ``CTRL`` steps through 1, 2, 3
+       and 1. Each round sends group and local packets from inputs 0 to 4
+       in every class at hop phases 0 and 1.
+     - Every packet delivered on a port its class profile allows, with the
+       rewritten header of the round's bank, in order, no drop.
+   * - ``corner_spent``
+     - 3 iterations. Twelve waves of one-cell packets from every input to
+       every output on random VCs, 20 to 120 cycles apart, so most VOQs
+       hold one cell when they are accepted.
+     - Every packet delivered once, to its output, in order, no drop.
+   * - ``corner_fill``
+     - Output 6 VC 0 has no downstream credits and ``ECN_THRESHOLD`` of
+       class 0 is 0. Inputs 1 and 2 send eight largest packets each into it
+       behind a filler of 0, 3 or 9 cells from input 0. Credits are then
+       granted and the link is cycled.
+     - Nothing leaves while the VC has no credits. Every packet then
+       delivered in order with no drop, and every ECT packet marked.
+   * - ``corner_swap_ugal``
+     - Every class UGAL, ports as in ``corner_modes`` with ports 4 and 5
+       returning credits after 60 to 100 cycles. Inputs 0 to 3 keep every
+       class busy towards the destination group with 16- to 64-byte
+       packets, and 14 swaps (one in three doubled) change a list entry,
+       ``UGAL_COUNT`` and a listed group's ports, 60 to 200 cycles apart.
+     - Every packet delivered on a port of one table version, minimal or
+       through a group listed in that version, no drop.
+   * - ``corner_disable``
+     - Inputs 0 to 4 keep outputs 5 and 6 busy with largest packets, and
+       inputs 0, 1, 2 and 4 send six largest packets each to output 3 on
+       VC 2, which has no downstream credits. Port 3 is disabled after 600
+       cycles and enabled once ``PORT_STATUS.flushed`` is set. Then six
+       largest packets go each way between port 3 and every other port.
+     - ``PORT_STATUS`` and ``IRQ_STATUS`` bit 19 after the disable, clean
+       status on every port after the enable. Packets to or from port 3
+       caught by the disable may be delivered, counted or lost, the others
+       are all delivered, and so are the later ones through port 3.
+   * - ``corner_converge``
+     - 3 iterations, no strict class, every quantum 1. Every input,
+       including the hot output's own, keeps all four classes backlogged to
+       output ``P - 1`` with 64- to 192-byte packets for 4,000 cycles.
+     - Every input delivers in every class within the window, no loss, no
+       drop.
+   * - ``corner_pace``
+     - Outputs 6 and 7 paced at 50 and 25 Gb/s, four inputs keep both
+       backlogged with 64-byte packets for 4,000 cycles.
+     - From any start to before a later one, the packets started carry at
+       most 4,096 bytes plus the rate's bytes over that time and 64 cycles
+       (the start is seen at the first ``tx_tvalid``). The rate over
+       100,000 cycles is the subject of ``pacing``.
+   * - ``corner_ecc``
+     - ``GR_TB_INJECT``. A three-cell packet of input 0 waits in the input
+       buffer behind output 5 VC 7 (then VC 8), which has no credits and
+       is full of largest packets of input 1. One bit, then two bits, flip
+       in the first beat of its last cell. Scrubbing is off.
+     - The single error delivered intact, the double one counted as
+       POISON. ``ECC_COUNT`` of input 0 is 1 for the kind and 0 for the
+       other, ``IRQ_STATUS`` bit 16 or 17, every filler delivered.
 
 The core has one clock and one reset (``rst_n``). ``reset`` and
 ``reset_ports`` assert it under traffic, and ``reset``, ``reset_ports``
@@ -518,10 +584,9 @@ carries none of them. ``make coverage`` builds the top-level tests and the
 route and scheduler unit benches of ``dv/cover/runs.list`` with these
 modules and counts every point from the Verilator coverage data. A point of
 a unit is summed over every instance of that unit. A point with a count of
-0 fails the run. The route and scheduler benches reach 20 of the points.
-The rest need the top level, which does not build under Verilator within
-the run yet (Coverage section of ``doc/results.rst``, and
-``doc/known_issues.rst``).
+0 fails the run. The route and scheduler benches reach 20 of the points,
+and the rest need the top-level tests (Coverage section of
+``doc/results.rst``, and ``doc/known_issues.rst``).
 
 The directed and random tests also reach these scenarios, which have no
 cover property of their own:
@@ -551,63 +616,91 @@ cover property of their own:
   an enable written during it, single and double errors in every memory
   kind.
 
+The short ``corner_*`` tests (``gr_tb_tests_corners.svh``) are written so
+that the top-level rows of the coverage run reach every point within its time
+limit at the LAYOUT build. Each runs 3,500 to 10,500 cycles there. The
+longer tests named beside them reach the same points too, but several of them
+take far longer under Verilator, and ``converge``, ``ecc`` with
+``+part=cells`` and ``ecc`` with ``+part=fence`` fail at LAYOUT (see
+``doc/known_issues.rst``), so their data is not merged.
+
 .. list-table::
    :header-rows: 1
 
    * - Points
      - Bound into
      - Hit when
+     - Reached by
    * - ``c_drop_err`` to ``c_drop_flush`` (14)
      - ``gr_core``
      - a drop of that cause is reported by any port's ingress, input
        buffer, output buffer or egress
+     - ``drops`` (causes 0 to 10), ``ecc`` with ``+part=pointers``
+       (FENCED, POISON), ``corner_ecc`` (POISON), ``corner_disable`` and
+       ``disable`` (FLUSH)
    * - ``c_ecc_{in,out}_{cell,ptr}_{corr,uncorr}`` (8)
      - ``gr_core``
      - an input or output buffer reports that error on its cell or pointer
        memories
+     - ``corner_ecc`` (cells), ``ecc`` with ``+part=pointers`` (pointers)
    * - ``c_iterations_1`` to ``c_iterations_3``
      - ``gr_core``
      - a match issues while ``CTRL`` holds that iteration count (0 counts as 1)
+     - ``corner_modes``, ``random``
    * - ``c_pace_100g``, ``c_pace_50g``, ``c_pace_25g``
      - ``gr_core``
      - a beat leaves a port paced at that rate
+     - ``corner_pace``, ``pacing``
    * - ``c_ecn_mark``, ``c_credit_stall``
      - ``gr_core``
      - a statistics update of that kind
+     - ``corner_fill``, ``ecn``
    * - ``c_swap_under_traffic``
      - ``gr_core``
      - a table swap lands while a match issues or a beat is accepted
+     - ``corner_swap_ugal``, ``swap``, ``ugal_swap``
    * - ``c_port_disable``
      - ``gr_core``
      - a port disable sequence starts
+     - ``corner_disable``, ``disable``, ``route_rules``
    * - ``c_class{0..3}_{det,adaptive,ugal}`` (12), ``c_ordered``
      - ``gr_route``
      - a header of that class is looked up under that mode, or under an
        ordered profile
+     - ``corner_modes``. The other tests keep class 0 deterministic, class
+       1 adaptive, class 2 UGAL and class 3 ordered, apart from the random
+       profiles of ``swap``.
    * - ``c_strict_turn``, ``c_drr_turn``
      - ``gr_sched_class_pick``
      - an output accepts a grant of a strict class, or of a class under
        deficit round robin
+     - ``corner_modes`` and most traffic tests
    * - ``c_request_spent``, ``c_grant_on_emptied_queue``
      - ``gr_sched_xpoint``
      - a queue empties while a later pipelined iteration still carries its
        request: the request register loads already spent, or a grant with
        room finds no unscheduled cell left
+     - ``corner_spent``, ``random``
    * - ``c_vc_fills_on_grant``
      - ``gr_sched_admit``
      - an output VC with room for a largest packet loses it in the slot
        its first cell is granted
+     - ``corner_fill``, on VC 0, the one VC whose room bit the point reads
+       as intended (``doc/known_issues.rst``)
    * - ``c_swap_during_ugal``
      - ``gr_route``
      - a swap lands while a UGAL decision is in the lookup pipeline
+     - ``corner_swap_ugal``
    * - ``c_disable_mid_reassembly``
      - ``gr_obuf_context``
      - the flush walk of a disabled input finds its packet mid-reassembly
        at another output
+     - ``corner_disable``, ``disable``
    * - ``c_all_inputs_all_classes``
      - ``gr_sched_out``
      - every input requests one output in all four classes in the same
        cycle
+     - ``corner_converge``, ``converge``
 
 These are reached by directed tests and checked there, but are not yet
 written as cover points:
