@@ -63,7 +63,6 @@ task automatic test_corner_modes();
     end
   end
 
-  // the model allows the alternate port only to adaptive and UGAL classes that are not ordered
   for (int c = 0; c < 4; c++)
     $display("modes: class %0d on the alternate port: %0d deterministic, %0d adaptive, %0d UGAL", c,
              on_alternate[c][0], on_alternate[c][1], on_alternate[c][2]);
