@@ -13,3 +13,7 @@ dv/formal/sched/gr_sched_match_check.sv
 dv/formal/sched/gr_sched_match_bind.sv
 dv/formal/sched/gr_sched_class_check.sv
 dv/formal/sched/gr_sched_class_bind.sv
+dv/formal/sched/gr_sched_accept_check.sv
+dv/formal/sched/gr_sched_accept_bind.sv
+dv/formal/sched/gr_sched_grant_check.sv
+dv/formal/sched/gr_sched_grant_bind.sv

@@ -1,0 +1,25 @@
+module gr_sched_grant_prove;
+
+  (* gclk *) reg clk;
+  (* anyseq *) reg [1023:0] free;
+  wire       started;
+  wire       rules_met;
+  wire [1:0] holds;
+
+  gr_sched_grant_formal u_harness (
+      .clk      (clk),
+      .free     (free),
+      .started  (started),
+      .rules_met(rules_met),
+      .holds    (holds)
+  );
+
+  always @* begin
+    if (started) begin
+      assume (rules_met);
+      assert (holds[0]);
+      assert (holds[1]);
+    end
+  end
+
+endmodule
