@@ -6,7 +6,8 @@ module gr_sched_formal (
     input  logic [1023:0] free,       // a free value in every cycle
     output logic          started,
     output logic          rules_met,
-    output logic [   4:0] holds
+    output logic [   4:0] holds,
+    output logic [   5:0] pairing     // helper invariants of the match state
 );
 
   localparam gr_pkg::gr_cfg_t CFG = gr_pkg::GR_CFG_FORMAL;
@@ -109,5 +110,155 @@ module gr_sched_formal (
 
   assign started   = started_q;
   assign rules_met = setup_met && check_rules_met;
+
+  // MATCH STATE HELPERS
+  // Invariants that the induction of the pairing needs. The phase and engine copies agree,
+  // every row match has its output match in the same engine and the other way round, and a
+  // grant is one-hot with one class, held only in the accept cycle and only between
+  // unmatched ports. The issue registers of the rows and outputs name the same pairs. The
+  // engines in flight are due in distinct slots, so at most one issues, the decodes
+  // registered for the rows are those of the engine state in the accept cycle, and the
+  // claim orders are permutations (the copies in the rows are all zero until the first
+  // accept cycle).
+  localparam int unsigned NE = CFG.max_iter;
+  localparam int unsigned PW = gr_pkg::gr_port_w(CFG);
+  localparam int unsigned C = CFG.classes;
+  localparam int unsigned CLW = gr_pkg::gr_clog2(C);
+
+  logic [P-1:0]                 row_phase;
+  logic [P-1:0]                 out_phase;
+  logic [P-1:0][NE-1:0]         row_first;
+  logic [P-1:0][NE-1:0]         row_issue;
+  logic [P-1:0][NE-1:0]         out_first;
+  logic [P-1:0][NE-1:0]         out_issue;
+  logic [P-1:0][NE-1:0][NE-1:0] row_young;
+  logic [P-1:0][NE-1:0][NE-1:0] row_old;
+  logic [P-1:0][NE-1:0]         row_match_valid;
+  logic [P-1:0][NE-1:0][PW-1:0] row_match_port;
+  logic [P-1:0][NE-1:0]         out_match_valid;
+  logic [P-1:0][NE-1:0][PW-1:0] out_match_src;
+  logic [P-1:0][NE-1:0][ P-1:0] out_grant;
+  logic [P-1:0][NE-1:0][PW-1:0] out_grant_index;
+  logic [P-1:0][NE-1:0][ C-1:0] out_grant_class_hot;
+  logic [P-1:0][NE-1:0][CLW-1:0] out_grant_class;
+  logic [P-1:0]                 row_issue_valid;
+  logic [P-1:0][PW-1:0]         row_issue_port;
+  logic [P-1:0]                 out_sel_valid;
+  logic [P-1:0][PW-1:0]         out_sel_src;
+
+  for (genvar p = 0; p < P; p++) begin : g_tap
+    assign row_phase[p]       = u_sched.g_row[p].u_row.accept_cycle;
+    assign out_phase[p]       = u_sched.g_col[p].u_out.accept_cycle;
+    assign row_first[p]       = u_sched.g_row[p].u_row.engine_first;
+    assign row_issue[p]       = u_sched.g_row[p].u_row.engine_issue;
+    assign out_first[p]       = u_sched.g_col[p].u_out.engine_first;
+    assign out_issue[p]       = u_sched.g_col[p].u_out.engine_issue;
+    assign row_young[p]       = u_sched.g_row[p].u_row.order_young;
+    assign row_old[p]         = u_sched.g_row[p].u_row.order_old;
+    assign row_issue_valid[p] = u_sched.g_row[p].u_row.issue_q.valid;
+    assign row_issue_port[p]  = u_sched.g_row[p].u_row.issue_q.port;
+    assign out_sel_valid[p]   = u_sched.g_col[p].u_out.sel_q.valid;
+    assign out_sel_src[p]     = u_sched.g_col[p].u_out.sel_q.src;
+    for (genvar e = 0; e < NE; e++) begin : g_engine
+      assign row_match_valid[p][e] = u_sched.g_row[p].u_row.match_q[e].valid;
+      assign row_match_port[p][e]  = u_sched.g_row[p].u_row.match_q[e].port;
+      assign out_match_valid[p][e] = u_sched.g_col[p].u_out.match_q[e].valid;
+      assign out_match_src[p][e]   = u_sched.g_col[p].u_out.match_q[e].src;
+      assign out_grant[p][e]       = u_sched.g_col[p].u_out.grant_q[e];
+      assign out_grant_index[p][e] = u_sched.g_col[p].u_out.grant_index_q[e];
+      assign out_grant_class_hot[p][e] = u_sched.g_col[p].u_out.grant_class_hot_q[e];
+      assign out_grant_class[p][e] = u_sched.g_col[p].u_out.grant_class_q[e];
+    end
+  end
+
+  always_comb begin
+    logic phase;
+    phase   = u_sched.accept_phase;
+    pairing = '1;
+    for (int p = 0; p < P; p++) begin
+      if ((row_phase[p] != phase) || (out_phase[p] != phase)) begin
+        pairing[0] = 1'b0;
+      end
+      if ((row_first[p] != row_first[0]) || (row_issue[p] != row_issue[0]) ||
+          (out_first[p] != row_first[0]) || (out_issue[p] != row_issue[0])) begin
+        pairing[1] = 1'b0;
+      end
+    end
+    for (int in = 0; in < P; in++) begin
+      for (int out = 0; out < P; out++) begin
+        for (int e = 0; e < NE; e++) begin
+          if ((row_match_valid[in][e] && (row_match_port[in][e] == PW'(out))) !=
+              (out_match_valid[out][e] && (out_match_src[out][e] == PW'(in)))) begin
+            pairing[2] = 1'b0;
+          end
+        end
+        if (phase ? row_issue_valid[in] :
+            ((row_issue_valid[in] && (row_issue_port[in] == PW'(out))) !=
+             (out_sel_valid[out] && (out_sel_src[out] == PW'(in))))) begin
+          pairing[4] = 1'b0;
+        end
+      end
+    end
+    if (((row_issue[0] & (row_issue[0] - 1'b1)) != '0) ||
+        (phase && ((u_sched.engine_issue_next != u_sched.engine_issue_d) ||
+                   (u_sched.engine_first_next != u_sched.engine_first_d) ||
+                   (u_sched.order_young_next != u_sched.order_young_d) ||
+                   (u_sched.order_old_next != u_sched.order_old_d))) ||
+        (u_sched.iterations_q == '0) || (int'(u_sched.iterations_q) > NE)) begin
+      pairing[5] = 1'b0;
+    end
+    for (int p = 0; p < P; p++) begin
+      for (int k = 0; k < NE; k++) begin
+        int young_engines;
+        int old_engines;
+        int young_ranks;
+        int old_ranks;
+        young_engines = 0;
+        old_engines   = 0;
+        young_ranks   = 0;
+        old_ranks     = 0;
+        for (int j = 0; j < NE; j++) begin
+          young_engines += int'(row_young[p][k][j]);
+          old_engines   += int'(row_old[p][k][j]);
+          young_ranks   += int'(row_young[p][j][k]);
+          old_ranks     += int'(row_old[p][j][k]);
+          if ((j != k) && ((u_sched.order_young_d[j] == u_sched.order_young_d[k]) ||
+              (u_sched.order_old_d[j] == u_sched.order_old_d[k]))) begin
+            pairing[5] = 1'b0;
+          end
+        end
+        if (((row_young[p] != '0) && ((young_engines != 1) || (young_ranks != 1))) ||
+            ((row_old[p] != '0) && ((old_engines != 1) || (old_ranks != 1))) ||
+            (int'(u_sched.order_young_d[k]) >= NE) || (int'(u_sched.order_old_d[k]) >= NE)) begin
+          pairing[5] = 1'b0;
+        end
+      end
+    end
+    for (int e = 0; e < NE; e++) begin
+      if (u_sched.engine_active_q[e] ? ((u_sched.engine_left_q[e] == '0) ||
+          (int'(u_sched.engine_left_q[e]) > NE)) : (u_sched.engine_left_q[e] != '0)) begin
+        pairing[5] = 1'b0;
+      end
+      for (int f = e + 1; f < NE; f++) begin
+        if (u_sched.engine_active_q[e] && u_sched.engine_active_q[f] &&
+            (u_sched.engine_left_q[e] == u_sched.engine_left_q[f])) begin
+          pairing[5] = 1'b0;
+        end
+      end
+    end
+    for (int out = 0; out < P; out++) begin
+      for (int e = 0; e < NE; e++) begin
+        if ((out_grant[out][e] != '0) &&
+            (out_grant_class_hot[out][e] != (C'(1) << out_grant_class[out][e]))) begin
+          pairing[3] = 1'b0;
+        end
+        if ((out_grant[out][e] != '0) && (!phase || out_match_valid[out][e] ||
+            (out_grant[out][e] != (P'(1) << out_grant_index[out][e])) ||
+            row_match_valid[out_grant_index[out][e]][e])) begin
+          pairing[3] = 1'b0;
+        end
+      end
+    end
+  end
 
 endmodule

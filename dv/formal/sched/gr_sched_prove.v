@@ -5,13 +5,15 @@ module gr_sched_prove;
   wire       started;
   wire       rules_met;
   wire [4:0] holds;
+  wire [5:0] pairing;
 
   gr_sched_formal u_harness (
       .clk      (clk),
       .free     (free),
       .started  (started),
       .rules_met(rules_met),
-      .holds    (holds)
+      .holds    (holds),
+      .pairing  (pairing)
   );
 
   always @* begin

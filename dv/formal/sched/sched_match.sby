@@ -1,17 +1,22 @@
 [tasks]
 bmc
+pairing
 
 [options]
-mode bmc
-depth 8
+bmc: mode bmc
+bmc: depth 8
+pairing: mode prove
+pairing: depth 2
 
 [engines]
 smtbmc yices
 
 [script]
 read_slang --ignore-assertions -I rtl/pkg rtl/pkg/gr_pkg.sv rtl/common/gr_rr_arb.sv rtl/common/gr_delay.sv rtl/sched/gr_sched_xpoint.sv rtl/sched/gr_sched_row.sv rtl/sched/gr_sched_admit.sv rtl/sched/gr_sched_class_pick.sv rtl/sched/gr_sched_out.sv rtl/sched/gr_sched.sv gr_sched_match_check.sv gr_sched_formal.sv --top gr_sched_formal
-read_verilog -formal gr_sched_prove.v
-prep -top gr_sched_prove
+bmc: read_verilog -formal gr_sched_prove.v
+bmc: prep -top gr_sched_prove
+pairing: read_verilog -formal gr_sched_pairing_prove.v
+pairing: prep -top gr_sched_pairing_prove
 async2sync
 
 [files]
@@ -28,3 +33,4 @@ rtl/sched/gr_sched.sv ../../../rtl/sched/gr_sched.sv
 gr_sched_match_check.sv
 gr_sched_formal.sv
 gr_sched_prove.v
+gr_sched_pairing_prove.v
