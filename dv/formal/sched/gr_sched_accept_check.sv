@@ -39,7 +39,8 @@ module gr_sched_accept_check #(
         for (int out = 0; out < P; out++) begin
           candidate[out] = (grant[e][out] != '0) && claim_ok[e][out];
           taken[out]     = accept[e][out];
-          strict_seen    = strict_seen || (candidate[out] && ((grant[e][out] & class_strict) != '0));
+          strict_seen    = strict_seen ||
+              (candidate[out] && ((grant[e][out] & class_strict) != '0));
         end
       end
     end
