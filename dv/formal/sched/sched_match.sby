@@ -1,22 +1,32 @@
 [tasks]
 bmc
 pairing
+queues
 
 [options]
 bmc: mode bmc
 bmc: depth 8
 pairing: mode prove
 pairing: depth 2
+queues: mode prove
+queues: depth 1
 
 [engines]
-smtbmc yices
+bmc: smtbmc yices
+pairing: smtbmc yices
+queues: smtbmc bitwuzla
 
 [script]
-read_slang --ignore-assertions -I rtl/pkg rtl/pkg/gr_pkg.sv rtl/common/gr_rr_arb.sv rtl/common/gr_delay.sv rtl/sched/gr_sched_xpoint.sv rtl/sched/gr_sched_row.sv rtl/sched/gr_sched_admit.sv rtl/sched/gr_sched_class_pick.sv rtl/sched/gr_sched_out.sv rtl/sched/gr_sched.sv gr_sched_match_check.sv gr_sched_formal.sv --top gr_sched_formal
+bmc: read_slang --ignore-assertions -I rtl/pkg rtl/pkg/gr_pkg.sv rtl/common/gr_rr_arb.sv rtl/common/gr_delay.sv rtl/sched/gr_sched_xpoint.sv rtl/sched/gr_sched_row.sv rtl/sched/gr_sched_admit.sv rtl/sched/gr_sched_class_pick.sv rtl/sched/gr_sched_out.sv rtl/sched/gr_sched.sv gr_sched_match_check.sv gr_sched_formal.sv --top gr_sched_formal
+pairing: read_slang --ignore-assertions -I rtl/pkg rtl/pkg/gr_pkg.sv rtl/common/gr_rr_arb.sv rtl/common/gr_delay.sv rtl/sched/gr_sched_xpoint.sv rtl/sched/gr_sched_row.sv rtl/sched/gr_sched_admit.sv rtl/sched/gr_sched_class_pick.sv rtl/sched/gr_sched_out.sv rtl/sched/gr_sched.sv gr_sched_match_check.sv gr_sched_formal.sv --top gr_sched_formal
 bmc: read_verilog -formal gr_sched_prove.v
 bmc: prep -top gr_sched_prove
 pairing: read_verilog -formal gr_sched_pairing_prove.v
 pairing: prep -top gr_sched_pairing_prove
+queues: read_slang --ignore-assertions -I rtl/pkg rtl/pkg/gr_pkg.sv rtl/common/gr_rr_arb.sv rtl/sched/gr_sched_xpoint.sv rtl/sched/gr_sched_row.sv gr_sched_match_check.sv gr_sched_queue_formal.sv --top gr_sched_queue_formal
+queues: read_verilog -formal gr_sched_queue_prove.v
+queues: prep -top gr_sched_queue_prove
+queues: cutpoint gr_sched_queue_formal/w:u_row.g_xpoint*.u_xpoint.req gr_sched_queue_formal/w:u_row.g_xpoint*.u_xpoint.req_next gr_sched_queue_formal/w:u_row.g_xpoint*.u_xpoint.req_first gr_sched_queue_formal/w:u_row.g_xpoint*.u_xpoint.req_ending
 async2sync
 
 [files]
@@ -34,3 +44,5 @@ gr_sched_match_check.sv
 gr_sched_formal.sv
 gr_sched_prove.v
 gr_sched_pairing_prove.v
+gr_sched_queue_formal.sv
+gr_sched_queue_prove.v
