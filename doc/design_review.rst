@@ -32,9 +32,12 @@ First review
        ``top_throughput`` at 3 iterations, and the wait bound of 7 slots in
        the scheduler pipeline model (``make model``), and ``top_lone`` (a
        lone packet beside a hotspot at 3 iterations, served within the
-       scheduling bound). ``make formal`` proves the class arbitration step
-       of the bound (``sched_class.sby``). A formal proof of the whole
-       bounded wait is still planned (``doc/arch/formal.rst``).
+       scheduling bound). ``make formal`` proves by k-induction the class,
+       accept pointer and class input pointer steps of the bound
+       (``sched_class.sby``, ``sched_bound.sby``), which give ``N`` at
+       FORMAL while the request stays eligible for the first iteration. That
+       the bound's conditions keep it eligible is checked by ``sched_r8`` and
+       ``top_lone`` only (``doc/arch/formal.rst``, Scheduling bound).
    * - A younger match claims a VOQ's first cell and an older one its second,
        so the claims issue out of order.
      - none

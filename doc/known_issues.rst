@@ -101,13 +101,16 @@ Features not built yet
   - the input buffer sum of free, queued and reserved cells and upstream
     credits has a harness and a checker, which runs in the input buffer,
     credit and top-level tests, but its proof has not finished (below);
-  - the scheduler match and admission proof is a bounded run of depth 8.
-    Neither k-induction nor ``abc pdr`` finished on the whole scheduler at
-    the FORMAL build within a few minutes;
-  - of the scheduling bound only the class arbitration step is proved. A
-    violation of the whole bound needs more than ``N`` first-iteration
-    accepts at one output, deeper than the bounded run reaches.
-    ``sched_r8`` and ``top_lone`` check it in simulation.
+  - of the scheduler match, the pairing and the rule that a dequeue names a
+    VOQ with a cell are proved by induction, but the admission checks
+    (shared pool and counts against the admitted cells) are a bounded run
+    of depth 8. Earlier k-induction and ``abc pdr`` runs on the whole
+    scheduler did not finish within a few minutes;
+  - of the scheduling bound, the class, accept pointer and class input
+    pointer steps are proved. The VC pointer step (FORMAL has one VC per
+    class), the link from the bound's conditions to a request eligible for
+    the first iteration, and the slot form are not. ``sched_r8`` and
+    ``top_lone`` check the whole bound in simulation.
 
 Weaknesses found
 ----------------

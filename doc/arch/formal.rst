@@ -2,10 +2,10 @@ Formal proofs
 =============
 
 ``make formal`` proves the SECDED codec at every ECC RAM width of every build,
-the egress credit invariant and the class arbitration step of the scheduling
-bound, and checks the scheduler match invariants to a bound, at the FORMAL
-build
-(radix 4, two classes of one VC, 32-cell buffers, packets of up to 4 cells).
+the egress credit invariant, the pairing of the scheduler match and three
+steps of the scheduling bound, and checks the scheduler admission to a
+bound, at the FORMAL build (radix 4, two classes of one VC, 32-cell buffers,
+packets of up to 4 cells).
 Each property is computed by a checker module. The proof harness places the
 checker beside the unit, and the unit and top-level simulations bind the same
 checker into the unit, where concurrent assertions on the same bits run.
@@ -90,8 +90,9 @@ Scheduler match and admission
 -----------------------------
 
 ``gr_sched_formal`` runs ``gr_sched`` with free announcements and output
-frees. The configuration is free and held, every port is enabled, and
-nothing is fenced or flushed. ``gr_sched_match_check`` keeps a shadow of
+frees. Nothing is fenced or flushed, and in the ``bmc`` task the
+configuration is free and held and every port is enabled.
+``gr_sched_match_check`` keeps a shadow of
 every VOQ (the cell counts of the announced packets and the cells taken from
 the head packet) and, per output VC, the cells admitted at the dequeue of a
 first cell less the cells freed. The neighbour rules are the interface's: an
@@ -108,27 +109,156 @@ were admitted. The properties are:
 - the scheduler's admission count of each output VC covers the cells
   admitted by dequeues.
 
-This proof is a BMC of depth 8 from reset, so it is not a proof of the
-invariants. An announcement in the first cycle after reset reaches ``deq``
-4 or 5 cycles later at every iteration count (a lone request goes to the
-oldest match), so the depth covers the first two slots of dequeues. It
-does not reach a full output buffer, which needs at least 8 admitted packets at
-one output. The admission checks are therefore exercised mainly in
-simulation (``sched_admit_alpha8`` fills the shared pool). k-induction was
-tried on an earlier form of the harness and had not finished its induction
-step after two minutes, and ``abc pdr`` ran for 8 minutes on the final
-harness without a result. The AIG of
-the harness has 2,255 latches and 89,224 AND nodes, and both ``abc bmc3``
-and ``smtbmc`` reach only about 10 steps in two and a half minutes, so a
-deeper bound does not fit the CI budget either.
+The tasks of ``sched_match.sby`` split these properties:
 
-Class arbitration step of the scheduling bound
-----------------------------------------------
+.. list-table::
+   :header-rows: 1
 
-The specification derives the bound ``N = K * P * (1 + S_c)`` in steps. One
-of them is that at most ``S_c`` first-iteration accepts of other classes come
-between two of class ``c`` at one output. ``gr_sched_class_formal`` proves
-this step for ``gr_sched_class_pick`` alone, by k-induction of depth 12:
+   * - Task
+     - Properties
+     - Method
+   * - ``pairing``
+     - no output is dequeued by two inputs
+     - k-induction, depth 2, on the whole scheduler
+   * - ``queues``
+     - every dequeue names a VOQ that holds a cell
+     - k-induction, depth 1, on one row
+   * - ``bmc``
+     - all of them, including the three admission checks
+     - BMC, 8 cycles from reset
+
+Pairing
+~~~~~~~
+
+The ``pairing`` task assumes nothing of the neighbours. The configuration,
+the announcements and the frees are free in every cycle, so the proof also
+covers port masks and iteration changes. The helper invariants are:
+
+- the slot phase copies of every row and output agree with the glue, and so
+  do their copies of the first-iteration and issuing engines;
+- every row match of an engine names an output whose match in that engine
+  names the row, and the other way round;
+- a grant is one-hot, carries one class, names the input its index register
+  holds, comes only in the accept cycle, and goes only from an output and to
+  an input that its engine has not matched;
+- in a grant cycle the issue register of a row names an output exactly when
+  the select register of that output names the row, and in an accept cycle
+  no row issues;
+- the engines in flight have distinct counts from 1 to ``max_iter``, the
+  sampled iteration count is in that range, at most one engine issues, the
+  decodes registered for the rows in the accept cycle are those of the
+  current engine state, and the claim orders are permutations (a copy in a
+  row may also be all zero, as it is until the first accept cycle).
+
+With the matched-output check left out of the grant (a copy of
+``gr_sched_out.sv`` whose ``grant_valid`` ignores ``out_matched``), the base
+case fails at step 8 on the grant invariant.
+
+VOQ holds a cell
+~~~~~~~~~~~~~~~~
+
+The whole scheduler was too large for this induction. With the helper
+invariants below stated over all 32 VOQs, k-induction at depth 2 had no
+result after 10 minutes with yices and 5 minutes with boolector and
+bitwuzla. With the helpers stated for one pair chosen as a free constant,
+yices had none after 7 minutes and ``abc pdr`` none after 10. The ``queues``
+task therefore runs one ``gr_sched_row`` with its four crosspoints and the
+checker (``gr_sched_queue_formal``). The row is input 0 of the checker, and
+the rows are alike, so the proof covers every input. The outputs and the
+engine decodes are models, free in every cycle under these rules, which the
+``pairing`` helpers prove for the whole scheduler:
+
+- the claim orders are permutations and at most one engine issues;
+- a grant carries one class, comes only in the accept cycle, and only in an
+  engine that has not matched the input.
+
+The announcements follow the checker's rule, and no port is flushed. The
+request bits of the crosspoints (``req``, ``req_next``, ``req_first``,
+``req_ending``) are cut to free inputs (``cutpoint``), because the outputs
+that read them are models. That only adds behaviour. The helpers look at one
+output, a free constant of the proof, so they hold for every output:
+
+- the checker's VOQ is well formed (its packet count, 1 to 4 cells in each
+  counted entry, empty entries above, fewer cells taken than the head
+  packet holds);
+- the crosspoint's request state is well formed (entries packed from 0, at
+  most 4 cells, the started flag only on a head packet);
+- the crosspoint holds the last packets of the checker's VOQ, the head one
+  possibly in part, and its started flag is set exactly when part of the
+  head packet has been scheduled;
+- the checker's cells equal the crosspoint's, less the takes still to fold,
+  plus the cells in flight in the row's matches and issue register, and the
+  takes to fold are no more than either;
+- in the accept cycle no take is left to fold and every claim position
+  marked as existing has a cell;
+- the row's claim orders are permutations (or still all zero from reset),
+  at most one of its engines issues, and its issue register is empty in the
+  accept cycle.
+
+1-induction closes with bitwuzla in about a minute. yices had no result
+after 3 to 6 minutes on earlier forms of this task. With the existence check
+taken out of the claim check (in a copy of ``gr_sched_xpoint.sv``), a BMC
+fails at step 5, on the packet helper and, with the helpers left out, on a
+dequeue of an empty VOQ.
+
+
+Admission
+~~~~~~~~~
+
+The admission checks are a BMC of depth 8 from reset, so they are not
+proved as invariants. An announcement in the first cycle after reset
+reaches ``deq`` 4 or 5 cycles later at every iteration count (a lone request
+goes to the oldest match), so the depth covers the first two slots of
+dequeues. It does not reach a full output buffer, which needs at least 8
+admitted packets at one output. The admission checks are therefore exercised
+mainly in simulation (``sched_admit_alpha8`` fills the shared pool).
+k-induction was tried on an earlier form of the harness and had not
+finished its induction step after two minutes, and ``abc pdr`` ran for 8
+minutes on it without a result. The AIG of the harness has 2,255 latches
+and 89,224 AND nodes, and both ``abc bmc3`` and ``smtbmc`` reach only about
+10 steps in two and a half minutes, so a deeper bound does not fit the CI
+budget either.
+
+Scheduling bound
+----------------
+
+The specification derives ``N = K * P * (1 + S_c)`` from arbiter steps
+(Class arbitration and pacing, Scheduling bound). Three of them are proved
+by k-induction, each on its own unit with its neighbours as free inputs:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - Task
+     - Unit
+     - Proved
+   * - class turns
+     - ``sched_class.sby`` ``kind``
+     - ``gr_sched_class_pick``
+     - at most ``S_c`` first-iteration accepts of other classes come
+       between two of class ``c``
+   * - accept pointer
+     - ``sched_bound.sby`` ``accept``
+     - ``gr_sched_row``
+     - an output whose first-iteration grant is a valid candidate at the
+       input in ``P`` first-iteration slots in a row is accepted in one of
+       them
+   * - class input pointer
+     - ``sched_bound.sby`` ``grant``
+     - ``gr_sched_out``
+     - while input ``i`` is eligible for the first-iteration engine in class
+       ``c``, fewer than ``P`` first-iteration accepts of class ``c`` go to
+       other inputs before one goes to ``i``
+
+With the limit of either pointer step lowered by one, its proof fails at
+step 9 of the base case, so both limits are reached.
+
+Class turns
+~~~~~~~~~~~
+
+``gr_sched_class_formal`` proves this step for ``gr_sched_class_pick``
+alone, by k-induction of depth 12:
 
 - every engine grants the class picked in the grant cycle, and the accepts
   of that class (0 to 3, one per engine, any of them the first-iteration
@@ -146,8 +276,74 @@ first-iteration accepts so far plus its deficit stay within its refill and
 the accepts stay below it. With the limit lowered by one the proof fails,
 so the bound is reached, and with the turn never ending it fails as well.
 
-The other steps (the input's accept pointer, the class input pointer, the
-VC pointer and the slot form) are not proved.
+Accept pointer
+~~~~~~~~~~~~~~
+
+``gr_sched_accept_formal`` runs one ``gr_sched_row`` with its four
+crosspoints. Grants, the configuration, announcements and the engine
+decodes are free in every cycle, with these rules:
+
+- at most one engine is in its first iteration, and its search offset is 0
+  (it is the youngest engine);
+- every grant carries at most one class.
+
+``gr_sched_accept_check`` counts, per output, the first-iteration slots in
+which the output's grant is a candidate at the input (granted with a valid
+claim) and the first-iteration accept goes elsewhere. The count restarts on
+an accept of the output, on a first-iteration slot without its candidate
+grant, and whenever any strict-class grant is a candidate, because the
+strict arbiter may then win from beyond the output. Slots without a
+first-iteration engine leave the count. It must stay below ``P``. The
+helper invariants are that the engine copies keep the rules, that the first
+engine's registered search start equals the accept pointer in the accept
+cycle, and that each count plus the distance from the pointer to its output
+stays below ``P``.
+
+Class input pointer
+~~~~~~~~~~~~~~~~~~~
+
+``gr_sched_grant_formal`` runs one ``gr_sched_out`` with its class pick and
+admission. Requests, accepts, folds, frees, the configuration and the engine
+decodes are free in every cycle, under the same engine rule as above.
+``gr_sched_grant_check`` records in each grant cycle which inputs are
+eligible for the first-iteration engine in each class (``eligible`` of the
+engine block). On every first-iteration accept of class ``c`` it restarts
+the count of the accepted input and of every input that was not eligible,
+and adds one for every other input. The count must stay below ``P``. The
+helper invariants are that a grant is one-hot, held only in the accept
+cycle, and has the next pointer one past it, that the first engine's search
+start equals the class pointer in the grant cycle, that its grant lies
+between the pointer and every eligible input of its class, and that each
+count plus the distance from the pointer to its input stays below ``P``.
+The simulation bind lists the three engine blocks by hand, because every
+build has ``max_iter`` 3.
+
+What the steps give
+~~~~~~~~~~~~~~~~~~~
+
+Take input ``i``, output ``o`` and class ``c`` with no strict class. While
+the request of ``(i, o)`` in class ``c`` stays eligible for the
+first-iteration engine in every grant cycle and the quanta hold, the class
+input pointer step lets fewer than ``P`` first-iteration accepts of class
+``c`` at ``o`` go to other inputs before one goes to ``i``, and the class
+step puts at most ``S_c`` first-iteration accepts of other classes before
+each of them. That is at most ``P * (1 + S_c)`` first-iteration accepts at
+``o``, which is ``N`` at FORMAL, where ``K`` is 1. In the slots between
+those accepts in which ``o`` grants ``i`` and ``i`` takes another output,
+the accept pointer step bounds the refusals to ``P - 1``.
+
+These parts are not proved:
+
+- the VC pointer step (``K`` accepts of the pair), because FORMAL has one VC
+  per class;
+- that the specification's conditions (a cell in the VOQ, both ports
+  enabled, room for ``I + 1`` largest packets, no strict cell waiting) keep
+  the request eligible for the first-iteration engine in every grant cycle.
+  This rests on the request registers, the stale-request mask and the room
+  ranks of the whole scheduler;
+- the slot form ``W``.
+
+The whole bound is checked in simulation by ``sched_r8`` and ``top_lone``.
 
 Input buffer capacity
 ---------------------
@@ -247,6 +443,12 @@ Checkers in simulation
    * - ``gr_sched_class_check``
      - ``gr_sched_class_pick``
      - every scheduler unit test and every top-level test
+   * - ``gr_sched_accept_check``
+     - ``gr_sched_row``
+     - every scheduler unit test and every top-level test
+   * - ``gr_sched_grant_check``
+     - ``gr_sched_out``
+     - every scheduler unit test and every top-level test
    * - ``gr_ibuf_capacity_check``
      - ``gr_ibuf_credit``
      - every input buffer and credit unit test and every top-level test
@@ -263,6 +465,14 @@ With the egress and match checkers bound, we ran the egress tests
 ``sched_full_short``, ``top_smoke``, ``top_swap`` and
 ``top_fairness_classes``. All passed. The other tests were not run with the
 checkers.
+
+With the accept and grant pointer checkers added, the scheduler tests
+``sched_formal``, ``sched_r8``, ``sched_r8_heavy_i1`` to ``_i3``,
+``sched_admit_alpha8``, ``sched_stale_first``, ``sched_full_short`` and
+``sched_claim`` (whose bench binds no checker) and the top-level tests
+``top_smoke`` and ``top_lone`` passed. With the limit of each checker
+lowered by one in a copy, ``sched_formal`` fails on both, so both are bound
+and reach their limits in simulation.
 
 With the capacity checker added, the input buffer tests ``ibuf_r8``,
 ``ibuf_full`` and ``ibuf_formal`` and the credit tests
@@ -288,19 +498,17 @@ Not proved
   checker runs in simulation. The link from the credit module's free count
   to the cells on the free list, in the bump region and in the holding
   register is checked only by the unit's own assertions in simulation.
-- The scheduling bound itself, in first-iteration accepts or in slots, has
-  no proof, only its class arbitration step. A violation needs more than
-  ``N`` (8 at FORMAL with quanta 1) first-iteration accepts at one output,
-  which is at least 18 cycles past the first match, and the BMC above does
-  not reach that depth. The bound is checked in simulation by ``sched_r8``
-  and ``top_lone``.
+- The scheduler admission checks are a BMC of depth 8 (see Admission).
+- Of the scheduling bound, the VC pointer step, the link from the
+  specification's conditions to an eligible request and the slot form are
+  not proved (see What the steps give). The whole bound is checked in
+  simulation by ``sched_r8`` and ``top_lone``.
 
 Results
 -------
 
-``make formal`` on commit ``09ae404``, pinned to two cores
-(``taskset -c 0,1``) on a shared machine whose load average was about 33 on
-8 cores:
+``make formal`` (``JOBS=2``, not pinned) on commit ``5f1d80c`` on a shared
+machine whose load average was 31 to 41 on 8 cores:
 
 .. list-table::
    :header-rows: 1
@@ -314,30 +522,56 @@ Results
      - ABC ``collapse`` (BDD) and ``sat``
      - combinational
      - proved at every width
-     - up to 10 s each to 293 bits, 35 to 52 s at 1,024 to 1,064 bits
+     - 1 s at 3 to 8 bits, 66 and 71 s at 1,062 and 1,064 bits
    * - Egress credits (``egress_credit.sby``)
      - ``smtbmc`` with yices
      - k-induction, 8 steps
      - proved
-     - 39 s
-   * - Class arbitration step (``sched_class.sby``)
+     - 60 s
+   * - Class turns (``sched_class.sby kind``)
      - ``smtbmc`` with yices
      - k-induction, 12 steps
      - proved
-     - 6 s
-   * - Scheduler match and admission (``sched_match.sby``)
+     - 8 s
+   * - Accept pointer (``sched_bound.sby accept``)
+     - ``smtbmc`` with yices
+     - k-induction, 4 steps
+     - proved
+     - 14 s
+   * - Class input pointer (``sched_bound.sby grant``)
+     - ``smtbmc`` with yices
+     - k-induction, 4 steps
+     - proved
+     - 11 s
+   * - Match pairing (``sched_match.sby pairing``)
+     - ``smtbmc`` with yices
+     - k-induction, 2 steps
+     - proved
+     - 97 s
+   * - VOQ holds a cell (``sched_match.sby queues``)
+     - ``smtbmc`` with bitwuzla
+     - k-induction, 1 step
+     - proved
+     - 169 s
+   * - Scheduler match and admission (``sched_match.sby bmc``)
      - ``smtbmc`` with yices
      - BMC, 8 cycles
      - no failure within the bound
-     - 101 s
+     - 152 s
 
-The whole target took 3 min 25 s of wall time, of which the width survey by
-slang took about 20 s, and 3 min 27 s of CPU time (user and system). The
-wall times are inflated by the load.
+The whole target took 7 min 40 s of wall time and 5 min 30 s of CPU time
+(user and system), against 3 min 25 s and 3 min 27 s on ``09ae404`` at a
+load of about 33 with the proofs of that commit. sby reported 39 s of
+process time for ``pairing`` and 59 s for ``queues``, and from that we
+estimate that the new proofs add about a minute to the target on two idle
+cores. That has not been measured. The wall times above are inflated by the
+load.
 
 Each proof was also run against a fault to show that it can fail: the
 codec with the decoder's range check changed from ``<=`` to ``<``, the
 egress proof with the release left out of the counter update, the class
-arbitration proof with a turn that never ends, and the scheduler proof with
-a property that no dequeue ever happens, which fails at step 5 with a full
-match of four dequeues.
+turn proof with a turn that never ends, the pointer steps with their limits
+lowered by one, the pairing with the matched-output check left out of the
+grant, the VOQ proof with the existence check left out of the claim check,
+and the scheduler BMC with a property that no dequeue ever happens, which
+fails at step 5 with a full match of four dequeues.
