@@ -8,12 +8,12 @@ module gr_sched_accept_check #(
     input  logic                        clk,
     input  logic                        rst_n,
     input  logic                        accept_cycle,
-    input  logic [ NE-1:0]              engine_first,
-    input  logic [  C-1:0]              class_strict,
-    input  logic [ NE-1:0][P-1:0][C-1:0] grant,
-    input  logic [ NE-1:0][P-1:0]        claim_ok,
-    input  logic [ NE-1:0][P-1:0]        accept,
-    output logic [  P-1:0][  PW:0]       refused,     // first-iteration refusals per output
+    input  logic [NE-1:0]               engine_first,
+    input  logic [ C-1:0]               class_strict,
+    input  logic [NE-1:0][P-1:0][C-1:0] grant,
+    input  logic [NE-1:0][P-1:0]        claim_ok,
+    input  logic [NE-1:0][P-1:0]        accept,
+    output logic [ P-1:0][ PW:0]        refused,       // first-iteration refusals per output
     output logic                        holds
 );
 
@@ -38,9 +38,8 @@ module gr_sched_accept_check #(
         first_slot = accept_cycle;
         for (int out = 0; out < P; out++) begin
           candidate[out] = (grant[e][out] != '0) && claim_ok[e][out];
-          taken[out]     = accept[e][out];
-          strict_seen    = strict_seen ||
-              (candidate[out] && ((grant[e][out] & class_strict) != '0));
+          taken[out] = accept[e][out];
+          strict_seen = strict_seen || (candidate[out] && ((grant[e][out] & class_strict) != '0));
         end
       end
     end

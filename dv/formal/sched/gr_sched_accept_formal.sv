@@ -28,22 +28,22 @@ module gr_sched_accept_formal (
   assign rst_n = started_q;
 
   // FREE INPUTS
-  logic                         in_enable;
-  logic [ P-1:0]                out_enable;
-  logic [ C-1:0]                class_strict;
-  logic                         ann_valid;
-  logic [PW-1:0]                ann_port;
-  logic [VIW-1:0]               ann_vc;
-  logic [CW-1:0]                ann_cells;
-  logic [ P-1:0][V-1:0]         room_first;
-  logic [ P-1:0]                out_single;
-  logic [NE-1:0]                engine_first_next;
-  logic [NE-1:0]                engine_issue_next;
-  logic [NE-1:0][PW-1:0]        engine_offset_next;
-  logic [NE-1:0][EW-1:0]        order_young_next;
-  logic [NE-1:0][EW-1:0]        order_old_next;
-  logic [NE-1:0][ P-1:0][C-1:0] grant;
-  logic [NE-1:0][ P-1:0]        grant_room;
+  logic                          in_enable;
+  logic [  P-1:0]                out_enable;
+  logic [  C-1:0]                class_strict;
+  logic                          ann_valid;
+  logic [ PW-1:0]                ann_port;
+  logic [VIW-1:0]                ann_vc;
+  logic [ CW-1:0]                ann_cells;
+  logic [  P-1:0][ V-1:0]        room_first;
+  logic [  P-1:0]                out_single;
+  logic [ NE-1:0]                engine_first_next;
+  logic [ NE-1:0]                engine_issue_next;
+  logic [ NE-1:0][PW-1:0]        engine_offset_next;
+  logic [ NE-1:0][EW-1:0]        order_young_next;
+  logic [ NE-1:0][EW-1:0]        order_old_next;
+  logic [ NE-1:0][ P-1:0][C-1:0] grant;
+  logic [ NE-1:0][ P-1:0]        grant_room;
 
   assign {in_enable, out_enable, class_strict, ann_valid, ann_port, ann_vc, ann_cells, room_first,
           out_single, engine_first_next, engine_issue_next, engine_offset_next, order_young_next,
@@ -51,21 +51,21 @@ module gr_sched_accept_formal (
           2 * NE + NE * PW + 2 * NE * EW + NE * P * C + NE * P - 1:0];
 
   // DESIGN
-  logic [ P-1:0][C-1:0]          req_next;
-  logic [ P-1:0][C-1:0]          req;
-  logic [ P-1:0][C-1:0]          req_first;
-  logic [ P-1:0][C-1:0]          req_ending;
-  logic [ P-1:0][C-1:0]          req_vc_offset;
-  logic [NE-1:0]                 in_matched;
-  logic [NE-1:0][P-1:0]          accept;
-  logic [NE-1:0][P-1:0]          accept_start;
-  logic [ P-1:0][NE-1:0]         fold_valid;
-  logic [ P-1:0][NE-1:0]         fold_first;
-  logic [ P-1:0][NE-1:0][ CW-1:0] fold_cells;
-  logic [ P-1:0][NE-1:0][VIW-1:0] fold_vc;
-  logic                          deq_valid;
-  logic [PW-1:0]                 deq_port;
-  logic [VIW-1:0]                deq_vc;
+  logic [  P-1:0][ C-1:0]          req_next;
+  logic [  P-1:0][ C-1:0]          req;
+  logic [  P-1:0][ C-1:0]          req_first;
+  logic [  P-1:0][ C-1:0]          req_ending;
+  logic [  P-1:0][ C-1:0]          req_vc_offset;
+  logic [ NE-1:0]                  in_matched;
+  logic [ NE-1:0][ P-1:0]          accept;
+  logic [ NE-1:0][ P-1:0]          accept_start;
+  logic [  P-1:0][NE-1:0]          fold_valid;
+  logic [  P-1:0][NE-1:0]          fold_first;
+  logic [  P-1:0][NE-1:0][ CW-1:0] fold_cells;
+  logic [  P-1:0][NE-1:0][VIW-1:0] fold_vc;
+  logic                            deq_valid;
+  logic [ PW-1:0]                  deq_port;
+  logic [VIW-1:0]                  deq_vc;
 
   gr_sched_row #(
       .CFG(CFG)

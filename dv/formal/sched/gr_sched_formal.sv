@@ -125,26 +125,26 @@ module gr_sched_formal (
   localparam int unsigned C = CFG.classes;
   localparam int unsigned CLW = gr_pkg::gr_clog2(C);
 
-  logic [P-1:0]                 row_phase;
-  logic [P-1:0]                 out_phase;
-  logic [P-1:0][NE-1:0]         row_first;
-  logic [P-1:0][NE-1:0]         row_issue;
-  logic [P-1:0][NE-1:0]         out_first;
-  logic [P-1:0][NE-1:0]         out_issue;
-  logic [P-1:0][NE-1:0][NE-1:0] row_young;
-  logic [P-1:0][NE-1:0][NE-1:0] row_old;
-  logic [P-1:0][NE-1:0]         row_match_valid;
-  logic [P-1:0][NE-1:0][PW-1:0] row_match_port;
-  logic [P-1:0][NE-1:0]         out_match_valid;
-  logic [P-1:0][NE-1:0][PW-1:0] out_match_src;
-  logic [P-1:0][NE-1:0][ P-1:0] out_grant;
-  logic [P-1:0][NE-1:0][PW-1:0] out_grant_index;
-  logic [P-1:0][NE-1:0][ C-1:0] out_grant_class_hot;
+  logic [P-1:0]                  row_phase;
+  logic [P-1:0]                  out_phase;
+  logic [P-1:0][NE-1:0]          row_first;
+  logic [P-1:0][NE-1:0]          row_issue;
+  logic [P-1:0][NE-1:0]          out_first;
+  logic [P-1:0][NE-1:0]          out_issue;
+  logic [P-1:0][NE-1:0][ NE-1:0] row_young;
+  logic [P-1:0][NE-1:0][ NE-1:0] row_old;
+  logic [P-1:0][NE-1:0]          row_match_valid;
+  logic [P-1:0][NE-1:0][ PW-1:0] row_match_port;
+  logic [P-1:0][NE-1:0]          out_match_valid;
+  logic [P-1:0][NE-1:0][ PW-1:0] out_match_src;
+  logic [P-1:0][NE-1:0][  P-1:0] out_grant;
+  logic [P-1:0][NE-1:0][ PW-1:0] out_grant_index;
+  logic [P-1:0][NE-1:0][  C-1:0] out_grant_class_hot;
   logic [P-1:0][NE-1:0][CLW-1:0] out_grant_class;
-  logic [P-1:0]                 row_issue_valid;
-  logic [P-1:0][PW-1:0]         row_issue_port;
-  logic [P-1:0]                 out_sel_valid;
-  logic [P-1:0][PW-1:0]         out_sel_src;
+  logic [P-1:0]                  row_issue_valid;
+  logic [P-1:0][PW-1:0]          row_issue_port;
+  logic [P-1:0]                  out_sel_valid;
+  logic [P-1:0][PW-1:0]          out_sel_src;
 
   for (genvar p = 0; p < P; p++) begin : g_tap
     assign row_phase[p]       = u_sched.g_row[p].u_row.accept_cycle;
@@ -160,14 +160,14 @@ module gr_sched_formal (
     assign out_sel_valid[p]   = u_sched.g_col[p].u_out.sel_q.valid;
     assign out_sel_src[p]     = u_sched.g_col[p].u_out.sel_q.src;
     for (genvar e = 0; e < NE; e++) begin : g_engine
-      assign row_match_valid[p][e] = u_sched.g_row[p].u_row.match_q[e].valid;
-      assign row_match_port[p][e]  = u_sched.g_row[p].u_row.match_q[e].port;
-      assign out_match_valid[p][e] = u_sched.g_col[p].u_out.match_q[e].valid;
-      assign out_match_src[p][e]   = u_sched.g_col[p].u_out.match_q[e].src;
-      assign out_grant[p][e]       = u_sched.g_col[p].u_out.grant_q[e];
-      assign out_grant_index[p][e] = u_sched.g_col[p].u_out.grant_index_q[e];
+      assign row_match_valid[p][e]     = u_sched.g_row[p].u_row.match_q[e].valid;
+      assign row_match_port[p][e]      = u_sched.g_row[p].u_row.match_q[e].port;
+      assign out_match_valid[p][e]     = u_sched.g_col[p].u_out.match_q[e].valid;
+      assign out_match_src[p][e]       = u_sched.g_col[p].u_out.match_q[e].src;
+      assign out_grant[p][e]           = u_sched.g_col[p].u_out.grant_q[e];
+      assign out_grant_index[p][e]     = u_sched.g_col[p].u_out.grant_index_q[e];
       assign out_grant_class_hot[p][e] = u_sched.g_col[p].u_out.grant_class_hot_q[e];
-      assign out_grant_class[p][e] = u_sched.g_col[p].u_out.grant_class_q[e];
+      assign out_grant_class[p][e]     = u_sched.g_col[p].u_out.grant_class_q[e];
     end
   end
 
@@ -219,9 +219,9 @@ module gr_sched_formal (
         old_ranks     = 0;
         for (int j = 0; j < NE; j++) begin
           young_engines += int'(row_young[p][k][j]);
-          old_engines   += int'(row_old[p][k][j]);
-          young_ranks   += int'(row_young[p][j][k]);
-          old_ranks     += int'(row_old[p][j][k]);
+          old_engines += int'(row_old[p][k][j]);
+          young_ranks += int'(row_young[p][j][k]);
+          old_ranks += int'(row_old[p][j][k]);
           if ((j != k) && ((u_sched.order_young_d[j] == u_sched.order_young_d[k]) ||
               (u_sched.order_old_d[j] == u_sched.order_old_d[k]))) begin
             pairing[5] = 1'b0;

@@ -9,13 +9,13 @@ module gr_sched_grant_check #(
     input  logic                          clk,
     input  logic                          rst_n,
     input  logic                          accept_cycle,
-    input  logic [ NE-1:0]                engine_first,
-    input  logic [ NE-1:0][  C-1:0][P-1:0] eligible,
-    input  logic [ NE-1:0][  P-1:0]        grant,
-    input  logic [ NE-1:0][CLW-1:0]        grant_class,
-    input  logic [ NE-1:0][  P-1:0]        accept,
-    output logic [  C-1:0][  P-1:0]        watched,
-    output logic [  C-1:0][  P-1:0][PW:0]  passed,      // first-iteration accepts of others
+    input  logic [NE-1:0]                 engine_first,
+    input  logic [NE-1:0][  C-1:0][P-1:0] eligible,
+    input  logic [NE-1:0][  P-1:0]        grant,
+    input  logic [NE-1:0][CLW-1:0]        grant_class,
+    input  logic [NE-1:0][  P-1:0]        accept,
+    output logic [ C-1:0][  P-1:0]        watched,
+    output logic [ C-1:0][  P-1:0][ PW:0] passed,        // first-iteration accepts of others
     output logic                          holds
 );
 

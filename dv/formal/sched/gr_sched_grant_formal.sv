@@ -67,13 +67,13 @@ module gr_sched_grant_formal (
   assign in = free[$bits(inputs_t)-1:0];
 
   // DESIGN
-  logic [NE-1:0][P-1:0][C-1:0] grant;
-  logic [NE-1:0][P-1:0]        grant_room;
-  logic [V-1:0]                room_first;
-  logic                        out_single;
-  logic [V-1:0][OCW-1:0]       count;
-  logic                        sel_valid;
-  logic [PW-1:0]               sel_src;
+  logic [NE-1:0][  P-1:0][C-1:0] grant;
+  logic [NE-1:0][  P-1:0]        grant_room;
+  logic [ V-1:0]                 room_first;
+  logic                          out_single;
+  logic [ V-1:0][OCW-1:0]        count;
+  logic                          sel_valid;
+  logic [PW-1:0]                 sel_src;
 
   gr_sched_out #(
       .CFG(CFG)
@@ -130,12 +130,12 @@ module gr_sched_grant_formal (
   end
 
   // CHECKER
-  logic [NE-1:0][C-1:0][P-1:0] eligible;
-  logic [NE-1:0][P-1:0]        grant_q;
-  logic [NE-1:0][PW-1:0]       grant_index;
-  logic [NE-1:0][PW-1:0]       grant_next;
-  logic [NE-1:0][CLW-1:0]      grant_class;
-  logic [NE-1:0][C-1:0][PW-1:0] search_start;
+  logic [NE-1:0][  C-1:0][ P-1:0] eligible;
+  logic [NE-1:0][  P-1:0]         grant_q;
+  logic [NE-1:0][ PW-1:0]         grant_index;
+  logic [NE-1:0][ PW-1:0]         grant_next;
+  logic [NE-1:0][CLW-1:0]         grant_class;
+  logic [NE-1:0][  C-1:0][PW-1:0] search_start;
 
   for (genvar e = 0; e < NE; e++) begin : g_tap
     assign eligible[e]     = u_out.g_engine[e].eligible;

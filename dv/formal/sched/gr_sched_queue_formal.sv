@@ -39,19 +39,19 @@ module gr_sched_queue_formal (
 
   // FREE INPUTS
   typedef struct packed {
-    logic                         in_enable;
-    logic [P-1:0]                 out_enable;
-    logic [C-1:0]                 class_strict;
-    ann_t                         ann;
-    logic [P-1:0][V-1:0]          room_first;
-    logic [P-1:0]                 out_single;
-    logic [NE-1:0]                engine_first_next;
-    logic [NE-1:0]                engine_issue_next;
-    logic [NE-1:0][PW-1:0]        engine_offset_next;
-    logic [NE-1:0][EW-1:0]        order_young_next;
-    logic [NE-1:0][EW-1:0]        order_old_next;
-    logic [NE-1:0][P-1:0][C-1:0]  grant;
-    logic [NE-1:0][P-1:0]         grant_room;
+    logic                        in_enable;
+    logic [P-1:0]                out_enable;
+    logic [C-1:0]                class_strict;
+    ann_t                        ann;
+    logic [P-1:0][V-1:0]         room_first;
+    logic [P-1:0]                out_single;
+    logic [NE-1:0]               engine_first_next;
+    logic [NE-1:0]               engine_issue_next;
+    logic [NE-1:0][PW-1:0]       engine_offset_next;
+    logic [NE-1:0][EW-1:0]       order_young_next;
+    logic [NE-1:0][EW-1:0]       order_old_next;
+    logic [NE-1:0][P-1:0][C-1:0] grant;
+    logic [NE-1:0][P-1:0]        grant_room;
   } inputs_t;
 
   inputs_t in;
@@ -59,21 +59,21 @@ module gr_sched_queue_formal (
   assign in = free[$bits(inputs_t)-1:0];
 
   // DESIGN
-  logic [ P-1:0][C-1:0]           req_next;
-  logic [ P-1:0][C-1:0]           req;
-  logic [ P-1:0][C-1:0]           req_first;
-  logic [ P-1:0][C-1:0]           req_ending;
-  logic [ P-1:0][C-1:0]           req_vc_offset;
-  logic [NE-1:0]                  in_matched;
-  logic [NE-1:0][P-1:0]           accept;
-  logic [NE-1:0][P-1:0]           accept_start;
-  logic [ P-1:0][NE-1:0]          fold_valid;
-  logic [ P-1:0][NE-1:0]          fold_first;
-  logic [ P-1:0][NE-1:0][ CW-1:0] fold_cells;
-  logic [ P-1:0][NE-1:0][VIW-1:0] fold_vc;
-  logic                           deq_valid;
-  logic [PW-1:0]                  deq_port;
-  logic [VIW-1:0]                 deq_vc;
+  logic [  P-1:0][ C-1:0]          req_next;
+  logic [  P-1:0][ C-1:0]          req;
+  logic [  P-1:0][ C-1:0]          req_first;
+  logic [  P-1:0][ C-1:0]          req_ending;
+  logic [  P-1:0][ C-1:0]          req_vc_offset;
+  logic [ NE-1:0]                  in_matched;
+  logic [ NE-1:0][ P-1:0]          accept;
+  logic [ NE-1:0][ P-1:0]          accept_start;
+  logic [  P-1:0][NE-1:0]          fold_valid;
+  logic [  P-1:0][NE-1:0]          fold_first;
+  logic [  P-1:0][NE-1:0][ CW-1:0] fold_cells;
+  logic [  P-1:0][NE-1:0][VIW-1:0] fold_vc;
+  logic                            deq_valid;
+  logic [ PW-1:0]                  deq_port;
+  logic [VIW-1:0]                  deq_vc;
 
   gr_sched_row #(
       .CFG(CFG)
@@ -158,8 +158,7 @@ module gr_sched_queue_formal (
   // class, comes only in the accept cycle and only in an engine that has not matched the
   // input, as the outputs and the engine decodes of the scheduler guarantee.
   always_comb begin
-    rules_met = check_rules_met &&
-        ((in.engine_issue_next & (in.engine_issue_next - 1'b1)) == '0);
+    rules_met = check_rules_met && ((in.engine_issue_next & (in.engine_issue_next - 1'b1)) == '0);
     for (int k = 0; k < NE; k++) begin
       if ((int'(in.order_young_next[k]) >= NE) || (int'(in.order_old_next[k]) >= NE)) begin
         rules_met = 1'b0;
@@ -189,20 +188,20 @@ module gr_sched_queue_formal (
   // checker's cells are the crosspoint's, less the takes still to fold, plus the cells in
   // flight in the row's matches and issue register. In the accept cycle every cell position
   // a claim may take exists, and no take is left to fold.
-  logic [V-1:0][D-1:0][CW-1:0] cells_seen;
-  logic [V-1:0]                started_seen;
-  logic [NE-1:0]               accept_seen;
-  logic [NE-1:0][VIW-1:0]      accept_vc_seen;
-  logic [C-1:0][NE-1:0]        exists_seen;
-  logic [V-1:0][DW-1:0]        count_seen;
-  logic [V-1:0][D-1:0][CW-1:0] shadow_seen;
-  logic [V-1:0][CW-1:0]        taken_seen;
+  logic [ V-1:0][  D-1:0][ CW-1:0]         cells_seen;
+  logic [ V-1:0]                           started_seen;
+  logic [NE-1:0]                           accept_seen;
+  logic [NE-1:0][VIW-1:0]                  accept_vc_seen;
+  logic [ C-1:0][ NE-1:0]                  exists_seen;
+  logic [ V-1:0][ DW-1:0]                  count_seen;
+  logic [ V-1:0][  D-1:0][ CW-1:0]         shadow_seen;
+  logic [ V-1:0][ CW-1:0]                  taken_seen;
 
-  logic [P-1:0][V-1:0][D-1:0][CW-1:0] voq_cells;
-  logic [P-1:0][V-1:0]                voq_started;
-  logic [P-1:0][NE-1:0]               xp_accept;
-  logic [P-1:0][NE-1:0][VIW-1:0]      xp_accept_vc;
-  logic [P-1:0][C-1:0][NE-1:0]        xp_exists;
+  logic [ P-1:0][  V-1:0][  D-1:0][CW-1:0] voq_cells;
+  logic [ P-1:0][  V-1:0]                  voq_started;
+  logic [ P-1:0][ NE-1:0]                  xp_accept;
+  logic [ P-1:0][ NE-1:0][VIW-1:0]         xp_accept_vc;
+  logic [ P-1:0][  C-1:0][ NE-1:0]         xp_exists;
 
   for (genvar out = 0; out < P; out++) begin : g_tap
     assign xp_accept[out]    = u_row.g_xpoint[out].u_xpoint.accept_q;
@@ -215,7 +214,7 @@ module gr_sched_queue_formal (
   end
 
   logic [NE-1:0]          match_valid;
-  logic [NE-1:0][PW-1:0]  match_port;
+  logic [NE-1:0][ PW-1:0] match_port;
   logic [NE-1:0][VIW-1:0] match_vc;
 
   for (genvar e = 0; e < NE; e++) begin : g_match
@@ -224,9 +223,9 @@ module gr_sched_queue_formal (
     assign match_vc[e]    = u_row.match_q[e].vc;
   end
 
-  logic [P-1:0][V-1:0][DW-1:0]        shadow_packets;
-  logic [P-1:0][V-1:0][D-1:0][CW-1:0] shadow_cells;
-  logic [P-1:0][V-1:0][CW-1:0]        shadow_taken;
+  logic [P-1:0][V-1:0][DW-1:0]         shadow_packets;
+  logic [P-1:0][V-1:0][ D-1:0][CW-1:0] shadow_cells;
+  logic [P-1:0][V-1:0][CW-1:0]         shadow_taken;
 
   assign shadow_packets = u_check.packets_q[0];
   assign shadow_cells   = u_check.cells_q[0];
@@ -260,9 +259,9 @@ module gr_sched_queue_formal (
       old_ranks     = 0;
       for (int j = 0; j < NE; j++) begin
         young_engines += int'(u_row.order_young[k][j]);
-        old_engines   += int'(u_row.order_old[k][j]);
-        young_ranks   += int'(u_row.order_young[j][k]);
-        old_ranks     += int'(u_row.order_old[j][k]);
+        old_engines += int'(u_row.order_old[k][j]);
+        young_ranks += int'(u_row.order_young[j][k]);
+        old_ranks += int'(u_row.order_old[j][k]);
       end
       if (((u_row.order_young != '0) && ((young_engines != 1) || (young_ranks != 1))) ||
           ((u_row.order_old != '0) && ((old_engines != 1) || (old_ranks != 1)))) begin
@@ -275,14 +274,14 @@ module gr_sched_queue_formal (
     end
 
     for (int v = 0; v < V; v++) begin
-      logic [   DW-1:0]     packets;
-      logic [SUM_W-1:0]     held;
-      logic [SUM_W-1:0]     queued;
-      logic [SUM_W-1:0]     pending;
-      logic [SUM_W-1:0]     flying;
-      logic [D-1:0][CW-1:0] cells;
-      logic [D-1:0][CW-1:0] shadow;
-      logic [   DW-1:0]     count;
+      logic [   DW-1:0]         packets;
+      logic [SUM_W-1:0]         held;
+      logic [SUM_W-1:0]         queued;
+      logic [SUM_W-1:0]         pending;
+      logic [SUM_W-1:0]         flying;
+      logic [    D-1:0][CW-1:0] cells;
+      logic [    D-1:0][CW-1:0] shadow;
+      logic [   DW-1:0]         count;
       cells   = cells_seen[v];
       shadow  = shadow_seen[v];
       count   = count_seen[v];
