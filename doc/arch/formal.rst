@@ -132,7 +132,10 @@ Pairing
 
 The ``pairing`` task assumes nothing of the neighbours. The configuration,
 the announcements and the frees are free in every cycle, so the proof also
-covers port masks and iteration changes. The helper invariants are:
+covers port masks and iteration changes. Every output of the crosspoints
+(requests, claims and folds) and the room and class pick of every output are
+cut to free inputs (``cutpoint``), which only adds behaviour, so the pairing
+rests on the row and output arbitration alone. The helper invariants are:
 
 - the slot phase copies of every row and output agree with the glue, and so
   do their copies of the first-iteration and issuing engines;
@@ -152,7 +155,9 @@ covers port masks and iteration changes. The helper invariants are:
 
 With the matched-output check left out of the grant (a copy of
 ``gr_sched_out.sv`` whose ``grant_valid`` ignores ``out_matched``), the base
-case fails at step 8 on the grant invariant.
+case fails at step 8 on the grant invariant, and a BMC of the property
+alone fails at step 9 with one output dequeued by two inputs. Both runs
+were made before the cut points were added.
 
 VOQ holds a cell
 ~~~~~~~~~~~~~~~~
@@ -507,8 +512,9 @@ Not proved
 Results
 -------
 
-``make formal`` (``JOBS=2``, not pinned) on commit ``5f1d80c`` on a shared
-machine whose load average was 31 to 41 on 8 cores:
+``make formal`` (``JOBS=2``, not pinned) on commit ``2e592d2`` on a shared
+machine whose load average was 39 to 51 on 8 cores. The next commit only
+reformats the harnesses.
 
 .. list-table::
    :header-rows: 1
@@ -522,12 +528,12 @@ machine whose load average was 31 to 41 on 8 cores:
      - ABC ``collapse`` (BDD) and ``sat``
      - combinational
      - proved at every width
-     - 1 s at 3 to 8 bits, 66 and 71 s at 1,062 and 1,064 bits
+     - 1 s at 3 to 13 bits, 48 to 53 s at 1,024 to 1,064 bits
    * - Egress credits (``egress_credit.sby``)
      - ``smtbmc`` with yices
      - k-induction, 8 steps
      - proved
-     - 60 s
+     - 53 s
    * - Class turns (``sched_class.sby kind``)
      - ``smtbmc`` with yices
      - k-induction, 12 steps
@@ -537,32 +543,32 @@ machine whose load average was 31 to 41 on 8 cores:
      - ``smtbmc`` with yices
      - k-induction, 4 steps
      - proved
-     - 14 s
+     - 15 s
    * - Class input pointer (``sched_bound.sby grant``)
      - ``smtbmc`` with yices
      - k-induction, 4 steps
      - proved
-     - 11 s
+     - 8 s
    * - Match pairing (``sched_match.sby pairing``)
      - ``smtbmc`` with yices
      - k-induction, 2 steps
      - proved
-     - 97 s
+     - 85 s
    * - VOQ holds a cell (``sched_match.sby queues``)
      - ``smtbmc`` with bitwuzla
      - k-induction, 1 step
      - proved
-     - 169 s
+     - 165 s
    * - Scheduler match and admission (``sched_match.sby bmc``)
      - ``smtbmc`` with yices
      - BMC, 8 cycles
      - no failure within the bound
-     - 152 s
+     - 148 s
 
-The whole target took 7 min 40 s of wall time and 5 min 30 s of CPU time
+The whole target took 6 min 46 s of wall time and 5 min 24 s of CPU time
 (user and system), against 3 min 25 s and 3 min 27 s on ``09ae404`` at a
-load of about 33 with the proofs of that commit. sby reported 39 s of
-process time for ``pairing`` and 59 s for ``queues``, and from that we
+load of about 33 with the proofs of that commit. sby reported 31 s of
+process time for ``pairing`` and 64 s for ``queues``, and from that we
 estimate that the new proofs add about a minute to the target on two idle
 cores. That has not been measured. The wall times above are inflated by the
 load.
