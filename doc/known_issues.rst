@@ -101,11 +101,12 @@ Features not built yet
   - the input buffer sum of free, queued and reserved cells and upstream
     credits has a harness and a checker, which runs in the input buffer,
     credit and top-level tests, but its proof has not finished (below);
-  - of the scheduler match, the pairing and the rule that a dequeue names a
-    VOQ with a cell are proved by induction, but the admission checks
-    (shared pool and counts against the admitted cells) are a bounded run
-    of depth 8. Earlier k-induction and ``abc pdr`` runs on the whole
-    scheduler did not finish within a few minutes;
+  - of the scheduler match, the pairing, the rule that a dequeue names a
+    VOQ with a cell and the free shared pool register of the admission are
+    proved by induction, but the admission checks against the dequeued
+    packets (shared pool and counts against the admitted cells) are a
+    bounded run of depth 8. Earlier k-induction and ``abc pdr`` runs on the
+    whole scheduler did not finish within a few minutes;
   - of the scheduling bound, the class, accept pointer and class input
     pointer steps are proved. The VC pointer step (FORMAL has one VC per
     class), the link from the bound's conditions to a request eligible for
@@ -195,6 +196,11 @@ Weaknesses found
 - The scheduler crosspoints make up about half of the Verilator model at
   radix 8: 1.19 M of the 2.14 M lines of C++ of the RTL alone at LAYOUT,
   whose compile took 10.5 minutes on two cores.
+- ``make formal`` took 6 min 46 s of wall time and 5 min 24 s of CPU time
+  on two jobs at a load of 39 to 51, before the pool proof of the admission
+  joined it. From the process times of the new scheduler proofs we estimate
+  it above the aim of about four minutes on two idle cores. It has not been
+  timed on an idle machine.
 - The SECDED proof through the RAM wrappers runs at 11 data bits only, and
   outside CI (``make formal-long``), because its two tasks take four to
   seven minutes each. The codec itself is proved at every ECC width by ``make formal``

@@ -2,9 +2,10 @@ Formal proofs
 =============
 
 ``make formal`` proves the SECDED codec at every ECC RAM width of every build,
-the egress credit invariant, the pairing of the scheduler match and three
-steps of the scheduling bound, and checks the scheduler admission to a
-bound, at the FORMAL build (radix 4, two classes of one VC, 32-cell buffers,
+the egress credit invariant, the pairing of the scheduler match, the rule
+that a dequeue names a VOQ with a cell, the free shared pool of the
+admission and three steps of the scheduling bound, and checks the rest of
+the scheduler admission to a bound, at the FORMAL build (radix 4, two classes of one VC, 32-cell buffers,
 packets of up to 4 cells).
 Each property is computed by a checker module. The proof harness places the
 checker beside the unit, and the unit and top-level simulations bind the same
@@ -210,8 +211,18 @@ dequeue of an empty VOQ.
 Admission
 ~~~~~~~~~
 
-The admission checks are a BMC of depth 8 from reset, so they are not
-proved as invariants. An announcement in the first cycle after reset
+``sched_admit.sby`` (task ``pool``) proves one part of the admission by
+1-induction with bitwuzla: in ``gr_sched_admit`` alone, the free shared pool
+register always equals the shared pool less the shared parts of the VC
+counts, the equality that the unit's own assertion states. The reserves,
+frees, clears, fences, alphas and ranks are free in every cycle under the
+neighbour rules: a reserve is a packet of 1 to 4 cells, a free returns no
+more cells than its VC counts, and the reserves of a cycle leave every count
+within its 6 bits. With the shared cells of a free left out of the pool
+update (in a copy of ``gr_sched_admit.sv``), a BMC fails at step 3.
+
+The admission checks of ``gr_sched_match_check`` are a BMC of depth 8 from
+reset, so they are not proved as invariants. An announcement in the first cycle after reset
 reaches ``deq`` 4 or 5 cycles later at every iteration count (a lone request
 goes to the oldest match), so the depth covers the first two slots of
 dequeues. It does not reach a full output buffer, which needs at least 8
@@ -475,7 +486,11 @@ With the accept and grant pointer checkers added, the scheduler tests
 ``sched_formal``, ``sched_r8``, ``sched_r8_heavy_i1`` to ``_i3``,
 ``sched_admit_alpha8``, ``sched_stale_first``, ``sched_full_short`` and
 ``sched_claim`` (whose bench binds no checker) and the top-level tests
-``top_smoke`` and ``top_lone`` passed. With the limit of each checker
+``top_smoke``, ``top_lone``, ``top_random``, ``top_reset``,
+``top_reset_random_start``, ``top_disable``, ``top_swap``,
+``top_converge``, ``top_fairness_classes``, ``top_isolation``,
+``top_layout_random`` and ``top_latency_layout_i3`` passed. The other
+top-level tests were not run with them. With the limit of each checker
 lowered by one in a copy, ``sched_formal`` fails on both, so both are bound
 and reach their limits in simulation.
 
@@ -503,7 +518,8 @@ Not proved
   checker runs in simulation. The link from the credit module's free count
   to the cells on the free list, in the bump region and in the holding
   register is checked only by the unit's own assertions in simulation.
-- The scheduler admission checks are a BMC of depth 8 (see Admission).
+- The scheduler admission checks against the dequeued packets are a BMC of
+  depth 8 (see Admission). Only the free shared pool register is proved.
 - Of the scheduling bound, the VC pointer step, the link from the
   specification's conditions to an eligible request and the slot form are
   not proved (see What the steps give). The whole bound is checked in
@@ -565,12 +581,17 @@ reformats the harnesses.
      - no failure within the bound
      - 148 s
 
+``sched_admit.sby`` was added after that run. Alone, through the same
+script, it passed in 222 s of wall time and 45 s of CPU time at a load of
+about 50.
+
 The whole target took 6 min 46 s of wall time and 5 min 24 s of CPU time
 (user and system), against 3 min 25 s and 3 min 27 s on ``09ae404`` at a
 load of about 33 with the proofs of that commit. sby reported 31 s of
-process time for ``pairing`` and 64 s for ``queues``, and from that we
-estimate that the new proofs add about a minute to the target on two idle
-cores. That has not been measured. The wall times above are inflated by the
+process time for ``pairing``, 64 s for ``queues`` and 42 s for ``pool``, and
+from that we estimate that the new proofs add a minute and a half to the
+target on two idle cores, which puts it above the aim of about four
+minutes. That has not been measured. The wall times above are inflated by the
 load.
 
 Each proof was also run against a fault to show that it can fail: the
