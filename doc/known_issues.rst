@@ -196,11 +196,11 @@ Weaknesses found
 - The scheduler crosspoints make up about half of the Verilator model at
   radix 8: 1.19 M of the 2.14 M lines of C++ of the RTL alone at LAYOUT,
   whose compile took 10.5 minutes on two cores.
-- ``make formal`` took 6 min 46 s of wall time and 5 min 24 s of CPU time
-  on two jobs at a load of 39 to 51, before the pool proof of the admission
-  joined it. From the process times of the new scheduler proofs we estimate
-  it above the aim of about four minutes on two idle cores. It has not been
-  timed on an idle machine.
+- ``make formal`` took 5 min 58 s of wall time and 6 min 5 s of CPU time on
+  two jobs at a load of 28 to 44 (commit ``c04368c``). The scheduler proofs
+  by induction added about 2 min 40 s of CPU time, so we expect it to take
+  about 4 min 45 s on two idle cores, above the aim of about four minutes.
+  It has not been timed on an idle machine.
 - The SECDED proof through the RAM wrappers runs at 11 data bits only, and
   outside CI (``make formal-long``), because its two tasks take four to
   seven minutes each. The codec itself is proved at every ECC width by ``make formal``

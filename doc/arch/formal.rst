@@ -528,9 +528,8 @@ Not proved
 Results
 -------
 
-``make formal`` (``JOBS=2``, not pinned) on commit ``2e592d2`` on a shared
-machine whose load average was 39 to 51 on 8 cores. The next commit only
-reformats the harnesses.
+``make formal`` (``JOBS=2``, not pinned) on commit ``c04368c`` on a shared
+machine whose load average fell from about 44 to 28 during the run:
 
 .. list-table::
    :header-rows: 1
@@ -544,55 +543,54 @@ reformats the harnesses.
      - ABC ``collapse`` (BDD) and ``sat``
      - combinational
      - proved at every width
-     - 1 s at 3 to 13 bits, 48 to 53 s at 1,024 to 1,064 bits
+     - 1 s at 3 to 15 bits, 35 to 40 s at 1,024 to 1,064 bits
    * - Egress credits (``egress_credit.sby``)
      - ``smtbmc`` with yices
      - k-induction, 8 steps
      - proved
-     - 53 s
+     - 37 s
    * - Class turns (``sched_class.sby kind``)
      - ``smtbmc`` with yices
      - k-induction, 12 steps
      - proved
-     - 8 s
+     - 5 s
    * - Accept pointer (``sched_bound.sby accept``)
      - ``smtbmc`` with yices
      - k-induction, 4 steps
      - proved
-     - 15 s
+     - 10 s
    * - Class input pointer (``sched_bound.sby grant``)
      - ``smtbmc`` with yices
      - k-induction, 4 steps
      - proved
-     - 8 s
+     - 6 s
    * - Match pairing (``sched_match.sby pairing``)
      - ``smtbmc`` with yices
      - k-induction, 2 steps
      - proved
-     - 85 s
+     - 70 s
    * - VOQ holds a cell (``sched_match.sby queues``)
      - ``smtbmc`` with bitwuzla
      - k-induction, 1 step
      - proved
-     - 165 s
+     - 149 s
+   * - Free shared pool (``sched_admit.sby pool``)
+     - ``smtbmc`` with bitwuzla
+     - k-induction, 1 step
+     - proved
+     - 64 s
    * - Scheduler match and admission (``sched_match.sby bmc``)
      - ``smtbmc`` with yices
      - BMC, 8 cycles
      - no failure within the bound
-     - 148 s
+     - 127 s
 
-``sched_admit.sby`` was added after that run. Alone, through the same
-script, it passed in 222 s of wall time and 45 s of CPU time at a load of
-about 50.
-
-The whole target took 6 min 46 s of wall time and 5 min 24 s of CPU time
+The whole target took 5 min 58 s of wall time and 6 min 5 s of CPU time
 (user and system), against 3 min 25 s and 3 min 27 s on ``09ae404`` at a
-load of about 33 with the proofs of that commit. sby reported 31 s of
-process time for ``pairing``, 64 s for ``queues`` and 42 s for ``pool``, and
-from that we estimate that the new proofs add a minute and a half to the
-target on two idle cores, which puts it above the aim of about four
-minutes. That has not been measured. The wall times above are inflated by the
-load.
+load of about 33 with the proofs of that commit. The new scheduler proofs
+thus added about 2 min 40 s of CPU time, and on two idle cores we expect
+the target to take about 4 min 45 s, above the aim of about four minutes.
+That has not been measured. The wall times above are inflated by the load.
 
 Each proof was also run against a fault to show that it can fail: the
 codec with the decoder's range check changed from ``<=`` to ``<``, the
