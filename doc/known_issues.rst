@@ -90,13 +90,17 @@ Features not built yet
   - the input buffer sum of free, queued and reserved cells and upstream
     credits has a harness and a checker, which runs in the input buffer,
     credit and top-level tests, but its proof has not finished (below);
-  - the scheduler match and admission proof is a bounded run of depth 8.
-    Neither k-induction nor ``abc pdr`` finished on the whole scheduler at
-    the FORMAL build within a few minutes;
-  - of the scheduling bound only the class arbitration step is proved. A
-    violation of the whole bound needs more than ``N`` first-iteration
-    accepts at one output, deeper than the bounded run reaches.
-    ``sched_r8`` and ``top_lone`` check it in simulation.
+  - of the scheduler match, the pairing, the rule that a dequeue names a
+    VOQ with a cell and the free shared pool register of the admission are
+    proved by induction, but the admission checks against the dequeued
+    packets (shared pool and counts against the admitted cells) are a
+    bounded run of depth 8. Earlier k-induction and ``abc pdr`` runs on the
+    whole scheduler did not finish within a few minutes;
+  - of the scheduling bound, the class, accept pointer and class input
+    pointer steps are proved. The VC pointer step (FORMAL has one VC per
+    class), the link from the bound's conditions to a request eligible for
+    the first iteration, and the slot form are not. ``sched_r8`` and
+    ``top_lone`` check the whole bound in simulation.
 
 Weaknesses found
 ----------------
@@ -181,6 +185,11 @@ Weaknesses found
 - The scheduler crosspoints make up about half of the Verilator model at
   radix 8: 1.19 M of the 2.14 M lines of C++ of the RTL alone at LAYOUT,
   whose compile took 10.5 minutes on two cores.
+- ``make formal`` took 5 min 58 s of wall time and 6 min 5 s of CPU time on
+  two jobs at a load of 28 to 44 (commit ``c04368c``). The scheduler proofs
+  by induction added about 2 min 40 s of CPU time, so we expect it to take
+  about 4 min 45 s on two idle cores, above the aim of about four minutes.
+  It has not been timed on an idle machine.
 - The SECDED proof through the RAM wrappers runs at 11 data bits only, and
   outside CI (``make formal-long``), because its two tasks take four to
   seven minutes each. The codec itself is proved at every ECC width by ``make formal``
