@@ -8,6 +8,9 @@ SIM_TOP = --top
 SIM_SEED = --seed
 SIM_RANDOM_START = --two-state=random:$(SEED) --two-state-module gr_core
 
+# Simulator compile cache of the test list. A changed source is compiled again.
+SIM_CACHE = --cache $(abspath $(BUILD))/test/cache
+
 # Synthesis lint: the whole design read, latches, loops, undriven and multiply driven nets refused.
 ELAB_RUN = gatesyn lint --rules chip --no-latches
 ELAB_TOP = --top
