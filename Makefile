@@ -49,9 +49,10 @@ lint-slang:
 	done
 
 # TESTS
+# Tests of one bench, top and defines share one simulator compile.
 test:
-	python3 dv/run_tests.py --list dv/tests.list --build $(BUILD)/test --jobs $(JOBS) \
-	  --seed $(SEED) --only '$(ONLY)'
+	SIM_RUN='$(SIM_RUN) $(SIM_CACHE)' python3 dv/run_tests.py --list dv/tests.list \
+	  --build $(BUILD)/test --jobs $(JOBS) --seed $(SEED) --only '$(ONLY)'
 
 # LONG TESTS (outside CI)
 # The Verilator builds of the unit and top-level testbenches and the slow

@@ -3,8 +3,11 @@
 
 Each test must exit 0 and print a line "N passed, M failed" with N > 0 and
 M == 0. Tests marked known-issue run and are reported, but do not fail the
-run. Tests marked long run only with --long (make test-long), outside CI. The simulator command comes from the environment (SIM_RUN, SIM_TOP,
-SIM_SEED), which the Makefile sets from the tool include.
+run. Tests marked long run only with --long (make test-long), outside CI. The
+simulator command comes from the environment (SIM_RUN, SIM_TOP, SIM_SEED),
+which the Makefile sets from the tool include.
+
+Each test's line gives its wall and processor time.
 """
 import argparse
 import collections
@@ -65,9 +68,14 @@ def flatten_list(path, root, out):
 
 
 def command_for(test, root, workdir, seed):
-    filelist = os.path.join(workdir, "files.f")
-    with open(filelist, "w") as handle:
+    # Tests of one file list name the same flattened list, because the simulator's
+    # compile cache is keyed on the command line.
+    folder = os.path.join(os.path.dirname(workdir), "lists")
+    os.makedirs(folder, exist_ok=True)
+    filelist = os.path.join(folder, test["filelist"].replace("/", "_"))
+    with open(f"{filelist}.{test['name']}", "w") as handle:
         handle.write("\n".join(flatten_list(test["filelist"], root, [])) + "\n")
+    os.replace(f"{filelist}.{test['name']}", filelist)
     if test["simulator"] == "sim":
         command = shlex.split(os.environ["SIM_RUN"])
         command += ["-f", filelist, os.environ["SIM_TOP"], test["top"],
@@ -123,7 +131,8 @@ def run_capped(command, workdir, log, timeout):
                 if not flooded:
                     flooded = True
                     process.kill()
-        process.wait()
+        _, status, usage = os.wait4(process.pid, 0)
+        process.returncode = os.waitstatus_to_exitcode(status)
     finally:
         timer.cancel()
     if tail:
@@ -131,7 +140,7 @@ def run_capped(command, workdir, log, timeout):
         log.writelines(tail)
     if time.time() >= deadline and not flooded:
         raise subprocess.TimeoutExpired(command, timeout)
-    return process.returncode, flooded
+    return process.returncode, flooded, usage.ru_utime + usage.ru_stime
 
 
 def run_one(test, root, build_root, seed):
@@ -139,6 +148,7 @@ def run_one(test, root, build_root, seed):
     os.makedirs(workdir, exist_ok=True)
     log_path = os.path.join(workdir, "run.log")
     start = time.time()
+    cpu = 0.0
     verdict = "FAIL"
     reason = ""
     with open(log_path, "w") as log:
@@ -149,7 +159,8 @@ def run_one(test, root, build_root, seed):
                 remaining = test["timeout"] - (time.time() - start)
                 if remaining <= 0:
                     raise subprocess.TimeoutExpired(command, test["timeout"])
-                returncode, flooded = run_capped(command, workdir, log, remaining)
+                returncode, flooded, seconds = run_capped(command, workdir, log, remaining)
+                cpu += seconds
                 if flooded:
                     reason = f"error flood, log cut at {LOG_CAP >> 20} MB"
                     break
@@ -173,7 +184,7 @@ def run_one(test, root, build_root, seed):
             verdict, reason = "PASS", f"{passed} checks"
         else:
             reason = f"{passed} passed, {failed} failed"
-    return test, verdict, reason, time.time() - start, log_path
+    return test, verdict, reason, time.time() - start, cpu, log_path
 
 
 def main():
@@ -199,10 +210,10 @@ def main():
         futures = [pool.submit(run_one, test, root, os.path.abspath(args.build), args.seed)
                    for test in tests]
         for future in concurrent.futures.as_completed(futures):
-            test, verdict, reason, seconds, log_path = future.result()
+            test, verdict, reason, seconds, cpu, log_path = future.result()
             tag = f"{verdict} (known issue)" if test["status"] == "known-issue" else verdict
-            print(f"{tag:22} {test['name']:32} {seconds:7.1f} s  {reason}  [{log_path}]",
-                  flush=True)
+            print(f"{tag:22} {test['name']:32} {seconds:7.1f} s  cpu {cpu:7.1f} s  {reason}  "
+                  f"[{log_path}]", flush=True)
             if test["status"] == "known-issue":
                 known.append((test["name"], verdict))
             elif verdict == "PASS":

@@ -52,7 +52,8 @@ COPIED = ["rtl", "dv", "tools", "Makefile"]
 ERROR_AT = re.compile(r"^(\S+?):(\d+)(?::\d+)?:\s*(?:fatal\s+)?error\b", re.IGNORECASE)
 DIAGNOSTIC = re.compile(r"^\S+?:(?:\d+:)*\s*(?:fatal\s+)?(?:error|warning|note|info)\b",
                         re.IGNORECASE)
-VERDICT = re.compile(r"^(PASS|FAIL)(?: \(known issue\))?\s+(\S+)\s+[\d.]+ s\s+(.*?)\s+\[(.*)\]$")
+VERDICT = re.compile(r"^(PASS|FAIL)(?: \(known issue\))?\s+(\S+)\s+([\d.]+) s\s+cpu\s+([\d.]+) s\s+"
+                     r"(.*?)\s+\[(.*)\]$")
 WORD = re.compile(r"\d*'[sS]?[bBoOdDhH][\w?]+|\w+|===|!==|==|!=|<=|>=|&&|\|\||<<|>>|[^\w\s]")
 # Commands that run_tests.py issues for each simulator; the last one runs the test.
 COMMANDS = {"sim": 1, "verilator": 2}
@@ -153,20 +154,21 @@ def run_test(copy, test, timeout, mutated=("", 0)):
     for line in output.splitlines():
         match = VERDICT.match(line.strip())
         if match and match.group(2) == test["name"]:
-            verdict, reason, log_path = match.group(1), match.group(3), match.group(4)
+            verdict, reason, log_path = match.group(1), match.group(5), match.group(6)
+            times = f"{float(match.group(3)):.0f} s, cpu {float(match.group(4)):.0f} s"
             break
     else:
         tail = output.strip().splitlines()[-1:] or ["no output"]
         return "runner error", tail[0], ""
     if verdict == "PASS":
-        return "survived", reason, log_path
+        return "survived", f"{reason} ({times})", log_path
     if reason.startswith("wall-clock time-out"):
         return "time-out", reason, log_path
     if reason.startswith("cannot run"):
         return "runner error", reason, log_path
     if build_failed(log_path, test, mutated):
         return "build error", reason, log_path
-    return "killed", reason, log_path
+    return "killed", f"{reason} ({times})", log_path
 
 
 def build_failed(log_path, test, mutated):
