@@ -18,7 +18,9 @@ all: lint test elab
 
 # Coverage runs outside CI: the unit benches alone take about 40 minutes on two cores, and the
 # top-level tests under Verilator take far longer (known issues).
-ci: lint test elab formal mutants
+# The mutants take their unmutated baseline from the test step's verdicts.
+ci: lint test elab formal
+	@$(MAKE) --no-print-directory mutants MUTANT_BASELINE=$(BUILD)/test/verdicts.txt
 
 # LINT
 # Verilator runs the whole layout build, the whole core at radix 16, and the full
@@ -172,7 +174,7 @@ formal-long:
 # MUTANTS
 mutants:
 	python3 dv/mutants/run_mutants.py --table dv/mutants/mutants.tsv --build $(BUILD)/mutants \
-	  --jobs $(JOBS)
+	  --jobs $(JOBS) $(if $(MUTANT_BASELINE),--baseline $(MUTANT_BASELINE))
 
 # COVERAGE
 # Verilator line, branch and cover-point coverage of rtl/ over the unit testbenches and the

@@ -7,7 +7,9 @@ run. Tests marked long run only with --long (make test-long), outside CI. The
 simulator command comes from the environment (SIM_RUN, SIM_TOP, SIM_SEED),
 which the Makefile sets from the tool include.
 
-Each test's line gives its wall and processor time.
+Each test's line gives its wall and processor time. The verdicts are also
+written to BUILD/verdicts.txt when the run ends, where the mutant runs take
+their baseline from.
 """
 import argparse
 import collections
@@ -21,6 +23,8 @@ import threading
 import time
 
 RESULT = re.compile(r"^(?:\w+:\s*)?(\d+) passed, (\d+) failed")
+# The testbenches print a failed check on a line that starts with FAIL or ERROR.
+FAILURE = re.compile(r"^(FAIL|ERROR)\b")
 
 
 def parse_list(path):
@@ -106,18 +110,19 @@ LOG_CAP = 64 << 20
 TAIL_LINES = 400
 
 
-def run_capped(command, workdir, log, timeout):
+def run_capped(command, workdir, log, timeout, first_failure=False):
     """Run a command, copying its output to the log up to LOG_CAP bytes.
 
     A run that prints past the cap is stopped: only a flood of error messages
     gets there. The last lines are kept so the result line is never lost.
+    With first_failure the run is also stopped at its first failed check.
     """
     process = subprocess.Popen(command, cwd=workdir, stdout=subprocess.PIPE,
                                stderr=subprocess.STDOUT, env=dict(os.environ, HOME=workdir))
     deadline = time.time() + timeout
     written = 0
     tail = collections.deque(maxlen=TAIL_LINES)
-    flooded = False
+    flooded = stopped = False
     timer = threading.Timer(timeout, process.kill)
     timer.start()
     try:
@@ -131,6 +136,9 @@ def run_capped(command, workdir, log, timeout):
                 if not flooded:
                     flooded = True
                     process.kill()
+            if first_failure and not stopped and FAILURE.match(line):
+                stopped = True
+                process.kill()
         _, status, usage = os.wait4(process.pid, 0)
         process.returncode = os.waitstatus_to_exitcode(status)
     finally:
@@ -138,12 +146,12 @@ def run_capped(command, workdir, log, timeout):
     if tail:
         log.write("... log cut ...\n")
         log.writelines(tail)
-    if time.time() >= deadline and not flooded:
+    if time.time() >= deadline and not (flooded or stopped):
         raise subprocess.TimeoutExpired(command, timeout)
-    return process.returncode, flooded, usage.ru_utime + usage.ru_stime
+    return process.returncode, flooded, stopped, usage.ru_utime + usage.ru_stime
 
 
-def run_one(test, root, build_root, seed):
+def run_one(test, root, build_root, seed, first_failure):
     workdir = os.path.join(build_root, test["name"])
     os.makedirs(workdir, exist_ok=True)
     log_path = os.path.join(workdir, "run.log")
@@ -159,10 +167,14 @@ def run_one(test, root, build_root, seed):
                 remaining = test["timeout"] - (time.time() - start)
                 if remaining <= 0:
                     raise subprocess.TimeoutExpired(command, test["timeout"])
-                returncode, flooded, seconds = run_capped(command, workdir, log, remaining)
+                returncode, flooded, stopped, seconds = run_capped(command, workdir, log,
+                                                                   remaining, first_failure)
                 cpu += seconds
                 if flooded:
                     reason = f"error flood, log cut at {LOG_CAP >> 20} MB"
+                    break
+                if stopped:
+                    reason = "stopped at the first failed check"
                     break
                 if returncode != 0:
                     reason = f"exit {returncode}"
@@ -195,6 +207,8 @@ def main():
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--only", default="", help="regular expression on test names")
     parser.add_argument("--long", action="store_true", help="run the long tests only")
+    parser.add_argument("--first-failure", action="store_true",
+                        help="stop each test at its first failed check (mutant runs)")
     args = parser.parse_args()
 
     root = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
@@ -206,20 +220,28 @@ def main():
         sys.exit(f"no test selected{f' ({names} run with {other})' if names else ''}")
     required_passed = required_failed = 0
     known = []
-    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        futures = [pool.submit(run_one, test, root, os.path.abspath(args.build), args.seed)
+    build = os.path.abspath(args.build)
+    os.makedirs(build, exist_ok=True)
+    verdicts = os.path.join(build, "verdicts.txt")
+    if os.path.exists(verdicts):
+        os.remove(verdicts)
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool, \
+            open(verdicts + ".part", "w") as record:
+        futures = [pool.submit(run_one, test, root, build, args.seed, args.first_failure)
                    for test in tests]
         for future in concurrent.futures.as_completed(futures):
             test, verdict, reason, seconds, cpu, log_path = future.result()
             tag = f"{verdict} (known issue)" if test["status"] == "known-issue" else verdict
             print(f"{tag:22} {test['name']:32} {seconds:7.1f} s  cpu {cpu:7.1f} s  {reason}  "
                   f"[{log_path}]", flush=True)
+            record.write(f"{test['name']} {verdict} seed {args.seed}\n")
             if test["status"] == "known-issue":
                 known.append((test["name"], verdict))
             elif verdict == "PASS":
                 required_passed += 1
             else:
                 required_failed += 1
+    os.replace(verdicts + ".part", verdicts)
     for name, verdict in known:
         print(f"known issue, not counted: {name} {verdict}")
     print(f"{required_passed} passed, {required_failed} failed")

@@ -9,11 +9,14 @@ Usage (make mutants sets the simulator command in the environment):
 Each mutant gets rtl/, dv/, tools/ and the Makefile copied to BUILD/<id>/. The
 line is found there by its old text (the occurrence nearest the recorded line
 number), replaced by the new text with the original indentation, and the
-row's test is run in that copy with dv/run_tests.py.
+row's test is run in that copy with dv/run_tests.py. The run stops at the
+test's first failed check, because the mutant is killed from there on.
 
 Before any mutant runs, each test named by the selected rows runs once on an
 unchanged copy (BUILD/baseline). A test that fails there kills nothing, and
-its mutants are reported as "baseline fails".
+its mutants are reported as "baseline fails". With --baseline, the tests that
+passed in a test run of the same tree at the same seed are not run again
+(make ci passes the verdicts of its own test step).
 
 Results:
     killed        the test failed with its own error (a check, an assertion
@@ -54,6 +57,8 @@ DIAGNOSTIC = re.compile(r"^\S+?:(?:\d+:)*\s*(?:fatal\s+)?(?:error|warning|note|i
                         re.IGNORECASE)
 VERDICT = re.compile(r"^(PASS|FAIL)(?: \(known issue\))?\s+(\S+)\s+([\d.]+) s\s+cpu\s+([\d.]+) s\s+"
                      r"(.*?)\s+\[(.*)\]$")
+# Mutants run at the seed the runner takes by default.
+SEED = 1
 WORD = re.compile(r"\d*'[sS]?[bBoOdDhH][\w?]+|\w+|===|!==|==|!=|<=|>=|&&|\|\||<<|>>|[^\w\s]")
 # Commands that run_tests.py issues for each simulator; the last one runs the test.
 COMMANDS = {"sim": 1, "verilator": 2}
@@ -139,12 +144,17 @@ def apply_mutation(copy, row):
 
 
 # RUN ONE TEST
-def run_test(copy, test, timeout, mutated=("", 0)):
-    """Run one test in a copy; return (result, detail, log path)."""
+def run_test(copy, test, timeout, mutated=None):
+    """Run one test in a copy; return (result, detail, log path).
+
+    A mutant's run stops at its first failed check, which already kills it.
+    """
     build = os.path.join(copy, "build", "test")
     command = [sys.executable, os.path.join("dv", "run_tests.py"), "--list",
                os.path.join("dv", "tests.list"), "--build", build,
-               "--only", f"^{re.escape(test['name'])}$", "--jobs", "1"]
+               "--only", f"^{re.escape(test['name'])}$", "--jobs", "1", "--seed", str(SEED)]
+    if mutated:
+        command.append("--first-failure")
     try:
         done = subprocess.run(command, cwd=copy, capture_output=True, text=True,
                               timeout=timeout + 120)
@@ -166,7 +176,7 @@ def run_test(copy, test, timeout, mutated=("", 0)):
         return "time-out", reason, log_path
     if reason.startswith("cannot run"):
         return "runner error", reason, log_path
-    if build_failed(log_path, test, mutated):
+    if build_failed(log_path, test, mutated or ("", 0)):
         return "build error", reason, log_path
     return "killed", f"{reason} ({times})", log_path
 
@@ -245,6 +255,8 @@ def main():
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
     parser.add_argument("--ids", nargs="+", help="run only these rows")
     parser.add_argument("--rst", help="also write the result table to this file")
+    parser.add_argument("--baseline", help="verdicts.txt of a test run of this tree; a test "
+                        "that passed there at the mutants' seed is not run again unmutated")
     args = parser.parse_args()
 
     root = os.path.abspath(args.root)
@@ -289,6 +301,14 @@ def main():
     # BASELINE
     baseline = {}
     names = sorted({row["test"] for row in runnable})
+    if args.baseline:
+        with open(args.baseline) as handle:
+            passed = {words[0] for words in map(str.split, handle)
+                      if words[1:] == ["PASS", "seed", str(SEED)]}
+        for name in sorted(passed & set(names)):
+            baseline[name] = "survived"
+            print(f"baseline {name}: passes ({args.baseline})")
+        names = [name for name in names if name not in passed]
     if names:
         make_copy(root, os.path.join(build, "baseline"))
 
