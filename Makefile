@@ -28,27 +28,30 @@ ci: lint test elab formal
 # scheduler needs about 5 GB and 15 minutes, so it runs outside CI (lint-sched-full).
 # slang elaborates both shipped builds whole. The DFG optimizer is off because
 # it only serves simulation and doubles the lint time of the radix-16 core.
+# Each top is a job of its own, JOBS at a time. The radix-16 core is the
+# longest, at about 5 minutes and 5.7 GB.
 VERILATOR_TOPS := gr_core_layout gr_lint_r16 gr_lint_full
 LINT_FILES := -f $(RTL_LIST) rtl/lint_waivers.vlt dv/lint/lint_waivers.vlt \
   dv/lint/gr_lint_r16.sv dv/lint/gr_lint_full.sv
 
-lint: lint-verilator lint-slang
+lint:
+	@$(MAKE) --no-print-directory -j$(JOBS) --output-sync=target lint-verilator lint-slang
 
-lint-verilator:
-	@for top in $(VERILATOR_TOPS); do \
-	  echo "verilator lint: $$top"; \
-	  $(VERILATOR_LINT) $(LINT_FILES) --top-module $$top || exit 1; \
-	done
+lint-verilator: $(addprefix lint-verilator-,$(VERILATOR_TOPS))
+
+lint-verilator-%:
+	@echo "verilator lint: $*"
+	@$(VERILATOR_LINT) $(LINT_FILES) --top-module $*
 
 lint-sched-full:
 	$(VERILATOR_LINT) --unroll-count 1 -f dv/unit/sched/lint.f rtl/lint_waivers.vlt \
 	  --top-module gr_sched_lint
 
-lint-slang:
-	@for top in $(LINT_BUILDS); do \
-	  echo "slang: $$top"; \
-	  $(SLANG) -f $(RTL_LIST) --top $$top || exit 1; \
-	done
+lint-slang: $(addprefix lint-slang-,$(LINT_BUILDS))
+
+lint-slang-%:
+	@echo "slang: $*"
+	@$(SLANG) -f $(RTL_LIST) --top $*
 
 # TESTS
 # Tests of one bench, top and defines share one simulator compile.
