@@ -1014,7 +1014,10 @@ module tb_gr_csr;
 
   // WATCHDOG
   initial begin
-    #2_000_000;
+    int unsigned watchdog_time;
+    watchdog_time = 2_000_000;
+    void'($value$plusargs("watchdog=%d", watchdog_time));
+    #(watchdog_time);
     $display("%0d passed, %0d failed", pass_count, fail_count + 1);
     $fatal(1, "watchdog: the test did not finish");
   end
