@@ -171,12 +171,21 @@ Weaknesses found
   ``IRQ_STATUS`` bit, and an error meeting a write to ``ECC_COUNT``. The
   register file and error counter unit tests cover them.
 - A statistics count past 2^32 is tested in the statistics unit test only.
-- ``make ci`` took 17 to 21 minutes on two cores before ``make formal``
-  joined it, above the aim of ten. With the formal proofs (63 to 78 s on
-  two cores) it took about 20 minutes on six cores of a machine running two
-  radix-64 target runs beside it (commit ``108c1ad``). It has not been timed
-  on two cores since. The Verilator builds of the unit and top-level
-  testbenches and the slow full-size runs are in ``make test-long``.
+- ``make ci`` has not been timed whole on two cores of its own. Its steps
+  were timed on two pinned cores of the shared machine at load averages of
+  12 to 61 (CI run time in ``doc/results.rst``). On ``fc0cc9a`` the five
+  steps needed 3,615 s of processor time, about 34 minutes on two free
+  cores, above the aim of 30. With the lint tops as parallel jobs, the
+  compile cache, mutant runs that end at their first failed check and
+  take the test step's verdicts, and the shorter register file watchdog,
+  the estimate is about 28 minutes, 19 of them the test step. The test
+  step of the new commits was not run whole, so the cache's share is
+  estimated from seven tests. At that load the test step alone took 53 minutes of wall time,
+  and ``top_isolation_rtt256`` reached its 900 s limit, so the wall-clock
+  limits of ``dv/tests.list`` hold only on a machine that is not shared.
+  Coverage is not counted. No test was moved to ``make test-long``, where
+  the Verilator builds of the unit and top-level testbenches and the slow
+  full-size runs already are.
 - The top-level Verilator build with coverage (LAYOUT, error injection)
   takes 637 s on two cores, with 2.1 GB in the largest process and 4.8 GB
   for all build processes together, so it must run under the heavy-job lock
