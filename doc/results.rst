@@ -357,8 +357,8 @@ bench (10.0 to 10.6 s for ``top_smoke`` without the compile cache, 5.0 to
      - 740,145 simulated cycles
    * - ``top_latency_full``
      - 343
-     - compile and set-up of the radix-64 build, about 3.3 GB, then four
-       packets
+     - compile and set-up of the radix-64 build, then four packets (235 s
+       of processor time and 3.8 GB on ``4e2a91f``)
    * - ``top_throughput``
      - 322
      - 208,129 cycles, the 200,000-cycle target window after warm-up
