@@ -28,11 +28,13 @@ module gr_ibuf_capacity_prove;
       assert (holds[2]);
       assert (holds[5]);
       assert (holds[7]);
+`ifndef BOUNDED
       assert (holds[8]);
       assert (holds[9]);
       assert (holds[10]);
       assert (holds[11]);
       assert (holds[12]);
+`endif
 `endif
     end
   end

@@ -16,7 +16,8 @@ smtbmc yices
 
 [script]
 read_slang --ignore-assertions -I rtl/pkg rtl/pkg/gr_pkg.sv rtl/common/gr_rr_arb.sv rtl/ibuf/gr_ibuf_credit.sv gr_ibuf_capacity_check.sv gr_ibuf_capacity_formal.sv --top gr_ibuf_capacity_formal
-~pool: read_verilog -formal gr_ibuf_capacity_prove.v
+sum: read_verilog -formal -DBOUNDED gr_ibuf_capacity_prove.v
+kind: read_verilog -formal gr_ibuf_capacity_prove.v
 pool: read_verilog -formal -DPOOL gr_ibuf_capacity_prove.v
 prep -top gr_ibuf_capacity_prove
 flatten
