@@ -212,8 +212,8 @@ below was worked out on a concrete case.
        under traffic, 16 credits held after draining), and the capacity
        checker ``gr_ibuf_capacity_check`` (free, held, out-of-use cells and
        the sender's credits sum to the buffer, and never pass it) bound in
-       those tests. Its proof (``ibuf_capacity.sby``) has not finished and
-       runs only in ``make formal-long``.
+       those tests. ``make formal`` checks it to a bound
+       (``ibuf_capacity.sby``), and its unbounded proof has not finished.
    * - With output alpha 2 a 16-cell packet passes the room check with 8
        free shared cells, committing 520 cells to a 512-cell buffer.
      - high

@@ -99,8 +99,10 @@ Features not built yet
 - Formal proofs of two of the three invariants are partial (``doc/arch/formal.rst``):
 
   - the input buffer sum of free, queued and reserved cells and upstream
-    credits has a harness and a checker, which runs in the input buffer,
-    credit and top-level tests, but its proof has not finished (below);
+    credits is checked by bounded runs of 7 and 10 cycles, which reach
+    neither a full pool nor a debt. k-induction and ``abc pdr`` do not
+    finish (below). Its checker runs in the input buffer, credit and
+    top-level tests;
   - the scheduler match and admission proof is a bounded run of depth 8.
     Neither k-induction nor ``abc pdr`` finished on the whole scheduler at
     the FORMAL build within a few minutes;
@@ -203,12 +205,14 @@ Weaknesses found
   cell RAM's read hold through the SECDED decode of the 1,064-bit cell word
   into the output buffer's read data register, in the single-port RAM
   wrapper.
-- The input buffer capacity proof (``ibuf_capacity.sby``, tasks ``kind``
-  and ``pool``) has not finished, so it runs only in ``make formal-long``.
-  k-induction with yices, bitwuzla and boolector and ``abc pdr`` were tried
-  on the credit module with helper invariants, and none finished in runs of
-  1 to 5 minutes (``doc/arch/formal.rst``). In ``make formal-long`` both tasks reach the limit of 480 s and fail. Its checker runs in
-  the input buffer, credit and top-level tests.
+- The unbounded input buffer capacity proof (``ibuf_capacity.sby``, task
+  ``kind``) does not finish, because its induction step must show the
+  credit module's redundant counts equal through chains of adders. k-induction
+  with yices, bitwuzla, boolector and z3, ``abc pdr`` and ABC's BDD
+  reachability were tried, on the whole harness and on single helper
+  invariants (``doc/arch/formal.rst``). The task runs only in
+  ``make formal-long``, where it reaches the limit of 480 s and fails.
+  ``make formal`` checks the same properties to 7 and 10 cycles.
 - A free list entry lost while every free cell is promised as a credit
   (the credit module's free count at zero) is kept as a debt that the next
   freed cell pays, but the credits already at the sender are not taken

@@ -3,8 +3,8 @@ Formal proofs
 
 ``make formal`` proves the SECDED codec at every ECC RAM width of every build,
 the egress credit invariant and the class arbitration step of the scheduling
-bound, and checks the scheduler match invariants to a bound, at the FORMAL
-build
+bound, and checks the scheduler match invariants and the input buffer
+capacity sum to a bound, at the FORMAL build
 (radix 4, two classes of one VC, 32-cell buffers, packets of up to 4 cells).
 Each property is computed by a checker module. The proof harness places the
 checker beside the unit, and the unit and top-level simulations bind the same
@@ -153,13 +153,13 @@ Input buffer capacity
 ---------------------
 
 ``gr_ibuf_capacity_formal`` runs the credit module of the input buffer
-(``gr_ibuf_credit``) with the rest of the buffer and the link partner as
-models. We chose the credit module over the whole ``gr_ibuf`` because it
-holds every count of the sum. The whole buffer, with its RAMs and linked
-lists, is much larger, and k-induction did not close even on the credit
-module alone. The held count of the module covers the queued cells, the
-cells in assembly and the cells between dequeue and free.
-``gr_ibuf_capacity_check`` keeps its own counts from the module's ports:
+(``gr_ibuf_credit``) at the FORMAL build (32 cells, two VCs with a reserve of
+4 cells each, a shared pool of 24 cells, counts of 6 bits) with the rest of
+the buffer and the link partner as models. We chose the credit module over
+the whole ``gr_ibuf`` because it holds every count of the sum. The held
+count of the module covers the queued cells, the cells in assembly and the
+cells between dequeue and free. ``gr_ibuf_capacity_check`` keeps its own
+counts from the module's ports:
 
 - the credits at the sender per VC, which rise by every grant shown on
   ``crd_grant``, fall by every presented cell and every credit given back on
@@ -168,23 +168,44 @@ cells in assembly and the cells between dequeue and free.
 - the cells held per VC, which rise by every presented cell and fall by
   every cell freed (``release`` or ``recycle``) and every cell fenced;
 - the cells out of use, which rise by fenced cells and lost free list
-  entries and are cleared by a restore.
+  entries and are cleared by a restore;
+- the lost cells not yet paid back, which rise by every lost free list
+  entry and fall by every freed cell and every credit given back;
+- the short cells, which rise by a lost free list entry only when the cells
+  held, granted and out of use after the events of that cycle already fill
+  the buffer, fall like the lost cells, and clear with ``crd_enable`` low.
 
 The free count of the module (``free_count``) includes the credits it owes
-and has not yet sent, which are the reserve top-ups and earned credits still
-waiting for the grant arbiter. The properties are:
+and has not yet sent. A free list entry lost while no free cell is left
+unpromised becomes a debt (``debt_count``), and the free count then reads
+zero (see the input buffer note, Credits and accounting).
+
+The proof has two tasks, both bounded runs from reset with ``smtbmc`` and
+yices. Task ``sum`` checks the bookkeeping:
 
 - free count + held cells + credits at the sender + cells out of use =
-  ``ibuf_cells`` (32), compared modulo 64 (the width of the module's
+  ``ibuf_cells`` + debt, compared modulo 64 (the width of the module's
   counts), which shows every cell or credit gained or lost by an event;
 - the module's credit and occupancy counts equal the credits at the sender
   and the held cells;
 - every grant carries 1 to 16 credits of a valid VC and is shown only while
   ``crd_enable`` is high;
-- held cells, credits at the sender and cells out of use never exceed
-  ``ibuf_cells`` (task ``pool``);
-- the shared use of all VCs (held cells and credits above the 4-cell reserve)
-  never exceeds the pool of 24 cells (task ``pool``).
+- no grant is shown two cycles after a cycle with a debt (a grant picked
+  before the debt arose can still be shown in the cycle between).
+
+In this task Yosys's ``cutpoint`` makes the module's policy registers free
+in every cycle (the limit per class, the shared open flag, the overdrawn
+flag and the shrink history), so these properties hold for any grant
+decision, not only for those of the policy.
+
+Task ``pool`` keeps the policy and checks the bounds that make the sum exact:
+
+- held cells + credits at the sender + cells out of use never exceed
+  ``ibuf_cells`` by more than the short cells;
+- the debt never exceeds the lost cells not yet paid back, nor the module's
+  cells out of use;
+- the shared use of all VCs (held cells and credits above the reserve) never
+  exceeds the pool of 24 cells.
 
 In the first cycle with ``crd_enable`` low the module may still count a
 grant it decided and never showed, because ``crd_grant`` is masked then. In
@@ -201,33 +222,57 @@ neighbours:
 - a credit release names at most the credits at the sender less a cell
   presented in the same cycle (the ingress cuts longer releases);
 - a restore comes without a fence or a lost entry in its cycle;
-- a free list entry is lost only while the module counts a free cell that is
-  neither held nor promised (``free_q`` above zero, read inside the module);
+- a free list entry is lost only while some cell is neither held nor out of
+  use, so the list has an entry to lose;
 - ``crd_enable``, the alpha codes and every event are otherwise free in every
   cycle, and the slot phase alternates from reset.
 
-Helper invariants of the module are asserted with the properties: its used
-and shared copies agree with their parts, its totals with the per-VC counts,
-its occupancy, credit and out-of-use counts with the checker's, its own sum
-with ``ibuf_cells``, and a picked grant carries 1 to 16 credits.
+Task ``sum`` runs to 7 cycles and ``pool`` to 10. An event reaches the last
+count it changes at most five cycles after it is presented: it is counted in
+the next cycle, judged for a credit in the cycle after, the credit is picked
+in the next second cycle of a slot and granted in the first, and the checker
+counts the grant in the cycle it is shown. An event in the first cycle after
+reset therefore reaches every count by cycle 6, and so does the reserve top-up
+at a link rise. The ``pool`` task covers that path from the first four cycles
+after reset. Neither depth reaches a full pool or a debt, which need every
+cell held, granted or out of use. These are checked in simulation, with the
+checker bound: ``ingress_credit_full`` fills the pool, fences at a full pool
+and takes more cells out of use than the pool holds, and
+``ingress_credit_lost_zero`` loses a free cell at a free count of zero (input
+buffer note, Verification).
 
-Neither task has finished. The base case of ``kind`` (a BMC of 4 cycles
-from reset) passes within seconds, and only its induction step stays open.
-On the ``kind`` task, k-induction with yices had
-no result after 2.5 minutes at depth 4 and after 5 minutes at depth 1,
-bitwuzla and boolector had none after 90 s at depth 4, and ``abc pdr`` none
-after one minute. ``abc pdr`` had no result on the ``pool`` task after 3.5
-minutes. On an earlier form of the harness, which compared the sum at full
-width with the pool properties beside it, k-induction with yices at depth 6
-had no result after 5 minutes, and a BMC from reset with yices spent 8
-minutes on step 8 alone. The runs were pinned to one core each on the loaded
-machine. Both tasks are therefore marked ``long``, and ``make formal-long``
-fails on them, each reaching its limit of 480 s.
+On a machine with a load average of 40 to 50 on 8 cores, ``pool`` took 31 to
+102 s. ``sum`` took 35 s alone, and its eighth cycle alone took about 70 s
+more. With the module's helper invariants (below) asserted as well, ``sum``
+took 94 s alone and once ran past the limit of 480 s, so the bounded task
+leaves them out. Most of them are also assertions of the module or the checker
+in every simulation.
 
-We planted one fault in a copy of ``gr_ibuf_credit.sv``: the credits given
-back were left out of the free count update. The base case of ``kind`` then
-fails at step 5 on the checker's sum, because a release of granted credits
-leaves the sum short.
+The unbounded proof (task ``kind``, k-induction) asserts the properties of
+``sum`` together with helper invariants of the module: its used and shared
+copies agree with their parts, its totals with the per-VC counts, its
+occupancy, credit and out-of-use counts with the checker's, its own sum with
+``ibuf_cells`` modulo 64, and a picked grant carries 1 to 16 credits. It does
+not finish. The module keeps redundant counts (totals beside the per-VC
+counts, and used and shared copies beside their parts), and an induction step
+must show them equal through chains of adders. For the step that the credit
+totals equal the sums of the per-VC counts, asserted alone at depth 1, yices,
+bitwuzla and z3 had no answer after 90 to 100 s. With the credit decisions cut
+as well (24 flops left), yices had none after 90 s and ``abc pdr`` none after
+120 s. Without credit releases the same step took 34 s, and the occupancy
+total alone 4 s. On the whole harness with the policy cut, ``abc pdr`` had no
+result after 15 minutes, and ABC's BDD reachability (``reach``) none after 4
+minutes. The task (depth 4, policy cut) is kept in ``make formal-long``, where
+it reaches its time limit and fails.
+
+We planted faults in copies of ``gr_ibuf_credit.sv``. With the credits given
+back left out of the free count update, ``sum`` fails at step 5 on the
+checker's sum. With the debt hold removed from
+the grant decision, the bounded runs pass, because they do not reach a debt,
+and ``ingress_credit_lost_zero`` fails on the module's assertions (a credit
+earned while a lost cell is owed). The credit module as it was before the
+debt fails the same test on the wrapped free count, on its own cover and
+sum assertions and on the checker's bound.
 
 Checkers in simulation
 ----------------------
@@ -264,17 +309,19 @@ With the egress and match checkers bound, we ran the egress tests
 ``top_fairness_classes``. All passed. The other tests were not run with the
 checkers.
 
-With the capacity checker added, the input buffer tests ``ibuf_r8``,
-``ibuf_full`` and ``ibuf_formal`` and the credit tests
-``ingress_credit_full`` and ``ingress_credit_layout`` passed. The top-level
-tests ``top_smoke``, ``top_disable`` and ``top_ecc_fence`` failed on the
-egress credit checker (``a_start_covered`` and ``a_credit_matches``), which
-no longer matches the egress credit module as merged. With the egress
-checker left out of the file list and the other checkers bound,
-``top_smoke``, ``top_random``, ``top_credits``, ``top_disable`` and
-``top_ecc_fence`` passed. The capacity checker fired in none of these runs.
-With the planted fault below in a copy of the credit module,
-``ingress_credit_full`` fails on the checker's sum.
+With the capacity checker in its present form (debt, lost and short cells)
+and all four checkers bound, the input buffer tests ``ibuf_r8``,
+``ibuf_full`` and ``ibuf_formal``, the ingress and credit tests
+``ingress_full``, ``ingress_layout``, ``ingress_credit_full``,
+``ingress_credit_layout`` and ``ingress_credit_lost_zero``, and the
+top-level tests ``top_smoke``, ``top_credits``, ``top_disable``,
+``top_ecc_cells``, ``top_ecc_pointers``, ``top_ecc_free`` and
+``top_ecc_fence`` passed on ``b13d67a``. ``top_reset``, ``top_drops``,
+``top_link``, ``top_random`` and ``top_stats`` passed on ``80f74eb``, whose
+checker had no short count yet. The capacity checker fired in none of these
+runs. With the credits given back left out of the free count update in a
+copy of the credit module, ``ingress_credit_full`` fails on the checker's
+sum.
 
 In simulation the checkers also assert the neighbour rules. After a fence
 or a flush the admission checks of the affected outputs stop, because the
@@ -284,8 +331,9 @@ admit without a room check (a fence). The match checks go on.
 Not proved
 ----------
 
-- The input buffer sum is not proved (see Input buffer capacity). Its
-  checker runs in simulation. The link from the credit module's free count
+- The input buffer sum is checked to a bound of 7 cycles and its bounds to
+  10, not proved (see Input buffer capacity). Its checker runs in
+  simulation. The link from the credit module's free count
   to the cells on the free list, in the bump region and in the holding
   register is checked only by the unit's own assertions in simulation.
 - The scheduling bound itself, in first-iteration accepts or in slots, has
