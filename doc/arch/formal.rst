@@ -241,9 +241,10 @@ and takes more cells out of use than the pool holds, and
 ``ingress_credit_lost_zero`` loses a free cell at a free count of zero (input
 buffer note, Verification).
 
-On a machine with a load average of 40 to 50 on 8 cores, ``pool`` took 31 to
-102 s. ``sum`` took 35 s alone, and its eighth cycle alone took about 70 s
-more. With the module's helper invariants (below) asserted as well, ``sum``
+``make formal`` on ``4dd1ff1`` passed all 29 proofs in 212 s, with ``pool``
+in 27 s and ``sum`` in 7 s. On a machine with a load average of 40 to 50 on 8
+cores, ``pool`` took up to 102 s and ``sum`` 35 s, and the eighth cycle of
+``sum`` alone took about 70 s more. With the module's helper invariants (below) asserted as well, ``sum``
 took 94 s alone and once ran past the limit of 480 s, so the bounded task
 leaves them out. Most of them are also assertions of the module or the checker
 in every simulation.
