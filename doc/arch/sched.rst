@@ -753,4 +753,7 @@ Not built yet
 
 * Masks for fenced VOQs at the input. The ibuf drops packets for them at link
   time and announces nothing, so the scheduler has no input for them.
-* Formal proofs of the match and admission invariants at FORMAL size.
+* Proofs by induction of the admission counts against the dequeued packets.
+  The match pairing, the rule that a dequeue names a VOQ with a cell and the
+  free shared pool register are proved by induction at FORMAL size, and the
+  rest of the admission is a bounded run of depth 8 (``doc/arch/formal.rst``).
