@@ -520,8 +520,12 @@ task automatic test_converge();
   longint first;
   longint last;
   longint hot_bytes;
+  longint hot_cells;
   int served[][];
   gr_tb_packet sent[$];
+  real line_rate;
+  real cell_rate;
+  real target;
   real rate;
 
   if (!$value$plusargs("window=%d", window)) window = 40000;
@@ -551,22 +555,32 @@ task automatic test_converge();
     for (int c = 0; c < 4; c++) served[s][c] = 0;
   end
   hot_bytes = 0;
+  hot_cells = 0;
   foreach (sent[i]) begin
     if (delivered_in(sent[i], first, last)) begin
       served[sent[i].source][sent[i].wire_vc / VCS_PER_CLASS]++;
       hot_bytes += sent[i].bytes.size() + LINE_OVERHEAD_BYTES;
+      hot_cells += model.cells_of(sent[i].bytes.size());
     end
   end
-  // Output link rate in bytes per cycle at 100 Gb/s and 480 MHz
-  rate = real'(hot_bytes) / real'(window) / (100.0e9 / 8.0 / 480.0e6);
-  $display("converge: %0d inputs in 4 classes on output %0d, %0d cycles, output at %s of 100 Gb/s", P, hot,
-           window, fixed3(rate));
+
+  // The port's rate is the lower of 100 Gb/s and one cell per slot (240 M cells per second), in line
+  // bytes per cycle. The cell rate is taken over the delivered length mix, and with the 32-byte cells
+  // of the LAYOUT build it is the lower one.
+  line_rate = 100.0e9 / 8.0 / 480.0e6;
+  cell_rate = (hot_cells == 0) ? line_rate : real'(hot_bytes) / real'(hot_cells) * (240.0e6 / 480.0e6);
+  target = (cell_rate < line_rate) ? cell_rate : line_rate;
+  rate = real'(hot_bytes) / real'(window) / target;
+  $display("converge: %0d inputs in 4 classes on output %0d, %0d cycles, %s bytes per cycle, %s of the port's rate",
+           P, hot, window, fixed3(real'(hot_bytes) / real'(window)), fixed3(rate));
+  $display("converge: port's rate %s bytes per cycle, the lower of 100 Gb/s (%s) and one %0d-byte cell per slot (%s)",
+           fixed3(target), fixed3(line_rate), BEAT_BYTES * CELL_BEATS, fixed3(cell_rate));
   for (int s = 0; s < P; s++) begin
     for (int c = 0; c < 4; c++) begin
       gr_tb_log::check(served[s][c] > 0, $sformatf("input %0d class %0d delivered nothing in the window", s, c));
     end
   end
-  gr_tb_log::check(rate >= 0.95, $sformatf("output ran at %s of its line rate under convergence", fixed3(rate)));
+  gr_tb_log::check(rate >= 0.95, $sformatf("output ran at %s of the port's rate under convergence", fixed3(rate)));
   drain(400000);
   report_speed("convergence drain");
   check_returned("after the convergence drain");
