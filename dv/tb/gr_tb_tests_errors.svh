@@ -383,9 +383,16 @@ task automatic ecc_cells();
   int out_port;
   int vc;
   int address;
+  int in_first_bit;
+  int in_second_bit;
   int unsigned count;
   out_port = 5;
   vc = 7;
+
+  // input cell bits, one in each beat of the stored cell
+  in_first_bit = 8 * (BEAT_BYTES * 5 / 8) + 1;
+  in_second_bit = 8 * (BEAT_BYTES + 6) + 6;
+
   for (int double_bit = 0; double_bit < 2; double_bit++) begin
     gr_tb_packet held;
     int unsigned poison_before[CAUSES];
@@ -415,7 +422,7 @@ task automatic ecc_cells();
     send(held);
     wait_cycles(1000);
     find_cell(MEM_IN_CELL, 0, held, 2, address);
-    flip_bits(MEM_IN_CELL, 0, address, 8 * 40 + 1, double_bit ? 8 * 70 + 6 : -1);
+    flip_bits(MEM_IN_CELL, 0, address, in_first_bit, double_bit ? in_second_bit : -1);
     unblock(out_port, vc);
     drain(200000);
     read_ecc(0, double_bit ? 1 : 0, count);
