@@ -631,14 +631,14 @@ task automatic ecc_fence();
   find_cell(MEM_IN_CELL, 0, victim, 8, address);
   flip_bits(MEM_IN_LINK, 0, address, 0, 1);
   victim.forced_cause = CAUSE_POISON;
-  stuck = 0;
+  stuck = model.cells_of(MAX_BYTES) - 8;  // the victim from the broken link word on
   for (int i = victim_index + 1; i < fill.size(); i++) begin
     if (fill[i].beats_accepted == 0) continue;
     fill[i].may_vanish = 1;
     fill[i].forced_cause = CAUSE_POISON;
     stuck += (fill[i].beats_accepted + CELL_BEATS - 1) / CELL_BEATS;
   end
-  $display("fence: %0d cells accepted before the stall, packet %0d of the fill heads the VOQ, %0d cells behind it",
+  $display("fence: %0d cells accepted before the stall, packet %0d of the fill heads the VOQ, %0d cells out of use",
            accepted_before, victim_index, stuck);
   check_voq_fenced(FENCE_OUTPUT, FENCE_VC, "fenced VOQ");
 
@@ -649,14 +649,36 @@ task automatic ecc_fence();
     int offered;
     int delivered;
     int peak;
+    int pool;
+    int shared;
+    int kept;
+    int loop_cycles;
+    int load;
     int targets[$];
     for (int o = 1; o < P; o++) if (o != FENCE_OUTPUT && o != FENCE_SPARE_OUTPUT) targets.push_back(o);
-    offer_window(FENCE_VC, 50, targets, 3000, 20000, offered, delivered, peak);
+
+    // Credits the VC keeps: its reserve, and shared grants while its shared use is below 1/8 of the
+    // free shared space and 9 or more shared cells are free, in a pool shrunk by the cells out of use
+    pool = IBUF_CELLS - VCS * CREDIT_RESERVE - stuck;
+    shared = 0;
+    while (8 * shared < pool - shared && pool - shared >= 9) shared++;
+    kept = CREDIT_RESERVE + shared;
+
+    // Load these credits carry in 64-byte packets with a quarter to spare. The loop adds the credit
+    // delay of 2 V + 6 cycles and the 32-cycle idle-switch latency to the link round trip. The 64-cell
+    // pool of the LAYOUT build brings the load well below 50 %.
+    loop_cycles = partners[0].round_trip + 2 * VCS + 6 + 32;
+    load = (75 * kept * SHORT_PACKET_COST) / (model.cells_of(64) * loop_cycles * PACE_CYCLE_GAIN);
+    if (load > 50) load = 50;
+    $display("fence: vc %0d keeps %0d credits over a %0d-cycle loop, offered at %0d %%", FENCE_VC, kept,
+             loop_cycles, load);
+
+    offer_window(FENCE_VC, load, targets, 3000, 20000, offered, delivered, peak);
     $display("fence: vc %0d of input 0 while fenced, %0d offered, %0d delivered, most credits outstanding %0d",
              FENCE_VC, offered, delivered, peak);
     gr_tb_log::check(offered > 0 && delivered * 1000 >= offered * 995,
-                     $sformatf("vc %0d of input 0 delivered %0d of %0d offered at 50 %% load beside its fenced VOQ",
-                               FENCE_VC, delivered, offered));
+                     $sformatf("vc %0d of input 0 delivered %0d of %0d offered at %0d %% load beside its fenced VOQ",
+                               FENCE_VC, delivered, offered, load));
   end
   drain(200000);
   check_reserve_held("while the VOQ is fenced");
