@@ -219,18 +219,3 @@ Weaknesses found
   the intended bit only for VC 0, and its counts on other VCs are
   coincidences. ``corner_fill`` fills VC 0 to reach it. The cover module
   needs ``room`` declared rank by VC.
-- Three top-level rows of ``dv/cover/runs.list`` fail at LAYOUT in the
-  simulator (seed 1), so the coverage run merges none of their data.
-
-  - ``converge`` measures the output at 0.690 of 100 Gb/s against its limit
-    of 0.95. A LAYOUT port cannot reach it, because one 32-byte cell per
-    slot is about 61 Gb/s.
-  - ``ecc`` with ``+part=cells`` flips bits 321 and 566 of the input cell
-    word, which lie past the 256 data bits of a LAYOUT cell, so no input
-    cell error is made.
-  - ``ecc`` with ``+part=fence`` delivers 474 of the 3,107 packets offered
-    on the fenced VC, against its limit of 0.995. This was not analysed
-    further.
-
-  ``corner_converge`` and ``corner_ecc`` reach the cover points of the first
-  two at LAYOUT.

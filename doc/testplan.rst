@@ -316,12 +316,16 @@ Tests
        (no downstream credits) and then its VOQ with largest packets, with
        the input alpha of class 2 at 1/8, and two bits flip in the link word
        of cell 8 of the packet at the head of the VOQ. VC 7 of input 0 then
-       runs at 50 % to the outputs other than 5 and 6 over a 256-cycle
-       credit loop. Port 0 is disabled and enabled, and the same fill is
-       repeated towards output 6. ``fence_twice``: outputs 5 and 3 have
-       no VC 7 credits and are filled from inputs 1 and 2 and from inputs 3
-       and 4. Input 0 then holds a largest packet in each of its two VOQs,
-       and two bits flip in the link word of cell 8 of each. Output 5 is
+       runs to the outputs other than 5 and 6 over a 256-cycle credit loop, in
+       64-byte packets at 50 % or at three quarters of what its credits carry,
+       whichever is lower. Its credits are the reserve and the shared credits
+       that alpha allows in the pool less the cells out of use, and they turn
+       over in the round trip plus 2 V + 6 and 32 cycles. That gives 8 % at
+       LAYOUT, whose pool is 64 cells. Port 0 is disabled and enabled, and the
+       same fill is repeated towards output 6. ``fence_twice``: outputs 5 and
+       3 have no VC 7 credits and are filled from inputs 1 and 2 and from
+       inputs 3 and 4. Input 0 then holds a largest packet in each of its two
+       VOQs, and two bits flip in the link word of cell 8 of each. Output 5 is
        released first and output 3 after the first fence has been seen and
        ``IRQ_STATUS`` cleared. Scrubbing is off.
      - Single errors delivered intact, double errors counted as POISON.
@@ -626,9 +630,11 @@ The short ``corner_*`` tests (``gr_tb_tests_corners.svh``) are written so
 that the top-level rows of the coverage run reach every point within its time
 limit at the LAYOUT build. Each runs 3,500 to 10,500 cycles there. The
 longer tests named beside them reach the same points too, but several of them
-take far longer under Verilator, and ``converge``, ``ecc`` with
-``+part=cells`` and ``ecc`` with ``+part=fence`` fail at LAYOUT (see
-``doc/known_issues.rst``), so their data is not merged.
+take far longer under Verilator. ``converge``, ``ecc`` with
+``+part=cells`` and ``ecc`` with ``+part=fence`` pass at LAYOUT in the
+simulator (``top_converge_layout``, ``top_ecc_cells_layout`` and
+``top_ecc_fence_layout``), but their coverage rows have not been run under
+Verilator since.
 
 .. list-table::
    :header-rows: 1
