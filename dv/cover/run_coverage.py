@@ -5,6 +5,7 @@ import collections
 import concurrent.futures
 import os
 import re
+import resource
 import shlex
 import signal
 import subprocess
@@ -14,9 +15,11 @@ import time
 sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), ".."))
 from run_tests import RESULT, flatten_list  # noqa: E402
 
-ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
+HERE = os.path.dirname(os.path.abspath(__file__))
+ROOT = os.path.dirname(os.path.dirname(HERE))
 LIMIT = 90.0
 COVER_LABEL = re.compile(r"^\s*(c_\w+)\s*:\s*cover\s+property", re.M)
+BIND = re.compile(r"^\s*bind\s+(\w+)\s+(\w+)", re.M)
 POINT = re.compile(r"^C '(.*)' (\d+)\s*$")
 
 
@@ -77,15 +80,16 @@ def build(key, runs, build_root, jobs):
         flatten_list(path, ROOT, words)
     with open(files, "w") as handle:
         handle.write("\n".join(words) + "\n")
+    # Procedural loops stay loops in the C++ (--unroll-count 1). Unrolled, every copy of a
+    # per-VC loop body carried its own coverage counters, and the top-level model was four
+    # times the size. Only the code that runs every cycle is optimized.
     command = ["verilator", "--binary", "--timing", "--assert", "--coverage-line",
                "--coverage-user", "-Wno-fatal", "-Wno-lint", "-Wno-style",
-               "--x-assign", "unique", "--x-initial", "unique",
-               "-MAKEFLAGS", "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0",
+               "--x-assign", "unique", "--x-initial", "unique", "--unroll-count", "1",
+               "-MAKEFLAGS", "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1",
                "-j", str(jobs), "--output-groups", "0", "--Mdir", os.path.join(workdir, "obj"),
-               "--top-module", top, "-f", files, "-o", "sim"]
+               "--top-module", top, "-f", files, os.path.join(HERE, "coverage.vlt"), "-o", "sim"]
     command += [f"-D{define}" for define in defines]
-    # Without --output-groups 0, -j 2 alone concatenates the generated C++ into two units per
-    # kind, about 130 MB each for the top-level testbench, which the compiler takes whole.
     log_path = os.path.join(workdir, "build.log")
     open(log_path, "w").close()
     start = time.time()
@@ -289,15 +293,21 @@ def main():
 
     # COVER POINTS
     # Points of one label are summed over every instance of their module.
-    expected = set()
+    expected = {}
+    bound_into = {}
     for folder in ("dv/cover", "rtl"):
         for base, _, names in os.walk(os.path.join(ROOT, folder)):
-            for name in names:
-                if name.endswith(".sv"):
-                    path = os.path.join(base, name)
-                    with open(path) as handle:
-                        for label in COVER_LABEL.findall(handle.read()):
-                            expected.add((os.path.relpath(path, ROOT), label))
+            for name in sorted(names):
+                if not name.endswith(".sv"):
+                    continue
+                path = os.path.join(base, name)
+                with open(path) as handle:
+                    text = handle.read()
+                for target, module in BIND.findall(text):
+                    bound_into[module] = target
+                for match in COVER_LABEL.finditer(text):
+                    line = text.count("\n", 0, match.start(1)) + 1
+                    expected[(os.path.relpath(path, ROOT), match.group(1))] = line
     counts = collections.Counter()
     with open(merged, errors="replace") as handle:
         for line in handle:
@@ -311,24 +321,58 @@ def main():
                 continue
             source = os.path.relpath(os.path.join(ROOT, fields.get("f", "")), ROOT)
             counts[(source, fields.get("o", ""))] += int(match.group(2))
+    if not expected:
+        failures.append("no cover property found in dv/cover or rtl")
     report.append("")
-    report.append(f"{'cover point':60} {'count':>10}")
-    for key in sorted(expected | set(counts)):
+    report.append(f"{'cover point':44} {'bound into':22} {'count':>10}")
+    unhit = []
+    for key in sorted(set(expected) | set(counts)):
         if not key[0].startswith(("rtl/", "dv/cover/")):
             continue
+        module = os.path.splitext(os.path.basename(key[0]))[0]
+        where = bound_into.get(module, module)
         state = "" if key in counts else "  (not in the data)"
-        report.append(f"{key[0] + ' ' + key[1]:60} {counts.get(key, 0):10}{state}")
+        report.append(f"{key[1]:44} {where:22} {counts.get(key, 0):10}{state}")
         if counts.get(key, 0) == 0:
             failures.append(f"cover point {key[1]} of {key[0]} not hit")
+            unhit.append(f"{key[0]}:{expected.get(key, 0)} {module} (bound into {where}) {key[1]}")
 
+    # GAPS
+    # Unhit points, then every rtl/ file below the limit with its unreached lines and branches
+    gaps = ["# cover points not hit: file:line, module, bound into, label"] + unhit
+    gaps.append("# rtl/ files below 90 % of lines or branches, with unreached lines and branches")
+    for name in sorted(files):
+        record = files[name]
+        lines_hit = sum(1 for count in record["lines"].values() if count > 0)
+        branches_hit = sum(1 for count in record["branches"].values() if count > 0)
+        line_rate = percent(lines_hit, len(record["lines"]))
+        branch_rate = percent(branches_hit, len(record["branches"]))
+        if line_rate >= LIMIT and branch_rate >= LIMIT:
+            continue
+        with open(os.path.join(ROOT, name)) as handle:
+            source = handle.read().split("\n")
+        gaps.append(f"{name} lines {lines_hit}/{len(record['lines'])} ({line_rate:.1f} %) "
+                    f"branches {branches_hit}/{len(record['branches'])} ({branch_rate:.1f} %)")
+        for number in sorted(number for number, count in record["lines"].items() if count == 0):
+            gaps.append(f"  line {number}: {source[number - 1].strip()[:90]}")
+        for key in sorted(key for key, count in record["branches"].items() if count == 0):
+            gaps.append(f"  branch {key[0]} block {key[1]} branch {key[2]}: "
+                        f"{source[key[0] - 1].strip()[:90]}")
+    with open(os.path.join(build_root, "gaps.txt"), "w") as handle:
+        handle.write("\n".join(gaps) + "\n")
+
+    usage = resource.getrusage(resource.RUSAGE_CHILDREN)
+    report.append("")
+    report.append(f"coverage run took {time.time() - start:.0f} s of wall time, "
+                  f"{usage.ru_utime:.0f} s user and {usage.ru_stime:.0f} s system CPU")
     with open(os.path.join(build_root, "report.txt"), "w") as handle:
         handle.write("\n".join(report) + "\n")
         handle.write("\n".join(f"excluded {name}:{number}  {reason}" for name, number, reason in excluded)
                      + "\n")
     print("\n".join(report))
-    print(f"coverage run took {time.time() - start:.0f} s")
     for failure in failures:
         print(f"FAIL {failure}")
+    print(f"coverage: {'FAIL' if failures else 'PASS'}")
     return 1 if failures else 0
 
 
