@@ -160,7 +160,17 @@ def apply_exclusions(files, exclusions):
             # The file itself is then reported without data, which fails the run.
             continue
         with open(os.path.join(ROOT, row["file"])) as handle:
-            numbers = [number for number, text in enumerate(handle, 1) if text.strip() == row["text"]]
+            source = [text.strip() for text in handle]
+        numbers = [number for number, text in enumerate(source, 1) if text == row["text"]]
+        if row["text"].startswith("function "):
+            # A function row covers the whole body, down to its endfunction.
+            body = []
+            for first in numbers:
+                last = first
+                while last < len(source) and not source[last - 1].startswith("endfunction"):
+                    last += 1
+                body += range(first, last + 1)
+            numbers = body
         hit = [number for number in numbers
                if number in record["lines"] or any(key[0] == number for key in record["branches"])]
         if not hit:
@@ -201,6 +211,7 @@ def main():
     # BUILDS AND RUNS
     # The largest build goes first, and each run starts as soon as its build is done.
     failures = []
+    failed_runs = []
     datas = []
     order = sorted(groups, key=lambda key: -max(run["timeout"] for run in groups[key]))
     if args.report_only:
@@ -219,6 +230,7 @@ def main():
                 datas.append(data)
             else:
                 failures.append(f"run {run['name']}: no passing run with coverage data")
+                failed_runs.append(run["name"])
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         builds = [pool.submit(build, key, groups[key], build_root, args.jobs) for key in order]
         sims = []
@@ -228,6 +240,7 @@ def main():
                   f"{seconds:7.1f} s  [{log_path}]", flush=True)
             if status != 0:
                 failures.append(f"build of {groups[key][0]['name']}: exit {status}")
+                failed_runs += [run["name"] for run in groups[key]]
                 continue
             sims += [pool.submit(simulate, run, binary, build_root, args.seed) for run in groups[key]]
         for future in concurrent.futures.as_completed(sims):
@@ -238,6 +251,7 @@ def main():
                 datas.append(data)
             else:
                 failures.append(f"run {run['name']}: {reason}")
+                failed_runs.append(run["name"])
 
     # MERGE
     merged = os.path.join(build_root, "merged.dat")
@@ -339,7 +353,8 @@ def main():
 
     # GAPS
     # Unhit points, then every rtl/ file below the limit with its unreached lines and branches
-    gaps = ["# cover points not hit: file:line, module, bound into, label"] + unhit
+    gaps = [f"# runs without data: {' '.join(failed_runs) if failed_runs else 'none'}",
+            "# cover points not hit: file:line, module, bound into, label"] + unhit
     gaps.append("# rtl/ files below 90 % of lines or branches, with unreached lines and branches")
     for name in sorted(files):
         record = files[name]
