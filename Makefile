@@ -16,8 +16,8 @@ export SIM_RUN SIM_TOP SIM_SEED SIM_RANDOM_START
 
 all: lint test elab
 
-# Coverage runs outside CI: the unit benches alone take about 40 minutes on two cores, and the
-# top-level tests under Verilator take far longer (known issues).
+# Coverage stays outside CI until a whole run passes within about 20 minutes on two cores
+# (known issues).
 ci: lint test elab formal mutants
 
 # LINT
@@ -177,7 +177,8 @@ mutants:
 # Verilator line, branch and cover-point coverage of rtl/ over the unit testbenches and the
 # top-level tests of dv/cover/runs.list, merged. Every exclusion and its reason is in
 # dv/cover/exclusions.txt. The run fails below 90 % of lines or branches over rtl/, on a cover
-# point that is not hit, and on any build or run that fails.
+# point that is not hit, on a missing or unparsed report, and on any build or run that fails.
+# The report and the list of gaps are written to $(BUILD)/coverage.
 .PHONY: coverage
 coverage:
 	python3 dv/cover/run_coverage.py --runs dv/cover/runs.list \
