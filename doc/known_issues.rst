@@ -80,18 +80,17 @@ Targets not yet met
   ports are timed against a virtual clock with 80 ps of source latency,
   while the final reports give launch latencies of 97 to 256 ps at the slow
   corner for their worst skew pairs.
-- ``make coverage`` fails and is not part of ``make ci``. The top-level
-  testbench now builds under Verilator (637 s on two cores at LAYOUT), but
-  its tests run slowly there, and no whole run with every bench has been
-  made, so the 90 % limits over ``rtl/`` have not been judged. The unit
-  benches reach 98.6 % of lines and 96.4 % of branches over the files they
-  cover. Nine of the 22 top-level tests, run alone under Verilator, reach
-  95.4 % of lines and 94.2 % of branches of ``rtl/`` and 31 of the 53
-  cover points (Coverage section of ``doc/results.rst``). The other 13 did
-  not finish. ``gr_in_slice`` and ``gr_out_slice`` give Verilator no point
-  and have no exclusion row yet, so the script fails them. No test was added
-  for an unreached branch. The unit benches alone took 41 minutes on two
-  cores, against the 15 that CI has for coverage.
+- ``make coverage`` is not part of ``make ci``. Its cover points
+  ``c_pace_50g`` and ``c_pace_25g`` are reached only by the ``pacing`` test,
+  which is left out of the coverage run for its length, so the run fails on
+  them until a shorter test reaches them. No whole run has finished within
+  the time CI has for it: in the last run (Coverage section of
+  ``doc/results.rst``) the input buffer bench was still compiling at
+  ``-O1`` after 29 minutes, and ``ecc`` with ``+part=cells`` and
+  ``converge`` failed under Verilator at LAYOUT, so the four cell-memory
+  error points and ``c_all_inputs_all_classes`` were not hit either. Over
+  the runs that passed, ``rtl/`` reached 98.4 % of lines and 97.0 % of
+  branches.
 
 Features not built yet
 ----------------------
@@ -177,21 +176,19 @@ Weaknesses found
   radix-64 target runs beside it (commit ``108c1ad``). It has not been timed
   on two cores since. The Verilator builds of the unit and top-level
   testbenches and the slow full-size runs are in ``make test-long``.
-- The top-level Verilator build with coverage (LAYOUT, error injection)
-  takes 637 s on two cores, with 2.1 GB in the largest process and 4.8 GB
-  for all build processes together, so it must run under the heavy-job lock
-  on a shared machine. Its largest C++ function is the memory error test,
-  62,000 lines, because Verilator still copies the bus tasks into each of
-  their callers. They stay module tasks, because Verilator commits a
+- The coverage runs have been timed only on the shared machine at load
+  averages of 35 to 60 on its 8 cores, where their wall times are far
+  longer than on two free cores. Their CPU times are in the Coverage
+  section of ``doc/results.rst`` and are the figures to compare with the
+  CI budget.
+- Verilator copies the bus tasks of the top-level testbench into each of
+  their callers, which makes the memory error test the largest function of
+  the model. They stay module tasks, because Verilator commits a
   nonblocking assignment made in a class method after those of module code
   in the same time step.
-- The top-level tests run slowly under Verilator with ``-O0`` and coverage.
-  ``fill_slot`` (LAYOUT) took 859 s against 30 s in the simulator at R8,
-  so the 22 top-level runs alone exceed the time set aside for
-  ``make coverage``.
-- The scheduler crosspoints make up about half of the Verilator model at
-  radix 8: 1.19 M of the 2.14 M lines of C++ of the RTL alone at LAYOUT,
-  whose compile took 10.5 minutes on two cores.
+- Verilator counts a coverage point per parameter specialization, so a
+  branch on a parameter is counted unhit wherever the parameter is constant.
+  These points are kept in the figures rather than excluded.
 - The SECDED proof through the RAM wrappers runs at 11 data bits only, and
   outside CI (``make formal-long``), because its two tasks take four to
   seven minutes each. The codec itself is proved at every ECC width by ``make formal``

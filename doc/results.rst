@@ -892,32 +892,107 @@ Verilator 5.052 (``--coverage-line --coverage-user``), runs its tests,
 merges the data with ``verilator_coverage`` and counts the line and branch
 points of ``rtl/`` only. The top-level tests use the LAYOUT build (radix 8,
 128-bit beats, 256-cell buffers) with memory error injection, all from one
-build. The unit benches run at the configs in the table below. Exclusions
-are listed with their reasons in ``dv/cover/exclusions.txt``, and the cover
-points are the bound modules of ``dv/cover/`` (test plan, Cover points).
+build and chosen by ``+test``. Each unit bench is built once at the config
+in the table below. Exclusions are listed with their reasons in
+``dv/cover/exclusions.txt``, and the cover points are the bound modules of
+``dv/cover/`` (test plan, Cover points). The run fails below 90 % of lines
+or branches, on a cover point with a count of 0, on a build or run that
+fails, and on a missing or unparsed report.
+
+Verilator counts a point per statement block and per parameter
+specialization of a module. A branch on a parameter (``OUTPUT_SIDE`` in
+the statistics accumulator, for example) is therefore counted unhit in
+every specialization where it is constant. We left those points in, so they
+lower the figures and never raise them.
+
+Build settings
+~~~~~~~~~~~~~~
+
+The top-level build took 637 s and its tests ran far slower than in the
+simulator. We measured where the time went and changed the build as below.
+The C++ sizes and CPU times are of the top-level bench at LAYOUT.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Setting
+     - Reason
+     - Measured
+   * - ``--unroll-count 1``
+     - Unrolled, every copy of a procedural loop body carried its own
+       coverage counters and its own branches, most of them in the
+       per-VC loops of the scheduler crosspoints.
+     - C++ from 3.74 M lines (633 MB) to 1.44 M lines (145 MB).
+       Verilation from 186 s to 77 s of CPU and from 2.13 GB to 0.77 GB.
+       Compile at ``-O0`` 441 s user and 47 s system CPU, 1.75 GB at most.
+   * - No counters in testbench code (``dv/cover/coverage.vlt``)
+     - Only ``rtl/`` is measured.
+     - included in the figures above
+   * - ``OPT_FAST=-O1``, ``OPT_SLOW=-O0``
+     - A profile of ``random`` at ``-O0`` spent most of its time in the
+       model's evaluation and in Verilator's small helpers for wide words,
+       which ``-O0`` does not inline. Only the code that runs every cycle
+       is optimized.
+     - ``random`` took 199 s of CPU at ``-O0``. One 0.8 MB file of the
+       model took 7.1 s of CPU at ``-O0`` and 16.3 s at ``-O1``.
+   * - ``-fno-gate`` for the output and input buffer benches
+       (``dv/cover/no_gate.f``)
+     - Verilator's gate optimization is slow on their test processes,
+       each one long function.
+     - The output buffer bench verilated in 403 s of CPU (581 s of its
+       632 s of wall time in the gate stage) and in 25 s without it. The
+       input buffer bench took 174 s with it.
+   * - Route, ingress and ingress credit benches at LAYOUT instead of FULL
+     - The top level measures LAYOUT, and these benches pass at LAYOUT in
+       ``make test`` (``route_layout``, ``ingress_layout``,
+       ``ingress_credit_layout``).
+     - see the bench table
+
+Top-level tests in the run
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The top-level rows of ``dv/cover/runs.list`` are chosen for the cover
+points and the top-level logic they reach. Every top-level test still runs
+in full in ``make test`` under the simulator. Three rows use shorter
+settings than ``make test``: ``random`` with ``+packets=40`` (150),
+``swap`` with ``+swaps=8`` (24) and ``ugal_swap`` with ``+swaps=6`` (16).
+``credits`` is left out, because with ``+window=10000`` (50,000 in
+``make test``) its delivery check failed, and the default window is too
+long for the run. Three more tests are left out:
+
+- ``pacing``, because its rate check (within 0.5 %) needs a window of
+  about 64,000 cycles at 25 Gb/s with mixed lengths, where one 2 KB packet
+  is 0.5 % of the window. With ``+window=20000`` it had run for 402 s at
+  ``-O0`` without finishing when we stopped it. Without it
+  ``c_pace_50g`` and ``c_pace_25g`` are not hit.
+- ``fill_slot``, which took 859 s at ``-O0`` before these changes. Its
+  point ``c_vc_fills_on_grant`` is also hit by the other top-level tests.
+- ``lengths``, which took 231 s at ``-O0``. Its length and framing paths
+  are left to the ingress bench and ``random``, and the figures below show
+  what they reach.
+
+The run
+~~~~~~~
 
 The figures below come from one ``make coverage`` run on commit
-``d098c5f``, pinned to two cores (``taskset -c 0,1``) while the machine ran
-at load averages of 40 to 53 on its 8 cores. Its data was judged again with
-``--report-only`` and the script and exclusions of commit ``7dde16c``. The run failed,
-and its line and branch figures are not a figure for ``rtl/`` as a whole:
+``26806fd`` with two jobs, on the shared machine at load averages of 25 to
+55 on its 8 cores. Its data was judged again with ``--report-only`` and the
+script and exclusions of commit ``d20c2a9``, which add the two constant
+functions of the CRC module. The run had not finished when we stopped
+reading it, about 50 minutes after its start, so it is not a whole run:
 
-- The top-level build was stopped by hand after 1,503 s, when the compiler
-  process of the testbench's main ``initial`` block had passed 4.8 GB
-  (see the next section). None of the 22 top-level tests ran.
-- The output buffer bench (R8) timed out at 900 s while still in
-  Verilator. We built it again alone on commit ``7dde16c``, which allows it
-  1,800 s: the build took 998 s at load averages of 10 to 38, and its run
-  passed 11,181,710 checks in 62 s. Its data is merged into the figures
-  below.
-- So 4 source files have no data at all: ``gr_core``, ``gr_in_slice``,
-  ``gr_out_slice`` and ``gr_rst_sync``, which only the top level builds.
-  The run fails on each of them.
-- No cover point was counted, because all of them are reached only
-  through the top level in this run list. The run fails on each of them.
-
-The run took 41 min 22 s of wall time and 29.5 minutes of CPU time (1,667 s
-user, 105 s system), against the 15 minutes set aside for it in CI.
+- The input buffer bench was still compiling after 29 minutes. Its test
+  process compiles to files of 3 to 4 MB, which take minutes each at
+  ``-O1``. The csr, xbar, scheduler, ECC and statistics benches had built
+  but not run yet, and neither had ``ecc_fence`` and ``ordered``.
+- Three top-level runs failed under Verilator at LAYOUT. ``credits``
+  failed its delivery check with the shorter window (2 of 96,170 checks),
+  ``ecc`` with ``+part=cells`` found no single or double error counted
+  on the input cell memory (5 of 16,747 checks), and ``converge`` ran its
+  output at 0.690 of line rate (1 of 23,703 checks). ``make test`` runs
+  these tests at R8 in the simulator, as required rows. We have not found
+  whether the LAYOUT build, the testbench or Verilator causes the ``ecc``
+  and ``converge`` failures.
 
 .. list-table::
    :header-rows: 1
@@ -926,350 +1001,66 @@ user, 105 s system), against the 15 minutes set aside for it in CI.
      - Build
      - Build time (s)
      - Result
-   * - ``gr_tb``, 22 tests
+   * - ``gr_tb``, 19 top-level tests
      - LAYOUT, ``GR_TB_INJECT``
-     - 1,503, stopped
-     - not run
+     - 1,464
+     - 14 passed, 3 failed, 2 not finished
    * - ``route``
-     - FULL
-     - 166
-     - 24,541 checks passed
+     - LAYOUT
+     - 181
+     - 24,483 checks passed in 0.5 s
    * - ``ingress``
-     - FULL
-     - 218
-     - 44,102 checks passed
+     - LAYOUT
+     - 147
+     - 42,263 checks passed in 0.5 s
    * - ``ingress`` credit
-     - FULL
-     - 65
-     - 1,579,592 checks passed
+     - LAYOUT
+     - 71
+     - 1,022,659 checks passed in 2.2 s
    * - ``egress``
      - LAYOUT
-     - 94
-     - 4,091,982 checks passed
+     - 80
+     - 4,091,982 checks passed in 13.5 s
    * - ``csr``
      - R8
-     - 179
-     - 22,773 checks passed
+     - 178
+     - not run yet
    * - ``obuf``
-     - R8
-     - 900, timed out (998 alone on ``7dde16c``)
-     - not run (11,181,710 checks passed alone)
+     - R8, ``-fno-gate``
+     - 809
+     - 11,181,724 checks passed in 24.3 s
    * - ``xbar``
      - R8
-     - 109
-     - 148,041 checks passed
+     - 65
+     - not run yet
    * - ``ibuf``
-     - LAYOUT
-     - 845
-     - 2,455,418 checks passed
+     - LAYOUT, ``-fno-gate``
+     - over 1,700, not finished
+     - not run
    * - ``sched``
      - FORMAL
-     - 177
-     - 195 checks passed
+     - 122
+     - not run yet
    * - ``ecc`` RAM
      - default
-     - 31
-     - 46,638 checks passed
+     - 28
+     - not run yet
    * - ``ecc`` counters
      - FORMAL
-     - 28
-     - 2,359 checks passed
+     - 27
+     - not run yet
    * - ``stats``
      - LAYOUT
-     - 77
-     - 226,899 checks passed
+     - 59
+     - not run yet
 
-Over the files that have data, after 17 excluded source lines (15 rows of
-``dv/cover/exclusions.txt``):
+Build times are wall times under that load. The top-level tests that
+passed took 6.8 s (``regs``) to 91.6 s (``ecc`` pointers) of CPU each, 449 s
+in all for 14 tests, against 14.6 s and 199 s of CPU for ``regs`` and
+``random`` (150 packets) at ``-O0``.
 
-.. list-table::
-   :header-rows: 1
-
-   * - Unit
-     - Lines
-     - Branches
-   * - ``common``
-     - 158 of 159 (99.4 %)
-     - 1,815 of 1,891 (96.0 %)
-   * - ``csr``
-     - 460 of 465 (98.9 %)
-     - 145 of 146 (99.3 %)
-   * - ``ecc``
-     - 94 of 94 (100.0 %)
-     - 45 of 45 (100.0 %)
-   * - ``egress``
-     - 329 of 329 (100.0 %)
-     - 171 of 174 (98.3 %)
-   * - ``ibuf``
-     - 1,042 of 1,057 (98.6 %)
-     - 757 of 775 (97.7 %)
-   * - ``ingress``
-     - 268 of 283 (94.7 %)
-     - 136 of 147 (92.5 %)
-   * - ``obuf``
-     - 670 of 670 (100.0 %)
-     - 297 of 299 (99.3 %)
-   * - ``route``
-     - 234 of 241 (97.1 %)
-     - 103 of 104 (99.0 %)
-   * - ``sched``
-     - 711 of 719 (98.9 %)
-     - 423 of 437 (96.8 %)
-   * - ``stats``
-     - 176 of 185 (95.1 %)
-     - 154 of 181 (85.1 %)
-   * - ``xbar``
-     - 41 of 41 (100.0 %)
-     - 14 of 14 (100.0 %)
-   * - ``core``
-     - no data
-     - no data
-   * - measured files
-     - 4,183 of 4,243 (98.6 %)
-     - 4,060 of 4,213 (96.4 %)
-
-Verilator counts a point per statement block, so these are blocks, not
-source lines. The exclusions are the two mask functions of the SECDED
-encoder, which only set localparams and so never run in simulation, and
-two files that give Verilator no point: the layout top (one instance) and
-the SECDED decoder (continuous assignments only).
-
-In that run the cover modules were bound into the top-level build alone,
-so none of the 53 cover points of the test plan (section Cover points) was
-counted. Commit ``c310d93`` binds them into the route and scheduler unit
-benches as well. We ran those two benches alone on that commit
-(``run_coverage.py`` on their two rows of ``dv/cover/runs.list``, builds of
-71 s and 102 s, both passing), which gives the counts below. A count is
-summed over every instance of the unit. The scheduler bench runs the FORMAL
-build, with two classes, so ``c_all_inputs_all_classes`` shows every input
-requesting one output in both of its classes, not the four classes of the
-specification's corner case. The points bound into ``gr_core`` and
-``gr_obuf_context`` need the top level and were not built.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Cover point
-     - Bound into
-     - Count
-   * - ``c_credit_stall``
-     - ``gr_core``
-     - not built
-   * - ``c_drop_class``
-     - ``gr_core``
-     - not built
-   * - ``c_drop_crc``
-     - ``gr_core``
-     - not built
-   * - ``c_drop_disabled``
-     - ``gr_core``
-     - not built
-   * - ``c_drop_err``
-     - ``gr_core``
-     - not built
-   * - ``c_drop_fenced``
-     - ``gr_core``
-     - not built
-   * - ``c_drop_flush``
-     - ``gr_core``
-     - not built
-   * - ``c_drop_framing``
-     - ``gr_core``
-     - not built
-   * - ``c_drop_length``
-     - ``gr_core``
-     - not built
-   * - ``c_drop_link``
-     - ``gr_core``
-     - not built
-   * - ``c_drop_miss``
-     - ``gr_core``
-     - not built
-   * - ``c_drop_overrun``
-     - ``gr_core``
-     - not built
-   * - ``c_drop_phase``
-     - ``gr_core``
-     - not built
-   * - ``c_drop_poison``
-     - ``gr_core``
-     - not built
-   * - ``c_drop_vc``
-     - ``gr_core``
-     - not built
-   * - ``c_ecc_in_cell_corr``
-     - ``gr_core``
-     - not built
-   * - ``c_ecc_in_cell_uncorr``
-     - ``gr_core``
-     - not built
-   * - ``c_ecc_in_ptr_corr``
-     - ``gr_core``
-     - not built
-   * - ``c_ecc_in_ptr_uncorr``
-     - ``gr_core``
-     - not built
-   * - ``c_ecc_out_cell_corr``
-     - ``gr_core``
-     - not built
-   * - ``c_ecc_out_cell_uncorr``
-     - ``gr_core``
-     - not built
-   * - ``c_ecc_out_ptr_corr``
-     - ``gr_core``
-     - not built
-   * - ``c_ecc_out_ptr_uncorr``
-     - ``gr_core``
-     - not built
-   * - ``c_ecn_mark``
-     - ``gr_core``
-     - not built
-   * - ``c_iterations_1``
-     - ``gr_core``
-     - not built
-   * - ``c_iterations_2``
-     - ``gr_core``
-     - not built
-   * - ``c_iterations_3``
-     - ``gr_core``
-     - not built
-   * - ``c_pace_100g``
-     - ``gr_core``
-     - not built
-   * - ``c_pace_25g``
-     - ``gr_core``
-     - not built
-   * - ``c_pace_50g``
-     - ``gr_core``
-     - not built
-   * - ``c_port_disable``
-     - ``gr_core``
-     - not built
-   * - ``c_swap_under_traffic``
-     - ``gr_core``
-     - not built
-   * - ``c_class0_adaptive``
-     - ``gr_route``
-     - 65
-   * - ``c_class0_det``
-     - ``gr_route``
-     - 150
-   * - ``c_class0_ugal``
-     - ``gr_route``
-     - 123
-   * - ``c_class1_adaptive``
-     - ``gr_route``
-     - 149
-   * - ``c_class1_det``
-     - ``gr_route``
-     - 68
-   * - ``c_class1_ugal``
-     - ``gr_route``
-     - 776
-   * - ``c_class2_adaptive``
-     - ``gr_route``
-     - 79
-   * - ``c_class2_det``
-     - ``gr_route``
-     - 92
-   * - ``c_class2_ugal``
-     - ``gr_route``
-     - 154
-   * - ``c_class3_adaptive``
-     - ``gr_route``
-     - 71
-   * - ``c_class3_det``
-     - ``gr_route``
-     - 133
-   * - ``c_class3_ugal``
-     - ``gr_route``
-     - 61
-   * - ``c_ordered``
-     - ``gr_route``
-     - 698
-   * - ``c_swap_during_ugal``
-     - ``gr_route``
-     - 12
-   * - ``c_drr_turn``
-     - ``gr_sched_class_pick``
-     - 61,578
-   * - ``c_strict_turn``
-     - ``gr_sched_class_pick``
-     - 9,977
-   * - ``c_grant_on_emptied_queue``
-     - ``gr_sched_xpoint``
-     - 3,650
-   * - ``c_request_spent``
-     - ``gr_sched_xpoint``
-     - 43,418
-   * - ``c_vc_fills_on_grant``
-     - ``gr_sched_admit``
-     - 1,077
-   * - ``c_all_inputs_all_classes``
-     - ``gr_sched_out``
-     - 59,073
-   * - ``c_disable_mid_reassembly``
-     - ``gr_obuf_context``
-     - not built
-
-Top-level tests under Verilator
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
-
-With the build of the next section, we ran the 22 top-level rows of
-``dv/cover/runs.list`` alone through ``run_coverage.py`` on commit
-``0bd0100`` (two runs at a time, ``taskset -c 0,1``, load averages of 6 to
-23). The runs were far slower than in the simulator, and we stopped the
-runner after 23 minutes. By then 9 tests had passed, two were still running
-and 11 had not started (``credits``, ``stats``, ``disable``, the four
-``ecc`` parts, ``races``, ``route_rules``, ``converge`` and ``ordered``).
-
-.. list-table::
-   :header-rows: 1
-
-   * - Test
-     - Run time (s)
-     - Result
-   * - ``regs``
-     - 22.9
-     - 719 checks passed
-   * - ``lengths``
-     - 173.0
-     - 122,652 checks passed
-   * - ``drops``
-     - 30.0
-     - 1,716 checks passed
-   * - ``random``
-     - 241.4
-     - 58,165 checks passed, the count of ``top_layout_random`` in the simulator
-   * - ``reset``
-     - 57.6
-     - 20,417 checks passed
-   * - ``link``
-     - 31.2
-     - 2,955 checks passed
-   * - ``swap``
-     - 182.6
-     - 58,386 checks passed
-   * - ``ecn``
-     - 57.8
-     - 2,650 checks passed
-   * - ``fill_slot``
-     - 858.8
-     - 26,313 checks passed
-   * - ``pacing``
-     - 1,070, stopped
-     - not finished
-   * - ``ugal_swap``
-     - stopped
-     - not finished
-
-``fill_slot`` took 859 s against 30 s for ``top_fill_slot`` in the simulator
-at R8, so with ``-O0`` and coverage it is now the runs, not the build, that
-set the length of ``make coverage``.
-
-We judged the data of the 9 passing runs with ``--report-only`` and the
-exclusions of that commit. These are figures for part of the top level
-alone, not merged with the unit benches, and the run fails:
+Over the data of the runs that passed, after 34 excluded source lines
+(8 rows of ``dv/cover/exclusions.txt``):
 
 .. list-table::
    :header-rows: 1
@@ -1278,32 +1069,32 @@ alone, not merged with the unit benches, and the run fails:
      - Lines
      - Branches
    * - ``common``
-     - 138 of 158 (87.3 %)
-     - 1,391 of 1,470 (94.6 %)
+     - 142 of 143 (99.3 %)
+     - 2,020 of 2,110 (95.7 %)
    * - ``core``
      - 38 of 38 (100.0 %)
      - 12 of 12 (100.0 %)
    * - ``csr``
-     - 458 of 465 (98.5 %)
+     - 460 of 465 (98.9 %)
      - 139 of 146 (95.2 %)
    * - ``ecc``
-     - 91 of 94 (96.8 %)
-     - 42 of 45 (93.3 %)
+     - 92 of 94 (97.9 %)
+     - 43 of 45 (95.6 %)
    * - ``egress``
-     - 352 of 355 (99.2 %)
-     - 184 of 188 (97.9 %)
+     - 355 of 355 (100.0 %)
+     - 903 of 912 (99.0 %)
    * - ``ibuf``
-     - 1,095 of 1,205 (90.9 %)
-     - 501 of 551 (90.9 %)
+     - 1,175 of 1,205 (97.5 %)
+     - 840 of 867 (96.9 %)
    * - ``ingress``
      - 268 of 283 (94.7 %)
-     - 136 of 147 (92.5 %)
+     - 684 of 728 (94.0 %)
    * - ``obuf``
-     - 662 of 697 (95.0 %)
-     - 289 of 320 (90.3 %)
+     - 697 of 697 (100.0 %)
+     - 1,731 of 1,744 (99.3 %)
    * - ``route``
      - 234 of 241 (97.1 %)
-     - 102 of 104 (98.1 %)
+     - 575 of 592 (97.1 %)
    * - ``sched``
      - 837 of 840 (99.6 %)
      - 509 of 511 (99.6 %)
@@ -1313,149 +1104,187 @@ alone, not merged with the unit benches, and the run fails:
    * - ``xbar``
      - 46 of 46 (100.0 %)
      - 18 of 18 (100.0 %)
-   * - measured files
-     - 4,446 of 4,661 (95.4 %)
-     - 3,499 of 3,715 (94.2 %)
+   * - all of ``rtl/``
+     - 4,571 of 4,646 (98.4 %)
+     - 7,650 of 7,888 (97.0 %)
 
-- ``gr_in_slice`` and ``gr_out_slice`` hold only instances and continuous
-  assignments, so Verilator gives them no point and the script fails them
-  as files without data. They need rows in ``dv/cover/exclusions.txt``
-  like the layout top, which we have not added.
-- 31 of the 53 cover points of the test plan were hit, and both cover
-  properties of ``rtl/sched``. The 22 not hit are every memory error point,
-  ``c_drop_fenced``, ``c_drop_flush``, ``c_drop_poison``, ``c_pace_25g``,
-  ``c_pace_50g``, ``c_disable_mid_reassembly``, ``c_swap_during_ugal``,
-  ``c_all_inputs_all_classes``, and six of the twelve class and routing
-  mode points (``c_class0_adaptive``, ``c_class1_det``, ``c_class1_ugal``,
-  ``c_class2_det``, ``c_class3_adaptive``, ``c_class3_det``). The memory
-  error, pacing and disable tests are among those that did not finish.
+The one file below 90 % is the statistics accumulator (83.3 % of lines and
+81.2 % of branches), where most unhit points are the ``OUTPUT_SIDE``
+branches of each specialization. The statistics bench, which had not run,
+also drives it.
 
-Verilator build of the top-level testbench
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+Cover points
+~~~~~~~~~~~~
 
-Since commit ``0bd0100`` every test of ``gr_tb`` starts from its own
-``initial`` block once the environment is set up, and the drain and the
-state dump are class methods. Verilator copies every task that waits on the
-clock into its caller, so it now builds one C++ coroutine per test instead of
-one for all of them, and the drain and the dump are compiled once.
-
-We built the top-level rows of ``dv/cover/runs.list`` (LAYOUT,
-``GR_TB_INJECT``, ``--coverage-line --coverage-user``) on that commit with
-``run_coverage.py``'s own build command, pinned to two cores (``taskset -c
-0,1``) under the heavy-job lock. The load average was 9 at the start and 6
-at the end, and other simulations held about 17 GB of the 23 GB.
+A count is summed over every instance of the module the point is bound
+into. Seven points of the test plan were not hit, so the run fails on them:
+the four cell-memory error points (the failing ``ecc`` cells run), the
+50 and 25 Gb/s pacing points (``pacing`` is left out) and
+``c_all_inputs_all_classes`` (``converge`` failed and the scheduler bench
+had not run).
 
 .. list-table::
    :header-rows: 1
 
-   * - Step
-     - Measured
-   * - Verilation
-     - 232 s of wall time (186 s of CPU on two threads), 2.13 GB
-   * - Compiling and linking the C++, ``-O0``, two files at a time
-     - 389 s
-   * - Whole build
-     - 637 s of wall time, 861 s user and 92 s system CPU
-   * - Peak memory
-     - 2.13 GB in one process (Verilator, which stays resident while the
-       compiler runs), 4.8 GB for all build processes together
-   * - Generated C++
-     - 343 files, 3.74 M lines with headers, 633 MB
-   * - Largest file
-     - 9.3 MB (40,015 lines), a ``__Slow`` file of the testbench module
-   * - Largest function
-     - 62,264 lines (a 4.4 MB file), the memory error test, which holds
-       133 copies of the bus write task and 93 of the bus read task
-
-The old figures for the same build were a 27 MB file of 336,000 lines for
-the one dispatching ``initial`` block, whose compiler process passed 4.8 GB
-after 8.5 minutes and was stopped. With the bench alone (the core replaced
-by a stub with its ports) the largest generated function went from 215,791
-lines to 19,889, and the bench's C++ from 230,000 lines to 198,000.
-
-Moving the bus tasks into a class as well would shrink the error test
-further, but we left them as module tasks. In a small example Verilator
-committed a nonblocking assignment made in a class method after one made by
-module code in the same time step, the reverse of the order they ran in.
-Several tests drive the bus from module code right after a bus task
-returns, so those tasks must stay in the module. The drain and the dump
-drive no signal.
-
-The check count of every top-level row of ``dv/tests.list`` at seed 1 was
-the same in the simulator before and after the change, and so was every
-line of their logs apart from file paths and simulation speed
-(``make test BUILD=build JOBS=2 SEED=1 ONLY='^top_'``, 41 rows). The
-known-issue row ``top_reset_disabled`` failed both times with the same
-counts. ``top_latency_full`` (radix 64, 1,788 checks both times) was run
-again alone under the heavy-job lock, because a signal from outside the run
-had ended it in the first run. The radix-64 testbench, which every row of
-``dv/targets.list`` builds, elaborates in slang without error after the
-change (``-f rtl/gr_core.f`` with the testbench package and module,
-``GR_TB_CFG_FULL``).
-
-Earlier measurements
-^^^^^^^^^^^^^^^^^^^^
-
-Before the change the build had not finished after 45 minutes
-(``top_random_vl``). We measured the RTL alone first, by ``verilator --cc``
-on the layout top and on a radix-8 copy of it, then the compiler on the
-generated C++, then the whole testbench. Every figure was taken on the
-shared machine at load averages of 30 to 50 on 8 cores, so the wall times
-are long against the CPU times.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Step
-     - Build
-     - Measured
-   * - Verilation of the RTL
-     - LAYOUT
-     - 168 s, 1.7 GB, 2.14 M lines of C++ (222 MB) in 192 files. The
-       longest stages were emit (18 s), DFG synthesis (14 s) and unroll (11 s).
-   * - The same with ``-fno-dfg``
-     - LAYOUT
-     - 133 s, 234 MB of C++, so the DFG optimizer is not the cause
-   * - Compiling that C++ file by file, ``-O0``, ``make -j 2``
-     - LAYOUT
-     - 10 min 31 s, 1.4 GB at most
-   * - Share of the 64 scheduler crosspoints in it
-     - LAYOUT
-     - 1.19 M of the 2.14 M lines, about 18,600 lines of C++ each, half
-       of it the settle copy of their combinational logic
-   * - SECDED decoder of one 1,024-bit cell RAM (the R8 cell width)
-     - R8 RAM
-     - 81,710 lines of C++ before the decoder change and 9,474 after, with
-       or without DFG. Before it the model grew with the square of the width.
-   * - Verilation of the RTL after the decoder change
-     - R8
-     - 185 s of CPU, 1.8 GB, 2.16 M lines of C++ (215 MB)
-   * - Whole testbench with coverage, ``-j 2`` as the test runner used it
-     - LAYOUT
-     - 3.45 M lines of C++ in 298 files, which ``-j 2`` concatenated into
-       four compile units of 58 to 96 files (about 130 MB each). Both
-       compiler processes were past 2 GB after five minutes.
-   * - Main ``initial`` block of the testbench
-     - LAYOUT
-     - one C++ coroutine of 336,000 lines (a 27 MB file), because every
-       test task is inlined at each of its calls
-   * - Whole testbench with coverage, ``--output-groups 0``
-     - LAYOUT
-     - Verilator 908 s of wall time at load 45. In the next 10 minutes 68
-       files were compiled beside the 27 MB file, whose compiler process
-       grew past 4.8 GB in 8.5 minutes. The build was stopped there,
-       because it had become a heavy job outside the heavy-job lock.
-
-Two causes were fixed. The SECDED decoder now gates its data flip vector
-by the parity error once, so Verilator no longer copies the parity tree of
-the whole stored word into every data bit (commit ``18d22ff``). The test
-runner and ``make coverage`` pass ``--output-groups 0``, so the compiler
-takes the generated files one by one, two at a time (commits ``d098c5f``
-and ``a98883a``).
-
-Verilator refuses ``no_inline_task`` on a module task that reads the
-module's signals (an IMPURE error, which can be waived). In the small
-example a waived one committed its nonblocking assignments late in the same
-way as a class method, so the dispatch itself was split instead. The
-scheduler crosspoints are still about half of the model at radix 8, and
-their size follows from the unrolled per-VC logic of each crosspoint.
+   * - Cover point
+     - Bound into
+     - Count
+   * - ``c_vc_fills_on_grant``
+     - ``gr_sched_admit``
+     - 59
+   * - ``c_drr_turn``
+     - ``gr_sched_class_pick``
+     - 39,942
+   * - ``c_strict_turn``
+     - ``gr_sched_class_pick``
+     - 12,856
+   * - ``c_disable_mid_reassembly``
+     - ``gr_obuf_context``
+     - 16
+   * - ``c_credit_stall``
+     - ``gr_core``
+     - 4,260
+   * - ``c_drop_class``
+     - ``gr_core``
+     - 2
+   * - ``c_drop_crc``
+     - ``gr_core``
+     - 23
+   * - ``c_drop_disabled``
+     - ``gr_core``
+     - 46
+   * - ``c_drop_err``
+     - ``gr_core``
+     - 24
+   * - ``c_drop_fenced``
+     - ``gr_core``
+     - 7
+   * - ``c_drop_flush``
+     - ``gr_core``
+     - 24
+   * - ``c_drop_framing``
+     - ``gr_core``
+     - 4
+   * - ``c_drop_length``
+     - ``gr_core``
+     - 12
+   * - ``c_drop_link``
+     - ``gr_core``
+     - 5
+   * - ``c_drop_miss``
+     - ``gr_core``
+     - 50
+   * - ``c_drop_overrun``
+     - ``gr_core``
+     - 1
+   * - ``c_drop_phase``
+     - ``gr_core``
+     - 34
+   * - ``c_drop_poison``
+     - ``gr_core``
+     - 4
+   * - ``c_drop_vc``
+     - ``gr_core``
+     - 2
+   * - ``c_ecc_in_cell_corr``
+     - ``gr_core``
+     - 0
+   * - ``c_ecc_in_cell_uncorr``
+     - ``gr_core``
+     - 0
+   * - ``c_ecc_in_ptr_corr``
+     - ``gr_core``
+     - 2
+   * - ``c_ecc_in_ptr_uncorr``
+     - ``gr_core``
+     - 2
+   * - ``c_ecc_out_cell_corr``
+     - ``gr_core``
+     - 0
+   * - ``c_ecc_out_cell_uncorr``
+     - ``gr_core``
+     - 0
+   * - ``c_ecc_out_ptr_corr``
+     - ``gr_core``
+     - 2
+   * - ``c_ecc_out_ptr_uncorr``
+     - ``gr_core``
+     - 2
+   * - ``c_ecn_mark``
+     - ``gr_core``
+     - 40
+   * - ``c_iterations_1``
+     - ``gr_core``
+     - 24,968
+   * - ``c_iterations_2``
+     - ``gr_core``
+     - 161
+   * - ``c_iterations_3``
+     - ``gr_core``
+     - 2,504
+   * - ``c_pace_100g``
+     - ``gr_core``
+     - 53,861
+   * - ``c_pace_25g``
+     - ``gr_core``
+     - 0
+   * - ``c_pace_50g``
+     - ``gr_core``
+     - 0
+   * - ``c_port_disable``
+     - ``gr_core``
+     - 6
+   * - ``c_swap_under_traffic``
+     - ``gr_core``
+     - 18
+   * - ``c_class0_adaptive``
+     - ``gr_route``
+     - 90
+   * - ``c_class0_det``
+     - ``gr_route``
+     - 2,046
+   * - ``c_class0_ugal``
+     - ``gr_route``
+     - 157
+   * - ``c_class1_adaptive``
+     - ``gr_route``
+     - 2,163
+   * - ``c_class1_det``
+     - ``gr_route``
+     - 114
+   * - ``c_class1_ugal``
+     - ``gr_route``
+     - 755
+   * - ``c_class2_adaptive``
+     - ``gr_route``
+     - 132
+   * - ``c_class2_det``
+     - ``gr_route``
+     - 84
+   * - ``c_class2_ugal``
+     - ``gr_route``
+     - 2,354
+   * - ``c_class3_adaptive``
+     - ``gr_route``
+     - 109
+   * - ``c_class3_det``
+     - ``gr_route``
+     - 135
+   * - ``c_class3_ugal``
+     - ``gr_route``
+     - 83
+   * - ``c_ordered``
+     - ``gr_route``
+     - 2,590
+   * - ``c_swap_during_ugal``
+     - ``gr_route``
+     - 15
+   * - ``c_all_inputs_all_classes``
+     - ``gr_sched_out``
+     - 0
+   * - ``c_grant_on_emptied_queue``
+     - ``gr_sched_xpoint``
+     - 106
+   * - ``c_request_spent``
+     - ``gr_sched_xpoint``
+     - 12,238
