@@ -83,14 +83,14 @@ Targets not yet met
 - ``make coverage`` is not part of ``make ci``. Its cover points
   ``c_pace_50g`` and ``c_pace_25g`` are reached only by the ``pacing`` test,
   which is left out of the coverage run for its length, so the run fails on
-  them until a shorter test reaches them. No whole run has finished within
-  the time CI has for it: in the last run (Coverage section of
-  ``doc/results.rst``) the input buffer bench was still compiling at
-  ``-O1`` after 29 minutes, and ``ecc`` with ``+part=cells`` and
-  ``converge`` failed under Verilator at LAYOUT, so the four cell-memory
-  error points and ``c_all_inputs_all_classes`` were not hit either. Over
-  the runs that passed, ``rtl/`` reached 98.4 % of lines and 97.0 % of
-  branches.
+  them until a shorter test reaches them. The last run (Coverage section
+  of ``doc/results.rst``) took 3,968 s user and 166 s system CPU, so at
+  least 34 minutes on two cores against the 20 that CI has for it. Its
+  input buffer bench build timed out at 900 s at ``-O1``, and ``ecc`` with
+  ``+part=cells`` and ``+part=fence`` and ``converge`` failed under
+  Verilator at LAYOUT, which leaves the four cell-memory error points
+  unhit. Over the runs that passed, ``rtl/`` reached 98.5 % of lines and
+  97.3 % of branches.
 
 Features not built yet
 ----------------------

@@ -976,23 +976,24 @@ The run
 
 The figures below come from one ``make coverage`` run on commit
 ``26806fd`` with two jobs, on the shared machine at load averages of 25 to
-55 on its 8 cores. Its data was judged again with ``--report-only`` and the
-script and exclusions of commit ``d20c2a9``, which add the two constant
-functions of the CRC module. The run had not finished when we stopped
-reading it, about 50 minutes after its start, so it is not a whole run:
+55 on its 8 cores. It took 2,779 s of wall time and 3,968 s user and 166 s
+system CPU, so even on two free cores it would take at least 34 minutes,
+against the 20 that CI has for it. Its data was judged again with
+``--report-only`` and the script and exclusions of commit ``d20c2a9``,
+which add the two constant functions of the CRC module. The run failed:
 
-- The input buffer bench was still compiling after 29 minutes. Its test
-  process compiles to files of 3 to 4 MB, which take minutes each at
-  ``-O1``. The csr, xbar, scheduler, ECC and statistics benches had built
-  but not run yet, and neither had ``ecc_fence`` and ``ordered``.
-- Three top-level runs failed under Verilator at LAYOUT. ``credits``
-  failed its delivery check with the shorter window (2 of 96,170 checks),
+- The input buffer bench build timed out at 900 s. Its test process
+  compiles to files of 3 to 4 MB, which take minutes each at ``-O1``.
+- Four top-level runs failed under Verilator at LAYOUT. ``credits``
+  failed its delivery check with the shorter window (2 of 96,170 checks).
   ``ecc`` with ``+part=cells`` found no single or double error counted
-  on the input cell memory (5 of 16,747 checks), and ``converge`` ran its
-  output at 0.690 of line rate (1 of 23,703 checks). ``make test`` runs
-  these tests at R8 in the simulator, as required rows. We have not found
-  whether the LAYOUT build, the testbench or Verilator causes the ``ecc``
-  and ``converge`` failures.
+  on the input cell memory (5 of 16,747 checks), ``ecc`` with
+  ``+part=fence`` delivered 474 of 3,107 packets of a VC beside its fenced
+  VOQ (1 of 42,045 checks), and ``converge`` ran its output at 0.690 of
+  line rate (1 of 23,703 checks). ``make test`` runs these tests at R8 in
+  the simulator, as required rows. We have not found whether the LAYOUT
+  build, the testbench or Verilator causes the ``ecc`` and ``converge``
+  failures.
 
 .. list-table::
    :header-rows: 1
@@ -1004,7 +1005,7 @@ reading it, about 50 minutes after its start, so it is not a whole run:
    * - ``gr_tb``, 19 top-level tests
      - LAYOUT, ``GR_TB_INJECT``
      - 1,464
-     - 14 passed, 3 failed, 2 not finished
+     - 15 passed, 4 failed
    * - ``route``
      - LAYOUT
      - 181
@@ -1024,7 +1025,7 @@ reading it, about 50 minutes after its start, so it is not a whole run:
    * - ``csr``
      - R8
      - 178
-     - not run yet
+     - 22,802 checks passed in 0.3 s
    * - ``obuf``
      - R8, ``-fno-gate``
      - 809
@@ -1032,31 +1033,31 @@ reading it, about 50 minutes after its start, so it is not a whole run:
    * - ``xbar``
      - R8
      - 65
-     - not run yet
+     - 148,041 checks passed in 0.8 s
    * - ``ibuf``
      - LAYOUT, ``-fno-gate``
-     - over 1,700, not finished
+     - 900, timed out
      - not run
    * - ``sched``
      - FORMAL
      - 122
-     - not run yet
+     - 195 checks passed in 7.4 s
    * - ``ecc`` RAM
      - default
      - 28
-     - not run yet
+     - 46,638 checks passed in 0.2 s
    * - ``ecc`` counters
      - FORMAL
      - 27
-     - not run yet
+     - 2,359 checks passed in 0.0 s
    * - ``stats``
      - LAYOUT
      - 59
-     - not run yet
+     - 332,187 checks passed in 0.9 s
 
-Build times are wall times under that load. The top-level tests that
-passed took 6.8 s (``regs``) to 91.6 s (``ecc`` pointers) of CPU each, 449 s
-in all for 14 tests, against 14.6 s and 199 s of CPU for ``regs`` and
+Build and run times are wall times under that load. The 15 top-level
+tests that passed took 6.8 s (``regs``) to 91.6 s (``ecc`` pointers) of
+CPU each, 481 s in all, against 14.6 s and 199 s of CPU for ``regs`` and
 ``random`` (150 packets) at ``-O0``.
 
 Over the data of the runs that passed, after 34 excluded source lines
@@ -1069,17 +1070,17 @@ Over the data of the runs that passed, after 34 excluded source lines
      - Lines
      - Branches
    * - ``common``
-     - 142 of 143 (99.3 %)
-     - 2,020 of 2,110 (95.7 %)
+     - 158 of 159 (99.4 %)
+     - 2,413 of 2,514 (96.0 %)
    * - ``core``
      - 38 of 38 (100.0 %)
      - 12 of 12 (100.0 %)
    * - ``csr``
      - 460 of 465 (98.9 %)
-     - 139 of 146 (95.2 %)
+     - 1,068 of 1,086 (98.3 %)
    * - ``ecc``
-     - 92 of 94 (97.9 %)
-     - 43 of 45 (95.6 %)
+     - 94 of 94 (100.0 %)
+     - 232 of 236 (98.3 %)
    * - ``egress``
      - 355 of 355 (100.0 %)
      - 903 of 912 (99.0 %)
@@ -1096,32 +1097,30 @@ Over the data of the runs that passed, after 34 excluded source lines
      - 234 of 241 (97.1 %)
      - 575 of 592 (97.1 %)
    * - ``sched``
-     - 837 of 840 (99.6 %)
-     - 509 of 511 (99.6 %)
+     - 839 of 840 (99.9 %)
+     - 2,193 of 2,216 (99.0 %)
    * - ``stats``
-     - 227 of 239 (95.0 %)
-     - 176 of 203 (86.7 %)
+     - 230 of 239 (96.2 %)
+     - 661 of 718 (92.1 %)
    * - ``xbar``
      - 46 of 46 (100.0 %)
-     - 18 of 18 (100.0 %)
+     - 110 of 110 (100.0 %)
    * - all of ``rtl/``
-     - 4,571 of 4,646 (98.4 %)
-     - 7,650 of 7,888 (97.0 %)
+     - 4,594 of 4,662 (98.5 %)
+     - 11,422 of 11,735 (97.3 %)
 
 The one file below 90 % is the statistics accumulator (83.3 % of lines and
 81.2 % of branches), where most unhit points are the ``OUTPUT_SIDE``
-branches of each specialization. The statistics bench, which had not run,
-also drives it.
+branches of each specialization and the case items of its ``kind_of``
+function.
 
 Cover points
 ~~~~~~~~~~~~
 
 A count is summed over every instance of the module the point is bound
-into. Seven points of the test plan were not hit, so the run fails on them:
-the four cell-memory error points (the failing ``ecc`` cells run), the
-50 and 25 Gb/s pacing points (``pacing`` is left out) and
-``c_all_inputs_all_classes`` (``converge`` failed and the scheduler bench
-had not run).
+into. Six points of the test plan were not hit, so the run fails on them:
+the four cell-memory error points (the failing ``ecc`` cells run) and the
+50 and 25 Gb/s pacing points (``pacing`` is left out).
 
 .. list-table::
    :header-rows: 1
@@ -1131,19 +1130,19 @@ had not run).
      - Count
    * - ``c_vc_fills_on_grant``
      - ``gr_sched_admit``
-     - 59
+     - 1,365
    * - ``c_drr_turn``
      - ``gr_sched_class_pick``
-     - 39,942
+     - 107,245
    * - ``c_strict_turn``
      - ``gr_sched_class_pick``
-     - 12,856
+     - 22,944
    * - ``c_disable_mid_reassembly``
      - ``gr_obuf_context``
      - 16
    * - ``c_credit_stall``
      - ``gr_core``
-     - 4,260
+     - 4,967
    * - ``c_drop_class``
      - ``gr_core``
      - 2
@@ -1215,7 +1214,7 @@ had not run).
      - 40
    * - ``c_iterations_1``
      - ``gr_core``
-     - 24,968
+     - 29,193
    * - ``c_iterations_2``
      - ``gr_core``
      - 161
@@ -1224,7 +1223,7 @@ had not run).
      - 2,504
    * - ``c_pace_100g``
      - ``gr_core``
-     - 53,861
+     - 62,307
    * - ``c_pace_25g``
      - ``gr_core``
      - 0
@@ -1248,7 +1247,7 @@ had not run).
      - 157
    * - ``c_class1_adaptive``
      - ``gr_route``
-     - 2,163
+     - 2,905
    * - ``c_class1_det``
      - ``gr_route``
      - 114
@@ -1275,16 +1274,16 @@ had not run).
      - 83
    * - ``c_ordered``
      - ``gr_route``
-     - 2,590
+     - 2,871
    * - ``c_swap_during_ugal``
      - ``gr_route``
      - 15
    * - ``c_all_inputs_all_classes``
      - ``gr_sched_out``
-     - 0
+     - 48,735
    * - ``c_grant_on_emptied_queue``
      - ``gr_sched_xpoint``
-     - 106
+     - 3,620
    * - ``c_request_spent``
      - ``gr_sched_xpoint``
-     - 12,238
+     - 55,288
