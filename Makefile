@@ -123,12 +123,12 @@ pnr-units:
 	    > $$work/flow.log 2>&1 || flow=$$?; \
 	  seconds=$$(( $$(date +%s) - start )); \
 	  [ $$flow = 0 ] || tail -20 $$work/flow.log; \
-	  equivalence=0; \
+	  start=$$(date +%s); equivalence=0; \
 	  $(PNR_EQUIV) $$top $$work/equivalence $$work/results/asap7/$$top/base/6_final.v \
 	    $(PNR_BUILD)/synth/$$unit/stages syn/libraries.f -- $(PNR_READ) \
 	    $(PNR_BUILD)/synth/$$unit/$$top.sv || equivalence=$$?; \
-	  printf 'flow_exit %s\nflow_seconds %s\nequivalence_exit %s\n' \
-	    $$flow $$seconds $$equivalence > $$work/status.txt; \
+	  printf 'flow_exit %s\nflow_seconds %s\nequivalence_exit %s\nequivalence_seconds %s\n' \
+	    $$flow $$seconds $$equivalence $$(( $$(date +%s) - start )) > $$work/status.txt; \
 	done
 	@python3 syn/pnr/read_reports.py --build $(PNR_BUILD) --units '$(PNR_UNITS)' \
 	  > $(PNR_BUILD)/layout.txt; status=$$?; cat $(PNR_BUILD)/layout.txt; exit $$status

@@ -7,7 +7,8 @@ import sys
 CORNERS = ("WC", "BC")
 SIGNOFF = re.compile(r"^(design|cells|area|macros|unrouted|end)(?: (\S+))?$")
 SLACK = re.compile(r"^(setup_worst|setup_total|hold_worst|hold_total) (\w+) (-?[0-9.]+)$")
-STATUS = re.compile(r"^(flow_exit|flow_seconds|equivalence_exit) (-?\d+)$")
+STATUS = re.compile(r"^(flow_exit|flow_seconds|equivalence_exit|equivalence_seconds) (-?\d+)$")
+SYNTH_RUN = re.compile(r"^(exit|seconds|peak_mb) (-?\d+)$")
 
 # Lines of the router's violation report. Each violation begins with its type.
 DRC_START = re.compile(r"^\s*violation type:")
@@ -61,23 +62,39 @@ def read_status(path):
         if not match:
             raise ReportError(f"{path}:{number}: cannot read: {line.strip()}")
         status[match.group(1)] = int(match.group(2))
-    for name in ("flow_exit", "flow_seconds", "equivalence_exit"):
+    for name in ("flow_exit", "flow_seconds", "equivalence_exit", "equivalence_seconds"):
         if name not in status:
             raise ReportError(f"{path}: no {name}")
     return status
 
 
+def read_synth_seconds(path):
+    run = {}
+    for number, line in enumerate(open(path, encoding="utf-8"), 1):
+        match = SYNTH_RUN.match(line.strip())
+        if not match:
+            raise ReportError(f"{path}:{number}: cannot read: {line.strip()}")
+        run[match.group(1)] = int(match.group(2))
+    if "seconds" not in run:
+        raise ReportError(f"{path}: no seconds")
+    return run["seconds"]
+
+
 def read_unit(build, unit):
     top = f"gr_syn_{unit}"
     reports = os.path.join(build, unit, "reports", "asap7", top, "base")
-    for name in ("6_signoff.txt", "5_route_drc.rpt"):
-        if not os.path.isfile(os.path.join(reports, name)):
-            raise ReportError(f"{unit}: {name} is missing")
+    drc = os.path.join(reports, "5_route_drc.rpt")
+    if not os.path.isfile(drc):
+        raise ReportError(f"{unit}: 5_route_drc.rpt is missing")
+    violations = count_violations(drc)
+    # A routing report without sign-off figures still tells how far the run came.
+    if not os.path.isfile(os.path.join(reports, "6_signoff.txt")):
+        raise ReportError(f"{unit}: 6_signoff.txt is missing ({violations} routing violations)")
     figures, slacks = read_signoff(os.path.join(reports, "6_signoff.txt"))
     if figures["design"] != top:
         raise ReportError(f"{unit}: the sign-off report is of {figures['design']}")
-    violations = count_violations(os.path.join(reports, "5_route_drc.rpt"))
     status = read_status(os.path.join(build, unit, "status.txt"))
+    status["synth_seconds"] = read_synth_seconds(os.path.join(build, "synth", unit, "run.txt"))
     return dict(unit=unit, cells=int(figures["cells"]), area=float(figures["area"]),
                 macros=int(figures["macros"]), unrouted=int(figures["unrouted"]),
                 violations=violations, slacks=slacks, **status)
@@ -98,7 +115,7 @@ def main():
     columns = ["unit", "cells", "area um2", "macros"]
     for corner in CORNERS:
         columns += [f"setup {corner}", f"setup TNS {corner}", f"hold {corner}", f"hold TNS {corner}"]
-    columns += ["unrouted", "DRC", "equivalence", "flow s", "result"]
+    columns += ["unrouted", "DRC", "equivalence", "synthesis s", "flow s", "equivalence s", "result"]
     print(" | ".join(columns))
 
     failed = []
@@ -116,7 +133,8 @@ def main():
         equivalence = "proved" if row["equivalence_exit"] == 0 else f"exit {row['equivalence_exit']}"
         result = "pass" if passes(row) else "FAIL"
         cells += [str(row["unrouted"]), str(row["violations"]), equivalence,
-                  str(row["flow_seconds"]), result]
+                  str(row["synth_seconds"]), str(row["flow_seconds"]),
+                  str(row["equivalence_seconds"]), result]
         print(" | ".join(cells))
         if result != "pass":
             failed.append(unit)
