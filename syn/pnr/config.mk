@@ -14,6 +14,7 @@ export ADDITIONAL_LEFS = $(foreach macro,$(MACROS),$(PLATFORM_DIR)/lef/$(macro).
 export ADDITIONAL_LIBS = $(foreach macro,$(MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
 export GDS_ALLOW_EMPTY = fake.*
 export MACRO_PLACE_HALO = 6 6
+export MACRO_PLACEMENT_TCL = $(LAYOUT_DIR)macro_place.tcl
 
 # CORNERS
 # The macro libraries have one corner only, so both corners read them.
