@@ -1,37 +1,48 @@
 # REGISTER-FILE COLUMNS
-# The register files have all their pins on one long edge, about one pin
-# for every three M4 tracks. The macro placer left those edges 7 to 13 um
-# from another macro, facing its pins or its back, and the router could not
-# reach every pin there. So the register files are placed here in
-# back-to-back pairs, in two columns at a third and two thirds of the core
-# width, and every pin edge faces open core. The other macros are left to
-# the macro placer.
+# The 128-word register file has all its pins on one long edge, about one
+# pin for every three M4 tracks, and its M4 power stripes end 48 nm inside
+# that edge. The macro placer left those edges 7 to 13 um from another
+# macro, facing its pins or its back, and the router could not reach every
+# pin there. So these macros are placed here in back-to-back pairs, in as
+# many evenly spaced columns as their height needs (two at least), and
+# every pin edge faces open core. The smaller register files, whose stripes
+# end 96 nm inside, and the other macros are left to the macro placer.
 set block [ord::get_db_block]
 set core [$block getCoreArea]
 set gap [ord::microns_to_dbu 1.0]
 set row_gap [ord::microns_to_dbu 4.0]
 
-set files {}
+set rams {}
 foreach inst [$block getInsts] {
-  if {[string match fakeregfile_* [[$inst getMaster] getName]]} {
-    lappend files [list [$inst getName] $inst]
+  if {[[$inst getMaster] getName] eq "fakeregfile_128x64"} {
+    lappend rams [list [$inst getName] $inst]
   }
 }
-set files [lmap entry [lsort -index 0 $files] { lindex $entry 1 }]
+set rams [lmap entry [lsort -index 0 $rams] { lindex $entry 1 }]
 
-if {[llength $files] > 0} {
+if {[llength $rams] > 0} {
   set width 0
   set height 0
-  foreach inst $files {
+  foreach inst $rams {
     set width [expr {max($width, [[$inst getMaster] getWidth])}]
     set height [expr {max($height, [[$inst getMaster] getHeight])}]
   }
-  set pairs [expr {([llength $files] + 1) / 2}]
-  set per_column [expr {($pairs + 1) / 2}]
-  set column_height [expr {$per_column * $height + ($per_column - 1) * $row_gap}]
+  set pairs [expr {([llength $rams] + 1) / 2}]
   set pair_width [expr {2 * $width + $gap}]
-  if {$column_height > [$core dy]} {
-    error "macro_place.tcl: [llength $files] register files do not fit two columns"
+  set columns 2
+  while {1} {
+    set per_column [expr {($pairs + $columns - 1) / $columns}]
+    set column_height [expr {$per_column * $height + ($per_column - 1) * $row_gap}]
+    if {$column_height <= [$core dy]} {
+      break
+    }
+    if {$per_column == 1} {
+      error "macro_place.tcl: a register file is taller than the core"
+    }
+    incr columns
+  }
+  if {[$core dx] / ($columns + 1) < 2 * $pair_width} {
+    error "macro_place.tcl: [llength $rams] register rams need $columns columns, too many for the core width"
   }
 
   # Pairs in order of name, so the macros of one array stay together
@@ -39,14 +50,14 @@ if {[llength $files] > 0} {
   for {set pair 0} {$pair < $pairs} {incr pair} {
     set column [expr {$pair / $per_column}]
     set row [expr {$pair % $per_column}]
-    set x [expr {[$core xMin] + ($column + 1) * [$core dx] / 3 - $pair_width / 2}]
+    set x [expr {[$core xMin] + ($column + 1) * [$core dx] / ($columns + 1) - $pair_width / 2}]
     set y [expr {$bottom + $row * ($height + $row_gap)}]
 
     # Pins face left in R0 and right in MY
-    set left [lindex $files [expr {2 * $pair}]]
+    set left [lindex $rams [expr {2 * $pair}]]
     place_macro -macro_name [$left getName] -orientation R0 \
       -location [list [ord::dbu_to_microns $x] [ord::dbu_to_microns $y]]
-    set right [lindex $files [expr {2 * $pair + 1}]]
+    set right [lindex $rams [expr {2 * $pair + 1}]]
     if {$right ne ""} {
       place_macro -macro_name [$right getName] -orientation MY \
         -location [list [ord::dbu_to_microns [expr {$x + $width + $gap}]] [ord::dbu_to_microns $y]]
