@@ -143,11 +143,13 @@ pnr-netlist:
 	@rm -rf $(PNR_NETLIST) $(PNR_BUILD)/netlist_test
 	@mkdir -p $(PNR_NETLIST)
 	@echo "synthesis: gr_core_layout"
-	@$(subst {out},$(PNR_NETLIST),$(SYNTH_RUN)) -top gr_core_layout -out $(PNR_NETLIST) \
+	@start=$$(date +%s); \
+	$(subst {out},$(PNR_NETLIST),$(SYNTH_RUN)) -top gr_core_layout -out $(PNR_NETLIST) \
 	  -sdc syn/pnr/gr_layout.sdc -threads $(SYNTH_THREADS) $(addprefix -lib ,$(PNR_LIBRARIES)) \
 	  -include rtl/pkg -define GR_ASAP7_MACROS -- $(filter-out +incdir%,$(shell cat $(RTL_LIST))) \
-	  > $(PNR_NETLIST)/log.txt 2>&1 || { tail -20 $(PNR_NETLIST)/log.txt; exit 1; }
-	@grep -E '^(cells|flops|area|macros|worst_slack) ' $(PNR_NETLIST)/summary.txt
+	  > $(PNR_NETLIST)/log.txt 2>&1 || { tail -20 $(PNR_NETLIST)/log.txt; exit 1; }; \
+	echo "synthesis seconds $$(( $$(date +%s) - start ))"
+	@grep -E '^(cells|flops|area|macros|worst_slack|estimate_slack) ' $(PNR_NETLIST)/summary.txt
 	SIM_RUN='$(PNR_GATE_SIM) $(PNR_NETLIST_MODELS)' python3 dv/run_tests.py \
 	  --list dv/gate/netlist.list --build $(PNR_BUILD)/netlist_test --jobs $(JOBS) --seed $(SEED)
 
