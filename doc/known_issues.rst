@@ -57,21 +57,12 @@ Targets not yet met
   after two rounds of RTL changes (from -260 ps). Timed with pin loads only,
   every failing group of the run on ``4d240b6`` has 216 to 565 ps of slack,
   so the shortfall is wire load on cells sized for area, which repair
-  resizes and buffers. At the layout build's size its layout does not route
-  clean (next item), so repair has not been seen to close it.
-- The input slice of the layout build does not route clean after two
-  attempts (``make pnr``). The best run left 1,032 routing violations
-  (2 um macro halo, 40 % utilization), and a wider halo and lower
-  utilization left 1,194. They sit beside the pin edges of the
-  register-file macros, whose M4 power stripes end 48 nm inside the macro
-  edge. The final report cannot extract the wires, so the slice has no
-  sign-off timing. Setup met after global routing (+441 ps).
-- Every layout of ``make pnr`` used the RTL of ``89181a0``, before this
-  round's timing changes of the slices, the scheduler and the statistics
-  unit. ``make pnr`` has run from an empty build folder on one unit
-  (``ecc``) only. The other units were laid out by hand with its commands,
-  and its netlist runs were made by hand on a whole-build netlist
-  synthesized with the unit constraints (``doc/results.rst``).
+  resizes and buffers. At the layout build's size repair closes it (+274.7 ps
+  at the slow corner after routing, ``make pnr``).
+- ``make pnr`` was run one unit per call (``make pnr PNR_UNITS=UNIT``)
+  and its netlist steps alone (``make pnr-netlist``), at most two calls at
+  once, and not as one call with every unit. Its run time in the README is
+  the sum of those calls on a shared machine.
 - Paths between units are not timed. Each unit is synthesized alone with a
   fifth of the period on its ports, because a flat or hierarchical run of the
   whole core does not fit the machine's memory. The layout build is laid
@@ -79,7 +70,10 @@ Targets not yet met
   laid out and no path between two units is timed after layout. The units'
   ports are timed against a virtual clock with 80 ps of source latency,
   while the final reports give launch latencies of 97 to 256 ps at the slow
-  corner for their worst skew pairs.
+  corner for their worst skew pairs. Only the flat synthesis of the layout
+  build for the netlist runs times these paths, before layout, and its
+  worst path in synthesis's layout estimate (scheduler crosspoint to output
+  admission) misses by 7.6 ps (``doc/results.rst``).
 - ``make coverage`` fails and is not part of ``make ci``. The top-level
   testbench now builds under Verilator (637 s on two cores at LAYOUT), but
   its tests run slowly there, and no whole run with every bench has been

@@ -683,17 +683,16 @@ Layout
 
 ``make pnr`` lays out the layout build (radix 8, 128-bit beats, 256-cell
 buffers) on ASAP7 at 2,083 ps (480 MHz), unit by unit, because the whole
-build synthesizes to about 2.0 million cells. The layout notes in ``syn/``
+build synthesizes to about 1.7 million cells. The layout notes in ``syn/``
 give the units, the constraints and the flow. Sign-off is at the slow
 (``WC``) and fast (``BC``) corners on extracted wires. Slacks are in ps, and
-the totals are the sums of negative slack. Every run used the RTL of commit
-``89181a0``, with two or four cores, on a machine that was running other
-jobs. The timing changes of the slices, the scheduler and the statistics
-unit on the way to ``29d0514`` came after that commit, and the layouts were
-not run again on them. Each unit was run by hand with the commands of ``make pnr``, one unit
-at a time. ``make pnr`` itself ran ``ecc`` alone, from an empty build folder.
+the totals are the sums of negative slack.
 
-With the final settings (``a743f0c``):
+Every row below was made by ``make pnr PNR_UNITS=UNIT`` from an empty unit
+folder, one unit per run and at most two runs at once, on two cores each
+beside other jobs. The last column gives the commit whose RTL was laid
+out. Run times are wall times on that shared machine and vary by a factor
+of two between runs of the same unit.
 
 .. list-table::
    :header-rows: 1
@@ -709,43 +708,60 @@ With the final settings (``a743f0c``):
      - Unrouted nets
      - Routing violations
      - Equivalence
-     - Flow time (s)
+     - Run time (s), synthesis / flow / proof
+     - RTL of
+   * - ``in_slice``
+     - 113,060
+     - 25,478
+     - 18
+     - 274.7 / 0.0
+     - 45.2 / 0.0
+     - 967.5 / 0.0
+     - 24.8 / 0.0
+     - 0
+     - 0
+     - proved
+     - 106 / 891 / 235
+     - ``fc0cc9a``
    * - ``out_slice``
-     - 82,358
-     - 17,656
+     - 81,933
+     - 17,616
      - 4
-     - 344.0 / 0.0
-     - 39.5 / 0.0
-     - 1061.7 / 0.0
-     - 17.2 / 0.0
+     - 476.3 / 0.0
+     - 52.9 / 0.0
+     - 1071.5 / 0.0
+     - 17.8 / 0.0
      - 0
      - 0
      - proved
-     - 510
+     - 33 / 347 / 181
+     - ``fc0cc9a``
    * - ``sched_row``
-     - 39,815
-     - 3,743
+     - 42,309
+     - 3,930
      - 0
-     - 321.0 / 0.0
-     - 64.0 / 0.0
-     - 808.6 / 0.0
-     - 36.1 / 0.0
+     - 308.2 / 0.0
+     - 63.3 / 0.0
+     - 797.8 / 0.0
+     - 32.5 / 0.0
      - 0
      - 0
      - proved
-     - 183
+     - 85 / 641 / 89
+     - ``fc0cc9a``
    * - ``sched_out``
-     - 8,806
-     - 844
+     - 8,233
+     - 823
      - 0
-     - 537.4 / 0.0
-     - 36.4 / 0.0
-     - 1089.6 / 0.0
-     - 35.9 / 0.0
+     - 355.4 / 0.0
+     - 32.7 / 0.0
+     - 1001.3 / 0.0
+     - 33.1 / 0.0
      - 0
      - 0
      - proved
-     - 90
+     - 14 / 294 / 36
+     - ``fc0cc9a``
    * - ``xbar``
      - 22,007
      - 2,620
@@ -757,7 +773,8 @@ With the final settings (``a743f0c``):
      - 0
      - 0
      - proved
-     - 200
+     - 6 / 212 / 21
+     - ``fc0cc9a``
    * - ``csr``
      - 11,300
      - 1,504
@@ -769,19 +786,21 @@ With the final settings (``a743f0c``):
      - 0
      - 0
      - proved
-     - 93
+     - 9 / 250 / 27
+     - ``fc0cc9a``
    * - ``stats``
-     - 65,808
-     - 9,948
-     - 0
-     - 718.3 / 0.0
-     - 41.5 / 0.0
-     - 1203.9 / 0.0
-     - 29.7 / 0.0
+     - 10,414
+     - 3,530
+     - 24
+     - 718.9 / 0.0
+     - 41.8 / 0.0
+     - 1288.8 / 0.0
+     - 17.5 / 0.0
      - 0
      - 0
      - proved
-     - 372
+     - 6 / 273 / 23
+     - ``fc0cc9a``
    * - ``ecc``
      - 10,810
      - 1,580
@@ -793,46 +812,70 @@ With the final settings (``a743f0c``):
      - 0
      - 0
      - proved
-     - 87
+     - 5 / 114 / 10
+     - ``fc0cc9a``
 
-Every routed netlist in the table was proved equal to its unit's RTL, and
-so was the routed netlist of the input slice's second run. The proofs of
-``csr``, ``sched_row`` and ``in_slice`` ran with ``golden_x: dont_care``,
-because the reference holds an ``x`` where the RTL reads past an array's
-end (the SV-276 warnings of synthesis), and there the netlist may hold any
-value.
+Every unit routed with no violation, met setup and hold at both corners,
+and its routed netlist was proved equal to its RTL. The proofs of ``csr``,
+``in_slice`` and ``out_slice`` ran with ``golden_x: dont_care``, because the
+reference holds an ``x`` where the RTL reads past an array's end (the
+SV-276 warnings of synthesis), and there the netlist may hold any value.
 
-The input slice does not close. Both of its runs ended with routing
-violations, nearly all beside the pin edges of its sixteen register-file
-macros, and the final report refused to extract the wires, so there are no
-sign-off figures for it. Setup met at the slow corner after global routing
-in both runs.
+Input slice
+~~~~~~~~~~~
+
+The input slice holds sixteen ``fakeregfile_128x64`` macros and two
+``fakeram7_256x256``. Its first three runs left routing violations, nearly
+all at the pin edges of the register files, and the final report refused to
+extract the wires, so they gave no sign-off figures. The fourth run placed
+the register files in back-to-back pairs (``syn/pnr/macro_place.tcl``) and
+routed clean.
 
 .. list-table::
    :header-rows: 1
 
-   * - ``in_slice`` run
+   * - Run
+     - RTL
      - Settings
      - Routing violations
-     - Worst setup slack after global routing (ps)
      - Flow time (s)
    * - first
+     - ``89181a0``
      - ``f2479a2`` (2 um halo, 40 % utilization, ports on the clock's
        source)
      - 1,032 (434 metal spacing, 207 end-of-line spacing, 173 end-of-line
        keep-out, 134 shorts, others)
-     - 441
      - 842
    * - second
+     - ``89181a0``
      - ``a743f0c`` (6 um halo, 35 % utilization, virtual port clock)
      - 1,194 (466 metal spacing, 260 shorts, 245 end-of-line keep-out, 104
        end-of-line spacing, others)
-     - 468
      - 414
+   * - third
+     - ``fc0cc9a``
+     - as the second
+     - 510 (230 metal spacing, 129 end-of-line spacing, 71 end-of-line
+       keep-out, 64 corner spacing, others), all within 1 um of a
+       register-file pin edge
+     - 779
+   * - fourth
+     - ``fc0cc9a``
+     - as the second, register files placed in pairs
+     - 0
+     - 891
 
-The register-file macros hold their power stripes on M4, ending 48 nm inside
-the macro edge beside the M4 signal pins, and the router's wires to those
-pins break spacing rules against the stripe ends.
+In the third run the macro placer had set each register file's pin edge 7
+to 13 um from another macro, and the two link-list macros faced each other
+pin edge to pin edge. That pair alone held 392 of the 510 violations. The
+register file has 210 pins on M4 along one 33.6 um edge, and its M4 power
+stripes end 48 nm inside that edge, so a wire that runs past a pin into the
+macro breaks the wide-metal spacing to the stripe ends. We reproduced this
+with a hand-written netlist of two register files and 416 buffers, which is
+not kept in the project. With the pin edges facing each other 12.5 um apart
+the router left 827 violations, and with an M4 blockage over the open
+strip at each pin edge it left 1,172. With the pin edges facing open core,
+as the placement hook sets them, four register files routed with none.
 
 The crossbar's run with the first settings ended with hold misses of
 -131 ps (slow corner) and -78 ps (fast corner), totals of -23,606 ps and
@@ -844,15 +887,14 @@ final settings it meets hold at both corners (table above).
 Netlist checks
 --------------
 
-The netlist runs use the whole layout build, synthesized flat at the slow
-corner with the macro libraries: 2,022,659 cells, 422,041 of them flops, and
-176 macros, in 13.5 minutes and 4.7 GB. The simulator starts it from unknown
-values, with the PDK's cell models, the macro models of ``dv/models/`` and no
-timing. The figures below come from runs made by hand with the commands of
-``make pnr`` before the layout constraints took their final form, so this
-netlist was synthesized with ``syn/gr_unit.sdc`` (the same port budgets,
-without the virtual port clock, drive and load). ``make pnr`` has not yet run
-its netlist steps to the end.
+``make pnr`` synthesizes the whole layout build once more, flat, at the slow
+corner with the macro libraries and ``syn/pnr/gr_layout.sdc``, for the
+simulator. On ``fc0cc9a`` this netlist has 1,718,388 cells, 405,623 of them
+flops, and 200 macros, and took 13.7 minutes of wall time. The simulator starts it
+from unknown values, with the PDK's cell models, the macro models of
+``dv/models/`` and no timing. The rows below were made by ``make
+pnr-netlist`` (the netlist steps of ``make pnr``) on that commit, one test at a
+time on a machine at load averages of 45 to 53.
 
 .. list-table::
    :header-rows: 1
@@ -860,29 +902,44 @@ its netlist steps to the end.
    * - Run
      - Design
      - Result
-     - Wall time, peak memory
+     - Wall time (s)
      - Measured by
    * - ``gate_reset_layout``
      - RTL of the layout build
      - 939 checks passed, none failed
-     - 4 s
+     - 13
      - ``make test``
    * - ``netlist_reset``
      - netlist of the layout build
      - 939 checks passed, none failed: every control output known and
        quiet in reset and in the first cycle after it, and the ``ID`` read
        issued in that cycle answered ``OKAY`` with ``0x47525452``
-     - 98 s, 3.0 GB
+     - 54
      - ``make pnr`` (``dv/gate/netlist.list``)
+   * - ``top_layout_random``
+     - RTL of the layout build
+     - 58,165 checks passed, none failed; 3,000 packets offered, 2,892
+       delivered and checked by the scoreboard
+     - 53
+     - ``make test``
    * - ``netlist_top_layout_random``
      - netlist of the layout build
-     - 58,184 checks passed, none failed; 3,000 packets offered, 2,894
-       delivered and checked by the scoreboard, as on the RTL
-     - 232 s, 3.3 GB
+     - 58,165 checks passed, none failed; 3,000 packets offered, 2,892
+       delivered and checked by the scoreboard
+     - 779
      - ``make pnr`` (``dv/gate/netlist.list``)
 
 The reset bench was also run on a copy of the RTL in which the two interrupt
 registers had lost their reset, and it failed there on ``irq``.
+
+Synthesis times this flat netlist across the unit boundaries, which the
+unit layouts do not. Before repair its worst path misses the clock by
+1,533 ps, on 108 endpoints from the statistics unit's count RAM
+initialization flag to the read address pins of its register files, a
+fan-out that layout repair buffers. The worst path of synthesis's layout estimate, from a
+crosspoint's queue state to an output's free pool count in the scheduler,
+misses by 7.6 ps, and the estimate for the whole netlist misses by 109 ps.
+These figures are not sign-off figures.
 
 Coverage
 --------
