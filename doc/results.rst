@@ -691,8 +691,9 @@ the totals are the sums of negative slack.
 Every row below was made by ``make pnr PNR_UNITS=UNIT`` from an empty unit
 folder, one unit per run and at most two runs at once, on two cores each
 beside other jobs. The last column gives the commit whose RTL was laid
-out. Run times are wall times on that shared machine and vary by a factor
-of two between runs of the same unit.
+out. Run times are wall times on that shared machine. They vary between
+runs of the same unit (the flow of ``sched_out`` took 85 s in one run and
+294 s in the next).
 
 .. list-table::
    :header-rows: 1
@@ -816,10 +817,10 @@ of two between runs of the same unit.
      - ``fc0cc9a``
 
 Every unit routed with no violation, met setup and hold at both corners,
-and its routed netlist was proved equal to its RTL. The proofs of ``csr``,
-``in_slice`` and ``out_slice`` ran with ``golden_x: dont_care``, because the
-reference holds an ``x`` where the RTL reads past an array's end (the
-SV-276 warnings of synthesis), and there the netlist may hold any value.
+and its routed netlist was proved equal to its RTL. In the proofs of
+``csr``, ``in_slice``, ``out_slice`` and ``stats`` an unknown value of the
+reference may take any value in the netlist, because the RTL reads past an
+array's end there, which synthesis warns of (``tools/README.rst``).
 
 Input slice
 ~~~~~~~~~~~
