@@ -1,12 +1,9 @@
 # REGISTER-FILE COLUMNS
-# The 128-word register file has all its pins on one long edge, about one
-# pin for every three M4 tracks, and its M4 power stripes end 48 nm inside
-# that edge. The macro placer left those edges 7 to 13 um from another
-# macro, facing its pins or its back, and the router could not reach every
-# pin there. So these macros are placed here in back-to-back pairs, in as
-# many evenly spaced columns as their height needs (two at least), and
-# every pin edge faces open core. The smaller register files, whose stripes
-# end 96 nm inside, and the other macros are left to the macro placer.
+# The 128-word register files are placed in back-to-back pairs, in evenly
+# spaced columns, so that every pin edge faces open core. Their pins crowd
+# one edge and their M4 power stripes end 48 nm inside it, and the router
+# could not reach every pin where the macro placer left that edge a few um
+# from another macro. The other macros are left to the macro placer.
 set block [ord::get_db_block]
 set core [$block getCoreArea]
 set gap [ord::microns_to_dbu 1.0]
