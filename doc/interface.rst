@@ -159,8 +159,14 @@ bad packet. Beats ``2k`` and ``2k + 1`` of a packet form its cell ``k``, so a
 packet takes ``ceil(L / cell_bytes)`` cells and credits.
 
 The core accepts at most one cell per slot (two cycles) on each input, so
-``rx_tready`` can drop for a cycle after a one-beat cell. ``tx_tvalid`` can
-be low between beats of a packet, and ``tx_tready`` can drop at any beat.
+``rx_tready`` can drop for a cycle after a one-beat cell. ``rx_tready`` is
+low in every cycle in which ``port_ready`` of its port is low, so a port
+that is not enabled, or whose initialization has not ended, takes no beat
+and holds its MAC back. While ``port_ready`` is high, ``rx_tready`` is high
+in at least one of every three consecutive cycles, whether or not
+``link_up`` is high, and in at least one of every two while ``link_up``
+stays high. ``tx_tvalid`` can be low between beats of a packet, and
+``tx_tready`` can drop at any beat.
 
 Routing header
 --------------
@@ -232,7 +238,9 @@ Drops
 -----
 
 A packet is dropped whole. It is counted once, under the lowest-numbered
-cause that applies, in ``DROP_COUNT`` and ``IRQ_STATUS``. Nothing is dropped
+cause that applies, in ``DROP_COUNT`` and ``IRQ_STATUS``. The one exception
+is at the output port, where a packet that held a poisoned cell is counted
+as POISON even when its link also fell, because its data was lost first. Nothing is dropped
 for congestion. Every cell of a dropped packet is freed and its credit is
 granted again.
 
@@ -262,7 +270,9 @@ granted again.
      - length below 16 or above the largest packet
    * - 6
      - FRAMING
-     - ``tlast`` or the last beat's ``tkeep`` disagrees with the length
+     - ``tlast`` is not on the beat the length gives, the last beat's
+       ``tkeep`` disagrees with the length, or an earlier beat's ``tkeep`` is
+       not all ones
    * - 7
      - MISS
      - the route table entry used is invalid, or names a port that does not exist
@@ -275,7 +285,8 @@ granted again.
      - the output port is disabled
    * - 10
      - LINK
-     - ``link_up`` fell while the packet was arriving
+     - ``link_up`` or the input port's ``port_ready`` fell while the packet
+       was arriving
    * - 11
      - FENCED
      - the packet's queue is fenced after an uncorrectable pointer error
@@ -313,9 +324,9 @@ group otherwise.
 
 The output VC is ``class * 3 + hop phase``. A packet whose header hop phase is
 3 is dropped (PHASE). In deterministic mode the group table's primary port is
-used. In adaptive minimal mode (a non-ordered class and a valid alternate
-different from the primary) the port with the lower quantized output depth is
-used, ties to the primary. A class marked ordered always routes
+used. In adaptive minimal mode (a non-ordered class and an alternate that
+names a port of the build other than the primary) the port with the lower
+quantized output depth is used, ties to the primary. A class marked ordered always routes
 deterministically, whatever its mode field says. The adaptive and UGAL
 choices never pick a port whose ``PORT_CTRL.enable`` is clear while the other
 candidate is enabled, so only a packet whose every candidate is disabled is
@@ -338,7 +349,8 @@ other packet of a UGAL class is routed as in adaptive minimal mode.
 - A packet whose minimal route is a miss is dropped (MISS) whatever the
   draw. The packet routes minimally (as in adaptive minimal mode) when the
   drawn group equals the own group or the destination group, or when the
-  group table entry of the drawn group is invalid.
+  group table entry of the drawn group is invalid or names a port that does
+  not exist.
 - Otherwise ``q_min`` is the quantized depth of the minimal port (the port
   adaptive minimal mode would choose) and ``q_nonmin`` that of the group
   table's primary port for the drawn group. The packet takes the non-minimal
@@ -380,9 +392,9 @@ of a port is valid only while ``link_up`` is high.
   rise of ``link_up`` every VC is granted its reserve less the cells it still
   holds (``max(0, 16 - held)``). When
   ``link_up`` falls, every outstanding credit is void and a packet in progress
-  is dropped (cause LINK). Beats offered while ``link_up`` is low are taken
-  and discarded without a count, and the first beat taken after it rises is
-  beat 0 of a packet.
+  is dropped (cause LINK). Beats offered while ``port_ready`` is high and
+  ``link_up`` is low are taken and discarded without a count, and the first
+  beat taken after ``link_up`` rises is beat 0 of a packet.
 - Input buffer sharing. The input buffer has 16 reserved cells per VC and a
   shared pool of the rest (832 cells in the full build). For VC ``v`` let
   ``held`` be its cells in the buffer and ``out`` its outstanding credits.
@@ -392,11 +404,14 @@ of a port is valid only while ``link_up`` is high.
   ``alpha * free shared space`` (alpha from ``THRESHOLD.input_alpha`` of its
   class). After each cell of ``v`` leaves the buffer (or is freed as a drop),
   the core grants ``v`` one credit if ``held + out < 16`` or if the shared
-  use is below the same limit. Whenever ``held + out`` is below 16 for any
-  other reason (a release, a link rise), the core grants the difference. A
-  grant counts as outstanding from the cycle it is decided. Grants may be
-  merged (count 1 to 16) and leave at most one per cycle, at most 8 cycles
-  after the event. A VC can therefore run
+  use is below the same limit. A grant above the reserve is also held while
+  fewer than 9 shared cells are free. Whenever ``held + out`` is below 16 for
+  any other reason (a release, a link rise), the core grants the difference. A
+  grant counts as outstanding from the cycle it is decided. Grants are
+  merged per VC (count 1 to 16) and leave at most one per slot, taken in
+  turn among the VCs that are owed credits, so a credit appears on
+  ``rx_crd`` at most ``2 * V + 6`` cycles after its event, where ``V`` is
+  the number of VCs of a port (30 cycles with 12 VCs), and the reserves after a link rise within the same time. A VC can therefore run
   at line rate over a long link while the others are idle, and an idle VC
   holds only its reserve once its sender has released the rest.
 - Credit release from upstream. The sender may give back credits it holds
@@ -410,8 +425,13 @@ of a port is valid only while ``link_up`` is high.
   packet starts only when its VC holds credits for all its cells, and they are
   all taken at its start. When ``link_up`` falls, the counts are cleared. A
   packet in progress is still sent to its end with ``tuser.err`` set on its
-  last beat, and the MAC discards every beat of it. The first packet after
-  ``link_up`` rises starts with a header beat.
+  last beat, and the MAC discards every beat of it. A packet is in progress
+  from its start until its last beat is taken, even when none of its beats
+  has been offered yet. Its last beat keeps ``tuser.err`` clear only when it
+  was already offered in the cycle ``link_up`` fell, because an offered beat
+  must not change. A packet whose last beat is taken after a fall that found
+  it in progress, or while ``link_up`` is low, is counted as LINK and not as
+  sent. The first packet after ``link_up`` rises starts with a header beat.
 - Credit release downstream. When a VC has had no packet waiting at the
   egress and has started none for ``RELEASE.idle`` cycles, and it holds more
   than ``RELEASE.keep`` credits, the core gives the excess back on
@@ -466,7 +486,9 @@ quantum per class from ``CLASS_QUANTUM``.
 - Scheduler. At each output, in each slot, the class of the grant is chosen
   among the classes with a request. Deficit round robin counts cells, with
   ``CLASS_QUANTUM.sched`` cells per round. The input is then chosen by that
-  class's round-robin pointer. Pointers move only on first-iteration accepts.
+  class's round-robin pointer. An input offered grants of several classes
+  accepts one of a strict class first. Pointers move only on first-iteration
+  accepts.
 - Egress. Among the packets that head their VC queue and have credits for
   all their cells, the egress picks a class by strict priority and then by
   deficit round robin in bytes, with ``CLASS_QUANTUM.egress`` bytes per
@@ -513,17 +535,20 @@ The VOQ then has a cell accepted within ``N = K * P * (1 + S_c)``
 first-iteration accepts at output ``o``. With one iteration every match is a
 first-iteration accept, so ``o`` sends at most ``N`` other cells before the
 VOQ's cell. In slots, the VOQ's cell is dequeued within
-``W = 2 * P * N + I + 2`` slots. For the R8 build with every quantum 1 and
-one iteration, ``N`` is 96 and ``W`` is 1,539.
+``W = 2 * P * N + I + 2`` slots. For the R8 build with no strict class, every
+quantum 1 and one iteration, ``N`` is 96 and ``W`` is 1,539. With the reset
+value of ``CLASS_STRICT`` (class 0 strict) a class other than 0 has ``N`` of 72
+and ``W`` of 1,155.
 
 The admission charge for the grants of the slot before is at most ``I``
 packets, so under the room condition above the first-iteration match always
 has room. The bound follows from the arbiters:
 
-- An input accepts the first valid grant at or after its accept pointer, and
-  a first-iteration accept moves the pointer one past that output. An output
-  that grants the input in the first iteration of every slot is therefore
-  accepted within ``P`` slots.
+- An input accepts the first valid grant of a strict class at or after its
+  accept pointer, and when it holds none, the first valid grant at or after
+  the pointer. A first-iteration accept moves the pointer one past that
+  output. Under the conditions above, an output that grants the input in the
+  first iteration of every slot is therefore accepted within ``P`` slots.
 - Between two first-iteration accepts at ``o``, the class in turn and the
   class input pointers of ``o`` do not move. A turn ends only on a
   first-iteration accept that leaves the class deficit at or below zero, and
@@ -560,9 +585,13 @@ affected. A double-bit error is detected and counted, with these effects:
 - An uncorrectable error in an input buffer pointer of a VOQ fences that VOQ.
   A packet that has started leaving is never cut off: its remaining cells and
   those of packets the scheduler has already been told of are sent as
-  poisoned filler and freed at the output as POISON. Packets that arrive for
+  poisoned filler and freed at the output as POISON. An error found while
+  the input buffer reads a word to announce the VOQ's next packet fences the
+  VOQ but leaves the links of the packets already announced intact, so those
+  packets leave from memory and are delivered. Packets that arrive for
   a fenced VOQ are dropped (FENCED, counted at the input). Other packets left
-  in a fenced VOQ are not delivered, and their cells stay out of use until
+  in a fenced VOQ are neither delivered nor counted, because its broken links
+  hide how many there are, and their cells stay out of use until
   the input port is disabled and enabled again. Cells out of use leave their
   VC's ``held`` count and shrink the shared pool instead, so the VC keeps its
   reserve and its credits for every other output. A reserve left short is
@@ -583,7 +612,12 @@ affected. A double-bit error is detected and counted, with these effects:
   broken pointer makes unreachable stay counted until the port is
   reinitialized.
 - An uncorrectable error in a free-list entry takes that cell out of use and
-  traffic continues.
+  traffic continues. A cell taken or freed in the cycle after the error
+  earns no credit. When every free cell was already promised as a credit,
+  the lost cell is owed: the next cell freed at that input, or the next
+  credit given back, pays for it and earns no credit, and no credit is
+  granted until it is paid. Credits already granted are kept, so the sender
+  can hold one credit more than there are free cells until then.
 - A flush that meets an uncorrectable pointer stops walking that list. The
   cells it could not reach stay out of use, counted as fenced, until their
   port is reinitialized. Only the cells actually freed, and the reserved
@@ -596,15 +630,25 @@ affected. A double-bit error is detected and counted, with these effects:
   a next-packet word that no queue follows) is only counted.
 - A scrubber reads the pointer memories in cycles without a traffic read and
   corrects single-bit errors it finds. When no such cycle comes for
-  ``ECC_CTRL.interval`` cycles it takes one. Scrubbing is on while
+  ``ECC_CTRL.interval`` cycles it takes one (an interval of 0 or 1 acts as
+  2). Scrubbing is on while
   ``ECC_CTRL.scrub`` is set. An uncorrectable word stays in memory until it
-  is written again, so the scrubber counts it on every pass.
+  is written again, so the scrubber counts it on every pass. The output
+  buffer's reassembly context and cell count memories are not scrubbed,
+  because every context in use is rewritten with each of its cells. An error
+  there is found only when a cell or a flush reads the word.
 
 Each error is counted in ``ECC_COUNT`` and raises ``IRQ_STATUS`` bit 16
-(corrected) or 17 (uncorrectable). A new fence raises bit 18.
+(corrected) or 17 (uncorrectable). Errors of one ``ECC_COUNT`` kind that
+several memories of one port report in the same cycle are counted once. The
+input buffer's packet descriptor memory counts as a cell memory. A new fence
+raises bit 18.
 ``PORT_STATUS`` shows which queues of a port are fenced. Disabling and
 enabling a port clears its fences and returns its fenced cells. It leaves
-``ECC_COUNT`` as it is, which only a reset or a write clears.
+``ECC_COUNT`` as it is, which only a reset or a write clears. The disable of
+port ``p`` also clears the fences of the VOQs for output ``p`` at every other
+input, whose flush empties them, but the cells those VOQs held stay out of
+use until their own input port is reinitialized.
 
 Port disable
 ------------
@@ -613,11 +657,20 @@ Clearing ``PORT_CTRL.enable`` of an enabled port ``p`` starts a disable
 sequence. Clearing it on a port that is not enabled, or whose sequence has
 already started, does nothing.
 
-#. ``port_ready`` of ``p`` falls, so its MAC takes the link down. The
-   ingress drops a packet in progress (LINK), voids the outstanding credits
-   and grants no more. It takes any further beats and discards them without
-   a count, whether or not ``link_up`` is still high. The egress ends any packet in progress with one beat
-   that carries ``tlast`` and ``tuser.err``.
+#. ``port_ready`` of ``p`` falls, so its MAC takes the link down.
+   ``rx_tready`` of ``p`` falls in the same cycle and stays low until
+   ``port_ready`` rises again, so no further beat is taken, whether or not
+   ``link_up`` is still high. A packet whose beat 0 was taken and whose last
+   beat was not is dropped (LINK, counted at input ``p``), and the MAC
+   discards the rest of it when it takes the link down. A packet whose last
+   beat was taken is handled as any other packet (see below). The ingress
+   voids the outstanding credits and grants no more. The egress starts no
+   further packet, and a beat it has already offered stays offered until it
+   is taken. After that it ends a packet in progress with one beat that
+   carries ``tlast`` and ``tuser.err``, and discards the beats of packets it
+   has already started reading without offering them. Each packet ended or
+   discarded this way is counted once at output ``p``, as POISON if it met a
+   poisoned cell and as FLUSH otherwise.
 #. The scheduler stops matching ``p`` as input and as output, and the
    pipeline drains. From here on, a packet routed to ``p`` before the
    disable that reaches the point of being queued is dropped there
@@ -635,11 +688,11 @@ already started, does nothing.
    ``IRQ_STATUS`` bit 19 is raised.
 
 Setting ``PORT_CTRL.enable`` again brings the port back clean: empty
-buffers, no fences, and credits granted afresh when ``link_up`` rises. Every
-other port keeps forwarding throughout, and its packets are delivered intact
-and in order. A packet to or from ``p`` is delivered, counted as dropped, or
+buffers, no fences, ``rx_tready`` back with ``port_ready``, and credits
+granted afresh when ``link_up`` rises. Every other port keeps forwarding
+throughout, and its packets are delivered intact and in order. A packet to or from ``p`` is delivered, counted as dropped, or
 lost without a count when it was in ``p``'s own input or output buffer at
-the flush.
+the flush or in a fenced VOQ.
 
 Statistics
 ----------
@@ -658,7 +711,7 @@ header class field.
      - packets and bytes received (length field), for packets queued
      - input port
    * - 2, 3
-     - packets and bytes sent without ``tuser.err``
+     - packets and bytes sent without ``tuser.err`` and not lost to the link
      - output port
    * - 4
      - packets dropped at the input (any cause decided there)
@@ -714,13 +767,12 @@ initialization ends. Low-word reads of ``STATS`` and accesses to
 ``ECC_COUNT`` are held until those counters are cleared, which happens
 before ``init_done`` is set. Every other register answers at once.
 
-``rx_tready`` stays low until initialization has ended. From then on it
-follows the slot phase whether or not the port is enabled and whether or
-not ``link_up`` is high. Beats offered while ``link_up`` is low or the port
-is disabled are taken and discarded without a count (see Credits and link
-state and Port disable). ``port_ready`` rises once initialization has ended
-and the port is enabled. No credits are granted until ``port_ready`` is high
-and ``link_up`` has risen.
+``port_ready`` rises once initialization has ended and the port is enabled.
+``rx_tready`` stays low until then (see Packets), so a port that software
+has not enabled takes no beat after reset, however long its MAC offers one.
+Once ``port_ready`` is high, beats offered while ``link_up`` is low are
+taken and discarded without a count (see Credits and link state). No
+credits are granted until ``port_ready`` is high and ``link_up`` has risen.
 
 Registers
 ---------
@@ -987,7 +1039,9 @@ The testbench injects memory errors by flipping bits of a stored word in the
 simulation model of a RAM, never through the core's ports. Each RAM stores
 its data in the low bits of a word and its SECDED check bits above them, in
 the array ``mem`` of the storage module ``u_mem`` inside each RAM wrapper.
-These are the instances, under the ``gr_core`` instance:
+The array exists in the build without RAM macros (``GR_ASAP7_MACROS`` not
+defined), which the testbench uses. These are the instances, under the
+``gr_core`` instance:
 
 .. list-table::
    :header-rows: 1

@@ -9,18 +9,7 @@ are reported on every run but do not fail it.
 Failing tests
 -------------
 
-- ``top_reset_disabled`` (``reset_ports`` with ``+part=disabled``). After
-  reset no port is enabled, and a one-beat packet is offered on every input
-  from the first cycle after reset. From the cycle ``STATUS.init_done`` is
-  set (about 1,030 cycles after ``rst_n`` rises) ``rx_tready`` of every port
-  is high in every other cycle. The beats are taken (808 packets on 8 ports
-  in 200 cycles at seed 1), none is delivered and none is counted in
-  ``DROP_COUNT``. The test expects ``rx_tready`` low until the port is
-  enabled. The Reset and initialization section of the specification now
-  states what the core does (beats on a port that is not enabled are taken
-  and discarded without a count), so the test and the specification
-  disagree. Whether a port that is not enabled should refuse beats, or count
-  them as DISABLED drops, is open.
+None.
 
 Targets not yet met
 -------------------
@@ -204,10 +193,12 @@ Weaknesses found
   1 to 5 minutes (``doc/arch/formal.rst``). In ``make formal-long`` both tasks reach the limit of 480 s and fail. Its checker runs in
   the input buffer, credit and top-level tests.
 - A free list entry lost while every free cell is promised as a credit
-  (the credit module's free count at zero) leaves fewer cells than the
-  credits outstanding. The credit module's free count then wraps. This
-  follows from the module's counts and was not shown by a run. The
-  capacity proof assumes that no entry is lost in that state.
+  (the credit module's free count at zero) is kept as a debt that the next
+  freed cell pays, but the credits already at the sender are not taken
+  back. Until a cell is freed or a credit given back, the sender holds one
+  credit more than there are free cells, and if it uses them all first its
+  last cell finds no free address and is written at a stale one, which can
+  overwrite a queued cell. No test reaches that case.
 - Mutant M011 (input free list) stays waived: the shared credit rule stops
   granting while free shared cells remain, so the cleared list head is never
   the last cell and the mutant cannot be reached.

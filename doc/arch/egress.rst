@@ -31,19 +31,21 @@ The unit is split along its pipeline into five submodules under
        picked head, the read context and read tag, the pacing bucket
    * - ``gr_egress_arb`` (``u_arb``)
      - eligibility from the cover bits, class requests, strict pick, the
-       deficit and refill class arbiters, the VC arbiters, ``stall``
+       deficit and refill class arbiters, the VC arbiters, ``stall`` and the
+       registered ``class_idle`` flags
    * - ``gr_egress_credit`` (``u_credit``)
      - credit counters and cover bits, the head counts registered at the pick,
        idle counters, the release pick and ``tx_rls``
    * - ``gr_egress_deficit`` (``u_deficit``)
-     - registered quanta, class deficits and the ``deficit_ok_q`` and
-       ``refill_ok_q`` flags
+     - registered quanta, class deficits with the clear of idle classes, and
+       the ``deficit_ok_q`` and ``refill_ok_q`` flags
    * - ``gr_egress_return`` (``u_return``)
      - read tag delay, beat classification, in-flight entries with their
        link-loss flags, header rewrite and CRC, the FIFO entry of each beat
    * - ``gr_egress_out`` (``u_out``)
-     - output FIFO and its reservations, the room check, port disable and the
-       filler beat, ``tx``, the ``tx_pkt`` and ``drop`` records
+     - output FIFO and its reservations, the room check, the link-loss marks
+       of FIFO entries, port disable and the filler beat, ``tx``, the
+       ``tx_pkt`` and ``drop`` records
 
 The class and VC pointers stay in ``gr_egress`` beside the other pick
 registers and are passed to ``gr_egress_arb``, which is combinational apart
@@ -144,7 +146,11 @@ cell count are set. A class is eligible when one of its VCs is.
    packet. When no eligible class has a deficit left, every non-strict class
    gets its quantum (``profile.egress_quantum``, 0 acting as 1) and a deficit
    never exceeds one quantum after the refill. A class that cannot send
-   therefore banks at most one round.
+   therefore banks at most one round. A class none of whose VCs has a head
+   (``head[v].valid`` low on all of them) has its deficit cleared to zero,
+   so it comes back from idle with neither a debt nor a bank. A class whose
+   head waits for credits or for the pacing bucket still has a head, so it
+   keeps its deficit.
 #. The class pointer rests on the class last served, so a class keeps the
    port while its deficit lasts and the next class in order follows.
 #. Within the chosen class a round-robin arbiter per class picks the VC. Its
@@ -164,11 +170,20 @@ plus one quantum, so the second cycle only subtracts the packet's length and
 compares. The quanta are registered from ``profile`` (0 becomes 1), and the
 deficit is 19 bits wide so that a deficit plus two quanta fits.
 
-Strict classes leave their deficits untouched. A swap changes the quanta from
-the next refill, and the deficits carry over. A quantum lowered under traffic
-can leave a class that is refilled with the new quantum below zero by up to
-the old quantum, and its next packet takes it that much further than one
-packet below zero. The floor that the assertions check allows for this.
+``gr_egress_arb`` registers ``class_idle`` every cycle from the head valid
+bits, so in the second cycle of a slot it tells which classes had no head in
+the decision cycle. The clear is folded into the select of the base (kept,
+refilled or zero) ahead of the subtract, and both selects start at flops, so
+the path through the charge is no longer than with the refill alone. A class
+picked in the decision cycle had a head then, so a clear and a charge never
+meet (``a_idle_no_charge``).
+
+Refills and charges leave strict classes untouched, and an idle strict class
+is cleared like any other. A swap changes the quanta from the next refill,
+and the deficits carry over. A quantum lowered under traffic can leave a
+class that is refilled with the new quantum below zero by up to the old
+quantum, and its next packet takes it that much further than one packet
+below zero. The floor that the assertions check allows for this.
 
 Pacing
 ------
@@ -290,7 +305,7 @@ field of its first beat as that beat leaves.
      - ``drop`` with ``GR_DROP_POISON``
    * - drained by a disable, not poisoned
      - ``drop`` with ``GR_DROP_FLUSH``
-   * - sent with ``err`` because ``link_up`` fell, not poisoned
+   * - sent while or after ``link_up`` fell (see below), not poisoned
      - ``drop`` with ``GR_DROP_LINK``
 
 Every packet that leaves with ``err`` set therefore has a drop record and is
@@ -328,15 +343,29 @@ its normal ``tlast``, and ``tuser.err`` is set on that beat when either of
 these holds:
 
 * a cell of the packet arrived with ``sb.poison`` set;
-* ``link_up`` was low in any cycle between the packet's start and the cycle
-  its last beat entered the output FIFO.
+* ``link_up`` was low in any cycle from the packet's start to the cycle
+  before its last beat is first offered on ``tx``.
 
-The second rule uses four in-flight entries, one per packet between its start
-and its last beat, each recording whether the link dropped in that window. A
-link drop after the last beat has entered the FIFO, but before ``tx`` accepts
-it, leaves ``err`` clear, because the beat is already offered and must stay
-stable. The MAC discards that packet anyway, since it was in progress when
-the link fell. No new packet starts while ``link_up`` is low, and afterwards
+Two mechanisms cover the second rule. Up to the FIFO, four in-flight entries,
+one per packet between its start and its last beat, record whether the link
+dropped in that window, and the last beat is pushed with ``err`` set. In the
+FIFO, ``lost_count_q`` marks the oldest entries. In every cycle with
+``link_up`` low it is loaded with the number of entries the FIFO will hold
+after that cycle, and each pop lowers it by one. Entries are popped in order,
+so the marked ones are always at the head. A marked last beat leaves with
+``err`` ORed in.
+
+The head entry is the exception. When it is already offered and not taken in
+a cycle with ``link_up`` low, ``head_exempt_q`` keeps its mark out of ``err``
+until it is popped, because AXI4-Stream does not let an offered beat change.
+This only leaves ``err`` clear when the offered head is a last beat.
+
+The MAC discards every packet in progress when the link falls, so the record
+follows a wider rule than ``err``. A packet that is not poisoned and whose
+last beat is taken with ``err`` set, while marked (exempt or not) or in a
+cycle with ``link_up`` low gets a LINK record and no ``tx_pkt``. Those are
+exactly the packets for which ``link_up`` was low in some cycle from their
+start to the cycle their last beat was taken. No new packet starts while ``link_up`` is low, and afterwards
 only against fresh credits.
 
 Invariants and assertions
@@ -399,6 +428,13 @@ Invariants and assertions
    * - ``a_ok_sign``
      - ``gr_egress_deficit``
      - ``deficit_ok_q`` is set exactly when the deficit is not negative
+   * - ``a_idle_no_pick``, ``a_idle_no_charge``
+     - ``gr_egress_arb``, ``gr_egress_deficit``
+     - a class picked or charged is never flagged idle
+   * - ``a_idle_cleared``
+     - ``gr_egress_deficit``
+     - a class flagged idle in the second cycle of a slot has a zero deficit
+       and ``refill_ok_q`` set after it
    * - ``a_start_in_phase``, ``a_charge_size``
      - ``gr_egress_deficit``
      - a charge comes in the second cycle of a slot, for 1 byte to a largest
@@ -415,6 +451,15 @@ Invariants and assertions
    * - ``a_room``, ``a_push_room``
      - ``gr_egress_out``
      - FIFO occupancy plus reserved places never exceeds its depth
+   * - ``a_link_marked``
+     - ``gr_egress_out``
+     - after a cycle with ``link_up`` low and entries left in the FIFO, the
+       head is marked
+   * - ``a_link_err``, ``a_link_not_sent``
+     - ``gr_egress_out``
+     - a marked last beat is first offered with ``err``, and a last beat taken
+       while marked or with ``link_up`` low gives a drop record and no
+       ``tx_pkt``
    * - ``a_slot_open``
      - ``gr_egress_return``
      - every kept beat belongs to an open in-flight entry
@@ -433,8 +478,12 @@ model, written from the rules above, predicts every start exactly (strict
 classes, deficits and refills, class and VC pointers), checks the pacing
 bucket at each start, predicts every release record (VC and count) and every
 stall bit cycle by cycle, and expects a ``tx_pkt`` or ``drop`` record for
-each packet. A packet sent with ``err`` must have a POISON record if a cell
-was poisoned and a LINK record otherwise. After the link and disable phases it
+each packet. It expects ``err`` on a last beat exactly by the rule above,
+from the cycle in which the beat was first offered. It expects a POISON record
+for a packet with a poisoned cell, a LINK record for a packet during whose
+start-to-last-beat window ``link_up`` was low, and ``tx_pkt`` otherwise. The
+deficit of a class is cleared in the model in the second cycle of every slot
+whose first cycle showed no head of the class. After the link and disable phases it
 checks that every started packet ended in exactly one record. Each release
 must leave its VC at least ``max_pkt_cells`` credits. The CRC
 in the testbench is written separately from the RTL and is checked against
@@ -449,8 +498,14 @@ It runs these phases on one seed:
 * two strict classes with scarce credits;
 * poisoned cells;
 * twelve link drops of 1 to 30 cycles under traffic;
+* a link drop of 5 cycles with ``tready`` held low, first with one packet of
+  three beats in the output FIFO and then with as many one-beat packets as
+  fit (at least 3). Every packet waiting at the drop must give a LINK record,
+  and each must end with ``err`` except a one-beat packet that was already on
+  offer;
 * back-to-back packets with an even beat count, as many as the full bucket
-  allows (at most 40), which must leave no idle cycle on ``tx``;
+  allows in any order of start (at most 40), which must leave no idle cycle
+  on ``tx``;
 * 60 one-cell packets, which must start in consecutive slots;
 * one packet on an idle port, which must be valid on ``tx`` within 6 cycles
   of becoming eligible;
@@ -458,6 +513,13 @@ It runs these phases on one seed:
   packet) over at least 100 rounds, each byte share within 3 % of 8/15,
   4/15, 2/15 and 1/15;
 * a strict class preempting three saturated classes;
+* a class coming back from idle against a saturated class, with quanta of four
+  cells and one-cell packets. Rounds of 2 and of exactly one run of packets
+  leave it idle above and below zero, and the rounds that follow (after 300
+  cycles and after 4) check the bytes of its first run against a reference
+  computed in the testbench: from a zero deficit it sends one packet, gets the
+  one refill when it falls below zero, and sends while it is at or above
+  zero;
 * pacing at 100, 50 and 25 Gb/s with 64-byte and mixed lengths, each over a
   window of 100,000 cycles, within 0.5 % of the rate counted as length plus
   20 bytes (rates above the line rate of the build are skipped);
@@ -478,25 +540,25 @@ It runs these phases on one seed:
      - Failed
    * - LAYOUT
      - simulator
-     - 4,086,572
+     - 4,112,935
      - 0
    * - LAYOUT
      - Verilator
-     - 4,091,982
+     - 4,111,017
      - 0
    * - FULL
      - simulator
-     - 6,206,737
+     - 6,208,846
      - 0
    * - FORMAL (two classes of one VC, quanta 8:4)
      - simulator
-     - 2,731,813
+     - 2,750,387
      - 0
 
-The simulator rows are from ``make test`` on the present design. The
-Verilator row was measured before the timing changes and has not been run
-again. The split into submodules left every count of this table unchanged on
-the same seed. We also proved the split RTL equal to the single module it
+The simulator rows are from ``make test`` and the Verilator row from
+``make test-long ONLY='^egress_layout_vl$'``, both on the present design.
+When the unit was split into submodules, every count stayed the same
+on the same seed. We also proved the split RTL equal to the single module it
 replaced, at full parameters, with Yosys's equivalence passes: both designs
 flattened, registers and nets matched by name, asynchronous resets taken as
 synchronous, and an induction of two steps. All 11,874 compare points were
@@ -506,7 +568,11 @@ minutes, because every moved register changed its name.
 
 With ``release_keep`` used as given, the FULL run fails 20 checks in the
 release phase, and without the LINK record it fails at the first packet sent
-with ``err`` after a link drop.
+with ``err`` after a link drop. On the RTL without the clear of idle classes
+and the link-loss marks, the present testbench fails 2,727, 2,654 and 1,054
+checks in LAYOUT, FULL and FORMAL. There the first runs after idle in LAYOUT
+are 278 and 254 bytes where the reference gives 144 and 144, and none of the
+packets waiting in the FIFO at a link drop gets a LINK record or ``err``.
 
 .. list-table::
    :header-rows: 1
@@ -515,17 +581,17 @@ with ``err`` after a link drop.
      - LAYOUT
      - FULL
    * - Byte shares, quanta 8:4:2:1
-     - 0.530, 0.268, 0.135, 0.067
-     - 0.535, 0.266, 0.133, 0.067
+     - 0.528, 0.270, 0.134, 0.067
+     - 0.533, 0.266, 0.133, 0.067
    * - 100 Gb/s (26.042 bytes per cycle), 64 bytes and mixed
      - above the line rate
-     - 26.043, 26.043
+     - 26.043, 26.036
    * - 50 Gb/s (13.021), 64 bytes and mixed
-     - 13.020, 13.018
-     - 13.020, 13.023
+     - 13.019, 13.018
+     - 13.020, 13.011
    * - 25 Gb/s (6.510), 64 bytes and mixed
-     - 6.512, 6.512
-     - 6.512, 6.515
+     - 6.512, 6.514
+     - 6.512, 6.509
    * - Idle-port latency, head to ``tvalid``
      - 6 cycles
      - 5 cycles
@@ -566,15 +632,23 @@ which gets a fifth of the period for the logic outside the unit, through the
 credit add into the cover bits. Its worst path in the layout estimate is in
 the output buffer.
 
+With the clear of idle classes and the link-loss marks in place,
+``make synth ONLY='^out_slice$'`` gave +1.4 ps before repair and +8.0 ps in
+the layout estimate, where the RTL just before them gave +51.0 and +4.5 ps.
+In both runs the worst path runs from the output buffer's context RAM read
+register into its queue registers, and that RTL did not change.
+
 Decisions on the contract
 -------------------------
 
 - The deficit round robin is the variant that lets a deficit go negative and
-  refills when no eligible class has one left. Its long-run shares equal the
+  refills when no eligible class has one left, and it clears the deficit of
+  a class with no head. Its long-run shares equal the
   quanta ratio, and it needs no compare of a deficit with a length in the
   decision cycle.
 - A packet ended by a disable is counted as ``GR_DROP_FLUSH``, or as
-  ``GR_DROP_POISON`` when it also met a poisoned cell. A packet ended with
-  err only because ``link_up`` fell gets no record at this port.
+  ``GR_DROP_POISON`` when it also met a poisoned cell, also when the link fell
+  while it was drained. A packet lost to the link on ``tx`` is counted as
+  ``GR_DROP_LINK`` at this port.
 - The pacing bucket starts full after reset.
 - Releases come at most once per slot, within the limit of one per cycle.

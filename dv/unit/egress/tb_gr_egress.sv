@@ -215,6 +215,12 @@ module tb_gr_egress;
   bit                           cut_done;
   int                           cut_packets;
   bit         [        VCS-1:0] saturate;
+  bit         [CFG.classes-1:0] class_idle_prev;
+  int                           cleared_deficit     [CFG.classes];
+  int                           start_class_log     [          $];
+  int                           start_bytes_log     [          $];
+  longint                       link_drops;
+  longint                       err_last_beats;
 
   // SCENARIO KNOBS
   int                           ready_percent;
@@ -321,8 +327,8 @@ module tb_gr_egress;
 
   // Deficit round robin as specified: a class is served while its deficit is not
   // negative, and when no eligible class has one every class gets a quantum (at most one
-  // quantum banked). Quanta in these tests cover the largest packet, so one refill is
-  // always enough.
+  // quantum banked). A class with no packet has its deficit cleared in the cycle model.
+  // Quanta in these tests cover the largest packet, so one refill is always enough.
   function automatic int drr_pick();
     bit [CFG.classes-1:0] candidates;
     bit [CFG.classes-1:0] ready;
@@ -356,11 +362,45 @@ module tb_gr_egress;
     return -1;
   endfunction
 
+  // Bytes that a class back from idle sends in its first run, against a saturated class
+  // that has just run out of deficit. It starts from a cleared deficit, and the one refill
+  // comes when its first packet takes it below zero. The run ends when it is below zero
+  // again.
+  function automatic int first_run_bytes(int lengths[$], int quantum_bytes);
+    int deficit_bytes;
+    int bytes;
+    bit refilled;
+    deficit_bytes = 0;
+    bytes         = 0;
+    refilled      = 1'b0;
+    foreach (lengths[index]) begin
+      if (deficit_bytes < 0) begin
+        if (refilled) begin
+          break;
+        end
+        deficit_bytes += quantum_bytes;
+        if (deficit_bytes > quantum_bytes) begin
+          deficit_bytes = quantum_bytes;
+        end
+        refilled = 1'b1;
+      end
+      deficit_bytes -= lengths[index];
+      bytes += lengths[index];
+    end
+    return bytes;
+  endfunction
+
   function automatic int saturate_bytes();
     return random_bytes();
   endfunction
 
-  // Statistics records the DUT must issue for a packet whose last beat was just taken.
+  // Statistics records the DUT must issue for a packet whose last beat was just taken. A
+  // packet is lost when a cell was poisoned or the link was down at any time from its start
+  // to the cycle its last beat was taken.
+  function automatic bit packet_lost(tb_pkt pkt);
+    return (pkt.poison_cell >= 0) || link_low_between(pkt.start_cycle, cycle);
+  endfunction
+
   function automatic void expect_records(tb_pkt pkt, bit err);
     if (!err) begin
       expect_pkt_valid = 1'b1;
@@ -418,7 +458,6 @@ module tb_gr_egress;
     int           beats;
     int           final_lanes;
     bit           must_err;
-    bit           may_err;
     bit           framing_ok;
     bit           data_ok;
     bit           vc_ok;
@@ -462,18 +501,17 @@ module tb_gr_egress;
     check(data_ok, $sformatf("packet %0d: data or rewritten header wrong", pkt.id));
     check(vc_ok, $sformatf("packet %0d: tuser vc wrong", pkt.id));
 
-    // The packet must be aborted if the link was down between its start and its last beat
-    // reaching the output FIFO, and must not be if the link stayed up until that beat was
-    // offered on tx and no cell was poisoned.
-    must_err = (pkt.poison_cell >= 0) || link_low_between(
-        pkt.start_cycle, pkt.last_rd_cycle + GR_OBUF_RD_LAT + (((pkt.bytes - 1) / BEAT_BYTES) % 2));
-    may_err = (pkt.poison_cell >= 0) || link_low_between(pkt.start_cycle, pkt.last_seen_cycle);
+    // err marks a poisoned packet and one whose link was down at any time from its start to
+    // the cycle before its last beat was first offered. A last beat already offered when
+    // the link falls must stay as it is.
+    must_err = (pkt.poison_cell >= 0) || link_low_between(pkt.start_cycle, pkt.last_seen_cycle - 1);
     if (rx_beats.size() == beats) begin
-      if (must_err) begin
-        check(rx_beats[beats-1].err === 1'b1, $sformatf("packet %0d: err missing", pkt.id));
-      end else if (!may_err) begin
-        check(rx_beats[beats-1].err === 1'b0, $sformatf("packet %0d: unexpected err", pkt.id));
-      end
+      check(rx_beats[beats-1].err === must_err, $sformatf(
+            "packet %0d: err %b on its last beat, expected %b",
+            pkt.id,
+            rx_beats[beats-1].err,
+            must_err
+            ));
     end
   endfunction
 
@@ -513,6 +551,7 @@ module tb_gr_egress;
     rd_run             = 0;
     saturate           = '0;
     eligible_prev      = '0;
+    class_idle_prev    = '1;
     link_prev          = 1'b0;
     rx_last_seen       = 1'b0;
     prev_stall         = 1'b0;
@@ -642,6 +681,9 @@ module tb_gr_egress;
       end
       if (drop.valid) begin
         drop_records++;
+        if (drop.cause == GR_DROP_LINK) begin
+          link_drops++;
+        end
       end
       expect_pkt_valid = 1'b0;
       expect_drop_valid = 1'b0;
@@ -711,6 +753,8 @@ module tb_gr_egress;
               started       = 1'b1;
               started_bytes = pkt.bytes;
               class_bytes[vc/CFG.vcs_per_class] += pkt.bytes;
+              start_class_log.push_back(vc / CFG.vcs_per_class);
+              start_bytes_log.push_back(pkt.bytes);
               paced_bytes += pkt.bytes + 20;
               starts++;
               pkt.start_cycle = cycle - 1;
@@ -753,9 +797,27 @@ module tb_gr_egress;
         pace_prev   = int'(cfg.port_pace[PORT]);
       end
 
+      // Deficit of a class that had no head in the decision cycle
+      if (model_phase) begin
+        for (int cls = 0; cls < CFG.classes; cls++) begin
+          if (class_idle_prev[cls] && deficit[cls] != 0) begin
+            cleared_deficit[cls] = deficit[cls];
+            deficit[cls] = 0;
+          end
+        end
+      end
+
       // Eligibility as the DUT sees it in this cycle
       for (int vc = 0; vc < VCS; vc++) begin
         eligible_prev[vc] = head[vc].valid && (model_credit[vc] >= int'(head[vc].cells));
+      end
+      for (int cls = 0; cls < CFG.classes; cls++) begin
+        class_idle_prev[cls] = 1'b1;
+        for (int vc = cls * CFG.vcs_per_class; vc < (cls + 1) * CFG.vcs_per_class; vc++) begin
+          if (head[vc].valid) begin
+            class_idle_prev[cls] = 1'b0;
+          end
+        end
       end
       link_prev    = link_up;
       enabled_prev = enabled_reg;
@@ -782,6 +844,9 @@ module tb_gr_egress;
         rx_last_seen       = 1'b1;
         rx_last_seen_cycle = cycle;
       end
+      if (tx_valid && tx_ready && tx_beat.last && tx_beat.err) begin
+        err_last_beats++;
+      end
       if (tx_valid && tx_ready) begin
         check(!cut_done, "beat sent after a disabled port ended its packet");
         rx_beats.push_back(tx_beat);
@@ -797,7 +862,7 @@ module tb_gr_egress;
               check_cut_packet(pkt);
             end else begin
               check_packet(pkt);
-              expect_records(pkt, tx_beat.err);
+              expect_records(pkt, packet_lost(pkt));
             end
             delivered++;
           end
@@ -1016,6 +1081,60 @@ module tb_gr_egress;
     join
     check_accounting("link down");
 
+    // Link loss with whole packets waiting in the output FIFO, first one packet of three
+    // beats and then several of one beat. The receiver holds tready low so that the
+    // packets pile up behind the offered beat.
+    $display("phase: link loss in the output FIFO");
+    for (int trial = 0; trial < 2; trial++) begin
+      int     count;
+      int     bytes;
+      int     expected_err;
+      longint starts_before;
+      longint started;
+      longint link_before;
+      longint err_before;
+      cfg.class_strict = '0;
+      ready_percent    = 0;
+      credit_percent   = 100;
+      wait_cycles(200);
+      count         = (trial == 0) ? 1 : 6;
+      bytes         = (trial == 0) ? 2 * BEAT_BYTES + 1 : BEAT_BYTES;
+      starts_before = starts;
+      link_before   = link_drops;
+      err_before    = err_last_beats;
+      @(negedge clk);
+      for (int index = 0; index < count; index++) begin
+        vc_queue[0].push_back(make_packet(0, bytes, -1));
+      end
+      wait_cycles(60);
+      started = starts - starts_before;
+      check((trial == 0) ? (started == 1) : (started >= 3), $sformatf(
+            "link loss: %0d packets waiting in the FIFO at the fall", started));
+      @(negedge clk);
+      link_up = 1'b0;
+      wait_cycles(5);
+      @(negedge clk);
+      link_up       = 1'b1;
+      ready_percent = 100;
+      while (queued_packets() > 0 || expect_queue.size() > 0) @(posedge clk);
+      wait_cycles(20);
+      // Every packet waiting at the fall is lost to the link. Its last beat carries err
+      // unless it was the beat on offer, which only the first one-beat packet can be.
+      expected_err = (trial == 0) ? int'(started) : int'(started) - 1;
+      $display("link loss: %0d packets waiting, %0d LINK records, %0d ended with err", started,
+               link_drops - link_before, err_last_beats - err_before);
+      check(link_drops - link_before == started, $sformatf(
+            "link loss: %0d LINK records for %0d packets waiting", link_drops - link_before, started
+            ));
+      check(err_last_beats - err_before == expected_err, $sformatf(
+            "link loss: %0d packets ended with err, expected %0d",
+            err_last_beats - err_before,
+            expected_err
+            ));
+      check_accounting("link loss in the FIFO");
+    end
+    set_defaults();
+
     // Throughput: back-to-back even-beat packets with plentiful credits, as many as the
     // full pacing bucket allows
     $display("phase: throughput");
@@ -1032,16 +1151,22 @@ module tb_gr_egress;
       int beats;
       int budget;
       int count;
-      // The bucket starts full and refills by 26 bytes per beat sent before each start.
+      // The bucket starts full and refills by 26 bytes per beat sent before each start. The
+      // classes may send the packets in any order, so every packet that costs more than it
+      // refills is charged to the budget in advance.
       budget = 4096 - 4 * 26;
       count  = 0;
       while (count < 40) begin
         int bytes;
+        int cost;
         bytes = random_bytes();
-        if (budget < 0) begin
-          break;
+        cost  = (bytes + 20) - 26 * ((bytes + BEAT_BYTES - 1) / BEAT_BYTES);
+        if (cost > 0) begin
+          if (budget < cost) begin
+            break;
+          end
+          budget -= cost;
         end
-        budget += 26 * ((bytes + BEAT_BYTES - 1) / BEAT_BYTES) - (bytes + 20);
         vc_queue[count%VCS].push_back(make_packet(count % VCS, bytes, -1));
         count++;
       end
@@ -1176,6 +1301,104 @@ module tb_gr_egress;
     end
     for (int cls = 0; cls < CFG.classes; cls++) begin
       profile.egress_quantum[cls] = 16'h0800;
+    end
+    set_defaults();
+
+    // A class back from idle starts from a cleared deficit. One class runs in bursts of
+    // one-cell packets on one VC against a saturated class. Rounds 0 and 2 leave it idle
+    // above and below zero, and rounds 1 and 3 measure its first run when it comes back,
+    // after a long idle time and after one of a few cycles.
+    $display("phase: idle class deficit");
+    begin
+      int returning;
+      int saturated;
+      int returning_vc;
+      int quantum_bytes;
+      returning        = 1;
+      saturated        = 0;
+      returning_vc     = returning * CFG.vcs_per_class;
+      quantum_bytes    = 4 * CELL_BYTES;
+      cfg.class_strict = '0;
+      ready_percent    = 100;
+      credit_percent   = 100;
+      min_bytes        = GR_HDR_BYTES;
+      max_bytes        = CELL_BYTES;
+      for (int cls = 0; cls < CFG.classes; cls++) begin
+        profile.egress_quantum[cls] = 16'(quantum_bytes);
+      end
+      for (int index = 0; index < CFG.vcs_per_class; index++) begin
+        saturate[saturated*CFG.vcs_per_class+index] = 1'b1;
+      end
+      wait_cycles(300);
+      for (int round = 0; round < 4; round++) begin
+        int lengths[$];
+        int expected;
+        int measured;
+        int first;
+        int log_start;
+        lengths.delete();
+        repeat ((round == 0) ? 2 : 20) lengths.push_back(random_bytes());
+        expected = first_run_bytes(lengths, quantum_bytes);
+        if (round == 2) begin
+          // Cut the burst at the end of its first run, so the class goes idle below zero
+          int kept;
+          kept = 0;
+          for (int index = 0; index < lengths.size(); index++) begin
+            if (kept < expected) begin
+              kept += lengths[index];
+            end else begin
+              lengths = lengths[0:index-1];
+              break;
+            end
+          end
+        end
+        cleared_deficit[returning] = 0;
+        log_start = start_class_log.size();
+        @(negedge clk);
+        foreach (lengths[index]) begin
+          vc_queue[returning_vc].push_back(make_packet(returning_vc, lengths[index], -1));
+        end
+        while (vc_queue[returning_vc].size() > 0) @(posedge clk);
+        first = -1;
+        measured = 0;
+        for (int index = log_start; index < start_class_log.size(); index++) begin
+          if (start_class_log[index] == returning) begin
+            if (first < 0) begin
+              first = index;
+            end
+            if (index == first || start_class_log[index-1] == returning) begin
+              measured += start_bytes_log[index];
+            end else begin
+              break;
+            end
+          end else if (first >= 0) begin
+            break;
+          end
+        end
+        $display("idle deficit round %0d: first run %0d bytes, expected %0d", round, measured,
+                 expected);
+        check(measured == expected, $sformatf(
+              "idle deficit round %0d: first run of %0d bytes, expected %0d",
+              round,
+              measured,
+              expected
+              ));
+        wait_cycles((round == 2) ? 4 : 300);
+        if (round == 0) begin
+          check(cleared_deficit[returning] > 0, $sformatf(
+                "idle deficit: class went idle at %0d, not above zero", cleared_deficit[returning]
+                ));
+        end
+        if (round == 2) begin
+          check(cleared_deficit[returning] < 0, $sformatf(
+                "idle deficit: class went idle at %0d, not below zero", cleared_deficit[returning]
+                ));
+        end
+      end
+      drain_saturation();
+      for (int cls = 0; cls < CFG.classes; cls++) begin
+        profile.egress_quantum[cls] = 16'h0800;
+      end
     end
     set_defaults();
 
