@@ -46,8 +46,8 @@ Targets not yet met
   after two rounds of RTL changes (from -260 ps). Timed with pin loads only,
   every failing group of the run on ``4d240b6`` has 216 to 565 ps of slack,
   so the shortfall is wire load on cells sized for area, which repair
-  resizes and buffers. At the layout build's size repair closes it (+274.7 ps
-  at the slow corner after routing, ``make pnr``).
+  resizes and buffers. At the layout build's size repair closes it (+322.0 ps
+  at the slow corner after routing on ``12437e8``, ``make pnr``).
 - ``make pnr`` was run one unit per call (``make pnr PNR_UNITS=UNIT``)
   and its netlist steps alone (``make pnr-netlist``), at most two calls at
   once, and not as one call with every unit. Its run time in the README is
@@ -61,8 +61,8 @@ Targets not yet met
   while the final reports give launch latencies of 97 to 256 ps at the slow
   corner for their worst skew pairs. Only the flat synthesis of the layout
   build for the netlist runs times these paths, before layout, and its
-  worst path in synthesis's layout estimate (scheduler crosspoint to output
-  admission) misses by 7.6 ps (``doc/results.rst``).
+  layout estimate for the whole netlist misses the clock by 140 ps on
+  ``12437e8`` (``doc/results.rst``).
 - ``make coverage`` fails and is not part of ``make ci``. The top-level
   testbench now builds under Verilator (637 s on two cores at LAYOUT), but
   its tests run slowly there, and no whole run with every bench has been

@@ -691,9 +691,13 @@ the totals are the sums of negative slack.
 Every row below was made by ``make pnr PNR_UNITS=UNIT`` from an empty unit
 folder, one unit per run and at most two runs at once, on two cores each
 beside other jobs. The last column gives the commit whose RTL was laid
-out. Run times are wall times on that shared machine. They vary between
-runs of the same unit (the flow of ``sched_out`` took 85 s in one run and
-294 s in the next).
+out. The RTL frozen for this version is ``12437e8``. Its changes touch the
+ingress, the input buffer, the egress and the register file, so
+``in_slice``, ``out_slice`` and ``csr`` were laid out again on it. The other
+five units have the same RTL on ``fc0cc9a`` and ``12437e8``. Run times
+are wall times on that shared machine, and they vary between runs of the
+same unit (the flow of ``sched_out`` took 85 s in one run and 294 s in the
+next).
 
 .. list-table::
    :header-rows: 1
@@ -712,31 +716,31 @@ runs of the same unit (the flow of ``sched_out`` took 85 s in one run and
      - Run time (s), synthesis / flow / proof
      - RTL of
    * - ``in_slice``
-     - 113,060
-     - 25,478
+     - 129,285
+     - 26,784
      - 18
-     - 274.7 / 0.0
-     - 45.2 / 0.0
-     - 967.5 / 0.0
-     - 24.8 / 0.0
+     - 322.0 / 0.0
+     - 56.5 / 0.0
+     - 1032.5 / 0.0
+     - 21.2 / 0.0
      - 0
      - 0
      - proved
-     - 106 / 891 / 235
-     - ``fc0cc9a``
+     - 156 / 689 / 219
+     - ``12437e8``
    * - ``out_slice``
-     - 81,933
-     - 17,616
+     - 82,396
+     - 17,648
      - 4
-     - 476.3 / 0.0
-     - 52.9 / 0.0
-     - 1071.5 / 0.0
-     - 17.8 / 0.0
+     - 566.8 / 0.0
+     - 41.1 / 0.0
+     - 1046.9 / 0.0
+     - 14.3 / 0.0
      - 0
      - 0
      - proved
-     - 33 / 347 / 181
-     - ``fc0cc9a``
+     - 38 / 332 / 102
+     - ``12437e8``
    * - ``sched_row``
      - 42,309
      - 3,930
@@ -777,18 +781,18 @@ runs of the same unit (the flow of ``sched_out`` took 85 s in one run and
      - 6 / 212 / 21
      - ``fc0cc9a``
    * - ``csr``
-     - 11,300
-     - 1,504
+     - 11,454
+     - 1,516
      - 0
-     - 801.9 / 0.0
-     - 30.5 / 0.0
-     - 1074.0 / 0.0
-     - 27.5 / 0.0
+     - 800.2 / 0.0
+     - 34.2 / 0.0
+     - 1066.1 / 0.0
+     - 29.9 / 0.0
      - 0
      - 0
      - proved
-     - 9 / 250 / 27
-     - ``fc0cc9a``
+     - 3 / 91 / 11
+     - ``12437e8``
    * - ``stats``
      - 10,414
      - 3,530
@@ -830,7 +834,7 @@ The input slice holds sixteen ``fakeregfile_128x64`` macros and two
 all at the pin edges of the register files, and the final report refused to
 extract the wires, so they gave no sign-off figures. The fourth run placed
 the register files in back-to-back pairs (``syn/pnr/macro_place.tcl``) and
-routed clean.
+routed clean, and so did the fifth, on the frozen RTL.
 
 .. list-table::
    :header-rows: 1
@@ -865,6 +869,11 @@ routed clean.
      - as the second, register files placed in pairs
      - 0
      - 891
+   * - fifth
+     - ``12437e8``
+     - as the fourth
+     - 0
+     - 689
 
 In the third run the macro placer had set each register file's pin edge 7
 to 13 um from another macro, and the two link-list macros faced each other
@@ -890,12 +899,12 @@ Netlist checks
 
 ``make pnr`` synthesizes the whole layout build once more, flat, at the slow
 corner with the macro libraries and ``syn/pnr/gr_layout.sdc``, for the
-simulator. On ``fc0cc9a`` this netlist has 1,718,388 cells, 405,623 of them
-flops, and 200 macros, and took 13.7 minutes of wall time. The simulator starts it
+simulator. On ``12437e8`` this netlist has 1,725,937 cells, 405,855 of them
+flops, and 200 macros, and took 529 s of wall time. The simulator starts it
 from unknown values, with the PDK's cell models, the macro models of
 ``dv/models/`` and no timing. The rows below were made by ``make
 pnr-netlist`` (the netlist steps of ``make pnr``) on that commit, one test at a
-time on a machine at load averages of 45 to 53.
+time on a busy machine.
 
 .. list-table::
    :header-rows: 1
@@ -908,26 +917,26 @@ time on a machine at load averages of 45 to 53.
    * - ``gate_reset_layout``
      - RTL of the layout build
      - 939 checks passed, none failed
-     - 13
+     - 12
      - ``make test``
    * - ``netlist_reset``
      - netlist of the layout build
      - 939 checks passed, none failed: every control output known and
        quiet in reset and in the first cycle after it, and the ``ID`` read
        issued in that cycle answered ``OKAY`` with ``0x47525452``
-     - 54
+     - 31
      - ``make pnr`` (``dv/gate/netlist.list``)
    * - ``top_layout_random``
      - RTL of the layout build
-     - 58,165 checks passed, none failed; 3,000 packets offered, 2,892
+     - 58,170 checks passed, none failed; 3,000 packets offered, 2,893
        delivered and checked by the scoreboard
-     - 53
+     - 69
      - ``make test``
    * - ``netlist_top_layout_random``
      - netlist of the layout build
-     - 58,165 checks passed, none failed; 3,000 packets offered, 2,892
-       delivered and checked by the scoreboard
-     - 779
+     - 58,170 checks passed, none failed; 3,000 packets offered, 2,893
+       delivered and checked by the scoreboard, as on the RTL
+     - 447
      - ``make pnr`` (``dv/gate/netlist.list``)
 
 The reset bench was also run on a copy of the RTL in which the two interrupt
@@ -935,12 +944,14 @@ registers had lost their reset, and it failed there on ``irq``.
 
 Synthesis times this flat netlist across the unit boundaries, which the
 unit layouts do not. Before repair its worst path misses the clock by
-1,533 ps, on 108 endpoints from the statistics unit's count RAM
+1,534 ps, on 108 endpoints from the statistics unit's count RAM
 initialization flag to the read address pins of its register files, a
-fan-out that layout repair buffers. The worst path of synthesis's layout estimate, from a
-crosspoint's queue state to an output's free pool count in the scheduler,
-misses by 7.6 ps, and the estimate for the whole netlist misses by 109 ps.
-These figures are not sign-off figures.
+fan-out that layout repair buffers. The paths that synthesis's layout
+estimate lists all meet (the worst by 0.1 ps), but its estimate for the
+whole netlist misses the clock by 140 ps. On ``fc0cc9a`` the same figures
+were -1,533 ps, -7.6 ps (a scheduler path from a crosspoint's queue state
+to an output's free pool count) and 109 ps. These figures are not
+sign-off figures.
 
 Coverage
 --------
