@@ -128,12 +128,12 @@ pnr-units:
 	    > $$work/flow.log 2>&1 || flow=$$?; \
 	  seconds=$$(( $$(date +%s) - start )); \
 	  [ $$flow = 0 ] || tail -20 $$work/flow.log; \
-	  equivalence=0; \
+	  start=$$(date +%s); equivalence=0; \
 	  $(PNR_EQUIV) $$top $$work/equivalence $$work/results/asap7/$$top/base/6_final.v \
 	    $(PNR_BUILD)/synth/$$unit/stages syn/libraries.f -- $(PNR_READ) \
 	    $(PNR_BUILD)/synth/$$unit/$$top.sv || equivalence=$$?; \
-	  printf 'flow_exit %s\nflow_seconds %s\nequivalence_exit %s\n' \
-	    $$flow $$seconds $$equivalence > $$work/status.txt; \
+	  printf 'flow_exit %s\nflow_seconds %s\nequivalence_exit %s\nequivalence_seconds %s\n' \
+	    $$flow $$seconds $$equivalence $$(( $$(date +%s) - start )) > $$work/status.txt; \
 	done
 	@python3 syn/pnr/read_reports.py --build $(PNR_BUILD) --units '$(PNR_UNITS)' \
 	  > $(PNR_BUILD)/layout.txt; status=$$?; cat $(PNR_BUILD)/layout.txt; exit $$status
@@ -148,11 +148,13 @@ pnr-netlist:
 	@rm -rf $(PNR_NETLIST) $(PNR_BUILD)/netlist_test
 	@mkdir -p $(PNR_NETLIST)
 	@echo "synthesis: gr_core_layout"
-	@$(subst {out},$(PNR_NETLIST),$(SYNTH_RUN)) -top gr_core_layout -out $(PNR_NETLIST) \
+	@start=$$(date +%s); \
+	$(subst {out},$(PNR_NETLIST),$(SYNTH_RUN)) -top gr_core_layout -out $(PNR_NETLIST) \
 	  -sdc syn/pnr/gr_layout.sdc -threads $(SYNTH_THREADS) $(addprefix -lib ,$(PNR_LIBRARIES)) \
 	  -include rtl/pkg -define GR_ASAP7_MACROS -- $(filter-out +incdir%,$(shell cat $(RTL_LIST))) \
-	  > $(PNR_NETLIST)/log.txt 2>&1 || { tail -20 $(PNR_NETLIST)/log.txt; exit 1; }
-	@grep -E '^(cells|flops|area|macros|worst_slack) ' $(PNR_NETLIST)/summary.txt
+	  > $(PNR_NETLIST)/log.txt 2>&1 || { tail -20 $(PNR_NETLIST)/log.txt; exit 1; }; \
+	echo "synthesis seconds $$(( $$(date +%s) - start ))"
+	@grep -E '^(cells|flops|area|macros|worst_slack|estimate_slack) ' $(PNR_NETLIST)/summary.txt
 	SIM_RUN='$(PNR_GATE_SIM) $(PNR_NETLIST_MODELS)' python3 dv/run_tests.py \
 	  --list dv/gate/netlist.list --build $(PNR_BUILD)/netlist_test --jobs $(JOBS) --seed $(SEED)
 
