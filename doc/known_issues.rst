@@ -41,13 +41,16 @@ Targets not yet met
   meets the estimate by 22 ps. This is logic depth that the estimate expects
   gate sizing to absorb, not fan-out. A synthesis run at high effort gave a
   worse figure (-143 ps).
-- The input slice fails static timing before repair (-144 ps on 590
-  endpoints on ``29d0514``) and meets synthesis's layout estimate (+3.4 ps),
-  after two rounds of RTL changes (from -260 ps). Timed with pin loads only,
-  every failing group of the run on ``4d240b6`` has 216 to 565 ps of slack,
-  so the shortfall is wire load on cells sized for area, which repair
-  resizes and buffers. At the layout build's size repair closes it (+322.0 ps
-  at the slow corner after routing on ``12437e8``, ``make pnr``).
+- The input slice fails static timing before repair and meets synthesis's
+  layout estimate. On ``12437e8`` it gives -316.0 ps on 181 endpoints before
+  repair and +16.6 ps in the estimate (``make synth``), against -144 ps on
+  590 endpoints and +3.4 ps on ``29d0514``. The worst group is the same
+  record queue read into the announce stage's VOQ flags, which had 447 ps of
+  slack with pin loads only on ``4d240b6``, so the shortfall is wire load on
+  cells sized for area. The new fence interrupt pulse adds a group of
+  -158.4 ps (flush port into ``fence_raised_q``). At the layout build's size
+  repair closes the slice (+322.0 ps at the slow corner after routing on
+  ``12437e8``, ``make pnr``), but the full-size slice has not been laid out.
 - ``make pnr`` was run one unit per call (``make pnr PNR_UNITS=UNIT``)
   and its netlist steps alone (``make pnr-netlist``), at most two calls at
   once, and not as one call with every unit. Its run time in the README is
