@@ -596,6 +596,102 @@ slice fails only before repair (next section). The output slice, the
 crossbar, the statistics unit, the register file and the memory error unit
 meet the clock by both figures.
 
+On commit ``12437e8``, whose RTL adds the port enable at the ingress, the
+cause order and fence interrupt pulse of the input buffer, the credit debt,
+and the egress's idle-class clear and link-loss marks, we ran ``make synth``
+again for every unit except ``sched`` and ``xbar``, whose RTL is unchanged
+from ``29d0514``. The figures are below. The output slice and the statistics,
+register file and memory error units meet both figures. The input slice
+meets the estimate by more (+16.6 ps) and misses by more before repair
+(-316.0 ps on 181 endpoints), on the same record queue read into the
+announce stage's VOQ flags that had 447 ps of slack with pin loads only
+(next section), and on a new group from the flush port into the fence
+interrupt pulse (-158.4 ps).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Copies
+     - Worst slack (ps)
+     - Estimate slack (ps)
+     - Failing endpoints
+     - Cells
+     - Flops
+     - Macros
+   * - ``in_slice``
+     - 64
+     - -316.0
+     - 16.6
+     - 181
+     - 134,741
+     - 21,024
+     - 82
+   * - ``out_slice``
+     - 64
+     - 1.4
+     - 8.0
+     - 0
+     - 56,021
+     - 11,645
+     - 38
+   * - ``sched_row``
+     - 64
+     - 125.8
+     - 70.8
+     - 0
+     - 315,496
+     - 17,141
+     - 0
+   * - ``sched_out``
+     - 64
+     - -123.6
+     - 21.5
+     - 42
+     - 21,653
+     - 1,037
+     - 0
+   * - ``sched_glue``
+     - 1
+     - 1,126.6
+     - 341.7
+     - 0
+     - 4,896
+     - 2,286
+     - 0
+   * - ``xbar_out``
+     - 64
+     - 720.7
+     - 615.0
+     - 0
+     - 16,926
+     - 554
+     - 0
+   * - ``csr``
+     - 1
+     - 452.0
+     - 436.4
+     - 0
+     - 27,272
+     - 6,324
+     - 0
+   * - ``stats``
+     - 1
+     - 378.6
+     - 172.9
+     - 0
+     - 52,065
+     - 5,038
+     - 192
+   * - ``ecc``
+     - 1
+     - 55.2
+     - 7.0
+     - 0
+     - 23,389
+     - 4,748
+     - 4
+
 The worst groups of the scheduler units are below. A group is one start
 register (or port) and one end register, with bit indexes removed.
 
