@@ -345,3 +345,75 @@ while the iteration count drops, the scheduling bound and the throughput at
      - ``sched_stale_first`` (the case above with 16 and with 31 free shared
        cells, the second packet offered at each of 96 delays) and the
        assertion in every scheduler and top-level test.
+
+Reading of the specification against the RTL
+--------------------------------------------
+
+Before release the behaviour sections of the specification were read
+against the RTL, and the faults below were found by reading and then shown
+by a test that failed before the fix. Where the specification and the
+design's note disagreed, the specification decided, except in two rows where
+its own figure or rule could not hold and was changed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 30
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - No port is enabled after reset and a packet is offered on every
+       input. ``rx_tready`` rises once initialization ends, and the beats
+       are taken and discarded without a count.
+     - Medium
+     - ``rx_tready`` is low whenever ``port_ready`` is low. A packet cut by a
+       disable is dropped as LINK at its input.
+     - ``top_reset_disabled``, ``ingress_full``
+   * - A packet reaches the input queue point while its output is disabled
+       and flushed. It is counted as FLUSH, where the Port disable section
+       and the lowest-cause rule give DISABLED.
+     - Low
+     - The queue point takes DISABLED, then FENCED, then FLUSH.
+     - ``ibuf_r8``, ``ibuf_full``
+   * - Two VOQs of one input are fenced in turn and ``IRQ_STATUS`` is cleared
+       between them. The second fence raises no bit 18, because the bit
+       followed the per-port fence flag.
+     - Medium
+     - A pulse for every VOQ fence flag that goes from clear to set feeds
+       bit 18.
+     - ``top_ecc_fence_twice``, ``csr_r8``
+   * - An egress class goes idle with a positive or negative deficit and
+       comes back. Its first round uses the old deficit, where the
+       specification clears the deficit of a class with no packet.
+     - Low
+     - The deficit of a class none of whose VCs has a head is cleared. A
+       class waiting for credits or pacing keeps it.
+     - ``egress_layout``, ``egress_full``
+   * - The output link falls while whole packets wait in the egress output
+       FIFO. They leave with ``tuser.err`` clear and are counted as sent,
+       although the MAC discards them.
+     - Medium
+     - Every packet with beats in the FIFO at the fall, or taken while the
+       link is down, ends with ``tuser.err`` and is counted as LINK.
+     - ``egress_layout``, ``egress_full``
+   * - A packet with a poisoned cell is ended by the egress while its link
+       falls. The lowest-cause rule gives LINK, the Errors section and the
+       egress give POISON.
+     - Low
+     - The Drops section names POISON at the output port in that case.
+     - ``egress_layout`` (its records)
+   * - One arrival and one departure per slot on random VCs. Credits reach
+       the sender up to 27 cycles after their event, against the
+       specification's 8. Twelve reserves after a link rise cannot meet 8
+       cycles at one grant per cycle either.
+     - Low
+     - The specification gives the credit module's bound of one merged
+       grant per slot in turn among owed VCs, ``2 * V + 6`` cycles.
+     - ``ingress_credit_latency``
+   * - A free list entry is lost while every free cell is promised as a
+       credit. The credit module's free count wraps to its largest value.
+     - High
+     - The lost cell becomes a debt that the next freed or returned cell
+       pays before any credit is earned.
+     - ``ingress_credit_lost_zero``
