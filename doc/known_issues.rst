@@ -9,7 +9,10 @@ are reported on every run but do not fail it.
 Failing tests
 -------------
 
-None.
+- ``ibuf_no_address`` fails. It loses a free list entry at a free count of
+  zero and then spends every credit the sender holds, so the last cell finds
+  no free address and is written at a stale one (the weakness on the free
+  list below).
 
 Targets not yet met
 -------------------
@@ -226,7 +229,7 @@ Weaknesses found
   back. Until a cell is freed or a credit given back, the sender holds one
   credit more than there are free cells, and if it uses them all first its
   last cell finds no free address and is written at a stale one, which can
-  overwrite a queued cell. No test reaches that case.
+  overwrite a queued cell. ``ibuf_no_address`` reaches that case.
 - Mutant M011 (input free list) stays waived: the shared credit rule stops
   granting while free shared cells remain, so the cleared list head is never
   the last cell and the mutant cannot be reached.

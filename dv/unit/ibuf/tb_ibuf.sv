@@ -108,6 +108,7 @@ module tb;
     int dequeued;
     int flips[$];  // bits flipped in each cell word
     int break_at;  // cell whose link word was lost, or -1
+    bit no_address;  // a cell found no free cell
     logic [CELL_BITS-1:0] data[$];
   endclass
 
@@ -192,6 +193,8 @@ module tb;
   int flush_counted_seen;  // fenced VOQs a flush waited for
   longint scan_reads;  // VOQ count words read by the scanner
   int lost_free_seen;  // free list entries lost
+  int model_free;  // free cells while no cell leaves, or -1 when not followed
+  int no_address_packets;  // packets dropped because a cell found no free cell
   longint drop_records;
   int flush_request;  // port to flush in the next cycle, or -1
 
@@ -303,6 +306,8 @@ module tb;
     cell_uncorr_expected = 0;
     input_off            = 1'b0;
     flush_request        = -1;
+    model_free           = -1;
+    no_address_packets   = 0;
     crd_enable_prev      = 1'b0;
     cell_slot_offset     = -1;
     dequeued_cells       = 0;
@@ -542,7 +547,7 @@ module tb;
       check(
           (u_dut.u_account.free_count + u_dut.u_account.queued_q + u_dut.u_account.assembly_q + u_dut.u_account.credit_count
             + u_dut.u_account.stranded_q + u_dut.u_account.out_of_use_q + u_dut.u_account.discarded_q)
-            == CFG.ibuf_cells,
+            == CFG.ibuf_cells + u_dut.u_account.debt_count,
           "buffer accounting");
     end
 
@@ -583,6 +588,13 @@ module tb;
       usable[current.in_vc]--;
       outstanding[current.in_vc]--;
       occupied[current.in_vc]++;
+      if (model_free >= 0) begin
+        if (current.no_address || model_free == 0) begin
+          current.no_address = 1'b1;
+        end else begin
+          model_free--;
+        end
+      end
       current.presented++;
       cell_slot_offset = -1;
       if (current.presented == current.cut_at) begin
@@ -622,6 +634,10 @@ module tb;
           )]) begin
         occupied[packet.in_vc] -= packet.presented;
         drops_expected.push_back('{cause: GR_DROP_FENCED, cls: packet.in_vc / CFG.vcs_per_class});
+      end else if (packet.no_address) begin
+        occupied[packet.in_vc] -= packet.presented;
+        no_address_packets++;
+        drops_expected.push_back('{cause: GR_DROP_POISON, cls: packet.in_vc / CFG.vcs_per_class});
       end else if (packet.port == flush_masked) begin
         occupied[packet.in_vc] -= packet.presented;
         drops_expected.push_back('{cause: GR_DROP_FLUSH, cls: packet.in_vc / CFG.vcs_per_class});
@@ -2001,6 +2017,171 @@ module tb;
     drain("free_list_error");
   endtask
 
+  // One packet of the given cells on arrival VC vc, to output 0 on the same VC
+  task automatic send_packet(int vc, int cells);
+    int wait_cycles;
+    force_port  = 0;
+    force_vc    = vc;
+    force_cells = cells;
+    fixed_in_vc = vc;
+    load_pct    = 100;
+    generate_on = 1'b1;
+    wait_cycles = 0;
+    while (force_port >= 0 && wait_cycles < 1000) begin
+      run_cycles(1);
+      wait_cycles++;
+    end
+    generate_on = 1'b0;
+    while (current != null && wait_cycles < 1000) begin
+      run_cycles(1);
+      wait_cycles++;
+    end
+    check(force_port < 0 && current == null, $sformatf(
+          "send_packet: %0d cells on VC %0d sent", cells, vc));
+    fixed_in_vc = -1;
+  endtask
+
+  // A free list entry lost while every free cell is promised leaves the sender one
+  // credit more than there are free cells. The sender then spends every credit with
+  // no dequeue, so its last cell finds no free cell.
+  task automatic run_no_address_test();
+    int wait_cycles;
+    int idle_cycles;
+    int held;
+    int promised;
+    int unpromised;
+    int flips;
+    int lost_before;
+    int first_vc;
+    int budget[VCS];
+    int budget_total;
+    start("no_address");
+    for (int cls = 0; cls < CFG.classes; cls++) begin
+      cfg.ibuf_alpha[cls] = '1;
+    end
+    // Single cells only, because a packet stopped part way still holds its first cell
+    set_traffic(70, 0, 0, 60, 24);
+    max_cells   = 1;
+    wait_cycles = 0;
+    while (int'(u_dut.u_free.bump_q) != CFG.ibuf_cells && wait_cycles < 40 * CFG.ibuf_cells) begin
+      run_cycles(1);
+      wait_cycles++;
+    end
+    check(int'(u_dut.u_free.bump_q) == CFG.ibuf_cells, "no_address: every cell used once");
+
+    // Fill the pool with no dequeues until the sender stalls
+    deq_pct     = 0;
+    idle_cycles = 0;
+    wait_cycles = 0;
+    while (idle_cycles < 400 && wait_cycles < 40 * CFG.ibuf_cells) begin
+      run_cycles(1);
+      wait_cycles++;
+      idle_cycles = (ib_cell.valid === 1'b1) ? 0 : idle_cycles + 1;
+    end
+    generate_on = 1'b0;
+    if (current != null && current.presented == 0) begin
+      current = null;
+    end
+    run_cycles(200);
+    check(current == null && waiting.size() == 0 && credit_pipe.size() == 0,
+          "no_address: the sender is stalled with every record and credit delivered");
+
+    // Lose as many list entries as there are unpromised free cells, and one more
+    held     = 0;
+    promised = 0;
+    for (int vc = 0; vc < VCS; vc++) begin
+      held += occupied[vc];
+      promised += outstanding[vc];
+    end
+    unpromised = int'(u_dut.u_account.u_credit.free_q);
+    check(u_dut.u_account.debt_count == 0 && held + promised + unpromised == CFG.ibuf_cells,
+          $sformatf("no_address: %0d held, %0d promised and %0d free cells, %0d in the buffer",
+                    held, promised, unpromised, CFG.ibuf_cells));
+    flips = unpromised + 1;
+    check(int'(u_dut.u_free.list_count_q) > flips, "no_address: the free list holds the entries");
+    for (int index = 0; index < flips; index++) begin
+      int entry;
+      entry = (int'(u_dut.u_free.list_rd_ptr_q) + index) % CFG.ibuf_cells;
+      u_dut.u_free.u_list_ram.u_mem.mem[entry] = flip_adjacent(
+          u_dut.u_free.u_list_ram.u_mem.mem[entry], $bits(u_dut.u_free.u_list_ram.u_mem.mem[0]));
+    end
+    model_free = CFG.ibuf_cells - held - flips;
+
+    // One cell reads the lost entries, and the last loss finds no free cell to take
+    first_vc = -1;
+    for (int vc = VCS - 1; vc >= 0; vc--) begin
+      if (usable[vc] > 0) begin
+        first_vc = vc;
+      end
+    end
+    check(first_vc >= 0, "no_address: the sender holds credits");
+    if (first_vc < 0) begin
+      return;
+    end
+    lost_before = lost_free_seen;
+    send_packet(first_vc, 1);
+    run_cycles(2 * flips + 40);
+    check(lost_free_seen == lost_before + flips, $sformatf(
+          "no_address: %0d free list entries lost, %0d expected", lost_free_seen - lost_before,
+          flips));
+    check(u_dut.u_account.debt_count == 1, $sformatf(
+          "no_address: %0d lost cells owed, one expected", u_dut.u_account.debt_count));
+
+    // Spend every credit the sender holds
+    budget_total = 0;
+    for (int vc = 0; vc < VCS; vc++) begin
+      budget[vc] = usable[vc];
+      budget_total += budget[vc];
+    end
+    check(budget_total == model_free + 1, $sformatf(
+          "no_address: the sender holds %0d credits for %0d free cells", budget_total,
+          model_free));
+    for (int vc = 0; vc < VCS; vc++) begin
+      while (budget[vc] > 0) begin
+        int cells;
+        cells = (budget[vc] < MAX_CELLS) ? budget[vc] : MAX_CELLS;
+        send_packet(vc, cells);
+        budget[vc] -= cells;
+      end
+    end
+    model_free = -1;
+
+    // Every queued cell leaves intact, and the packet without a free cell is counted
+    deq_pct     = 100;
+    wait_cycles = 0;
+    while (wait_cycles < 20 * CFG.ibuf_cells) begin
+      bit busy;
+      run_cycles(1);
+      wait_cycles++;
+      busy = (waiting.size() != 0) || (expected.size() != 0);
+      for (int voq = 0; voq < VOQS; voq++) begin
+        busy |= (unannounced[voq].size() != 0) || (announced[voq].size() != 0);
+      end
+      if (!busy) begin
+        break;
+      end
+    end
+    run_cycles(200);
+    check(no_address_packets == 1, $sformatf(
+          "no_address: %0d packets found no free cell, one expected", no_address_packets));
+    check(drops_expected.size() == 0, "no_address: the packet without a free cell counted once");
+    check(u_dut.u_account.debt_count == 0 && int'(u_dut.u_account.out_of_use_q) == flips,
+          $sformatf("no_address: %0d cells out of use and %0d owed, %0d and none expected",
+                    u_dut.u_account.out_of_use_q, u_dut.u_account.debt_count, flips));
+    reinit_own();
+    set_traffic(70, 10, 40, 60, 24);
+    run_cycles(random_cycles / 16);
+    drain("no_address");
+  endtask
+
+  task automatic finish_run();
+    $display("%0d passed, %0d failed", passed, failed);
+    if (failed != 0) begin
+      $fatal(1, "input buffer unit test failed");
+    end
+    $finish;
+  endtask
+
   // TESTS
 
   initial begin
@@ -2024,6 +2205,11 @@ module tb;
     end
     fixed_in_vc  = -1;
     rotate_index = 0;
+
+    if ($test$plusargs("no_address")) begin
+      run_no_address_test();
+      finish_run();
+    end
 
     // Random packets to random VOQs with drops and credit enable falls
     start("random");
@@ -2133,11 +2319,7 @@ module tb;
       check(cover_hits[index] != 0, {"cover ", point.name()});
     end
 
-    $display("%0d passed, %0d failed", passed, failed);
-    if (failed != 0) begin
-      $fatal(1, "input buffer unit test failed");
-    end
-    $finish;
+    finish_run();
   end
 
 endmodule
