@@ -301,8 +301,9 @@ A packet whose ``tlast`` comes before or after the beat its length gives
 ends at its ``tlast``. Causes 0 to 9 are decided at the input port. LINK
 and FENCED can be decided at either end (a packet the egress ends with
 ``tuser.err`` because its output link fell is counted as LINK at the output),
-POISON at the output port, and FLUSH at the port whose queue was flushed (see
-Port disable).
+POISON at the output port, or at the input port for a packet with a cell that
+found no free cell there (see Errors), and FLUSH at the port whose queue was
+flushed (see Port disable).
 
 Routing
 -------
@@ -617,7 +618,14 @@ affected. A double-bit error is detected and counted, with these effects:
   the lost cell is owed: the next cell freed at that input, or the next
   credit given back, pays for it and earns no credit, and no credit is
   granted until it is paid. Credits already granted are kept, so the sender
-  can hold one credit more than there are free cells until then.
+  can hold one credit more than there are free cells until then. A cell
+  that finds no free cell, because the sender used them all, is not written,
+  and neither is any later cell of its packet. The packet is dropped (POISON,
+  counted at the input) and every cell it holds is freed. Its cells that
+  found no free cell count as freed cells too, so the first of them pays the
+  debt and none is left out of use. Two lost entries in a row can also leave
+  the next cell without a free cell while others remain, with the same
+  outcome.
 - A flush that meets an uncorrectable pointer stops walking that list. The
   cells it could not reach stay out of use, counted as fenced, until their
   port is reinitialized. Only the cells actually freed, and the reserved

@@ -241,6 +241,22 @@ and from the free list after that. Within a packet, each cell is linked
 behind the previous one as it is written. Every written address is also
 pushed into the arrival log.
 
+A cell that finds no free address in its phase 0 (the free list's head not
+valid) is not written. Its credit was used, so it stays in the occupancy of
+its arrival VC, and the packet is marked lost. No later cell of a lost packet
+is written either, because it would be linked behind a cell that has no
+address. This can happen in two ways:
+
+- a free list entry was lost while every free cell was promised, and the
+  sender then used every credit before a cell was freed (see Credits and
+  accounting);
+- two or more entries in a row were lost, so the refill of the head is not
+  done by the next phase 0.
+
+The assembly registers count the written and the skipped cells apart. The
+skipped cells are not logged, so the arrival log still holds exactly the
+written cells.
+
 The packet being assembled is held in registers (first and last cell, cell
 count, arrival VC). It is closed by its last cell, or, for a packet dropped
 part way, by the next first cell or by its own record. Closed packets wait in
@@ -263,16 +279,20 @@ Records are taken in phase 0, one per slot:
 A dropped packet is not linked. Its log entries go to a drop job queue
 (32 entries) one cycle after K0, and are walked back to the free list, one
 per cycle in which the free list write port is idle. A linked packet skips
-its entries in the log.
+its entries in the log. The job also carries the packet's skipped cells.
+After its log entries, the walk takes one idle push cycle for each of them
+and hands it to the credit module as a freed cell of the arrival VC, with no
+push. Until then the free list module counts it as unwritten.
 
 K0 also drops a packet the ingress passed, when its output VC is fenced in
-``ob_fence``, its own VOQ is fenced, its output is being flushed, or its
-output is disabled (``cfg.port_en`` low). Its cells are freed like those of
-any dropped packet, and a ``drop`` record is sent in the next cycle with the
-class of its arrival VC, which the ingress has checked against the header
-class. The cause is the lowest-numbered one that applies, as for every drop:
-DISABLED for a disabled output, then FENCED for a fence, then FLUSH while the
-output is being flushed. In the core an output is flushed only while it is
+``ob_fence``, its own VOQ is fenced, it is lost, its output is being flushed,
+or its output is disabled (``cfg.port_en`` low). Its cells are freed like
+those of any dropped packet, and a ``drop`` record is sent in the next cycle
+with the class of its arrival VC, which the ingress has checked against the
+header class. The cause is the lowest-numbered one that applies, as for every
+drop: DISABLED for a disabled output, then FENCED for a fence, then POISON for
+a lost packet, then FLUSH while the output is being flushed. A lost packet
+that the ingress drops is counted by the ingress alone. In the core an output is flushed only while it is
 disabled, so FLUSH is seen here only in the unit testbench. Every
 linked packet gives an ``rx_pkt`` record one cycle after K1, with its class
 and the header length. K0 looks the fences up in flops indexed by the record's
@@ -578,7 +598,10 @@ cell as a debt, and its free count goes no lower than zero:
   so a grant already picked can still be shown in the next two cycles.
 - Credits already at the sender are not taken back. Until the debt is paid,
   the sender holds one credit more than there are free cells for each lost
-  entry (see Limitations).
+  entry. If it uses them all first, its last cell finds no free address and
+  its packet is lost (see Enqueue). The walk of that packet hands the
+  skipped cell back as a freed cell, which pays the debt, so neither a credit
+  nor a cell out of use is left behind.
 
 The free and outstanding credit counts come from the credit module. The
 buffer keeps these counters itself:
@@ -687,8 +710,10 @@ These hold in every cycle and are concurrent assertions in the RTL:
   owed + outstanding + out of use = ``ibuf_cells`` + debt.
 - The cells in the bump region, the free list and its prefetched head, plus
   a free list entry lost in the last two cycles, plus the debt, equal free
-  plus outstanding credits plus a cell in the holding register plus
-  discarded.
+  plus outstanding credits plus a cell in the holding register plus the
+  unwritten cells plus discarded.
+- The cell RAM is written only at a valid free address, a cell is linked
+  only behind a written cell, and a lost packet is never linked.
 - The credit module's occupancy equals queued + in assembly + stranded +
   discarded, and equals the sum of the held counts.
 - Discarded cells are handed back only while ``crd_enable`` is low.
@@ -873,6 +898,16 @@ The tests are:
   to be read gets a double flip. Exactly one cell must go out of use, the
   error must be reported once, traffic must go on, and the reinit must return
   the cell;
+- a free list entry lost at a free count of zero (``ibuf_no_address``, run
+  alone): single-cell traffic at the largest alpha with no dequeues fills the
+  buffer until the sender stalls. The testbench then double-flips as many
+  list entries as the credit module has unpromised free cells, and one more,
+  and one cell reads them all. The sender then spends every credit it holds
+  in packets of up to 16 cells. The model keeps the free cells from its own
+  counts and expects the cell that finds none to lose its packet, which must
+  come as one POISON drop. Every queued cell must then leave intact, the debt
+  must be paid, only the flipped entries may stay out of use, and a reinit
+  and random traffic must follow;
 - output flushes: four times an output is masked in the scheduler model while
   one of its packets is part way out, records for it are held back over the
   command, and every packet in its VOQs or arriving during the flush is
@@ -960,9 +995,6 @@ Limitations
 - Filler lengths are tracked for one VOQ at a time and only after a lost
   link. The other cases send one-cell filler packets, which the obuf counts
   one drop each.
-- A free list entry lost while no free cell is left unpromised leaves the
-  sender one credit more than there are free cells until a cell is freed or
-  a credit given back. If the sender uses every credit it holds before that,
-  its last cell finds no free address. This needs a lost entry at a free
-  count of zero and no cell leaving the buffer for as long as the sender
-  takes to use its credits.
+- No test reaches a cell that finds no free address because two list
+  entries in a row were lost while free cells were left. The RTL takes the
+  same path as in the debt case.

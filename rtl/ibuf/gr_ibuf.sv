@@ -220,11 +220,13 @@ module gr_ibuf #(
   logic              write_go;
   logic              alloc_valid;
   addr_t             alloc_addr;
+  logic              alloc_take;
   logic              rec_go;
   logic              rec_read;
   voq_t              rec_voq;
   logic              rec_drop;
   cells_t            rec_cells;
+  cells_t            rec_skipped;
   vc_num_t           rec_in_vc;
   logic              enq_idle;
   logic              link_valid;
@@ -280,6 +282,7 @@ module gr_ibuf #(
       .alloc_addr      (alloc_addr),
       .hold_valid      (hold_valid),
       .write_go        (write_go),
+      .alloc_take      (alloc_take),
       .deq_read        (deq1_read),
       .deq_addr        (head_rd_data.addr),
       .cell_enable     (cell_enable),
@@ -292,6 +295,7 @@ module gr_ibuf #(
       .rec_index       (rec_index),
       .rec_drop        (rec_drop),
       .rec_cells       (rec_cells),
+      .rec_skipped     (rec_skipped),
       .rec_in_vc       (rec_in_vc),
       .flush_drop_valid(flush_drop_valid),
       .flush_drop_in_vc(flush_drop_in_vc),
@@ -490,6 +494,7 @@ module gr_ibuf #(
   logic               free_recycle_valid;
   logic [   VC_W-1:0] free_recycle_in_vc;
   logic [COUNT_W-1:0] free_cells;
+  logic [COUNT_W-1:0] unwritten_cells;
 
   gr_ibuf_free #(
       .CFG(CFG)
@@ -549,10 +554,13 @@ module gr_ibuf #(
       .rams_ready     (free_rams_ready),
       .alloc_valid    (alloc_valid),
       .alloc_addr     (alloc_addr),
-      .alloc_take     (write_go),
+      .alloc_go       (write_go),
+      .alloc_take     (alloc_take),
+      .unwritten_cells(unwritten_cells),
       .pkt_valid      (rec_go),
       .pkt_drop       (rec_drop),
       .pkt_cells      (rec_cells),
+      .pkt_skipped    (rec_skipped),
       .pkt_in_vc      (rec_in_vc),
       .deq_ahead      (deq1_valid),
       .release_valid  (release_valid),
@@ -622,6 +630,7 @@ module gr_ibuf #(
       .count_err           (count_err),
       .count_ready         (count_ready),
       .free_cells          (free_cells),
+      .unwritten_cells     (unwritten_cells),
       .hold_valid          (hold_valid)
   );
 

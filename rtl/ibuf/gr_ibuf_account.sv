@@ -66,6 +66,7 @@ module gr_ibuf_account #(
     output logic                    count_ready,
     // Free list, for the invariants
     input  logic     [ COUNT_W-1:0] free_cells,
+    input  logic     [ COUNT_W-1:0] unwritten_cells,       // taken without an address
     input  logic                    hold_valid
 );
 
@@ -635,13 +636,13 @@ module gr_ibuf_account #(
         "gr_ibuf_account: free + queued + assembly + credits + out of use differs from capacity"
     );
 
-  // A held cell has used its credit but not yet its address. A lost free list entry
-  // leaves the list in the cycle it is read and the credit module's free count two
-  // cycles later.
+  // A held cell has used its credit but not yet its address, and an unwritten cell
+  // never had one. A lost free list entry leaves the list in the cycle it is read and
+  // the credit module's free count two cycles later.
   a_free_list :
   assert property (@(posedge clk) disable iff (!rst_n)
     (free_cells + COUNT_W'(lost_free) + COUNT_W'(out_free_q) + debt_count) ==
-        (free_count + credit_count + COUNT_W'(hold_valid) + discarded_q))
+        (free_count + credit_count + COUNT_W'(hold_valid) + unwritten_cells + discarded_q))
   else $error("gr_ibuf_account: free list disagrees with free and promised cells");
 
   a_occupancy :

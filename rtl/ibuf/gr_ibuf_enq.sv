@@ -54,6 +54,7 @@ module gr_ibuf_enq #(
     input logic [ADDR_W-1:0] alloc_addr,
     output logic hold_valid,
     output logic write_go,
+    output logic alloc_take,  // cell written at alloc_addr
     // Cell RAM port: the arriving cell is written in the first cycle of a slot and the
     // dequeued cell read in the second
     input logic deq_read,
@@ -68,7 +69,8 @@ module gr_ibuf_enq #(
     output logic [VOQ_W-1:0] rec_voq,
     output logic [HEAD_W-1:0] rec_index,
     output logic rec_drop,
-    output logic [CELLS_W-1:0] rec_cells,
+    output logic [CELLS_W-1:0] rec_cells,  // cells written
+    output logic [CELLS_W-1:0] rec_skipped,  // cells taken without an address
     output logic [VC_W-1:0] rec_in_vc,
     // Drop and packet records, one per cycle
     input logic flush_drop_valid,
@@ -102,6 +104,8 @@ module gr_ibuf_enq #(
     addr_t           first_addr;
     addr_t           last_addr;
     cells_t          cells;
+    cells_t          skipped;
+    logic            lost;
     logic [VC_W-1:0] in_vc;
   } closed_t;
 
@@ -151,7 +155,11 @@ module gr_ibuf_enq #(
   addr_t                                asm_first_q;
   addr_t                                asm_last_q;
   cells_t                               asm_cells_q;
+  cells_t                               asm_skipped_q;
+  logic                                 asm_lost_q;  // a cell found no free address
   logic    [                  VC_W-1:0] asm_in_vc_q;
+  logic                                 cell_go;
+  logic                                 cell_skip;
   logic                                 take_open;
   logic                                 closed_push;
   closed_t                              closed_current;
@@ -168,8 +176,16 @@ module gr_ibuf_enq #(
           first_addr: asm_first_q,
           last_addr: asm_last_q,
           cells: asm_cells_q,
+          skipped: asm_skipped_q,
+          lost: asm_lost_q,
           in_vc: asm_in_vc_q
       };
+
+  // A cell that finds no free address is not written, and neither is any later cell
+  // of its packet, whose link would follow a cell that has none. The packet is
+  // dropped at its record.
+  assign cell_go = write_go && alloc_valid && (hold_cell_q.first || !asm_lost_q);
+  assign cell_skip = write_go && !cell_go;
 
   // A packet dropped part way has no last cell. It is closed by the next first cell
   // or taken directly by its record.
@@ -178,12 +194,14 @@ module gr_ibuf_enq #(
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      open_q      <= 1'b0;
-      complete_q  <= 1'b0;
-      asm_first_q <= '0;
-      asm_last_q  <= '0;
-      asm_cells_q <= '0;
-      asm_in_vc_q <= '0;
+      open_q        <= 1'b0;
+      complete_q    <= 1'b0;
+      asm_first_q   <= '0;
+      asm_last_q    <= '0;
+      asm_cells_q   <= '0;
+      asm_skipped_q <= '0;
+      asm_lost_q    <= 1'b0;
+      asm_in_vc_q   <= '0;
     end else if (reinit) begin
       open_q     <= 1'b0;
       complete_q <= 1'b0;
@@ -196,11 +214,15 @@ module gr_ibuf_enq #(
         complete_q <= hold_cell_q.last;
         asm_last_q <= alloc_addr;
         if (hold_cell_q.first) begin
-          asm_first_q <= alloc_addr;
-          asm_cells_q <= cells_t'(1);
-          asm_in_vc_q <= hold_cell_q.in_vc;
+          asm_first_q   <= alloc_addr;
+          asm_cells_q   <= cells_t'(cell_go);
+          asm_skipped_q <= cells_t'(cell_skip);
+          asm_lost_q    <= cell_skip;
+          asm_in_vc_q   <= hold_cell_q.in_vc;
         end else begin
-          asm_cells_q <= asm_cells_q + 1'b1;
+          asm_cells_q   <= asm_cells_q + cells_t'(cell_go);
+          asm_skipped_q <= asm_skipped_q + cells_t'(cell_skip);
+          asm_lost_q    <= asm_lost_q || cell_skip;
         end
       end else if (take_open) begin
         open_q <= 1'b0;
@@ -257,10 +279,10 @@ module gr_ibuf_enq #(
   assign rec_index = {rec_head.port, rec_head.vc[VC_IDX_W-1:0]};
 
   // LINK-TIME DROPS
-  // A packet for a fenced output VC or a fenced VOQ is dropped instead of
-  // linked, and so is one for the output being flushed or disabled. A slow packet
-  // routed before its output was disabled can reach us after that output's flush
-  // has ended, and must not be queued for it.
+  // A packet for a fenced output VC or a fenced VOQ is dropped instead of linked,
+  // and so is a lost packet and one for the output being flushed or disabled. A
+  // slow packet routed before its output was disabled can reach us after that
+  // output's flush has ended, and must not be queued for it.
   logic             rec_fenced;
   logic             rec_out_fenced;
   logic             rec_voq_fenced;
@@ -283,11 +305,12 @@ module gr_ibuf_enq #(
 
   assign rec_out_fenced = fence_at(ob_fence, rec_head.port, rec_head.vc);
   assign rec_voq_fenced = fence_at(voq_fence, rec_head.port, rec_head.vc);
-  assign rec_fenced     = rec_out_fenced || rec_voq_fenced;
-  assign rec_flushed    = mask_valid && (rec_head.port == mask_port);
-  assign rec_disabled   = !port_en[rec_head.port];
-  assign rec_drop       = rec_head.drop || rec_fenced || rec_flushed || rec_disabled;
-  assign own_drop       = rec_go && !rec_head.drop && (rec_fenced || rec_flushed || rec_disabled);
+  assign rec_fenced = rec_out_fenced || rec_voq_fenced;
+  assign rec_flushed = mask_valid && (rec_head.port == mask_port);
+  assign rec_disabled = !port_en[rec_head.port];
+  assign rec_drop = rec_head.drop || rec_fenced || rec_flushed || rec_disabled || rec_target.lost;
+  assign own_drop       = rec_go && !rec_head.drop
+      && (rec_fenced || rec_flushed || rec_disabled || rec_target.lost);
 
   always_comb begin
     own_drop_cause = GR_DROP_FLUSH;
@@ -295,6 +318,8 @@ module gr_ibuf_enq #(
       own_drop_cause = GR_DROP_DISABLED;
     end else if (rec_fenced) begin
       own_drop_cause = GR_DROP_FENCED;
+    end else if (rec_target.lost) begin
+      own_drop_cause = GR_DROP_POISON;
     end
   end
 
@@ -421,9 +446,11 @@ module gr_ibuf_enq #(
 
   // Cells are written in the first cycle of a slot and packets linked in the second,
   // so the registered link valid steers address and data, and the late link_empty
-  // and tail error reach only the enable.
+  // and tail error reach only the enable. A cell that finds no free address still
+  // writes the link of the cell before it, which keeps the free list check off the
+  // enable. That packet is lost and never linked, so the word is never followed.
   always_comb begin
-    link_wr_en = (write_go && !hold_cell_q.first)
+    link_wr_en = (write_go && !hold_cell_q.first && !asm_lost_q)
         || (link_q.valid && !link_empty && !link_tail_lost);
     link_wr_addr = asm_last_q;
     link_wr_data = '{
@@ -446,15 +473,17 @@ module gr_ibuf_enq #(
   end
 
   // CELL RAM PORT
-  assign cell_enable     = write_go || deq_read;
-  assign cell_write      = write_go;
+  assign cell_enable     = cell_go || deq_read;
+  assign cell_write      = cell_go;
   assign cell_addr       = write_go ? alloc_addr : deq_addr;
   assign cell_wdata      = hold_cell_q.data;
 
   // OUTPUTS
   assign hold_valid      = hold_valid_q;
+  assign alloc_take      = cell_go;
   assign rec_read        = rec_go && !rec_head.drop;
   assign rec_cells       = rec_target.cells;
+  assign rec_skipped     = rec_target.skipped;
   assign rec_in_vc       = rec_target.in_vc;
   assign idle            = rec_empty && closed_empty;
   assign link_valid      = link_q.valid;
@@ -470,9 +499,24 @@ module gr_ibuf_enq #(
   assert property (@(posedge clk) disable iff (!rst_n) ib_cell.valid |-> !hold_valid_q || write_go)
   else $error("gr_ibuf_enq: two cells in one slot");
 
-  a_alloc :
-  assert property (@(posedge clk) disable iff (!rst_n) write_go |-> alloc_valid)
-  else $error("gr_ibuf_enq: cell arrived with no free cell");
+  a_write_addressed :
+  assert property (@(posedge clk) disable iff (!rst_n) cell_write |-> alloc_valid && write_go)
+  else $error("gr_ibuf_enq: cell written without a free address");
+
+  a_link_addressed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (link_wr_en && !link_q.valid) |-> open_q && (asm_cells_q != '0) && !asm_lost_q)
+  else $error("gr_ibuf_enq: cell linked behind a cell without an address");
+
+  a_lost_dropped :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (rec_go && rec_target.lost) |-> rec_drop ##1 !link_q.valid)
+  else $error("gr_ibuf_enq: packet with a cell without an address is linked");
+
+  a_skip_counted :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    rec_go |-> (rec_target.lost == (rec_target.skipped != '0)))
+  else $error("gr_ibuf_enq: cells without an address disagree with the lost flag");
 
   a_continuation_open :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -485,7 +529,7 @@ module gr_ibuf_enq #(
 
   a_record_cells :
   assert property (@(posedge clk) disable iff (!rst_n)
-    (rec_go && !rec_head.drop) |-> (rec_head.cells == rec_target.cells))
+    (rec_go && !rec_head.drop) |-> (rec_head.cells == rec_target.cells + rec_target.skipped))
   else $error("gr_ibuf_enq: record cell count differs from the cells written");
 
   a_record_in_vc :

@@ -70,11 +70,14 @@ module gr_ibuf_free #(
     // Allocation, taken when a cell is written
     output logic                          alloc_valid,
     output logic [            ADDR_W-1:0] alloc_addr,
-    input  logic                          alloc_take,
+    input  logic                          alloc_go,         // cell write slot
+    input  logic                          alloc_take,       // cell written at alloc_addr
+    output logic [           COUNT_W-1:0] unwritten_cells,  // skipped cells not yet walked
     // Packet records in arrival order
     input  logic                          pkt_valid,
     input  logic                          pkt_drop,
-    input  logic [           CELLS_W-1:0] pkt_cells,
+    input  logic [           CELLS_W-1:0] pkt_cells,        // cells written
+    input  logic [           CELLS_W-1:0] pkt_skipped,
     input  logic [              VC_W-1:0] pkt_in_vc,
     // Dequeued cells, first cycle of a slot
     input  logic                          deq_ahead,        // dequeue may release next cycle
@@ -108,6 +111,7 @@ module gr_ibuf_free #(
   typedef struct packed {
     log_ptr_t           start;
     logic [CELLS_W-1:0] cells;
+    logic [CELLS_W-1:0] skipped;
     logic [VC_W-1:0]    in_vc;
   } job_t;
 
@@ -225,7 +229,9 @@ module gr_ibuf_free #(
 
   // ARRIVAL LOG
   // Every written cell address is logged in arrival order. A linked packet skips
-  // its entries, a dropped one is walked back to the free list.
+  // its entries, a dropped one is walked back to the free list. The log is written
+  // in every write slot, which keeps the late free list check off its enable. A cell
+  // without an address leaves the pointer in place, so the next cell overwrites it.
   log_ptr_t               log_wr_ptr_q;
   log_ptr_t               log_record_ptr_q;
   logic     [ ADDR_W-1:0] log_rd_data;
@@ -251,7 +257,7 @@ module gr_ibuf_free #(
   ) u_log_ram (
       .clk           (clk),
       .rst_n         (rst_n),
-      .wr_en         (alloc_take),
+      .wr_en         (alloc_go),
       .wr_addr       (log_wr_ptr_q[LOG_W-1:0]),
       .wr_data       (alloc_addr),
       .rd_en         (log_read),
@@ -315,8 +321,13 @@ module gr_ibuf_free #(
     end
   end
 
-  assign job_push_data = '{start: log_record_ptr_q, cells: pkt_cells, in_vc: pkt_in_vc};
-  assign job_pop       = !job_empty && (!walk_active_q || discard);
+  assign job_push_data = '{
+          start: log_record_ptr_q,
+          cells: pkt_cells,
+          skipped: pkt_skipped,
+          in_vc: pkt_in_vc
+      };
+  assign job_pop = !job_empty && (!walk_active_q || discard);
 
   gr_fifo #(
       .T    (job_t),
@@ -336,40 +347,75 @@ module gr_ibuf_free #(
   // DROP WALK
   // A log entry is read one cycle before its address is pushed, and only when
   // that push cycle is free: no deferred first cell in the second cycle of a
-  // slot and no dequeue release in the first.
-  assign log_read = walk_active_q && (slot_start ? !defer_valid : !deq_ahead) && !log_hold_q;
-  assign log_lost = walk_data_valid_q && log_err[1];
+  // slot and no dequeue release in the first. The cells of the packet that were
+  // taken without an address follow its logged cells. Each takes a push cycle
+  // the same way and is handed back to the credits without a push.
+  logic walk_step;
+  logic walk_log_q;  // logged cells left
+  logic [CELLS_W-1:0] walk_skipped_q;
+  logic walk_unwritten_q;  // walk data is a cell without an address
+
+  assign walk_step = walk_active_q && (slot_start ? !defer_valid : !deq_ahead)
+      && !(walk_log_q && log_hold_q);
+  assign log_read = walk_step && walk_log_q;
+  assign log_lost = walk_data_valid_q && !walk_unwritten_q && log_err[1];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       walk_ptr_q        <= '0;
       walk_left_q       <= '0;
+      walk_skipped_q    <= '0;
       walk_in_vc_q      <= '0;
       walk_active_q     <= 1'b0;
+      walk_log_q        <= 1'b0;
       walk_data_valid_q <= 1'b0;
+      walk_unwritten_q  <= 1'b0;
       walk_data_in_vc_q <= '0;
       log_hold_q        <= 1'b0;
     end else if (reinit || discard) begin
       walk_active_q     <= 1'b0;
       walk_data_valid_q <= 1'b0;
+      walk_unwritten_q  <= 1'b0;
     end else begin
       log_hold_q        <= log_hold;
-      walk_data_valid_q <= log_read;
-      if (log_read) begin
+      walk_data_valid_q <= walk_step;
+      walk_unwritten_q  <= walk_step && !walk_log_q;
+      if (walk_step) begin
         walk_data_in_vc_q <= walk_in_vc_q;
       end
       if (job_pop) begin
-        walk_ptr_q    <= job_head.start;
-        walk_left_q   <= job_head.cells;
-        walk_in_vc_q  <= job_head.in_vc;
-        walk_active_q <= (job_head.cells != '0);
+        walk_ptr_q     <= job_head.start;
+        walk_left_q    <= job_head.cells;
+        walk_skipped_q <= job_head.skipped;
+        walk_in_vc_q   <= job_head.in_vc;
+        walk_log_q     <= (job_head.cells != '0);
+        walk_active_q  <= (job_head.cells != '0) || (job_head.skipped != '0);
       end else if (log_read) begin
         walk_ptr_q    <= walk_ptr_q + 1'b1;
         walk_left_q   <= walk_left_q - 1'b1;
-        walk_active_q <= (walk_left_q != CELLS_W'(1));
+        walk_log_q    <= (walk_left_q != CELLS_W'(1));
+        walk_active_q <= (walk_left_q != CELLS_W'(1)) || (walk_skipped_q != '0);
+      end else if (walk_step) begin
+        walk_skipped_q <= walk_skipped_q - 1'b1;
+        walk_active_q  <= (walk_skipped_q != CELLS_W'(1));
       end
     end
   end
+
+  // Counted until walked, because the credits hold them as cells in use
+  logic [COUNT_W-1:0] unwritten_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      unwritten_q <= '0;
+    end else if (reinit) begin
+      unwritten_q <= '0;
+    end else begin
+      unwritten_q <= unwritten_q + COUNT_W'(alloc_go && !alloc_take) - COUNT_W'(walk_unwritten_q);
+    end
+  end
+
+  assign unwritten_cells = unwritten_q;
 
   // DEFERRED FIRST CELLS
   logic              defer_held_q;
@@ -405,6 +451,10 @@ module gr_ibuf_free #(
       list_push      = 1'b1;
       list_push_addr = defer_addr_q;
       recycle_valid  = 1'b1;
+    end else if (walk_unwritten_q) begin
+      recycle_valid   = 1'b1;
+      recycle_dropped = 1'b1;
+      recycle_in_vc   = walk_data_in_vc_q;
     end else if (walk_data_valid_q && !log_lost) begin
       list_push       = 1'b1;
       list_push_addr  = log_rd_data;
@@ -673,9 +723,18 @@ module gr_ibuf_free #(
   assert property (@(posedge clk) disable iff (!rst_n) alloc_take |-> alloc_valid)
   else $error("gr_ibuf_free: cell written with no free address");
 
+  a_take_in_slot :
+  assert property (@(posedge clk) disable iff (!rst_n) alloc_take |-> alloc_go)
+  else $error("gr_ibuf_free: cell written outside its write slot");
+
+  a_unwritten_walked :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    walk_unwritten_q |-> (unwritten_q != '0) && !list_push)
+  else $error("gr_ibuf_free: cell without an address walked twice or pushed");
+
   a_log_room :
   assert property (@(posedge clk) disable iff (!rst_n)
-    alloc_take |-> ((log_wr_ptr_q - log_oldest) < log_ptr_t'(LOG_DEPTH)))
+    alloc_go |-> ((log_wr_ptr_q - log_oldest) < log_ptr_t'(LOG_DEPTH)))
   else $error("gr_ibuf_free: arrival log overflow");
 
   a_job_room :

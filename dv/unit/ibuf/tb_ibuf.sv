@@ -195,6 +195,7 @@ module tb;
   int lost_free_seen;  // free list entries lost
   int model_free;  // free cells while no cell leaves, or -1 when not followed
   int no_address_packets;  // packets dropped because a cell found no free cell
+  int no_address_sent;  // cells sent of the last such packet
   longint drop_records;
   int flush_request;  // port to flush in the next cycle, or -1
 
@@ -637,6 +638,7 @@ module tb;
       end else if (packet.no_address) begin
         occupied[packet.in_vc] -= packet.presented;
         no_address_packets++;
+        no_address_sent = packet.presented;
         drops_expected.push_back('{cause: GR_DROP_POISON, cls: packet.in_vc / CFG.vcs_per_class});
       end else if (packet.port == flush_masked) begin
         occupied[packet.in_vc] -= packet.presented;
@@ -2164,6 +2166,7 @@ module tb;
     run_cycles(200);
     check(no_address_packets == 1, $sformatf(
           "no_address: %0d packets found no free cell, one expected", no_address_packets));
+    $display("no_address: the dropped packet had %0d cells", no_address_sent);
     check(drops_expected.size() == 0, "no_address: the packet without a free cell counted once");
     check(u_dut.u_account.debt_count == 0 && int'(u_dut.u_account.out_of_use_q) == flips,
           $sformatf("no_address: %0d cells out of use and %0d owed, %0d and none expected",
