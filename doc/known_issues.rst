@@ -9,10 +9,7 @@ are reported on every run but do not fail it.
 Failing tests
 -------------
 
-- ``ibuf_no_address`` fails. It loses a free list entry at a free count of
-  zero and then spends every credit the sender holds, so the last cell finds
-  no free address and is written at a stale one (the weakness on the free
-  list below).
+None.
 
 Targets not yet met
 -------------------
@@ -223,13 +220,10 @@ Weaknesses found
   invariants (``doc/arch/formal.rst``). The task runs only in
   ``make formal-long``, where it reaches the limit of 480 s and fails.
   ``make formal`` checks the same properties to 7 and 10 cycles.
-- A free list entry lost while every free cell is promised as a credit
-  (the credit module's free count at zero) is kept as a debt that the next
-  freed cell pays, but the credits already at the sender are not taken
-  back. Until a cell is freed or a credit given back, the sender holds one
-  credit more than there are free cells, and if it uses them all first its
-  last cell finds no free address and is written at a stale one, which can
-  overwrite a queued cell. ``ibuf_no_address`` reaches that case.
+- No test reaches a cell that finds no free address because two free list
+  entries in a row were lost while free cells were left. The input buffer
+  drops its packet as in the case of a loss at a free count of zero, which
+  ``ibuf_no_address`` checks.
 - Mutant M011 (input free list) stays waived: the shared credit rule stops
   granting while free shared cells remain, so the cleared list head is never
   the last cell and the mutant cannot be reached.
