@@ -224,9 +224,6 @@ Weaknesses found
   entries in a row were lost while free cells were left. The input buffer
   drops its packet as in the case of a loss at a free count of zero, which
   ``ibuf_no_address`` checks.
-- Mutant M011 (input free list) stays waived: the shared credit rule stops
-  granting while free shared cells remain, so the cleared list head is never
-  the last cell and the mutant cannot be reached.
 - The input side of the idle-switch latency takes 9 cycles against the
   architecture's budget of 8 (``doc/arch/latency.rst``). The total is within
   the limit.

@@ -907,7 +907,8 @@ The tests are:
   counts and expects the cell that finds none to lose its packet, which must
   come as one POISON drop. Every queued cell must then leave intact, the debt
   must be paid, only the flipped entries may stay out of use, and a reinit
-  and random traffic must follow;
+  and random traffic must follow. This test kills mutant M011, which leaves
+  the list head valid after the take that empties the list;
 - output flushes: four times an output is masked in the scheduler model while
   one of its packets is part way out, records for it are held back over the
   command, and every packet in its VOQs or arriving during the flush is
