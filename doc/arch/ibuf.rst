@@ -898,17 +898,20 @@ The tests are:
   to be read gets a double flip. Exactly one cell must go out of use, the
   error must be reported once, traffic must go on, and the reinit must return
   the cell;
-- a free list entry lost at a free count of zero (``ibuf_no_address``, run
-  alone): single-cell traffic at the largest alpha with no dequeues fills the
-  buffer until the sender stalls. The testbench then double-flips as many
-  list entries as the credit module has unpromised free cells, and one more,
-  and one cell reads them all. The sender then spends every credit it holds
-  in packets of up to 16 cells. The model keeps the free cells from its own
-  counts and expects the cell that finds none to lose its packet, which must
-  come as one POISON drop. Every queued cell must then leave intact, the debt
-  must be paid, only the flipped entries may stay out of use, and a reinit
-  and random traffic must follow. This test kills mutant M011, which leaves
-  the list head valid after the take that empties the list;
+- a free list entry lost at a free count of zero (``ibuf_no_address`` at
+  R8 and ``ibuf_no_address_layout``, each run alone): single-cell traffic at
+  the largest alpha with no dequeues fills the buffer until the sender
+  stalls. The testbench then double-flips as many list entries as the credit
+  module has unpromised free cells, and one more, and one cell reads them
+  all. The sender then spends every credit it holds in packets of up to 16
+  cells. The model keeps the free cells from its own counts and expects the
+  cell that finds none to lose its packet, which must come as one POISON
+  drop. Every queued cell must then leave intact, the debt must be paid,
+  only the flipped entries may stay out of use, and a reinit and random
+  traffic must follow. This test kills mutant M011, which leaves the list
+  head valid after the take that empties the list. It is not run at the
+  formal size, where the stalled sender holds too few credits to read the
+  lost entries;
 - output flushes: four times an output is masked in the scheduler model while
   one of its packets is part way out, records for it are held back over the
   command, and every packet in its VOQs or arriving during the flush is
