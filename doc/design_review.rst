@@ -417,3 +417,10 @@ its own figure or rule could not hold and was changed.
      - The lost cell becomes a debt that the next freed or returned cell
        pays before any credit is earned.
      - ``ingress_credit_lost_zero``
+   * - After the lost entry of the row above, the sender spends every credit
+       it holds before any cell is freed. Its last cell finds no free
+       address and is written at a stale one, over a queued cell.
+     - High
+     - A cell with no free address is not written, and its packet is
+       dropped whole as POISON with every cell it had freed.
+     - ``ibuf_no_address``, ``ibuf_no_address_layout``
