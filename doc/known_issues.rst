@@ -42,15 +42,16 @@ Targets not yet met
   gate sizing to absorb, not fan-out. A synthesis run at high effort gave a
   worse figure (-143 ps).
 - The input slice fails static timing before repair and meets synthesis's
-  layout estimate. On ``12437e8`` it gives -316.0 ps on 181 endpoints before
-  repair and +16.6 ps in the estimate (``make synth``), against -144 ps on
-  590 endpoints and +3.4 ps on ``29d0514``. The worst group is the same
-  record queue read into the announce stage's VOQ flags, which had 447 ps of
-  slack with pin loads only on ``4d240b6``, so the shortfall is wire load on
-  cells sized for area. The new fence interrupt pulse adds a group of
-  -158.4 ps (flush port into ``fence_raised_q``). At the layout build's size
-  repair closes the slice (+322.0 ps at the slow corner after routing on
-  ``12437e8``, ``make pnr``), but the full-size slice has not been laid out.
+  layout estimate. On ``750b140`` it gives -233.5 ps on 123 endpoints before
+  repair and +23.9 ps in the estimate (``make synth``), against -144 ps on
+  590 endpoints and +3.4 ps on ``29d0514``. The worst group runs from the
+  free list macro through its error decode into the enable of the cell RAM
+  macros, whose one unbuffered net drives 25 macros. The next is the record
+  queue read into the announce stage's VOQ flags, which had 447 ps of slack
+  with pin loads only on ``4d240b6``, so the shortfall is wire load on
+  cells sized for area. Two runs of the same group differed by 90 ps. At
+  the layout build's size repair closes the slice (``make pnr``), but the
+  full-size slice has not been laid out.
 - ``make pnr`` was run one unit per call (``make pnr PNR_UNITS=UNIT``)
   and its netlist steps alone (``make pnr-netlist``), at most two calls at
   once, and not as one call with every unit. Its run time in the README is

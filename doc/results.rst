@@ -692,6 +692,13 @@ interrupt pulse (-158.4 ps).
      - 4,748
      - 4
 
+On ``750b140``, which adds the input buffer's handling of a cell that finds
+no free address, the input slice gives -233.5 ps before repair on 123
+endpoints and +23.9 ps in the estimate, with 134,789 cells and 21,251
+flops (``make synth ONLY='^in_slice$'``). Its worst group now runs from the
+free list macro through the error decode into the cell RAM macros' enable
+(20 endpoints), whose one net drives 25 macros without a buffer.
+
 The worst groups of the scheduler units are below. A group is one start
 register (or port) and one end register, with bit indexes removed.
 
