@@ -779,8 +779,10 @@ module tb;
             marks_read[c]
             ));
     end
+    // Cells lost with a queue word stay in the buffer, so they still count in depth.
     if (!dut.fence_q) begin
-      check(depth === '0, $sformatf("%s: depth not zero when empty", name));
+      check(depth === 4'(quantize(out_of_use)), $sformatf(
+            "%s: depth %0d when empty with %0d cells out of use", name, depth, out_of_use));
     end
     $display(
         "%s: %0d cells, %0d drops, peak occupancy %0d, peak VC count %0d, marks %0d certain, %0d certain unmarked, cycle %0d, %0d passed, %0d failed",
@@ -1053,7 +1055,7 @@ module tb;
 
     // Two flipped bits poison the first packet's first cell, one is corrected.
     dut.u_cell_ram.u_mem.mem[first][3] = ~dut.u_cell_ram.u_mem.mem[first][3];
-    dut.u_cell_ram.u_mem.mem[first][700] = ~dut.u_cell_ram.u_mem.mem[first][700];
+    dut.u_cell_ram.u_mem.mem[first][BEAT_W+3] = ~dut.u_cell_ram.u_mem.mem[first][BEAT_W+3];
     dut.u_cell_ram.u_mem.mem[second][9] = ~dut.u_cell_ram.u_mem.mem[second][9];
     bad_uid = complete[3][0].uid;
     read_percent = 50;
