@@ -31,11 +31,13 @@ def parse_runs(path):
             if not line:
                 continue
             fields = [field.strip() for field in line.split("|")]
-            if len(fields) != 6:
-                sys.exit(f"{path}:{number}: expected 6 fields, got {len(fields)}")
-            name, filelist, top, defines, plusargs, timeout = fields
+            if len(fields) != 7:
+                sys.exit(f"{path}:{number}: expected 7 fields, got {len(fields)}")
+            name, filelist, top, defines, plusargs, optimize, timeout = fields
+            if not re.fullmatch(r"-O[0-3s]", optimize):
+                sys.exit(f"{path}:{number}: C++ optimization must be -O0 to -O3 or -Os")
             runs.append(dict(name=name, filelist=filelist, top=top, defines=defines.split(),
-                             plusargs=plusargs.split(), timeout=int(timeout)))
+                             plusargs=plusargs.split(), optimize=optimize, timeout=int(timeout)))
     return runs
 
 
@@ -60,17 +62,24 @@ def run_logged(command, log_path, timeout, cwd):
         # the Verilator and compiler processes below the wrapper.
         process = subprocess.Popen(command, cwd=cwd, stdout=log, stderr=subprocess.STDOUT,
                                    env=dict(os.environ, HOME=cwd), start_new_session=True)
-        try:
-            return process.wait(timeout=timeout)
-        except subprocess.TimeoutExpired:
-            os.killpg(process.pid, signal.SIGKILL)
-            process.wait()
-            log.write(f"time-out after {timeout} s\n")
-            return "time-out"
+        # wait4 gives the CPU time of the command and of every process below it that was waited for.
+        deadline = time.time() + timeout
+        while True:
+            pid, status, usage = os.wait4(process.pid, os.WNOHANG)
+            if pid:
+                process.returncode = os.waitstatus_to_exitcode(status)
+                return process.returncode, usage.ru_utime + usage.ru_stime
+            if time.time() > deadline:
+                os.killpg(process.pid, signal.SIGKILL)
+                _, _, usage = os.wait4(process.pid, 0)
+                process.returncode = -signal.SIGKILL
+                log.write(f"time-out after {timeout} s\n")
+                return "time-out", usage.ru_utime + usage.ru_stime
+            time.sleep(0.2)
 
 
 def build(key, runs, build_root, jobs):
-    filelist, top, defines = key
+    filelist, top, defines, optimize = key
     name = runs[0]["name"]
     workdir = os.path.join(build_root, "build_" + name)
     os.makedirs(workdir, exist_ok=True)
@@ -82,19 +91,19 @@ def build(key, runs, build_root, jobs):
         handle.write("\n".join(words) + "\n")
     # Procedural loops stay loops in the C++ (--unroll-count 1). Unrolled, every copy of a
     # per-VC loop body carried its own coverage counters, and the top-level model was four
-    # times the size. Only the code that runs every cycle is optimized.
+    # times the size. Only the code that runs every cycle is optimized, at the row's level.
     command = ["verilator", "--binary", "--timing", "--assert", "--coverage-line",
                "--coverage-user", "-Wno-fatal", "-Wno-lint", "-Wno-style",
                "--x-assign", "unique", "--x-initial", "unique", "--unroll-count", "1",
-               "-MAKEFLAGS", "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1",
+               "-MAKEFLAGS", f"OPT_FAST={optimize} OPT_SLOW=-O0 OPT_GLOBAL={optimize}",
                "-j", str(jobs), "--output-groups", "0", "--Mdir", os.path.join(workdir, "obj"),
                "--top-module", top, "-f", files, os.path.join(HERE, "coverage.vlt"), "-o", "sim"]
     command += [f"-D{define}" for define in defines]
     log_path = os.path.join(workdir, "build.log")
     open(log_path, "w").close()
     start = time.time()
-    status = run_logged(command, log_path, max(run["timeout"] for run in runs), ROOT)
-    return key, status, time.time() - start, os.path.join(workdir, "obj", "sim"), log_path
+    status, cpu = run_logged(command, log_path, max(run["timeout"] for run in runs), ROOT)
+    return key, status, time.time() - start, cpu, os.path.join(workdir, "obj", "sim"), log_path
 
 
 def simulate(run, binary, build_root, seed):
@@ -108,7 +117,7 @@ def simulate(run, binary, build_root, seed):
     command = [binary, f"+verilator+seed+{seed}", "+verilator+rand+reset+2",
                f"+verilator+coverage+file+{data}"] + run["plusargs"] + [f"+seed={seed}"]
     start = time.time()
-    status = run_logged(command, log_path, run["timeout"], workdir)
+    status, cpu = run_logged(command, log_path, run["timeout"], workdir)
     passed = failed = None
     with open(log_path, errors="replace") as log:
         for line in log:
@@ -117,7 +126,7 @@ def simulate(run, binary, build_root, seed):
                 passed, failed = int(match.group(1)), int(match.group(2))
     ok = status == 0 and passed and failed == 0 and os.path.exists(data)
     reason = f"{passed} checks" if ok else f"exit {status}, result {passed} passed, {failed} failed"
-    return run, ok, reason, time.time() - start, data, log_path
+    return run, ok, reason, time.time() - start, cpu, data, log_path
 
 
 def read_info(path):
@@ -206,7 +215,8 @@ def main():
     exclusions = parse_exclusions(args.exclusions)
     groups = collections.OrderedDict()
     for run in runs:
-        groups.setdefault((run["filelist"], run["top"], tuple(run["defines"])), []).append(run)
+        groups.setdefault((run["filelist"], run["top"], tuple(run["defines"]), run["optimize"]),
+                          []).append(run)
 
     # BUILDS AND RUNS
     # The largest build goes first, and each run starts as soon as its build is done.
@@ -235,18 +245,18 @@ def main():
         builds = [pool.submit(build, key, groups[key], build_root, args.jobs) for key in order]
         sims = []
         for future in concurrent.futures.as_completed(builds):
-            key, status, seconds, binary, log_path = future.result()
+            key, status, seconds, cpu, binary, log_path = future.result()
             print(f"build {'PASS' if status == 0 else 'FAIL'} {groups[key][0]['name']:28} "
-                  f"{seconds:7.1f} s  [{log_path}]", flush=True)
+                  f"{seconds:7.1f} s {cpu:7.1f} s CPU  [{log_path}]", flush=True)
             if status != 0:
                 failures.append(f"build of {groups[key][0]['name']}: exit {status}")
                 failed_runs += [run["name"] for run in groups[key]]
                 continue
             sims += [pool.submit(simulate, run, binary, build_root, args.seed) for run in groups[key]]
         for future in concurrent.futures.as_completed(sims):
-            run, ok, reason, seconds, data, log_path = future.result()
-            print(f"run   {'PASS' if ok else 'FAIL'} {run['name']:28} {seconds:7.1f} s  {reason}  "
-                  f"[{log_path}]", flush=True)
+            run, ok, reason, seconds, cpu, data, log_path = future.result()
+            print(f"run   {'PASS' if ok else 'FAIL'} {run['name']:28} {seconds:7.1f} s {cpu:7.1f} s CPU  "
+                  f"{reason}  [{log_path}]", flush=True)
             if ok:
                 datas.append(data)
             else:
