@@ -69,17 +69,14 @@ Targets not yet met
   ports are timed against a virtual clock with 80 ps of source latency,
   while the final reports give launch latencies of 97 to 256 ps at the slow
   corner for their worst skew pairs.
-- ``make coverage`` is not part of ``make ci``. Its cover points
-  ``c_pace_50g`` and ``c_pace_25g`` are reached only by the ``pacing`` test,
-  which is left out of the coverage run for its length, so the run fails on
-  them until a shorter test reaches them. The last run (Coverage section
-  of ``doc/results.rst``) took 3,968 s user and 166 s system CPU, so at
-  least 34 minutes on two cores against the 20 that CI has for it. Its
-  input buffer bench build timed out at 900 s at ``-O1``, and ``ecc`` with
-  ``+part=cells`` and ``+part=fence`` and ``converge`` failed under
-  Verilator at LAYOUT, which leaves the four cell-memory error points
-  unhit. Over the runs that passed, ``rtl/`` reached 98.5 % of lines and
-  97.3 % of branches.
+- ``make coverage`` is not part of ``make ci``, because it does not fit
+  the CI time. Its final run list took 2,860 s of CPU as measured per
+  build and run (Coverage section of ``doc/results.rst``), about 24
+  minutes on two free cores against about 2,400 s (20 minutes). The
+  builds take 2,254 s of it, 1,161 s the top-level build at ``-O1``. The
+  run also fails on the input buffer bench under Verilator (Weaknesses
+  found). Over the other runs, ``rtl/`` reached 98.6 % of lines and 97.3 % of
+  branches, and all 55 cover points were hit.
 
 Features not built yet
 ----------------------
@@ -180,8 +177,20 @@ Weaknesses found
   Coverage is not counted. No test was moved to ``make test-long``, where
   the Verilator builds of the unit and top-level testbenches and the slow
   full-size runs already are.
-- The coverage runs have been timed only on the shared machine at load
-  averages of 35 to 60 on its 8 cores, where their wall times are far
+- The input buffer bench at LAYOUT fails one check under Verilator with
+  seed 1, ``flush_wait_error: the walk waited for a push slot on the lost
+  word``, and passes in the simulator. The check asks that the scenario
+  happened, and whether it happens depends on the random stimulus, which
+  differs between the two simulators. The coverage run therefore has no
+  data from this bench.
+- ``disable`` fails at LAYOUT with ``GR_TB_INJECT``, in the simulator and
+  under Verilator (seed 1): ``DROP_COUNT[10]`` (LINK) is 1 where the
+  scoreboard expects 2 to 88. It passed under Verilator at LAYOUT in the
+  coverage run on ``26806fd``. ``make test`` runs it at R8 only, where it
+  passes. We have not found whether the design or the scoreboard is at
+  fault.
+- The coverage runs have been timed only on the shared machine, at load
+  averages of 13 to 60 on its 8 cores, where their wall times are far
   longer than on two free cores. Their CPU times are in the Coverage
   section of ``doc/results.rst`` and are the figures to compare with the
   CI budget.

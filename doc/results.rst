@@ -1044,11 +1044,13 @@ merges the data with ``verilator_coverage`` and counts the line and branch
 points of ``rtl/`` only. The top-level tests use the LAYOUT build (radix 8,
 128-bit beats, 256-cell buffers) with memory error injection, all from one
 build and chosen by ``+test``. Each unit bench is built once at the config
-in the table below. Exclusions are listed with their reasons in
+in the bench table below. Exclusions are listed with their reasons in
 ``dv/cover/exclusions.txt``, and the cover points are the bound modules of
-``dv/cover/`` (test plan, Cover points). The run fails below 90 % of lines
-or branches, on a cover point with a count of 0, on a build or run that
-fails, and on a missing or unparsed report.
+``dv/cover/`` and the labelled cover properties of ``rtl/`` (test plan,
+Cover points). The run fails below 90 % of lines or branches, on a cover
+point with a count of 0, on a build or run that fails, and on a missing or
+unparsed report. The log gives the wall and CPU time of every build and
+run.
 
 Verilator counts a point per statement block and per parameter
 specialization of a module. A branch on a parameter (``OUTPUT_SIDE`` in
@@ -1059,9 +1061,8 @@ lower the figures and never raise them.
 Build settings
 ~~~~~~~~~~~~~~
 
-The top-level build took 637 s and its tests ran far slower than in the
-simulator. We measured where the time went and changed the build as below.
-The C++ sizes and CPU times are of the top-level bench at LAYOUT.
+The C++ sizes and the ``-O0`` times below are of the top-level bench at
+LAYOUT before the per-row optimization level was added.
 
 .. list-table::
    :header-rows: 1
@@ -1079,140 +1080,210 @@ The C++ sizes and CPU times are of the top-level bench at LAYOUT.
    * - No counters in testbench code (``dv/cover/coverage.vlt``)
      - Only ``rtl/`` is measured.
      - included in the figures above
-   * - ``OPT_FAST=-O1``, ``OPT_SLOW=-O0``
+   * - C++ optimization per row of the run list: ``-O1`` for the
+       top-level build, ``-O0`` for the unit benches, ``OPT_SLOW=-O0``
+       for all
      - A profile of ``random`` at ``-O0`` spent most of its time in the
-       model's evaluation and in Verilator's small helpers for wide words,
-       which ``-O0`` does not inline. Only the code that runs every cycle
-       is optimized.
-     - ``random`` took 199 s of CPU at ``-O0``. One 0.8 MB file of the
-       model took 7.1 s of CPU at ``-O0`` and 16.3 s at ``-O1``.
+       model's evaluation and in Verilator's small helpers for wide words.
+       The unit benches run for seconds, while their test processes, each
+       one long function, took minutes per file at ``-O1``.
+     - Top-level build 1,161 s of CPU at ``-O1``. The input buffer bench,
+       which had not built in 900 s at ``-O1``, built in 266 s of CPU at
+       ``-O0``, and the output buffer bench in 279 s.
    * - ``-fno-gate`` for the output and input buffer benches
        (``dv/cover/no_gate.f``)
-     - Verilator's gate optimization is slow on their test processes,
-       each one long function.
+     - Verilator's gate optimization is slow on their test processes.
      - The output buffer bench verilated in 403 s of CPU (581 s of its
-       632 s of wall time in the gate stage) and in 25 s without it. The
-       input buffer bench took 174 s with it.
+       632 s of wall time in the gate stage) and in 25 s without it.
    * - Route, ingress and ingress credit benches at LAYOUT instead of FULL
      - The top level measures LAYOUT, and these benches pass at LAYOUT in
        ``make test`` (``route_layout``, ``ingress_layout``,
        ``ingress_credit_layout``).
      - see the bench table
 
+We also built the output buffer bench at LAYOUT, where it now passes
+(``obuf_layout``). It took 287 s of CPU to build and 85 s to run, no less
+than at R8, so the run keeps R8.
+
 Top-level tests in the run
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The top-level rows of ``dv/cover/runs.list`` are chosen for the cover
-points and the top-level logic they reach. Every top-level test still runs
-in full in ``make test`` under the simulator. Three rows use shorter
-settings than ``make test``: ``random`` with ``+packets=40`` (150),
-``swap`` with ``+swaps=8`` (24) and ``ugal_swap`` with ``+swaps=6`` (16).
-``credits`` is left out, because with ``+window=10000`` (50,000 in
-``make test``) its delivery check failed, and the default window is too
-long for the run. Three more tests are left out:
+The eight ``corner_*`` tests reach every cover point with ``drops`` and
+``ecc`` with ``+part=pointers``, in a few seconds to half a minute of CPU
+each. The other top-level tests stay in the run only where they add to the
+lines and branches. We measured that from the per-run data of the whole run
+below: a point is added by a run when no other run in the set hits it, and
+the runs that added nothing were dropped one at a time, the one with the
+most CPU first, while the corner tests stayed in. Dropping them left the
+merged line and branch counts unchanged. Every top-level test still runs in
+full in ``make test`` under the simulator.
 
-- ``pacing``, because its rate check (within 0.5 %) needs a window of
-  about 64,000 cycles at 25 Gb/s with mixed lengths, where one 2 KB packet
-  is 0.5 % of the window. With ``+window=20000`` it had run for 402 s at
-  ``-O0`` without finishing when we stopped it. Without it
-  ``c_pace_50g`` and ``c_pace_25g`` are not hit.
-- ``fill_slot``, which took 859 s at ``-O0`` before these changes. Its
-  point ``c_vc_fills_on_grant`` is also hit by the other top-level tests.
-- ``lengths``, which took 231 s at ``-O0``. Its length and framing paths
-  are left to the ingress bench and ``random``, and the figures below show
-  what they reach.
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - CPU (s)
+     - Points only it reaches in the final set
+   * - ``regs``
+     - 6.8
+     - 14
+   * - ``drops``
+     - 11.0
+     - 15
+   * - ``link``
+     - 10.7
+     - 3
+   * - ``ecc``, ``+part=pointers``
+     - 116.5
+     - 32
+   * - ``corner_disable``
+     - 19.2
+     - 29
+   * - ``corner_ecc``
+     - 21.8
+     - 4
+   * - ``corner_swap_ugal``
+     - 27.5
+     - 4
+   * - ``corner_pace``
+     - 24.2
+     - 3
+   * - ``corner_fill``
+     - 28.0
+     - 1
+   * - ``corner_modes``
+     - 33.5
+     - 1
+   * - ``corner_converge``
+     - 27.6
+     - 0
+   * - ``corner_spent``
+     - 8.6
+     - 0
+
+Twelve tests that passed added nothing and were dropped: ``ecc`` with
+``+part=cells`` (109.6 s of CPU) and ``+part=free`` (59.2 s),
+``converge`` (52.6 s), ``ordered`` (39.4 s), ``random`` with 40 packets
+(35.8 s), ``ugal_swap`` with 6 swaps (35.1 s), ``stats`` (34.5 s),
+``swap`` with 8 swaps (25.9 s), ``reset`` (21.5 s), ``ecn`` (19.6 s),
+``races`` (17.3 s) and ``route_rules`` (11.6 s). These were not measured:
+
+- ``disable``, which fails at LAYOUT (``doc/known_issues.rst``), so its run
+  left no data. ``corner_disable`` reaches its cover points.
+- ``ecc`` with ``+part=fence``, left out for its length (273 s of wall time
+  in the last run at ``-O1``).
+- ``pacing``, ``fill_slot``, ``lengths`` and ``credits``, left out for
+  their length as before. ``corner_pace`` and ``corner_fill`` reach the
+  points that only ``pacing`` and ``fill_slot`` reached.
 
 The run
 ~~~~~~~
 
-The figures below come from one ``make coverage`` run on commit
-``26806fd`` with two jobs, on the shared machine at load averages of 25 to
-55 on its 8 cores. It took 2,779 s of wall time and 3,968 s user and 166 s
-system CPU, so even on two free cores it would take at least 34 minutes,
-against the 20 that CI has for it. Its data was judged again with
-``--report-only`` and the script and exclusions of commit ``d20c2a9``,
-which add the two constant functions of the CRC module. The run failed:
+The figures below come from one ``make coverage`` run with all 37 rows
+(the 24 of the final list, the twelve dropped tests and ``disable``) on
+the ``rtl/`` of commit ``da208bf`` and the script of commit ``cbfa013``,
+with two jobs. The output buffer bench was built from its version before
+the LAYOUT fix, which differs at R8 only in the second flipped bit of the
+cell error case. The machine was shared, at load averages of 13 to 25 on
+its 8 cores. The run took 22 min 11 s of wall time and 3,257 s user and
+167 s system CPU. The final list was then judged with ``--report-only``
+over the same data.
 
-- The input buffer bench build timed out at 900 s. Its test process
-  compiles to files of 3 to 4 MB, which take minutes each at ``-O1``.
-- Four top-level runs failed under Verilator at LAYOUT. ``credits``
-  failed its delivery check with the shorter window (2 of 96,170 checks).
-  ``ecc`` with ``+part=cells`` found no single or double error counted
-  on the input cell memory (5 of 16,747 checks), ``ecc`` with
-  ``+part=fence`` delivered 474 of 3,107 packets of a VC beside its fenced
-  VOQ (1 of 42,045 checks), and ``converge`` ran its output at 0.690 of
-  line rate (1 of 23,703 checks). ``make test`` runs these tests at R8 in
-  the simulator, as required rows. We have not found whether the LAYOUT
-  build, the testbench or Verilator causes the ``ecc`` and ``converge``
-  failures.
+The run failed on two runs:
+
+- The input buffer bench under Verilator failed one check of 2,450,477,
+  ``flush_wait_error: the walk waited for a push slot on the lost word``.
+  The same bench at LAYOUT passes in the simulator (2,451,995 checks), so
+  the scenario that this check asks for depends on the random stimulus,
+  which differs between the two simulators. Its data is missing from the
+  figures below.
+- ``disable`` at LAYOUT counted one LINK drop where the scoreboard expects
+  2 to 88 (``DROP_COUNT[10]``). It fails the same way in the simulator.
+  It is not in the final list.
+
+The final list took 2,860 s of CPU as measured per build and run: 2,254 s
+for the builds (1,161 s the top level, 1,093 s the twelve unit benches),
+270 s for the unit runs and 335 s for the twelve top-level runs. On two
+free cores that is about 24 minutes, against about 2,400 s of CPU (20
+minutes) that CI has for coverage, so ``make coverage`` is not in
+``make ci``.
 
 .. list-table::
    :header-rows: 1
 
    * - Bench
      - Build
-     - Build time (s)
+     - Build CPU (s)
+     - Run CPU (s)
      - Result
-   * - ``gr_tb``, 19 top-level tests
-     - LAYOUT, ``GR_TB_INJECT``
-     - 1,464
-     - 15 passed, 4 failed
+   * - ``gr_tb``, 12 top-level tests
+     - LAYOUT, ``GR_TB_INJECT``, ``-O1``
+     - 1,161
+     - 335
+     - 12 passed
    * - ``route``
-     - LAYOUT
-     - 181
-     - 24,483 checks passed in 0.5 s
+     - LAYOUT, ``-O0``
+     - 62
+     - 2.5
+     - 24,483 checks passed
    * - ``ingress``
-     - LAYOUT
-     - 147
-     - 42,263 checks passed in 0.5 s
+     - LAYOUT, ``-O0``
+     - 76
+     - 1.8
+     - 47,416 checks passed
    * - ``ingress`` credit
-     - LAYOUT
-     - 71
-     - 1,022,659 checks passed in 2.2 s
+     - LAYOUT, ``-O0``
+     - 45
+     - 9.9
+     - 1,022,659 checks passed
    * - ``egress``
-     - LAYOUT
-     - 80
-     - 4,091,982 checks passed in 13.5 s
+     - LAYOUT, ``-O0``
+     - 54
+     - 79.2
+     - 4,111,017 checks passed
    * - ``csr``
-     - R8
-     - 178
-     - 22,802 checks passed in 0.3 s
+     - R8, ``-O0``
+     - 83
+     - 1.3
+     - 22,734 checks passed
    * - ``obuf``
-     - R8, ``-fno-gate``
-     - 809
-     - 11,181,724 checks passed in 24.3 s
+     - R8, ``-O0``, ``-fno-gate``
+     - 279
+     - 90.3
+     - 11,181,724 checks passed
    * - ``xbar``
-     - R8
-     - 65
-     - 148,041 checks passed in 0.8 s
+     - R8, ``-O0``
+     - 48
+     - 10.7
+     - 148,041 checks passed
    * - ``ibuf``
-     - LAYOUT, ``-fno-gate``
-     - 900, timed out
-     - not run
+     - LAYOUT, ``-O0``, ``-fno-gate``
+     - 266
+     - 33.1
+     - 1 of 2,450,477 checks failed
    * - ``sched``
-     - FORMAL
-     - 122
-     - 195 checks passed in 7.4 s
+     - FORMAL, ``-O0``
+     - 79
+     - 35.8
+     - 195 checks passed
    * - ``ecc`` RAM
-     - default
-     - 28
-     - 46,638 checks passed in 0.2 s
+     - default, ``-O0``
+     - 25
+     - 1.5
+     - 46,638 checks passed
    * - ``ecc`` counters
-     - FORMAL
-     - 27
-     - 2,359 checks passed in 0.0 s
+     - FORMAL, ``-O0``
+     - 23
+     - 0.1
+     - 2,359 checks passed
    * - ``stats``
-     - LAYOUT
-     - 59
-     - 332,187 checks passed in 0.9 s
+     - LAYOUT, ``-O0``
+     - 52
+     - 4.2
+     - 332,187 checks passed
 
-Build and run times are wall times under that load. The 15 top-level
-tests that passed took 6.8 s (``regs``) to 91.6 s (``ecc`` pointers) of
-CPU each, 481 s in all, against 14.6 s and 199 s of CPU for ``regs`` and
-``random`` (150 packets) at ``-O0``.
-
-Over the data of the runs that passed, after 34 excluded source lines
-(8 rows of ``dv/cover/exclusions.txt``):
+Over the data of the final list, after 34 excluded source lines (8 rows of
+``dv/cover/exclusions.txt``):
 
 .. list-table::
    :header-rows: 1
@@ -1233,14 +1304,14 @@ Over the data of the runs that passed, after 34 excluded source lines
      - 94 of 94 (100.0 %)
      - 232 of 236 (98.3 %)
    * - ``egress``
-     - 355 of 355 (100.0 %)
-     - 903 of 912 (99.0 %)
+     - 377 of 377 (100.0 %)
+     - 943 of 954 (98.8 %)
    * - ``ibuf``
-     - 1,175 of 1,205 (97.5 %)
-     - 840 of 867 (96.9 %)
+     - 1,190 of 1,220 (97.5 %)
+     - 859 of 889 (96.6 %)
    * - ``ingress``
-     - 268 of 283 (94.7 %)
-     - 684 of 728 (94.0 %)
+     - 271 of 286 (94.8 %)
+     - 692 of 736 (94.0 %)
    * - ``obuf``
      - 697 of 697 (100.0 %)
      - 1,731 of 1,744 (99.3 %)
@@ -1257,21 +1328,20 @@ Over the data of the runs that passed, after 34 excluded source lines
      - 46 of 46 (100.0 %)
      - 110 of 110 (100.0 %)
    * - all of ``rtl/``
-     - 4,594 of 4,662 (98.5 %)
-     - 11,422 of 11,735 (97.3 %)
+     - 4,634 of 4,702 (98.6 %)
+     - 11,489 of 11,807 (97.3 %)
 
-The one file below 90 % is the statistics accumulator (83.3 % of lines and
-81.2 % of branches), where most unhit points are the ``OUTPUT_SIDE``
-branches of each specialization and the case items of its ``kind_of``
-function.
+The ``ibuf`` figures come from the top-level tests alone, because the
+input buffer bench left no data. The one file below 90 % is the statistics
+accumulator (83.3 % of lines and 81.2 % of branches), where most unhit
+points are the ``OUTPUT_SIDE`` branches of each specialization and the
+case items of its ``kind_of`` function.
 
 Cover points
 ~~~~~~~~~~~~
 
 A count is summed over every instance of the module the point is bound
-into. Six points of the test plan were not hit, so the run fails on them:
-the four cell-memory error points (the failing ``ecc`` cells run) and the
-50 and 25 Gb/s pacing points (``pacing`` is left out).
+into, over the runs of the final list. Every point was hit.
 
 .. list-table::
    :header-rows: 1
@@ -1281,160 +1351,166 @@ the four cell-memory error points (the failing ``ecc`` cells run) and the
      - Count
    * - ``c_vc_fills_on_grant``
      - ``gr_sched_admit``
-     - 1,365
+     - 1,319
    * - ``c_drr_turn``
      - ``gr_sched_class_pick``
-     - 107,245
+     - 75,630
    * - ``c_strict_turn``
      - ``gr_sched_class_pick``
-     - 22,944
+     - 17,145
    * - ``c_disable_mid_reassembly``
      - ``gr_obuf_context``
-     - 16
+     - 2
    * - ``c_credit_stall``
      - ``gr_core``
-     - 4,967
+     - 2,115
    * - ``c_drop_class``
      - ``gr_core``
      - 2
    * - ``c_drop_crc``
      - ``gr_core``
-     - 23
+     - 2
    * - ``c_drop_disabled``
      - ``gr_core``
-     - 46
+     - 3
    * - ``c_drop_err``
      - ``gr_core``
-     - 24
+     - 2
    * - ``c_drop_fenced``
      - ``gr_core``
      - 7
    * - ``c_drop_flush``
      - ``gr_core``
-     - 24
+     - 4
    * - ``c_drop_framing``
      - ``gr_core``
      - 4
    * - ``c_drop_length``
      - ``gr_core``
-     - 12
+     - 4
    * - ``c_drop_link``
      - ``gr_core``
-     - 5
+     - 4
    * - ``c_drop_miss``
      - ``gr_core``
-     - 50
+     - 4
    * - ``c_drop_overrun``
      - ``gr_core``
      - 1
    * - ``c_drop_phase``
      - ``gr_core``
-     - 34
+     - 2
    * - ``c_drop_poison``
      - ``gr_core``
-     - 4
+     - 6
    * - ``c_drop_vc``
      - ``gr_core``
      - 2
    * - ``c_ecc_in_cell_corr``
      - ``gr_core``
-     - 0
+     - 1
    * - ``c_ecc_in_cell_uncorr``
      - ``gr_core``
-     - 0
+     - 1
    * - ``c_ecc_in_ptr_corr``
      - ``gr_core``
-     - 2
+     - 1
    * - ``c_ecc_in_ptr_uncorr``
      - ``gr_core``
-     - 2
+     - 1
    * - ``c_ecc_out_cell_corr``
      - ``gr_core``
-     - 0
+     - 1
    * - ``c_ecc_out_cell_uncorr``
      - ``gr_core``
-     - 0
+     - 1
    * - ``c_ecc_out_ptr_corr``
      - ``gr_core``
-     - 2
+     - 1
    * - ``c_ecc_out_ptr_uncorr``
      - ``gr_core``
-     - 2
+     - 1
    * - ``c_ecn_mark``
      - ``gr_core``
-     - 40
+     - 17
    * - ``c_iterations_1``
      - ``gr_core``
-     - 29,193
+     - 12,247
    * - ``c_iterations_2``
      - ``gr_core``
-     - 161
+     - 312
    * - ``c_iterations_3``
      - ``gr_core``
-     - 2,504
+     - 3,556
    * - ``c_pace_100g``
      - ``gr_core``
-     - 62,307
+     - 28,243
    * - ``c_pace_25g``
      - ``gr_core``
-     - 0
+     - 1,936
    * - ``c_pace_50g``
      - ``gr_core``
-     - 0
+     - 2,796
    * - ``c_port_disable``
      - ``gr_core``
-     - 6
+     - 4
    * - ``c_swap_under_traffic``
      - ``gr_core``
-     - 18
+     - 16
    * - ``c_class0_adaptive``
      - ``gr_route``
-     - 90
+     - 130
    * - ``c_class0_det``
      - ``gr_route``
-     - 2,046
+     - 1,633
    * - ``c_class0_ugal``
      - ``gr_route``
-     - 157
+     - 1,611
    * - ``c_class1_adaptive``
      - ``gr_route``
-     - 2,905
+     - 692
    * - ``c_class1_det``
      - ``gr_route``
-     - 114
+     - 154
    * - ``c_class1_ugal``
      - ``gr_route``
-     - 755
+     - 1,221
    * - ``c_class2_adaptive``
      - ``gr_route``
-     - 132
+     - 172
    * - ``c_class2_det``
      - ``gr_route``
-     - 84
+     - 124
    * - ``c_class2_ugal``
      - ``gr_route``
-     - 2,354
+     - 1,290
    * - ``c_class3_adaptive``
      - ``gr_route``
-     - 109
+     - 149
    * - ``c_class3_det``
      - ``gr_route``
-     - 135
+     - 175
    * - ``c_class3_ugal``
      - ``gr_route``
-     - 83
+     - 373
    * - ``c_ordered``
      - ``gr_route``
-     - 2,871
+     - 1,285
    * - ``c_swap_during_ugal``
      - ``gr_route``
-     - 15
+     - 20
    * - ``c_all_inputs_all_classes``
      - ``gr_sched_out``
-     - 48,735
+     - 50,132
    * - ``c_grant_on_emptied_queue``
      - ``gr_sched_xpoint``
-     - 3,620
+     - 3,822
    * - ``c_request_spent``
      - ``gr_sched_xpoint``
-     - 55,288
+     - 47,610
+   * - ``cov_vc_fills``
+     - ``gr_sched_admit``
+     - 2,155
+   * - ``cov_queue_empties``
+     - ``gr_sched_xpoint``
+     - 3,850
