@@ -672,6 +672,10 @@ The phases are:
      - FULL
      - 1
      - 18,119,989 passed, 0 failed
+   * - ``obuf_layout``
+     - LAYOUT
+     - 1
+     - 11,717,074 passed, 0 failed
    * - ``obuf_r8_vl`` (Verilator)
      - R8
      - 1
