@@ -177,12 +177,15 @@ Weaknesses found
   Coverage is not counted. No test was moved to ``make test-long``, where
   the Verilator builds of the unit and top-level testbenches and the slow
   full-size runs already are.
-- The input buffer bench at LAYOUT fails one check under Verilator with
-  seed 1, ``flush_wait_error: the walk waited for a push slot on the lost
-  word``, and passes in the simulator. The check asks that the scenario
-  happened, and whether it happens depends on the random stimulus, which
-  differs between the two simulators. The coverage run therefore has no
-  data from this bench.
+- The input buffer bench at LAYOUT fails one check under Verilator,
+  ``flush_wait_error: the walk waited for a push slot on the lost word``,
+  with seeds 1 to 3 and also with zero initial values, and passes in the
+  simulator with seeds 1 to 5. The check asks that the walk was seen
+  holding the lost link word without a push slot, and it reads
+  combinational signals of the buffer (``slot_start``, ``flush_ready``) at
+  the falling edge, in the same time step in which the bench drives new
+  inputs. We suspect that sampling, but have not confirmed it. The
+  coverage run therefore has no data from this bench.
 - ``disable`` fails at LAYOUT with ``GR_TB_INJECT``, in the simulator and
   under Verilator (seed 1): ``DROP_COUNT[10]`` (LINK) is 1 where the
   scoreboard expects 2 to 88. It passed under Verilator at LAYOUT in the

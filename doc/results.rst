@@ -1193,10 +1193,11 @@ The run failed on two runs:
 
 - The input buffer bench under Verilator failed one check of 2,450,477,
   ``flush_wait_error: the walk waited for a push slot on the lost word``.
-  The same bench at LAYOUT passes in the simulator (2,451,995 checks), so
-  the scenario that this check asks for depends on the random stimulus,
-  which differs between the two simulators. Its data is missing from the
-  figures below.
+  It fails the same way with seeds 2 and 3, while the bench at LAYOUT
+  passes in the simulator (2,451,995 checks with seed 1, and seeds 2 to 5
+  pass too), so the difference lies between the simulators rather than in
+  the random stimulus (``doc/known_issues.rst``). Its data is missing from
+  the figures below.
 - ``disable`` at LAYOUT counted one LINK drop where the scoreboard expects
   2 to 88 (``DROP_COUNT[10]``). It fails the same way in the simulator.
   It is not in the final list.
@@ -1207,6 +1208,16 @@ for the builds (1,161 s the top level, 1,093 s the twelve unit benches),
 free cores that is about 24 minutes, against about 2,400 s of CPU (20
 minutes) that CI has for coverage, so ``make coverage`` is not in
 ``make ci``.
+
+The builds are most of it. The output and input buffer benches take 668 s
+of CPU together, most of it compiling their test processes. We also ran
+the twelve top-level tests of the final list from a build at ``-O0``
+(925 s of wall time). That build took 562 s of CPU instead of 1,161 s, but
+the tests took 908 s instead of 335 s, 2.2 to 3.3 times as long each, so
+the top level costs 1,470 s at ``-O0`` against 1,496 s at ``-O1``, and
+``-O1`` stays. On their own those twelve tests reach 98.2 % of lines and
+95.6 % of branches of ``rtl/`` and hit every cover point. Every unit bench
+that passed adds points that no other run reaches.
 
 .. list-table::
    :header-rows: 1
