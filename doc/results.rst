@@ -1179,8 +1179,9 @@ Twelve tests that passed added nothing and were dropped: ``ecc`` with
 The run
 ~~~~~~~
 
-The figures below come from one ``make coverage`` run with all 37 rows
-(the 24 of the final list, the twelve dropped tests and ``disable``) on
+The figures below come from one run of ``dv/cover/run_coverage.py``, as
+``make coverage`` calls it, over 37 rows (the 24 of the final list, the
+twelve dropped tests and ``disable``) on
 the ``rtl/`` of commit ``da208bf`` and the script of commit ``cbfa013``,
 with two jobs. The output buffer bench was built from its version before
 the LAYOUT fix, which differs at R8 only in the second flipped bit of the
