@@ -203,7 +203,7 @@ Checks
        the array (``doc/known_issues.rst``)
      - ``make elab``
    * - Unit and top-level tests
-     - on commit ``c43b478``: 71 passed, 0 failed, none with the status
+     - on commit ``750b140``: 94 passed, 0 failed, none with the status
        known-issue
      - ``make test``
    * - Long tests (Verilator builds and slow full-size runs)
@@ -212,8 +212,9 @@ Checks
      - ``make test-long``
    * - Mutants: 34 rows (30 drawn first, two whose lines are gone removed,
        six drawn for the egress, statistics and error collection units)
-     - on commit ``c43b478``: all 30 active rows killed, M014 and M019
-       proved equivalent, M011 and M032 waived with their reasons
+     - on commit ``750b140``: all 30 active rows killed (M011 now by
+       ``ibuf_no_address``), M014, M019 and M038 proved equivalent, M032
+       waived with its reason
      - ``make mutants``
    * - Whole CI run (lint, test, elab, formal, mutants) on two cores,
        empty ``HOME``
