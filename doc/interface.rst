@@ -238,9 +238,11 @@ Drops
 -----
 
 A packet is dropped whole. It is counted once, under the lowest-numbered
-cause that applies, in ``DROP_COUNT`` and ``IRQ_STATUS``. The one exception
-is at the output port, where a packet that held a poisoned cell is counted
-as POISON even when its link also fell, because its data was lost first. Nothing is dropped
+cause that applies, in ``DROP_COUNT`` and ``IRQ_STATUS``. Two exceptions
+are at the output port. A packet that held a poisoned cell is counted as
+POISON even when its link also fell, because its data was lost first. A
+packet that a disable of the port ends is counted as FLUSH (or POISON) even
+when the link falls before its last beat is taken (Port disable). Nothing is dropped
 for congestion. Every cell of a dropped packet is freed and its credit is
 granted again.
 

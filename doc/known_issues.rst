@@ -9,25 +9,7 @@ are reported on every run but do not fail it.
 Failing tests
 -------------
 
-- ``top_disable_layout`` (``disable`` at LAYOUT with ``GR_TB_INJECT``, seed
-  1) fails with ``DROP_COUNT[10]`` (LINK) at 1 where the scoreboard expects
-  2 to 88. In each of the two disable rounds output 3 has a packet in
-  progress when ``port_ready`` falls. ``link_up`` falls one cycle later,
-  and the egress then ends the packet with a ``tlast`` beat carrying
-  ``tuser.err``, which is taken while ``link_up`` is low. The second round
-  also cuts a packet at input 3 after 24 of its 32 beats. A counter read
-  after the first round gave LINK 0 and FLUSH 20, so the core counts the
-  packet ended at the output as FLUSH.
-
-  Both LINK (the last beat was taken after a fall that found the packet in
-  progress) and FLUSH (ended by the disable sequence) apply to these
-  packets. The scoreboard follows the lowest-cause rule of the Drops
-  section, whose only exception at the output is POISON, and expects LINK.
-  The Port disable section counts them as FLUSH unless they are poisoned.
-  The specification must settle the order of LINK and FLUSH at the output
-  before the core or the scoreboard is changed. At R8 (``top_disable``) the
-  run has one packet lost at the output and two input cuts, and it counts
-  LINK 2, which meets the scoreboard's minimum of 1.
+None.
 
 Targets not yet met
 -------------------

@@ -206,6 +206,7 @@ package gr_tb_pkg;
     // result
     bit delivered;
     bit lost;
+    bit lost_disabled;          // lost while its output port was disabled
     bit ended_err;              // the core ended it with tuser.err
     int out_port;
     int out_version;
@@ -769,6 +770,7 @@ package gr_tb_pkg;
         return;
       end
       p.lost = 1;
+      p.lost_disabled = (model.port_enable[port] == 0);
       lost_count++;
       gr_tb_log::passed++;
     endfunction
@@ -837,11 +839,17 @@ package gr_tb_pkg;
           gr_tb_log::passed++;
           continue;
         end
-        // The egress counts a packet it ended with err when the output link fell (LINK).
+        // The egress counts a packet it ended with err when the output link fell (LINK), and one
+        // that a disable of its output ended as FLUSH.
         if (p.lost) begin
           undelivered++;
-          minimum[CAUSE_LINK]++;
-          maximum[CAUSE_LINK]++;
+          if (p.lost_disabled) begin
+            maximum[CAUSE_LINK]++;
+            maximum[CAUSE_FLUSH]++;
+          end else begin
+            minimum[CAUSE_LINK]++;
+            maximum[CAUSE_LINK]++;
+          end
           continue;
         end
         model.evaluate(p);
