@@ -844,7 +844,7 @@ package gr_tb_pkg;
         if (p.lost) begin
           undelivered++;
           if (p.lost_disabled) begin
-            maximum[CAUSE_LINK]++;
+            minimum[CAUSE_FLUSH]++;
             maximum[CAUSE_FLUSH]++;
           end else begin
             minimum[CAUSE_LINK]++;
