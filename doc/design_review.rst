@@ -424,3 +424,11 @@ its own figure or rule could not hold and was changed.
      - A cell with no free address is not written, and its packet is
        dropped whole as POISON with every cell it had freed.
      - ``ibuf_no_address``, ``ibuf_no_address_layout``
+   * - Output p is disabled while it sends a packet. ``link_up`` falls a
+       cycle after ``port_ready`` and the egress ends the packet with
+       ``tuser.err``. The Drops section's lowest-cause rule gives LINK, the
+       Port disable section FLUSH, and the core counts FLUSH.
+     - Low
+     - The Drops section names FLUSH for a packet that a disable of its port
+       ends. The scoreboard expects FLUSH for it.
+     - ``top_disable_layout``, ``top_disable``
