@@ -228,11 +228,3 @@ Weaknesses found
 - The input side of the idle-switch latency takes 9 cycles against the
   architecture's budget of 8 (``doc/arch/latency.rst``). The total is within
   the limit.
-- The cover point ``c_vc_fills_on_grant`` (``dv/cover/gr_cover_admit.sv``)
-  declares ``room`` as VC by rank, but the vector it is bound to is rank by
-  VC. In a simulator run of ``corner_fill`` at LAYOUT, output 6 showed the
-  rank 1 to 3 room of every VC in bits 0 to 35 and nothing in bits 36 to
-  71, and a full VC 7 cleared bits 7, 19 and 31. The point therefore reads
-  the intended bit only for VC 0, and its counts on other VCs are
-  coincidences. ``corner_fill`` fills VC 0 to reach it. The cover module
-  needs ``room`` declared rank by VC.

@@ -9,7 +9,7 @@ module gr_cover_admit #(
     input logic                     rst_n,
     input logic [NE-1:0]            reserve_valid,
     input logic [NE-1:0][  VIW-1:0] reserve_vc,
-    input logic [ V-1:0][RANKS-1:0] room
+    input logic [RANKS-1:0][ V-1:0] room  // rank by VC, as the admission drives it
 );
 
   logic [V-1:0] reserved;
@@ -28,7 +28,7 @@ module gr_cover_admit #(
   // The reserve reaches the registered room two cycles later.
   for (genvar v = 0; v < V; v++) begin : g_vc
     c_vc_fills_on_grant :
-    cover property (@(posedge clk) disable iff (!rst_n) reserved[v] && room[v][0] ##2 !room[v][0]);
+    cover property (@(posedge clk) disable iff (!rst_n) reserved[v] && room[0][v] ##2 !room[0][v]);
   end
 
 endmodule
