@@ -16,9 +16,8 @@ export SIM_RUN SIM_TOP SIM_SEED SIM_RANDOM_START
 
 all: lint test elab
 
-# Coverage stays outside CI until a whole run passes within about 20 minutes on two cores
-# (known issues). The mutants take their unmutated baseline from the test step's verdicts.
-ci: lint test elab formal
+# The mutants take their unmutated baseline from the test step's verdicts.
+ci: lint test elab coverage formal
 	@$(MAKE) --no-print-directory mutants MUTANT_BASELINE=$(BUILD)/test/verdicts.txt
 
 # LINT

@@ -67,14 +67,14 @@ Targets not yet met
   build for the netlist runs times these paths, before layout, and its
   layout estimate for the whole netlist misses the clock by 140 ps on
   ``12437e8`` (``doc/results.rst``).
-- ``make coverage`` is not part of ``make ci``, because it does not fit
-  the CI time. Its final run list took 2,860 s of CPU as measured per
-  build and run (Coverage section of ``doc/results.rst``), about 24
-  minutes on two free cores against about 2,400 s (20 minutes). The
-  builds take 2,254 s of it, 1,161 s the top-level build at ``-O1``. The
-  run also fails on the input buffer bench under Verilator (Weaknesses
-  found). Over the other runs, ``rtl/`` reached 98.6 % of lines and 97.3 % of
-  branches, and all 55 cover points were hit.
+- ``make coverage`` runs in ``make ci`` without the input buffer unit
+  bench, which fails one check under Verilator (below), so the input buffer's
+  coverage comes from the top-level tests and the credit bench. Its run on
+  the RTL of ``750b140`` took 874 s of wall time and 2,503 s of CPU on two jobs of
+  the shared machine, about 21 minutes on two free cores. The whole of
+  ``make ci`` with it has not been timed on two free cores, and the sum of
+  the steps' estimates is about 49 minutes, inside the 60-minute limit and
+  above the aim of 30.
 
 Features not built yet
 ----------------------

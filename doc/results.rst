@@ -1225,6 +1225,57 @@ point with a count of 0, on a build or run that fails, and on a missing or
 unparsed report. The log gives the wall and CPU time of every build and
 run.
 
+The run in ``make ci`` leaves out the input buffer unit bench, which fails
+one check under Verilator (``doc/known_issues.rst``). On the RTL of
+``750b140`` it passed: 4,661 of 4,732 lines (98.5 %) and 11,489 of 11,809
+branches (97.3 %) of ``rtl/``, with every one of the 55 cover points hit,
+in 874 s of wall time and 2,362 s user and 141 s system CPU on two jobs of
+the shared machine. The lowest unit is the ingress (94.8 % of lines, 94.0 %
+of branches).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Lines
+     - Branches
+   * - common
+     - 158/159 (99.4 %)
+     - 2,413/2,514 (96.0 %)
+   * - core
+     - 38/38 (100 %)
+     - 12/12 (100 %)
+   * - csr
+     - 460/465 (98.9 %)
+     - 1,068/1,086 (98.3 %)
+   * - ecc
+     - 94/94 (100 %)
+     - 232/236 (98.3 %)
+   * - egress
+     - 377/377 (100 %)
+     - 943/954 (98.8 %)
+   * - ibuf
+     - 1,217/1,250 (97.4 %)
+     - 859/891 (96.4 %)
+   * - ingress
+     - 271/286 (94.8 %)
+     - 692/736 (94.0 %)
+   * - obuf
+     - 697/697 (100 %)
+     - 1,731/1,744 (99.3 %)
+   * - route
+     - 234/241 (97.1 %)
+     - 575/592 (97.1 %)
+   * - sched
+     - 839/840 (99.9 %)
+     - 2,193/2,216 (99.0 %)
+   * - stats
+     - 230/239 (96.2 %)
+     - 661/718 (92.1 %)
+   * - xbar
+     - 46/46 (100 %)
+     - 110/110 (100 %)
+
 Verilator counts a point per statement block and per parameter
 specialization of a module. A branch on a parameter (``OUTPUT_SIDE`` in
 the statistics accumulator, for example) is therefore counted unhit in
