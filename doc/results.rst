@@ -66,6 +66,37 @@ figures, except where the table gives both.
      - ``29d0514``
      - ``make targets`` (``target_converge``)
 
+Four of the runs were made again on commit ``12437e8``, whose RTL adds the
+ingress port enable, the input buffer's cause order, fence interrupt pulse
+and credit debt, and the egress's idle-class clear and link-loss marks, one
+at a time or beside one another with seed 1. All four passed with the
+figures below. The throughput and isolation runs were not made again, so
+their figures are from ``29d0514``. The current RTL (``750b140``) adds the
+input buffer's drop of a cell that finds no free address to ``12437e8``, and
+no target run was made on it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - Measured on ``12437e8``
+     - Run time (s)
+   * - Idle-switch latency
+     - 28 cycles for each of four port pairs
+     - 112
+   * - Class fairness
+     - 0.533, 0.267, 0.133, 0.067, 46,229 packets accepted and every one
+       delivered
+     - 4,290
+   * - Per-input fairness
+     - every share 1.000 of 1/32, 82,100 packets accepted and every one
+       delivered
+     - 3,472
+   * - Convergence
+     - every input and class served, output at 1.000 of 100 Gb/s, 37,296
+       packets accepted and every one delivered
+     - 3,174
+
 Every run checks each accepted packet out intact and in order and reads the
 drop counters, and none counted a drop. After their drains the five load runs
 find every partner VC holding exactly its reserve of input credits and every
