@@ -1887,20 +1887,24 @@ module tb;
     end
     flip_link(addr, 2);
 
-    // The records go when the flush settles, so the drop walk runs while the flush
-    // walk stands on the head cell.
+    // The records go while the flush settles, so the drop walk runs while the flush
+    // walk stands on the head cell. They are released when start_flush returns, not
+    // on a compare with FLUSH_SETTLE, because Verilator 5.052 compiles a state name
+    // of the free list read through the hierarchy as the value of FLUSH_IDLE.
     voq_fenced[voq] = 1'b1;
     start_flush(port);
-    held_slots  = 0;
-    wait_cycles = 0;
+    check(fl_busy === 1'b1 && !u_dut.u_free.link_read_q && !u_dut.u_free.link_held_q,
+          "flush_wait_error: the walk reads no link before the records go");
+    record_hold_pct = 0;
+    held_slots      = 0;
+    wait_cycles     = 0;
     while (fl_busy === 1'b1 && wait_cycles < 4 * CFG.ibuf_cells + 2 * VOQS + 200) begin
-      if (u_dut.u_free.flush_state_q == u_dut.u_free.FLUSH_SETTLE) begin
-        record_hold_pct = 0;
-      end
       run_cycles(1);
       wait_cycles++;
-      // The walk has the head cell's link word and no push slot.
-      if (!u_dut.slot_start && !u_dut.u_free.flush_ready
+      // The walk has the head cell's link word in its push cycle and another push
+      // takes the slot. Every term is a register or decoded from registers, so the
+      // inputs driven in this time step cannot reach it.
+      if (!u_dut.slot_start && !u_dut.u_free.flush_ready && !u_dut.u_free.flush_valid
           && (u_dut.u_free.link_read_q || u_dut.u_free.link_held_q)
           && int'(u_dut.u_free.flush_cell_q) == addr) begin
         held_slots++;
