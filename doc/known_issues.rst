@@ -71,9 +71,10 @@ Targets not yet met
   the CI time. Its final run list took 2,860 s of CPU as measured per
   build and run (Coverage section of ``doc/results.rst``), about 24
   minutes on two free cores against about 2,400 s (20 minutes). The
-  builds take 2,254 s of it, 1,161 s the top-level build at ``-O1``. The
-  run also fails on the input buffer bench under Verilator (Weaknesses
-  found). Over the other runs, ``rtl/`` reached 98.6 % of lines and 97.3 % of
+  builds take 2,254 s of it, 1,161 s the top-level build at ``-O1``. In
+  that run the input buffer bench failed under Verilator, because of a
+  fault in the bench that has since been fixed, and it gave no data. Over
+  the other runs, ``rtl/`` reached 98.6 % of lines and 97.3 % of
   branches, and all 55 cover points were hit.
 
 Features not built yet
@@ -175,15 +176,13 @@ Weaknesses found
   Coverage is not counted. No test was moved to ``make test-long``, where
   the Verilator builds of the unit and top-level testbenches and the slow
   full-size runs already are.
-- The input buffer bench at LAYOUT fails one check under Verilator,
-  ``flush_wait_error: the walk waited for a push slot on the lost word``,
-  with seeds 1 to 3 and also with zero initial values, and passes in the
-  simulator with seeds 1 to 5. The check asks that the walk was seen
-  holding the lost link word without a push slot, and it reads
-  combinational signals of the buffer (``slot_start``, ``flush_ready``) at
-  the falling edge, in the same time step in which the bench drives new
-  inputs. We suspect that sampling, but have not confirmed it. The
-  coverage run therefore has no data from this bench.
+- Verilator 5.052 compiles a comparison with a state name of the input
+  buffer's free list, read from the testbench through the hierarchy
+  (``u_dut.u_free.FLUSH_SETTLE``), as a comparison with the value of the
+  first name (``FLUSH_IDLE``). No bench reads a state name that way now.
+  A small case with the enumeration in a module given a parameter
+  override stopped Verilator with an internal fault, and the same case
+  without the override compiled correctly.
 - ``disable`` fails at LAYOUT with ``GR_TB_INJECT``, in the simulator and
   under Verilator (seed 1): ``DROP_COUNT[10]`` (LINK) is 1 where the
   scoreboard expects 2 to 88. It passed under Verilator at LAYOUT in the
