@@ -68,13 +68,14 @@ Targets not yet met
   layout estimate for the whole netlist misses the clock by 140 ps on
   ``12437e8`` (``doc/results.rst``).
 - ``make coverage`` runs in ``make ci`` without the input buffer unit
-  bench, which fails one check under Verilator (below), so the input buffer's
-  coverage comes from the top-level tests and the credit bench. Its run on
-  the RTL of ``750b140`` took 874 s of wall time and 2,503 s of CPU on two jobs of
-  the shared machine, about 21 minutes on two free cores. The whole of
-  ``make ci`` with it has not been timed on two free cores, and the sum of
-  the steps' estimates is about 49 minutes, inside the 60-minute limit and
-  above the aim of 30.
+  bench, so the input buffer's coverage comes from the top-level tests and
+  the credit bench. The bench failed one check under Verilator because of a
+  sampling fault in the bench, since fixed, and it has not been run with
+  coverage in a whole run since. The run on the RTL of ``750b140`` took 874
+  s of wall time and 2,503 s of CPU on two jobs of the shared machine,
+  about 21 minutes on two free cores. The whole of ``make ci`` with it has
+  not been timed on two free cores, and the sum of the steps' estimates is
+  about 49 minutes, inside the 60-minute limit and above the aim of 30.
 
 Features not built yet
 ----------------------
@@ -175,6 +176,7 @@ Weaknesses found
   Coverage is not counted. No test was moved to ``make test-long``, where
   the Verilator builds of the unit and top-level testbenches and the slow
   full-size runs already are.
+<<<<<<< HEAD
 - The input buffer bench at LAYOUT fails one check under Verilator,
   ``flush_wait_error: the walk waited for a push slot on the lost word``,
   with seeds 1 to 3 and also with zero initial values, and passes in the
@@ -184,6 +186,21 @@ Weaknesses found
   the falling edge, in the same time step in which the bench drives new
   inputs. We suspect that sampling, but have not confirmed it. The
   coverage run therefore has no data from this bench.
+=======
+- Verilator 5.052 compiles a comparison with a state name of the input
+  buffer's free list, read from the testbench through the hierarchy
+  (``u_dut.u_free.FLUSH_SETTLE``), as a comparison with the value of the
+  first name (``FLUSH_IDLE``). No bench reads a state name that way now.
+  A small case with the enumeration in a module given a parameter
+  override stopped Verilator with an internal fault, and the same case
+  without the override compiled correctly.
+- ``disable`` fails at LAYOUT with ``GR_TB_INJECT``, in the simulator and
+  under Verilator (seed 1): ``DROP_COUNT[10]`` (LINK) is 1 where the
+  scoreboard expects 2 to 88. It passed under Verilator at LAYOUT in the
+  coverage run on ``26806fd``. ``make test`` runs it at R8 only, where it
+  passes. We have not found whether the design or the scoreboard is at
+  fault.
+>>>>>>> h/ibufvl
 - The coverage runs have been timed only on the shared machine, at load
   averages of 13 to 60 on its 8 cores, where their wall times are far
   longer than on two free cores. Their CPU times are in the Coverage
