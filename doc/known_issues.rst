@@ -176,17 +176,6 @@ Weaknesses found
   Coverage is not counted. No test was moved to ``make test-long``, where
   the Verilator builds of the unit and top-level testbenches and the slow
   full-size runs already are.
-<<<<<<< HEAD
-- The input buffer bench at LAYOUT fails one check under Verilator,
-  ``flush_wait_error: the walk waited for a push slot on the lost word``,
-  with seeds 1 to 3 and also with zero initial values, and passes in the
-  simulator with seeds 1 to 5. The check asks that the walk was seen
-  holding the lost link word without a push slot, and it reads
-  combinational signals of the buffer (``slot_start``, ``flush_ready``) at
-  the falling edge, in the same time step in which the bench drives new
-  inputs. We suspect that sampling, but have not confirmed it. The
-  coverage run therefore has no data from this bench.
-=======
 - Verilator 5.052 compiles a comparison with a state name of the input
   buffer's free list, read from the testbench through the hierarchy
   (``u_dut.u_free.FLUSH_SETTLE``), as a comparison with the value of the
@@ -194,13 +183,6 @@ Weaknesses found
   A small case with the enumeration in a module given a parameter
   override stopped Verilator with an internal fault, and the same case
   without the override compiled correctly.
-- ``disable`` fails at LAYOUT with ``GR_TB_INJECT``, in the simulator and
-  under Verilator (seed 1): ``DROP_COUNT[10]`` (LINK) is 1 where the
-  scoreboard expects 2 to 88. It passed under Verilator at LAYOUT in the
-  coverage run on ``26806fd``. ``make test`` runs it at R8 only, where it
-  passes. We have not found whether the design or the scoreboard is at
-  fault.
->>>>>>> h/ibufvl
 - The coverage runs have been timed only on the shared machine, at load
   averages of 13 to 60 on its 8 cores, where their wall times are far
   longer than on two free cores. Their CPU times are in the Coverage
