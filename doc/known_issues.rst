@@ -67,19 +67,16 @@ Targets not yet met
   build for the netlist runs times these paths, before layout, and its
   layout estimate for the whole netlist misses the clock by 140 ps on
   ``12437e8`` (``doc/results.rst``).
-- ``make coverage`` runs in ``make ci`` without the input buffer unit
-  bench, so the input buffer's coverage comes from the top-level tests and
-  the credit bench. The bench failed one check under Verilator because of a
-  sampling fault in the bench, since fixed, and it has not been run with
-  coverage in a whole run since. The run on the RTL of ``750b140`` took 874
-  s of wall time and 2,503 s of CPU on two jobs of the shared machine,
-  about 21 minutes on two free cores. The whole of ``make ci`` with it has
-  not been timed on two free cores, and the sum of the steps' estimates is
-  about 49 minutes, inside the 60-minute limit and above the aim of 30.
-
-Features not built yet
-----------------------
-
+- ``make coverage`` runs in ``make ci``, but its figures come from a run on
+  the RTL of ``750b140`` without the input buffer unit bench, which then
+  failed one check under Verilator because of a fault in the bench. With
+  the bench fixed, it built and passed alone with coverage (319 s of CPU)
+  and is back in the run list, but no whole run with it has been judged.
+  The whole run took 874 s of wall time and 2,503 s of CPU on two jobs of
+  the shared machine, so with the bench about 2,820 s, about 24 minutes on
+  two free cores. The whole of ``make ci`` with coverage has not been timed
+  on two free cores, and the sum of the steps' estimates is about 52
+  minutes, inside the 60-minute limit and above the aim of 30.
 - Formal proofs of two of the three invariants are partial (``doc/arch/formal.rst``):
 
   - the input buffer sum of free, queued and reserved cells and upstream

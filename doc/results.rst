@@ -1256,9 +1256,11 @@ point with a count of 0, on a build or run that fails, and on a missing or
 unparsed report. The log gives the wall and CPU time of every build and
 run.
 
-The run in ``make ci`` leaves out the input buffer unit bench, which fails
-one check under Verilator (``doc/known_issues.rst``). On the RTL of
-``750b140`` it passed: 4,661 of 4,732 lines (98.5 %) and 11,489 of 11,809
+The run below left out the input buffer unit bench, which then failed one
+check under Verilator because of a fault in the bench. With the bench fixed,
+it built and passed alone with coverage in 319 s of CPU (2,456,513 checks)
+and is back in ``make ci``'s run list, so the figures below are a lower
+bound. On the RTL of ``750b140`` the run without it passed: 4,661 of 4,732 lines (98.5 %) and 11,489 of 11,809
 branches (97.3 %) of ``rtl/``, with every one of the 55 cover points hit,
 in 874 s of wall time and 2,362 s user and 141 s system CPU on two jobs of
 the shared machine. The lowest unit is the ingress (94.8 % of lines, 94.0 %
