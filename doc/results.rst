@@ -980,7 +980,10 @@ beside other jobs. The last column gives the commit whose RTL was laid
 out. The RTL frozen for this version is ``12437e8``. Its changes touch the
 ingress, the input buffer, the egress and the register file, so
 ``in_slice``, ``out_slice`` and ``csr`` were laid out again on it. The other
-five units have the same RTL on ``fc0cc9a`` and ``12437e8``. Run times
+five units have the same RTL on ``fc0cc9a`` and ``12437e8``. The input
+slice was laid out once more on ``750b140``, which adds the input buffer's
+drop of a cell that finds no free address. On ``12437e8`` it had routed
+clean with 322.0 ps of setup slack at WC (129,285 cells). Run times
 are wall times on that shared machine, and they vary between runs of the
 same unit (the flow of ``sched_out`` took 85 s in one run and 294 s in the
 next).
@@ -1002,18 +1005,18 @@ next).
      - Run time (s), synthesis / flow / proof
      - RTL of
    * - ``in_slice``
-     - 129,285
-     - 26,784
+     - 120,657
+     - 26,328
      - 18
-     - 322.0 / 0.0
-     - 56.5 / 0.0
-     - 1032.5 / 0.0
-     - 21.2 / 0.0
+     - 344.2 / 0.0
+     - 48.8 / 0.0
+     - 1021.6 / 0.0
+     - 20.5 / 0.0
      - 0
      - 0
      - proved
-     - 156 / 689 / 219
-     - ``12437e8``
+     - 42 / 335 / 187
+     - ``750b140``
    * - ``out_slice``
      - 82,396
      - 17,648
@@ -1185,12 +1188,13 @@ Netlist checks
 
 ``make pnr`` synthesizes the whole layout build once more, flat, at the slow
 corner with the macro libraries and ``syn/pnr/gr_layout.sdc``, for the
-simulator. On ``12437e8`` this netlist has 1,725,937 cells, 405,855 of them
-flops, and 200 macros, and took 529 s of wall time. The simulator starts it
+simulator. On ``750b140`` this netlist has 1,737,482 cells, 407,679 of them
+flops, and 200 macros (1,725,937 cells on ``12437e8``, in 529 s of wall
+time). The simulator starts it
 from unknown values, with the PDK's cell models, the macro models of
 ``dv/models/`` and no timing. The rows below were made by ``make
-pnr-netlist`` (the netlist steps of ``make pnr``) on that commit, one test at a
-time on a busy machine.
+pnr-netlist`` (the netlist steps of ``make pnr``) on ``750b140``, one test at
+a time on a busy machine, and gave the same results on ``12437e8``.
 
 .. list-table::
    :header-rows: 1
@@ -1222,7 +1226,7 @@ time on a busy machine.
      - netlist of the layout build
      - 58,170 checks passed, none failed; 3,000 packets offered, 2,893
        delivered and checked by the scoreboard, as on the RTL
-     - 447
+     - 354
      - ``make pnr`` (``dv/gate/netlist.list``)
 
 The reset bench was also run on a copy of the RTL in which the two interrupt
