@@ -202,13 +202,12 @@ Weaknesses found
   outside CI (``make formal-long``), because its two tasks take four to
   seven minutes each. The codec itself is proved at every ECC width by ``make formal``
   (``doc/arch/formal.rst``).
-- The output slice meets 480 MHz with 4.5 ps of margin in synthesis's
-  layout estimate on ``29d0514`` (22.7 ps on ``a8ae0b3``, whose output
-  slice differs in the RAM wrapper's bypass and hold options, the SECDED
-  decoder's flip gating and the round-robin assertions). Its worst estimate path runs from the
-  cell RAM's read hold through the SECDED decode of the 1,064-bit cell word
-  into the output buffer's read data register, in the single-port RAM
-  wrapper.
+- The output slice meets 480 MHz with small margins in synthesis on
+  ``12437e8``: 1.4 ps before repair and 8.0 ps in the layout estimate (51.0
+  and 4.5 ps on ``29d0514``). Its worst paths run in the output buffer, from
+  the cell RAM's read hold through the SECDED decode of the 1,064-bit cell
+  word into the read data register, and from the context RAM read into the
+  queue registers.
 - The unbounded input buffer capacity proof (``ibuf_capacity.sby``, task
   ``kind``) does not finish, because its induction step must show the
   credit module's redundant counts equal through chains of adders. k-induction
