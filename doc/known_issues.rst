@@ -158,21 +158,16 @@ Weaknesses found
   ``IRQ_STATUS`` bit, and an error meeting a write to ``ECC_COUNT``. The
   register file and error counter unit tests cover them.
 - A statistics count past 2^32 is tested in the statistics unit test only.
-- ``make ci`` has not been timed whole on two cores of its own. Its steps
-  were timed on two pinned cores of the shared machine at load averages of
-  12 to 61 (CI run time in ``doc/results.rst``). On ``fc0cc9a`` the five
-  steps needed 3,615 s of processor time, about 34 minutes on two free
-  cores, above the aim of 30. With the lint tops as parallel jobs, the
-  compile cache, mutant runs that end at their first failed check and
-  take the test step's verdicts, and the shorter register file watchdog,
-  the estimate is about 28 minutes, 19 of them the test step. The test
-  step of the new commits was not run whole, so the cache's share is
-  estimated from seven tests. At that load the test step alone took 53 minutes of wall time,
-  and ``top_isolation_rtt256`` reached its 900 s limit, so the wall-clock
-  limits of ``dv/tests.list`` hold only on a machine that is not shared.
-  Coverage is not counted. No test was moved to ``make test-long``, where
-  the Verilator builds of the unit and top-level testbenches and the slow
-  full-size runs already are.
+- ``make ci`` with coverage passed on a fresh clone of ``a0f368a`` with an
+  empty ``HOME`` in 44 min 40 s on three cores of the shared machine, using
+  6,735 s of CPU, of which coverage took 2,845 s. On two free cores that is
+  at least 56 minutes, inside the 60-minute limit by a small margin and far
+  above the aim of 30. It has not been timed on a 2-core machine of its
+  own. The steps' CPU times and the ten slowest tests are in
+  ``doc/results.rst`` (CI run time). The wall-clock limits of
+  ``dv/tests.list`` hold only on a machine that is not shared: at load
+  averages near 60, ``top_isolation_rtt256`` and ``top_pacing`` each reached
+  their 900 s limit once and passed when run again.
 - Verilator 5.052 compiles a comparison with a state name of the input
   buffer's free list, read from the testbench through the hierarchy
   (``u_dut.u_free.FLUSH_SETTLE``), as a comparison with the value of the

@@ -247,11 +247,14 @@ Checks
        ``ibuf_no_address``), M014, M019 and M038 proved equivalent, M032
        waived with its reason
      - ``make mutants``
-   * - Whole CI run (lint, test, elab, formal, mutants) on two cores,
-       empty ``HOME``
-     - timed step by step on a loaded machine (CI run time below); before
-       ``make formal`` joined, it passed in 1,253 s on commit ``c43b478``
-       and in 1,022 s on ``f7207a8``
+   * - Whole CI run (lint, test, elab, coverage, formal, mutants), empty
+       ``HOME``
+     - passed on a fresh clone of ``a0f368a`` (RTL of ``750b140``) pinned to
+       three cores of a shared machine, in 44 min 40 s of wall time and
+       6,735 s of CPU: 96 tests passed, coverage 98.5 % of lines and 97.3 %
+       of branches with every cover point hit (2,845 s of CPU), 34 proofs,
+       30 mutants killed. Before coverage and formal joined, it passed in
+       1,253 s on ``c43b478`` and 1,022 s on ``f7207a8``
      - ``.ci/run``
    * - Protocol model of the scheduler pipeline
      - no error, 5,699,628 states (with the iteration count taken a slot
