@@ -273,7 +273,7 @@ module gr_sched #(
   logic [ P-1:0][NE-1:0][ P-1:0][  C-1:0] row_grant;  // [input][engine][output][class]
   logic [ P-1:0][NE-1:0][ P-1:0]          col_grant_room;  // [output][engine][input]
   logic [ P-1:0][NE-1:0][ P-1:0]          row_grant_room;  // [input][engine][output]
-  logic [ P-1:0][NE-1:0][ P-1:0]          row_accept;  // [input][engine][output]
+  logic [ P-1:0][NE-1:0][ P-1:0]          row_accept;  // [input][engine][output], registered
   logic [ P-1:0][NE-1:0][ P-1:0]          col_accept;  // [output][engine][input]
   logic [ P-1:0][NE-1:0][ P-1:0]          row_accept_start;  // [input][engine][output]
   logic [ P-1:0][NE-1:0][ P-1:0]          col_accept_start;  // [output][engine][input]
@@ -349,8 +349,8 @@ module gr_sched #(
         .in_matched        (row_in_matched[in]),
         .grant             (row_grant[in]),
         .grant_room        (row_grant_room[in]),
-        .accept            (row_accept[in]),
-        .accept_start      (row_accept_start[in]),
+        .accept_q          (row_accept[in]),
+        .accept_start_q    (row_accept_start[in]),
         .fold_valid        (row_fold_valid[in]),
         .fold_first        (row_fold_first[in]),
         .fold_cells        (row_fold_cells[in]),
@@ -421,11 +421,12 @@ module gr_sched #(
   end
 
   // CROSSBAR SELECT
-  // The select is held for both cycles of the issue slot, then delayed to meet the cell
-  // at the crossbar input.
+  // The outputs apply the last accept a cycle after the rows issue, so their select leaves
+  // a cycle after deq. It is held for both cycles of the cell and delayed by one stage less
+  // than GR_DEQ_LAT to meet the cell at the crossbar input.
   gr_delay #(
       .T     (xb_sel_t[P-1:0]),
-      .STAGES(gr_pkg::GR_DEQ_LAT)
+      .STAGES(gr_pkg::GR_DEQ_LAT - 1)
   ) u_sel_delay (
       .clk  (clk),
       .rst_n(rst_n),
@@ -453,9 +454,11 @@ module gr_sched #(
     end
   end
 
-  // Each issued match pairs every input and output at most once
+  // Each issued match pairs every input and output at most once, and the select of each
+  // output follows the dequeues of the cycle before.
   for (genvar out = 0; out < P; out++) begin : g_assert_match
     logic [P-1:0] takers;
+    logic [P-1:0] takers_q;
 
     always_comb begin
       for (int in = 0; in < P; in++) begin
@@ -463,17 +466,24 @@ module gr_sched #(
       end
     end
 
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        takers_q <= '0;
+      end else begin
+        takers_q <= takers;
+      end
+    end
+
     assert property (@(posedge clk) disable iff (!rst_n) $onehot0(takers))
     else $error("output matched to two inputs");
 
     assert property (@(posedge clk) disable iff (!rst_n)
-        sel_valid[out] && !accept_phase |-> deq_valid[sel_src[out]] &&
-        (deq_port[sel_src[out]] == PW'(out)))
+        sel_valid[out] && accept_phase |-> takers_q[sel_src[out]])
     else $error("crossbar select disagrees with the dequeue");
 
     assert property (@(posedge clk) disable iff (!rst_n) $onehot(
-        takers
-    ) && !accept_phase |-> sel_valid[out])
+        takers_q
+    ) && accept_phase |-> sel_valid[out])
     else $error("dequeue without a crossbar select");
   end
 

@@ -18,7 +18,8 @@ module gr_sched_class_pick #(
     output logic [CLW-1:0]         pick,
 
     // ACCEPT RESULT
-    input logic [CLW-1:0] accept_class,  // class of the grants being accepted
+    // In the grant cycle after the accept cycle, when the rows' registered accepts arrive
+    input logic [CLW-1:0] accept_class,  // class of the grants accepted
     input logic [ NW-1:0] accept_count,  // accepts at this output, all engines
     input logic           accept_first   // one of them is a first-iteration accept
 );
@@ -53,9 +54,7 @@ module gr_sched_class_pick #(
   deficit_t           deficit_q    [C];
   deficit_t           refill       [C];
   logic               shared_valid;
-  logic     [  C-1:0] shared_grant;
   logic     [CLW-1:0] shared_pick;
-  logic     [CLW-1:0] shared_next;
 
   always_comb begin
     for (int c = 0; c < C; c++) begin
@@ -63,57 +62,27 @@ module gr_sched_class_pick #(
     end
   end
 
-  // ACCEPT RESULT REGISTER
-  // The accepts arrive at the end of the accept cycle, too late for the deficit arithmetic.
-  // They are registered, and the turn and deficits are updated in the grant cycle that
-  // follows. The pick of that cycle reads the turn as updated, so it sees what it would
-  // have seen had the update been made at once. The strict flags and quanta of the accept
-  // cycle are kept with them, because a profile swap at the slot boundary must not reach
-  // the accepts of the slot before.
-  logic     [CLW-1:0] pending_class;
-  logic     [ NW-1:0] pending_count;
-  logic               pending_first;
-  logic     [  C-1:0] pending_strict;
-  deficit_t           pending_refill [C];
-  logic     [CLW-1:0] turn_now;
+  // ACCEPT RESULT
+  // The accepts of a slot arrive registered from the rows in the grant cycle of the next
+  // slot, and the turn and deficits take them in that cycle. The pick of that cycle must
+  // read the turn as updated, so it is formed for every turn the accepts can leave and they
+  // select one. The strict flags and quanta of the accept cycle are registered here,
+  // because a profile swap at the slot boundary must not reach the accepts of the slot
+  // before.
+  logic     [C-1:0] pending_strict;
+  deficit_t         pending_refill [C];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      pending_class  <= '0;
-      pending_count  <= '0;
-      pending_first  <= 1'b0;
       pending_strict <= '0;
       for (int c = 0; c < C; c++) begin
         pending_refill[c] <= deficit_t'(1);
       end
     end else begin
-      pending_class  <= accept_class;
-      pending_count  <= accept_count;
-      pending_first  <= accept_first;
       pending_strict <= strict;
       pending_refill <= refill;
     end
   end
-
-  gr_rr_arb #(
-      .N(C)
-  ) u_arb (
-      .request     (summary & ~strict),
-      .pointer     (turn_now),
-      .valid       (shared_valid),
-      .grant       (shared_grant),
-      .index       (shared_pick),
-      .next_pointer(shared_next)
-  );
-
-  // The turn pointer follows the deficits, not the arbiter's one-hot grant or next pointer.
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic unused_arb;
-  assign unused_arb = ^{shared_grant, shared_next};
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  assign valid = strict_valid || shared_valid;
-  assign pick = strict_valid ? strict_pick : shared_pick;
 
   // SPENT FLAGS
   // The deficits hold through an accept cycle, so whether each class is spent by each
@@ -145,21 +114,21 @@ module gr_sched_class_pick #(
   always_comb begin
     for (int n = 0; n <= NE; n++) begin
       logic signed [DW:0] wide;
-      wide = (DW + 1)'(deficit_q[pending_class]) - (DW + 1)'(n);
+      wide = (DW + 1)'(deficit_q[accept_class]) - (DW + 1)'(n);
       charged_by[n] = (wide < FLOOR_WIDE) ? DEFICIT_FLOOR : deficit_t'(wide);
       spent_by[n] = (charged_by[n] <= 0);
     end
     charged   = charged_by[0];
     spent_now = spent_by[0];
-    spent     = spent_q[pending_class][0];
+    spent     = spent_q[accept_class][0];
     for (int n = 1; n <= NE; n++) begin
-      if (pending_count == NW'(n)) begin
+      if (accept_count == NW'(n)) begin
         charged   = charged_by[n];
         spent_now = spent_by[n];
-        spent     = spent_q[pending_class][n];
+        spent     = spent_q[accept_class][n];
       end
     end
-    after_class = (pending_class == CLW'(C - 1)) ? '0 : pending_class + 1'b1;
+    after_class = (accept_class == CLW'(C - 1)) ? '0 : accept_class + 1'b1;
   end
 
   // Classes from the turn pointer up to the accepted class had no requests at the pick.
@@ -172,7 +141,7 @@ module gr_sched_class_pick #(
         if (CLW'(c) == turn_q) begin
           in_range = 1'b1;
         end
-        if (CLW'(c) == pending_class) begin
+        if (CLW'(c) == accept_class) begin
           in_range = 1'b0;
         end
         if (lap == 1) begin
@@ -182,37 +151,87 @@ module gr_sched_class_pick #(
     end
   end
 
+  // PICK PER TURN
+  // The turn stays, moves past the accepted class, or moves to it. Each turn has its own
+  // arbiter over the classes, and the accepts select the result.
+  logic [CLW-1:0]          turn_d;
+  logic [    2:0]          outcome_valid;  // all equal, the requests do not depend on the turn
+  logic [    2:0][CLW-1:0] outcome_pick;
+  logic [    2:0][CLW-1:0] outcome_turn;
+  logic                    turn_moves;
+  logic                    turn_ends;
+
+  assign outcome_turn = {accept_class, after_class, turn_q};
+
+  for (genvar k = 0; k < 3; k++) begin : g_turn
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic [  C-1:0] shared_grant;
+    logic [CLW-1:0] shared_next;
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    // The turn pointer follows the deficits, not the arbiter's grant or next pointer.
+    gr_rr_arb #(
+        .N(C)
+    ) u_arb (
+        .request     (summary & ~strict),
+        .pointer     (outcome_turn[k]),
+        .valid       (outcome_valid[k]),
+        .grant       (shared_grant),
+        .index       (outcome_pick[k]),
+        .next_pointer(shared_next)
+    );
+  end
+
+  assign turn_moves = (accept_count != '0) && !pending_strict[accept_class] && accept_first;
+  assign turn_ends  = spent;
+
+  always_comb begin
+    if (!turn_moves) begin
+      shared_pick = outcome_pick[0];
+      turn_d      = turn_q;
+    end else if (turn_ends) begin
+      shared_pick = outcome_pick[1];
+      turn_d      = after_class;
+    end else begin
+      shared_pick = outcome_pick[2];
+      turn_d      = accept_class;
+    end
+  end
+
+  assign shared_valid = outcome_valid[0];
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [1:0] unused_valid;
+  assign unused_valid = outcome_valid[2:1];
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign valid = strict_valid || shared_valid;
+  assign pick = strict_valid ? strict_pick : shared_pick;
+
   // TURN AND DEFICIT UPDATE
   // Every accepted cell is charged to its class. The turn ends only on a first-iteration
   // accept with the deficit spent, so the output keeps granting the input its class pointer
   // names until that input accepts. Older engines can overdraw the deficit meanwhile, and
   // the overdraft is carried into the next turn. Passed-over classes restart from a full
   // quantum, as an emptied queue does in plain deficit round robin.
-  logic     [CLW-1:0] turn_d;
-  deficit_t           deficit_d[C];
+  deficit_t deficit_d[C];
 
   always_comb begin
-    turn_d    = turn_q;
     deficit_d = deficit_q;
-    if ((pending_count != '0) && !pending_strict[pending_class]) begin
-      deficit_d[pending_class] = charged;
-      if (pending_first) begin
+    if ((accept_count != '0) && !pending_strict[accept_class]) begin
+      deficit_d[accept_class] = charged;
+      if (accept_first) begin
         for (int c = 0; c < C; c++) begin
           if (passed_over[c]) begin
             deficit_d[c] = pending_refill[c];
           end
         end
         if (spent) begin
-          deficit_d[pending_class] = charged + pending_refill[pending_class];
-          turn_d                   = after_class;
-        end else begin
-          turn_d = pending_class;
+          deficit_d[accept_class] = charged + pending_refill[accept_class];
         end
       end
     end
   end
-
-  assign turn_now = turn_d;
 
   // The first turn of each class after reset is one cell, because the quanta are not known
   // at reset.
@@ -229,7 +248,7 @@ module gr_sched_class_pick #(
   end
 
   // ASSERTIONS
-  assert property (@(posedge clk) disable iff (!rst_n) (pending_count != '0) |-> (spent == spent_now))
+  assert property (@(posedge clk) disable iff (!rst_n) (accept_count != '0) |-> (spent == spent_now))
   else $error("registered spent flag disagrees with the deficit");
 
   assert property (@(posedge clk) disable iff (!rst_n) valid |-> summary[pick])

@@ -49,8 +49,8 @@ module gr_sched_out #(
     // GRANT AND ACCEPT
     output logic [NE-1:0][P-1:0][C-1:0] grant,  // one-hot class per granted input
     output logic [NE-1:0][P-1:0] grant_room,  // room of each input's VC in the granted class
-    input logic [NE-1:0][P-1:0] accept,
-    input logic [NE-1:0][P-1:0] accept_start,  // accepts that may start a packet
+    input logic [NE-1:0][P-1:0] accept,  // registered at the rows, a cycle after the accept
+    input logic [NE-1:0][P-1:0] accept_start,  // accepts that may start a packet, as accept
 
     // FOLD AND FREE
     input  logic [  P-1:0][ NE-1:0]          fold_valid,
@@ -115,29 +115,40 @@ module gr_sched_out #(
   end
 
   // ENGINE STATE COPIES
-  // The decodes of the slot load at the end of the accept cycle.
+  // The decodes of the slot load at the end of the accept cycle. The accepts of a slot
+  // arrive registered in the grant cycle of the next one, so the decodes of the slot before
+  // are kept a cycle longer to apply them.
   logic [NE-1:0] engine_active;
   logic [NE-1:0] engine_first;
   logic [NE-1:0] engine_issue;
+  logic [NE-1:0] engine_first_last;  // decodes of the slot whose accepts arrive now
+  logic [NE-1:0] engine_issue_last;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      engine_active <= '0;
-      engine_first  <= '0;
-      engine_issue  <= '0;
+      engine_active     <= '0;
+      engine_first      <= '0;
+      engine_issue      <= '0;
+      engine_first_last <= '0;
+      engine_issue_last <= '0;
     end else if (accept_cycle) begin
-      engine_active <= engine_active_next;
-      engine_first  <= engine_first_next;
-      engine_issue  <= engine_issue_next;
+      engine_active     <= engine_active_next;
+      engine_first      <= engine_first_next;
+      engine_issue      <= engine_issue_next;
+      engine_first_last <= engine_first;
+      engine_issue_last <= engine_issue;
     end
   end
 
   // GRANT STATE
   logic   [ C-1:0][ PW-1:0]         grant_pointer_q;
-  logic   [NE-1:0][  C-1:0][PW-1:0] search_start_q;
+  logic   [NE-1:0][  C-1:0][PW-1:0] search_start_q;  // from the pointers kept
+  logic   [NE-1:0][  C-1:0][PW-1:0] search_moved_q;  // after a first-iteration accept
   logic   [NE-1:0]                  out_matched;
   match_t [NE-1:0]                  match_q;
   logic   [NE-1:0][  P-1:0]         grant_q;
+  logic   [NE-1:0][  P-1:0]         grant_sent;
+  logic   [NE-1:0][  P-1:0]         grant_sent_q;
   logic   [NE-1:0][ PW-1:0]         grant_index_q;
   logic   [NE-1:0][ PW-1:0]         grant_next_q;
   logic   [NE-1:0][CLW-1:0]         grant_class_q;
@@ -191,11 +202,11 @@ module gr_sched_out #(
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       took_before <= '0;
-    end else if (accept_cycle) begin
+    end else if (!accept_cycle) begin
       for (int in = 0; in < P; in++) begin
         took_before[in] <= 1'b0;
         for (int e = 0; e < NE; e++) begin
-          if (grant_q[e][in] && accept[e][in]) begin
+          if (accept[e][in]) begin
             took_before[in] <= 1'b1;
           end
         end
@@ -216,13 +227,13 @@ module gr_sched_out #(
         shared = 1'b0;
         for (int f = 0; f < NE; f++) begin
           if (f != e) begin
-            shared = shared || grant_q[f][in];
+            shared = shared || grant_sent[f][in];
           end
         end
         start_at[in] = grant_room_q[e][in] && (|(req_first[in] & grant_class_hot_q[e]) ||
             shared || (took_before[in] && |(req_ending[in] & grant_class_hot_q[e])));
       end
-      may_start[e] = |(grant_q[e] & start_at);
+      may_start[e] = |(grant_sent[e] & start_at);
       charge = charge + CHARGE_W'(may_start[e]);
     end
   end
@@ -304,14 +315,37 @@ module gr_sched_out #(
 
   assign out_single = out_single_q;
 
+  // ACCEPT RESULT
+  // The rows register their accepts, so the accepts of a slot arrive in the grant cycle of
+  // the next slot and are applied there under the decodes of their own slot. A row accepts
+  // only a grant of this output, so the OR of an engine's accepts is its result.
+  logic   [      NE-1:0] accepted;
+  logic   [CHARGE_W-1:0] accept_count;
+  logic                  first_iteration_accept;
+  match_t [      NE-1:0] match_next;
+
+  always_comb begin
+    accept_count = '0;
+    first_iteration_accept = 1'b0;
+    for (int e = 0; e < NE; e++) begin
+      accepted[e]   = |accept[e];
+      match_next[e] = match_q[e];
+      if (accepted[e]) begin
+        match_next[e].valid    = 1'b1;
+        match_next[e].src      = grant_index_q[e];
+        accept_count           = accept_count + 1'b1;
+        first_iteration_accept = first_iteration_accept || engine_first_last[e];
+      end
+    end
+  end
+
   // CLASS PICK
-  // The pick reads only the registered summaries and turn pointer, and runs beside the
-  // grant arbiters. Its result selects among their outputs.
-  logic                pick_valid;
-  logic [     CLW-1:0] pick_class;
-  logic [     CLW-1:0] picked_q;
-  logic [CHARGE_W-1:0] accept_count;
-  logic                first_iteration_accept;
+  // The pick reads only registered summaries and turns, and runs beside the grant
+  // arbiters. It is formed for every turn the arriving accepts can leave, and they select
+  // one, so the accepts are not in series with the pick.
+  logic           pick_valid;
+  logic [CLW-1:0] pick_class;
+  logic [CLW-1:0] picked_q;  // class of this output's grants, held until applied
 
   gr_sched_class_pick #(
       .C (C),
@@ -343,13 +377,13 @@ module gr_sched_out #(
   endfunction
 
   for (genvar e = 0; e < NE; e++) begin : g_engine
-    logic [C-1:0][ P-1:0] room_at;
-    logic [C-1:0][ P-1:0] eligible;
-    logic [C-1:0]         arb_valid;
-    logic [C-1:0][ P-1:0] arb_grant;
-    logic [C-1:0][PW-1:0] arb_index;
-    logic [C-1:0][PW-1:0] arb_next;
-    logic                 grant_valid;
+    logic [C-1:0][P-1:0] room_at;
+    logic [C-1:0][P-1:0] eligible;
+    logic [C-1:0]        arb_valid;
+    logic [C-1:0][P-1:0] kept_grant;
+    logic [C-1:0][P-1:0] moved_grant;
+    logic [P-1:0]        picked_grant;
+    logic                grant_valid;
 
     always_comb begin
       for (int c = 0; c < C; c++) begin
@@ -366,18 +400,47 @@ module gr_sched_out #(
       end
     end
 
+    // Each class is searched from both starts, the pointer kept and the pointer moved by a
+    // first-iteration accept of the slot before, which is known only in this cycle.
     for (genvar c = 0; c < C; c++) begin : g_class
+      /* verilator lint_off UNUSEDSIGNAL */
+      logic          moved_valid;  // equal to the kept search's
+      logic [PW-1:0] kept_index;
+      logic [PW-1:0] kept_next;
+      logic [PW-1:0] moved_index;
+      logic [PW-1:0] moved_next;
+      /* verilator lint_on UNUSEDSIGNAL */
+
       gr_rr_arb #(
           .N(P)
       ) u_grant_arb (
           .request     (eligible[c]),
           .pointer     (search_start_q[e][c]),
           .valid       (arb_valid[c]),
-          .grant       (arb_grant[c]),
-          .index       (arb_index[c]),
-          .next_pointer(arb_next[c])
+          .grant       (kept_grant[c]),
+          .index       (kept_index),
+          .next_pointer(kept_next)
+      );
+
+      gr_rr_arb #(
+          .N(P)
+      ) u_moved_arb (
+          .request     (eligible[c]),
+          .pointer     (search_moved_q[e][c]),
+          .valid       (moved_valid),
+          .grant       (moved_grant[c]),
+          .index       (moved_index),
+          .next_pointer(moved_next)
       );
     end
+
+    assign picked_grant = first_iteration_accept ? moved_grant[pick_class] : kept_grant[pick_class];
+
+    // The match flop misses the accept arriving in this cycle, so a grant from an output
+    // matched in the slot before can still be made here. It is masked as it leaves, when
+    // the flop is current. An engine that issued in the slot before has restarted, and its
+    // old match is ignored.
+    assign out_matched[e] = match_q[e].valid && !engine_issue_last[e];
 
     assign grant_valid = !accept_cycle && out_enable_q && engine_active[e] && !out_matched[e] &&
         pick_valid && arb_valid[pick_class];
@@ -385,69 +448,87 @@ module gr_sched_out #(
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         grant_q[e]           <= '0;
-        grant_index_q[e]     <= '0;
-        grant_next_q[e]      <= '0;
         grant_class_q[e]     <= '0;
         grant_class_hot_q[e] <= '0;
         grant_room_q[e]      <= '0;
       end else begin
-        grant_q[e]           <= grant_valid ? arb_grant[pick_class] : '0;
-        grant_index_q[e]     <= arb_index[pick_class];
-        grant_next_q[e]      <= arb_next[pick_class];
-        grant_class_q[e]     <= pick_class;
-        grant_class_hot_q[e] <= C'(1) << pick_class;
-        grant_room_q[e]      <= room_at[pick_class];
+        grant_q[e] <= grant_valid ? picked_grant : '0;
+        if (!accept_cycle) begin
+          grant_class_q[e]     <= pick_class;
+          grant_class_hot_q[e] <= C'(1) << pick_class;
+          grant_room_q[e]      <= room_at[pick_class];
+        end
       end
     end
 
-    assign out_matched[e] = match_q[e].valid;
+    assign grant_sent[e] = match_q[e].valid ? '0 : grant_q[e];
   end
 
   // Each input gets its own class bits with the grant, so the class is not sent to every row.
   always_comb begin
     for (int e = 0; e < NE; e++) begin
       for (int in = 0; in < P; in++) begin
-        grant[e][in] = grant_q[e][in] ? grant_class_hot_q[e] : '0;
+        grant[e][in] = grant_sent[e][in] ? grant_class_hot_q[e] : '0;
       end
     end
   end
 
   assign grant_room = grant_room_q;
 
-  // ACCEPT RESULT
-  logic   [NE-1:0] accepted;
-  match_t [NE-1:0] match_next;
-
-  always_comb begin
-    accept_count = '0;
-    first_iteration_accept = 1'b0;
-    for (int e = 0; e < NE; e++) begin
-      accepted[e]   = |(grant_q[e] & accept[e]);
-      match_next[e] = match_q[e];
-      if (accepted[e]) begin
-        match_next[e].valid    = 1'b1;
-        match_next[e].src      = grant_index_q[e];
-        accept_count           = accept_count + 1'b1;
-        first_iteration_accept = first_iteration_accept || engine_first[e];
+  // GRANT INDEX
+  // The granted input and the one after it are encoded from the grant register in the
+  // accept cycle, off the grant path, and kept for the cycle that applies the accept.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      grant_index_q <= '0;
+      grant_next_q  <= '0;
+      grant_sent_q  <= '0;
+    end else if (accept_cycle) begin
+      for (int e = 0; e < NE; e++) begin
+        logic [PW-1:0] index;
+        logic [PW-1:0] next;
+        index = '0;
+        next  = '0;
+        for (int in = 0; in < P; in++) begin
+          if (grant_q[e][in]) begin
+            index = index | PW'(in);
+            next  = next | PW'((in + 1) % P);
+          end
+        end
+        grant_index_q[e] <= index;
+        grant_next_q[e]  <= next;
       end
+      grant_sent_q <= grant_sent;
     end
   end
 
   // SEARCH STARTS
-  // The start of each engine's search in each class is formed in the accept cycle before
-  // the grant, for the pointer kept and for every pointer an accept can move it to, from
-  // registered values. The accept only selects, as it does for the pointer itself.
+  // Both starts of each engine and class are formed in the accept cycle from registered
+  // values: from the pointer kept, and from one past the input that the first-iteration
+  // engine grants, for its class. The accept only selects between the arbiters' results.
+  logic [PW-1:0]                moved_pointer;
+  logic [ C-1:0]                moved_class;
   logic [NE-1:0][C-1:0][PW-1:0] search_start_d;
+  logic [NE-1:0][C-1:0][PW-1:0] search_moved_d;
 
   always_comb begin
+    moved_pointer = '0;
+    moved_class   = '0;
+    for (int f = 0; f < NE; f++) begin
+      if (engine_first[f] && (grant_sent[f] != '0)) begin
+        moved_class = moved_class | grant_class_hot_q[f];
+      end
+      for (int in = 0; in < P; in++) begin
+        if (engine_first[f] && grant_sent[f][in]) begin
+          moved_pointer = moved_pointer | PW'((in + 1) % P);
+        end
+      end
+    end
     for (int e = 0; e < NE; e++) begin
       for (int c = 0; c < C; c++) begin
         search_start_d[e][c] = wrap_port(grant_pointer_q[c], engine_offset_next[e]);
-        for (int f = 0; f < NE; f++) begin
-          if (engine_first[f] && accepted[f] && (grant_class_q[f] == CLW'(c))) begin
-            search_start_d[e][c] = wrap_port(grant_next_q[f], engine_offset_next[e]);
-          end
-        end
+        search_moved_d[e][c] = moved_class[c] ? wrap_port(moved_pointer, engine_offset_next[e]) :
+            search_start_d[e][c];
       end
     end
   end
@@ -455,12 +536,17 @@ module gr_sched_out #(
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       search_start_q <= '0;
-    end else begin
+      search_moved_q <= '0;
+    end else if (accept_cycle) begin
       search_start_q <= search_start_d;
+      search_moved_q <= search_moved_d;
     end
   end
 
   // POINTERS AND MATCH STATE
+  // Applied in the grant cycle, from the accepts registered at the rows. The issuing engine
+  // takes its last accept into the select and is not written back, because it has
+  // restarted.
   logic   [C-1:0][PW-1:0] grant_pointer_d;
   match_t                 issue_d;
   match_t                 sel_q;
@@ -469,10 +555,10 @@ module gr_sched_out #(
     grant_pointer_d = grant_pointer_q;
     issue_d         = '0;
     for (int e = 0; e < NE; e++) begin
-      if (engine_first[e] && accepted[e]) begin
+      if (engine_first_last[e] && accepted[e]) begin
         grant_pointer_d[grant_class_q[e]] = grant_next_q[e];
       end
-      if (engine_issue[e]) begin
+      if (engine_issue_last[e]) begin
         issue_d = match_next[e];
       end
     end
@@ -486,11 +572,11 @@ module gr_sched_out #(
       sel_q           <= '0;
     end else begin
       grant_pointer_q <= grant_pointer_d;
-      picked_q        <= pick_class;
-      if (accept_cycle) begin
-        sel_q <= issue_d;
+      if (!accept_cycle) begin
+        picked_q <= pick_class;
+        sel_q    <= issue_d;
         for (int e = 0; e < NE; e++) begin
-          match_q[e] <= engine_issue[e] ? '0 : match_next[e];
+          match_q[e] <= engine_issue_last[e] ? '0 : match_next[e];
         end
       end
     end
@@ -500,25 +586,40 @@ module gr_sched_out #(
   assign sel_src   = sel_q.src;
 
   // ASSERTIONS
+  logic [NE-1:0] may_start_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      may_start_q <= '0;
+    end else begin
+      may_start_q <= may_start;
+    end
+  end
+
   for (genvar e = 0; e < NE; e++) begin : g_assert
     assert property (@(posedge clk) disable iff (!rst_n) $onehot0(grant_q[e]))
     else $error("more than one grant in one engine");
 
-    assert property (@(posedge clk) disable iff (!rst_n) $onehot0(grant_q[e] & accept[e]))
-    else $error("output accepted twice in one engine");
-
-    assert property (@(posedge clk) disable iff (!rst_n)
-        (grant_q[e] != '0) |-> accept_cycle && !match_q[e].valid)
-    else $error("grant from an output already matched in this engine");
+    assert property (@(posedge clk) disable iff (!rst_n) (grant_q[e] != '0) |-> accept_cycle)
+    else $error("grant outside the accept cycle");
 
     assert property (@(posedge clk) disable iff (!rst_n) (grant_q[e] != '0) |=> (grant_q[e] == '0))
     else $error("grant held past its accept cycle");
+
+    assert property (@(posedge clk) disable iff (!rst_n) $onehot0(accept[e]))
+    else $error("output accepted twice in one engine");
+
+    assert property (@(posedge clk) disable iff (!rst_n) (accept[e] & ~grant_sent_q[e]) == '0)
+    else $error("accept without a grant of this output");
+
+    assert property (@(posedge clk) disable iff (!rst_n)
+        accepted[e] |-> !accept_cycle && !match_q[e].valid)
+    else $error("accept at an output already matched in this engine");
   end
 
-  // The charge must cover every accept that starts a packet.
+  // The charge of the accept cycle must cover every accept that starts a packet.
   for (genvar e = 0; e < NE; e++) begin : g_assert_charge
-    assert property (@(posedge clk) disable iff (!rst_n)
-        (grant_q[e] & accept_start[e]) != '0 |-> may_start[e])
+    assert property (@(posedge clk) disable iff (!rst_n) (accept_start[e] != '0) |-> may_start_q[e])
     else $error("accept of a first cell that the rank charge missed");
   end
 

@@ -47,10 +47,10 @@ module gr_sched_row #(
     output logic [NE-1:0]         in_matched,
 
     // GRANT AND ACCEPT
-    input  logic [NE-1:0][P-1:0][C-1:0] grant,        // one-hot class of each grant
+    input  logic [NE-1:0][P-1:0][C-1:0] grant,          // one-hot class of each grant
     input  logic [NE-1:0][P-1:0]        grant_room,
-    output logic [NE-1:0][P-1:0]        accept,
-    output logic [NE-1:0][P-1:0]        accept_start, // accepts that may start a packet
+    output logic [NE-1:0][P-1:0]        accept_q,       // registered, valid in the grant cycle
+    output logic [NE-1:0][P-1:0]        accept_start_q, // accepts that may start a packet
 
     // FOLD
     output logic [P-1:0][NE-1:0]          fold_valid,
@@ -139,6 +139,7 @@ module gr_sched_row #(
   end
 
   // CROSSPOINTS
+  logic [NE-1:0][ P-1:0]          accept;
   logic [NE-1:0][ P-1:0]          claim_ok;
   logic [ P-1:0][NE-1:0][VIW-1:0] claim_vc;
   logic [ P-1:0][NE-1:0]          claim_ok_xp;
@@ -146,6 +147,7 @@ module gr_sched_row #(
   logic [ P-1:0][NE-1:0][  C-1:0] grant_xp;
   logic [ P-1:0][NE-1:0]          grant_room_xp;
   logic [ P-1:0][NE-1:0]          accept_xp;
+  logic [NE-1:0][ P-1:0]          accept_start;
   logic                           in_single_q;
   logic [ P-1:0]                  lone_q;
 
@@ -359,6 +361,20 @@ module gr_sched_row #(
           match_q[e] <= engine_issue[e] ? '0 : match_next[e];
         end
       end
+    end
+  end
+
+  // ACCEPT REGISTER
+  // The accepts leave the row from flops, and the outputs apply them in the grant cycle of
+  // the next slot. The arbiters accept only in the accept cycle, so the flops hold an
+  // accept for one cycle.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      accept_q       <= '0;
+      accept_start_q <= '0;
+    end else begin
+      accept_q       <= accept;
+      accept_start_q <= accept_start;
     end
   end
 
