@@ -195,12 +195,14 @@ what holds.
      - none. The output buffer forms the context index, take and VC select
        from the beat in its arrival cycle.
    * - grants, output column to input row (inside ``gr_sched``)
-     - grant flops ANDed with the class flops
+     - grant flops ANDed with the class flops and masked by the engine's
+       output match flop
      - none. The accept arbiters take them in the accept cycle.
    * - accepts, input row to output column (inside ``gr_sched``)
-     - none. They come straight from the accept arbiters.
-     - none. The column folds them into its match and pointer state in the
-       same cycle.
+     - the row's accept register
+     - none. In the grant cycle that follows, the column applies them to its
+       match state, pointers, class turn and deficits, and they select
+       between results its arbiters and class pick formed without them.
    * - depth broadcast, output buffer to route
      - depth register, then a register stage in ``gr_core``
      - none. The route unit selects the depth of its candidate ports into the

@@ -63,15 +63,17 @@ Structure
    * - ``gr_sched_row``
      - P
      - the crosspoints of one input, one accept arbiter pair per engine,
-       accept pointer, per-engine input match, ``deq`` register
+       accept pointer, per-engine input match, ``deq`` register, accept
+       registers
    * - ``gr_sched_xpoint``
      - P x P
      - request state of the V VOQs of one pair, VC pointers, request
        registers, claim check, fold of accepts into the state
    * - ``gr_sched_out``
      - P
-     - class pick, C grant arbiters per engine, grant and class pointers,
-       per-engine output match, room per engine, select register
+     - class pick, two grant arbiters per class and engine (one per search
+       start), grant and class pointers, per-engine output match, room per
+       engine, select register
    * - ``gr_sched_class_pick``
      - P
      - strict classes by index, then deficit round robin over the other
@@ -117,21 +119,28 @@ The same pipeline runs every slot for all engines at once.
        from the request state (once per slot); the room of every engine and
        VC loads at its rank from the admission counters and the free shared
        pool; every row and column loads its copy of the engine decodes for
-       slot s
+       slot s; every column registers both grant search starts of every
+       engine and class for slot s
    * - phase 0 (slot s)
      - every active engine grants. Per output, the class comes from the
        registered summaries and the input from that class's round-robin
-       arbiter. Accepts of the last accept cycle fold into the request state,
-       the admission counters, the class turn and the deficits. Each row
-       registers its accept search starts and the lone flag of each
-       crosspoint. Matches issued in the last accept cycle appear on ``deq``
+       arbiters. The accepts of slot s-1 arrive from the rows' accept
+       registers. The column applies them to its match state, grant
+       pointers, class turn and deficits under the decodes of slot s-1, and
+       they select the search start and the class pick of this grant.
+       Accepts of slot s-1 fold into the request state and the admission
+       counters. Each row registers its accept search starts and the lone
+       flag of each crosspoint. Matches issued in slot s-1 appear on ``deq``,
+       and their crossbar selects are registered at the columns
    * - phase 1 (slot s)
-     - crosspoints check the claims of the grants against the current state;
-       every engine's accept arbiters pick per input; engine match state,
-       grant and accept pointers and the grant search starts update; the
-       oldest engine issues
+     - the grants leave the columns, masked by the engine's output match
+       flop; crosspoints check the claims of the grants against the current
+       state; every engine's accept arbiters pick per input; the rows update
+       their match state and accept pointer, register their accepts and
+       issue the oldest engine's match
    * - phase 0 (slot s+1)
-     - ``deq`` is valid for the match issued in slot s
+     - ``deq`` is valid for the match issued in slot s; the columns apply the
+       accepts of slot s and register the crossbar select
    * - phase 0 + ``GR_DEQ_LAT``
      - ``xb_sel`` is valid for that match, and held for one more cycle
 
@@ -233,9 +242,33 @@ grants of strict classes and one over all grants, both from the input's accept
 pointer. The strict one wins when it has a candidate. Grant, class turn and
 accept pointers move only on accepts of the engine in its first iteration.
 
+The row uses its accepts at once for its own match state, accept pointer,
+crosspoints and ``deq``, and registers them for the outputs. An output applies
+the accepts of slot ``s`` in the grant cycle of slot ``s + 1``:
+
+- its match state, grant pointers, class turn and deficits take them under the
+  engine decodes of slot ``s``, which the output keeps for that cycle. The
+  engine that issued in slot ``s`` has restarted by then, so its last accept
+  goes only into the crossbar select, and its old match is ignored by the new
+  grant;
+- the grant of slot ``s + 1`` is made in the same cycle, from a match flop
+  that misses these accepts. It is masked by the match flop as it leaves the
+  output in the accept cycle, when the flop is current, so no later iteration
+  grants from an output already matched. The masked grant is also the one
+  charged for room and the one that may move a pointer;
+- the select register loads in the grant cycle instead of the accept cycle,
+  and the select delay line of ``gr_sched`` has ``GR_DEQ_LAT - 1`` stages, so
+  ``xb_sel`` still follows ``deq`` by exactly ``GR_DEQ_LAT`` cycles.
+
+Without the mask, output ``o`` granting input ``i`` in engine ``E`` in cycle
+``2s`` would, after ``i`` accepts in ``2s + 1``, still find its match flop
+empty in ``2s + 2`` and could grant input ``j``. ``E`` would then issue both
+inputs to ``o``, with two dequeues and one crossbar select.
+
 Each crosspoint also reports whether a valid claim may start a packet (any
-cell up to its position is a first cell). The row ANDs it with the accept, and
-the output counts these accepts for the room ranks below.
+cell up to its position is a first cell). The row ANDs it with the accept and
+registers it beside the accept, and the output checks these accepts against
+the room charge of their accept cycle (see below).
 
 All engines arbitrate over the same request bits in the same cycle. With one
 start position they would grant the same input for the same one-cell VOQ, and
@@ -376,12 +409,19 @@ The flush command is treated the same way. It is decoded per port and
 registered in every crosspoint and output, so no flop drives the clears of a
 whole row and column.
 
+Every wire between the rows and the columns carries the logic of one end
+only. The grants start at the grant flops and the rows compute on them, and
+the accepts start at the rows' accept flops and the columns compute on them.
+No path runs from the accept arbiters of a row into a column in one cycle.
+
 The grant cycle runs from registered requests, summaries, room and engine
-decodes through a VC select of the room bit, the 64-input arbiters and a 4:1
-class select into the grant registers. Each arbiter finds the first request at
-or after its start and the first request overall by prefix OR, in log depth.
-The class pick reads the registered summaries and the turn pointer and runs
-beside the arbiters. These things are prepared a cycle ahead for it:
+decodes through a VC select of the room bit, the 64-input arbiters, a 4:1
+class select and a select between two search starts into the grant
+registers. Each arbiter finds the first request at or after its start and the
+first request overall by prefix OR, in log depth. The class pick reads the
+registered summaries and turns and runs beside the arbiters. The registered
+accepts of the slot before arrive in the same cycle, and they only select
+among results formed without them. These things are prepared a cycle ahead:
 
 - Each engine's room is registered per VC in the accept cycle before, at the
   engine's rank, so no rank select or room arithmetic is left in the grant
@@ -393,15 +433,25 @@ beside the arbiters. These things are prepared a cycle ahead for it:
 - A request carries its VC as the offset within its class, so the room select
   at the output picks one of ``VPC`` bits, and each room bit drives only the
   requests of its own class.
-- The search start of each engine and class is formed in the accept cycle
-  before, for the grant pointer kept and for every pointer an accept can move
-  it to, and the accept only selects.
+- Both search starts of each engine and class are registered in the accept
+  cycle before: one from the grant pointer kept, and one from the input that
+  the first-iteration engine grants, plus one, for its class. Each class has
+  an arbiter for each start, and the arriving first-iteration accept selects
+  between their grants.
+- The class pick is formed for the three turns the arriving accepts can
+  leave (the turn kept, the class after the accepted one, and the accepted
+  class), by three arbiters over the four classes, and the accept count and
+  first-iteration flag select one.
 - Whether each class is spent by each accept count is registered in the accept
   cycle, because the deficits hold through it. The turn update of the grant
   cycle selects a flag instead of waiting for a subtract.
+- The granted input and the one after it are encoded from the grant register
+  in the accept cycle and held for the grant cycle that applies the accept,
+  so no encoder follows the arbiters.
 
-The accept cycle runs from the grant registers through the claim check and the
-two accept arbiters into the match, pointer and registered accept flops. These
+The accept cycle runs from the grant registers, masked by the output match
+flops, through the claim check and the two accept arbiters into the row's
+match, pointer, issue and accept registers. It ends inside the row. These
 steps keep it short:
 
 - The claim positions of each crosspoint (which cells exist and whether a
@@ -427,12 +477,12 @@ steps keep it short:
   loads, with the VC compare made before the accepts arrive, so the grant
   cycle reads it from a flop.
 - The accepted VC is picked by the one-hot accept, not by the encoded index.
-- The accept result of an output is registered, and the turn and deficits are
-  updated from it in the following grant cycle. The class pick of that cycle
-  reads the updated turn, so its choice is the same as with an immediate
-  update. The strict flags and quanta of the accept cycle are registered with
-  the result, so a profile swap at the slot boundary reaches only later
-  accepts.
+- The accepts reach the outputs registered, and the turn and deficits are
+  updated from them in the following grant cycle. The class pick of that
+  cycle is selected for the updated turn, so its choice is the same as with
+  an immediate update. The strict flags and quanta of the accept cycle are
+  registered at the output, so a profile swap at the slot boundary reaches
+  only later accepts.
 
 The fold, the request formation, the summaries and the room arithmetic each
 have a cycle of their own, outside the grant and accept loop. Within them:
@@ -466,10 +516,50 @@ its own copy of the configuration, so no flop or port drives the enables of
 more than one unit. With the copies the whole scheduler misses the estimate by
 35 ps, on paths that cross the die between the units (see Known issues).
 
+One of those paths ran from the accept arbiters of a row across the die into
+the pointers and search starts of every output. The accepts are now
+registered at the rows, so that path ends in the row. The units were
+synthesized again on ``2078d02`` (``make synth ONLY='^sched_row$'`` and
+``ONLY='^sched_out$'``). The output unit was run twice with the same result.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Worst slack (ps)
+     - Estimate slack (ps)
+     - Failing endpoints
+     - Cells
+     - Flops
+   * - ``sched_row``
+     - -64.8
+     - 50.7
+     - 30
+     - 315,316
+     - 17,525
+   * - ``sched_out``
+     - -61.0
+     - 12.4
+     - 13
+     - 24,027
+     - 1,122
+
+Before the change the row unit had +125.8 ps and +70.8 ps, and the output
+unit -123.6 ps and +21.5 ps. The row's failing paths now run from the
+``grant_room`` port through the claim check and accept arbiters into
+``issue_q``, ``match_q``, ``req_spent_q`` and ``accept_pointer_q``, all
+inside the row. The output's failing groups are the fold into the free
+shared pool (-61.0 ps) and the ``req_vc_offset`` port into ``grant_q``
+(-54.0 ps). Its latest path in the estimate is ``ob_free`` into the free
+shared pool, and the room flops reach ``grant_q`` with 86.5 ps to spare.
+Synthesis merges the four copies of the room flops, and the netlist keeps 48
+of the 144. The whole scheduler has not been synthesized on this change.
+
 None of this adds a cycle. Announce to ``deq`` is still 4 or 5 cycles in an
 idle switch, and the ports behave as before, except that an iteration change
-takes effect a slot later. The synthesis figures are in the measured results
-(Synthesis).
+takes effect a slot later. The accept registers move the crossbar select
+register a cycle later, and the select delay line is a stage shorter for it.
+The synthesis figures are in the measured results (Synthesis).
 
 Invariants and assertions
 -------------------------
@@ -483,7 +573,8 @@ Invariants and assertions
      - ``gr_sched``, ``gr_sched_row``, ``gr_sched_out``
    * - one issue per slot, and engines in flight are due in distinct slots
      - ``gr_sched``, ``gr_sched_row``
-   * - ``xb_sel`` agrees with the ``deq`` of the same slot
+   * - the select register of every output agrees with the ``deq`` of the
+       cycle before, so ``xb_sel`` follows ``deq`` by ``GR_DEQ_LAT``
      - ``gr_sched``
    * - ``deq`` only in the first cycle of a slot
      - ``gr_sched_row``
@@ -498,11 +589,17 @@ Invariants and assertions
        less the shared parts
      - ``gr_sched_admit``
    * - every accept whose claim may start a packet had its grant charged in
-       the rank
+       the rank, checked when the registered accept arrives against the
+       charge of its accept cycle
      - ``gr_sched_out``
    * - the slot phase copies of the rows and outputs agree with the glue
      - ``gr_sched_row``, ``gr_sched_out``
-   * - at most one grant per engine and output, held for one cycle
+   * - at most one grant per engine and output, made in the grant cycle and
+       held for one cycle
+     - ``gr_sched_out``
+   * - a registered accept arrives only in a grant cycle, for a grant this
+       output sent, at most one per engine, and never at an output already
+       matched in the engine
      - ``gr_sched_out``
    * - a picked class has a request, and no deficit exceeds one largest
        quantum
@@ -736,14 +833,18 @@ Known issues
   repair and 35 ps in the estimate (measured results, Synthesis). The room
   arithmetic, the rank select, the phase broadcast and the configuration
   broadcast are gone from its failing paths. The fold of an accept into the
-  free shared pool and counts, the free records into the pool, the engine
-  room into the grant arbiters and the accept cycle from the rows into the
-  outputs' pointers remain. In the crosspoint, the guarded select of the
-  accepted VC's packet size and start flag is built as a priority chain, which
-  is most of the row's share of the worst fold path.
+  free shared pool and counts, the free records into the pool and the engine
+  room into the grant arbiters remained in that run. The accept cycle from
+  the rows into the outputs' pointers has since been cut by the rows' accept
+  registers, and the whole scheduler has not been run again. In the
+  crosspoint, the guarded select of the accepted VC's packet size and start
+  flag is built as a priority chain, which is most of the row's share of the
+  worst fold path.
 * Synthesis trades the spare time of the 64-input arbiters for area, and then
-  builds them as chains of gates. The output unit fails before repair by
-  124 ps that way, and meets the estimate by 22 ps.
+  builds them as chains of gates. The output unit failed before repair by
+  124 ps that way, and met the estimate by 22 ps. With the encoders moved out
+  of the grant cycle, its grant path fails before repair by 54 ps, and the
+  unit meets the estimate by 12.4 ps (Timing).
 * The slot form of the scheduling bound assumes that no request appears ahead
   of the granted input. The accept form has no such assumption but can be
   checked from outside only at one iteration.
