@@ -100,7 +100,7 @@ module gr_sched_xpoint #(
     end
   end
 
-  // Accepts of the last accept cycle, folded in the grant cycle
+  // Accepts of the last accept cycle, taken from the state in the grant cycle
   logic [NE-1:0]             accept_q;
   logic [NE-1:0][   VIW-1:0] accept_vc_q;
 
@@ -137,9 +137,8 @@ module gr_sched_xpoint #(
 
   // CELL POSITIONS
   // The unscheduled cells of a VOQ are numbered from its head. Packets are packed from
-  // entry 0, so a packet's first cell stands at the sum of the counts ahead of it. The fold
-  // and the claims after a cycle of takes look at most 2 * NE positions deep, and the sums
-  // saturate there.
+  // entry 0, so a packet's first cell stands at the sum of the counts ahead of it. The claims
+  // after a cycle of takes look at most 2 * NE positions deep, and the sums saturate there.
   localparam int unsigned SPAN = 2 * NE;
   localparam int unsigned POS_W = $clog2(2 * SPAN + 1);
 
@@ -170,35 +169,6 @@ module gr_sched_xpoint #(
         end
       end
       cell_total[v] = start;
-    end
-  end
-
-  // FOLD
-  // Engines that took the same VOQ get its cells in engine order. The order does not change
-  // the set of cells taken, only which engine reports which packet to admission, which
-  // needs a size only where a packet starts.
-  always_comb begin
-    for (int e = 0; e < NE; e++) begin
-      int ahead;
-      ahead = 0;
-      for (int other = 0; other < e; other++) begin
-        if (accept_q[other] && (accept_vc_q[other] == accept_vc_q[e])) begin
-          ahead++;
-        end
-      end
-      fold_valid[e] = accept_q[e];
-      fold_first[e] = 1'b0;
-      fold_cells[e] = '0;
-      // The VC index is wider than the array, so the VC is selected by constant compares.
-      for (int v = 0; v < V; v++) begin
-        for (int k = 0; k < NE; k++) begin
-          if ((accept_vc_q[e] == VIW'(v)) && (k == ahead)) begin
-            fold_first[e] = accept_q[e] && start_at[v][k];
-            fold_cells[e] = size_at[v][k];
-          end
-        end
-      end
-      fold_vc[e] = accept_vc_q[e];
     end
   end
 
@@ -496,15 +466,109 @@ module gr_sched_xpoint #(
     end
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      accept_q    <= '0;
-      accept_vc_q <= '0;
-    end else begin
-      accept_q    <= accept_phase ? accept : '0;
-      accept_vc_q <= claim_vc;
+  // FOLD
+  // The admission fold is registered at the accept, so the wire to the output column
+  // starts at a flop. In the accept cycle the state is the one the claim positions were
+  // formed for, so the size and first flag at each position are read from it, and each
+  // class picks those of its requested VC before the accepts arrive. Engines that took the
+  // same VOQ get its cells in engine order. The order does not change the set of cells
+  // taken, only which engine reports which packet, so the accepts only pick a position.
+  logic [C-1:0][NE-1:0]         class_start;
+  logic [C-1:0][NE-1:0][CW-1:0] class_size;
+
+  always_comb begin
+    for (int c = 0; c < C; c++) begin
+      class_start[c] = start_at[c*VPC][NE-1:0];
+      class_size[c]  = size_at[c*VPC];
+      for (int j = 1; j < VPC; j++) begin
+        if (req_vc_offset_q[c] == VPW'(j)) begin
+          class_start[c] = start_at[c*VPC+j][NE-1:0];
+          class_size[c]  = size_at[c*VPC+j];
+        end
+      end
     end
   end
+
+  // For every pattern of accepts by the lower engines, each engine's position is known
+  // from the grants, so its first flag and size are formed before the accepts arrive and
+  // the accepts only select one.
+  localparam int unsigned PATTERNS = 1 << (NE - 1);
+
+  logic [NE-1:0][PATTERNS-1:0]         pattern_first;  // [engine][lower accepts]
+  logic [NE-1:0][PATTERNS-1:0][CW-1:0] pattern_cells;
+
+  always_comb begin
+    for (int e = 0; e < NE; e++) begin
+      logic [NE-1:0]         start_here;
+      logic [NE-1:0][CW-1:0] size_here;
+      start_here = '0;
+      size_here  = '0;
+      for (int c = 0; c < C; c++) begin
+        start_here = start_here | (grant[e][c] ? class_start[c] : '0);
+        size_here  = size_here | (grant[e][c] ? class_size[c] : '0);
+      end
+      for (int m = 0; m < PATTERNS; m++) begin
+        int ahead;
+        ahead = 0;
+        for (int f = 0; f < e; f++) begin
+          if (m[f] && |(grant[e] & grant[f])) begin
+            ahead++;
+          end
+        end
+        pattern_first[e][m] = start_here[ahead];
+        pattern_cells[e][m] = size_here[ahead];
+      end
+    end
+  end
+
+  logic [NE-1:0]         fold_first_d;
+  logic [NE-1:0][CW-1:0] fold_cells_d;
+
+  always_comb begin
+    for (int e = 0; e < NE; e++) begin
+      logic [PATTERNS-1:0] lower;  // one-hot accepts of the lower engines
+      lower = '0;
+      for (int m = 0; m < PATTERNS; m++) begin
+        lower[m] = 1'b1;
+        for (int f = 0; f < NE - 1; f++) begin
+          if (f < e) begin
+            lower[m] = lower[m] && (accept[f] == m[f]);
+          end else if (m[f]) begin
+            lower[m] = 1'b0;
+          end
+        end
+      end
+      fold_first_d[e] = 1'b0;
+      fold_cells_d[e] = '0;
+      for (int m = 0; m < PATTERNS; m++) begin
+        fold_first_d[e] = fold_first_d[e] | (lower[m] && pattern_first[e][m]);
+        fold_cells_d[e] = fold_cells_d[e] | (lower[m] ? pattern_cells[e][m] : '0);
+      end
+      fold_first_d[e] = fold_first_d[e] && accept[e];
+    end
+  end
+
+  logic [NE-1:0]         fold_first_q;
+  logic [NE-1:0][CW-1:0] fold_cells_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      accept_q     <= '0;
+      accept_vc_q  <= '0;
+      fold_first_q <= '0;
+      fold_cells_q <= '0;
+    end else begin
+      accept_q     <= accept_phase ? accept : '0;
+      accept_vc_q  <= claim_vc;
+      fold_first_q <= accept_phase ? fold_first_d : '0;
+      fold_cells_q <= fold_cells_d;
+    end
+  end
+
+  assign fold_valid = accept_q;
+  assign fold_first = fold_first_q;
+  assign fold_cells = fold_cells_q;
+  assign fold_vc    = accept_vc_q;
 
   // ASSERTIONS
   // More engines grant a class than its VOQ has cells left, which happens when the queue
