@@ -490,6 +490,11 @@ module gr_core #(
   // because an admitted packet is dequeued within a few slots and arrives
   // within 16 cycles of its dequeue. The check therefore looks 16 cycles back.
   // Fenced VCs leave the scheduler's count.
+  //
+  // The scheduler registers ob_free at its input, so a return reaches its
+  // count a cycle after the obuf's. The count is therefore compared with the
+  // obuf's of the cycle before, and a cycle whose flush clears both at once is
+  // left out.
   logic [5:0] quiet_q;
   logic       dequeue_any;
 
@@ -520,8 +525,9 @@ module gr_core #(
 
       a_admit_agrees :
       assert property (@(posedge clk) disable iff (!core_rst_n)
-        (quiet_q >= 6'd32) && !ob_fence_q[port][vc] && !fl_busy_q |->
-            $past(32'(g_out[port].u_out_slice.u_obuf.held_count[vc]), 16)
+        (quiet_q >= 6'd33) && !ob_fence_q[port][vc] && !fl_busy_q
+            && !$past(fl_busy_q, 16) |->
+            $past(32'(g_out[port].u_out_slice.u_obuf.held_count[vc]), 17)
                 == $past(32'(u_sched.adm_count[port][vc]), 16))
       else $error("gr_core: output %0d VC %0d admission count differs from the obuf's", port, vc);
     end

@@ -45,6 +45,27 @@ module gr_sched_admit #(
   localparam int unsigned WIDE = OCW + 8;
   localparam int unsigned VPC = CFG.vcs_per_class;
 
+  // FREE RECORD
+  // The record is registered at the scheduler's input, so the wire from the obuf ends at a
+  // flop, and the counts see it a cycle later. The flush clears the register with the
+  // counts, so a record of the cycle after the command is dropped and never applied after
+  // the clear.
+  logic           free_valid_q;
+  logic [VIW-1:0] free_vc_q;
+  logic [ CW-1:0] free_cells_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      free_valid_q <= 1'b0;
+      free_vc_q    <= '0;
+      free_cells_q <= '0;
+    end else begin
+      free_valid_q <= free_valid && !clear;
+      free_vc_q    <= free_vc;
+      free_cells_q <= free_cells;
+    end
+  end
+
   // COUNTERS
   // Occupied in the obuf plus reserved for admitted packets not yet arrived. A fenced VC
   // keeps counting, because the obuf returns every cell it frees there. A flush clears every
@@ -65,8 +86,8 @@ module gr_sched_admit #(
       logic [ NE-1:0][SUM_W-1:0] term;
       logic [SUM_W:0]            low;
       base = count_q[v];
-      if (free_valid && (free_vc == VIW'(v))) begin
-        base = base - OCW'(free_cells);
+      if (free_valid_q && (free_vc_q == VIW'(v))) begin
+        base = base - OCW'(free_cells_q);
       end
       base_up = base + (OCW'(1) << SUM_W);
       for (int e = 0; e < NE; e++) begin
@@ -135,13 +156,13 @@ module gr_sched_admit #(
 
   always_comb begin
     logic [SMALL_W-1:0] free_here;
-    free_here = SMALL_W'(free_cells);
+    free_here = SMALL_W'(free_cells_q);
     freed     = '0;
     for (int v = 0; v < V; v++) begin
       logic [SMALL_W-1:0] freed_here;
       freed_here = (free_here <= shared_small[v]) ? free_here : shared_small[v];
       gap_after_free[v] = gap[v];
-      if (free_valid && (free_vc == VIW'(v))) begin
+      if (free_valid_q && (free_vc_q == VIW'(v))) begin
         freed             = freed_here;
         gap_after_free[v] = gap[v] + free_here - freed_here;
       end
@@ -333,8 +354,8 @@ module gr_sched_admit #(
 
   for (genvar v = 0; v < V; v++) begin : g_assert_free
     assert property (@(posedge clk) disable iff (!rst_n)
-        (free_valid && (free_vc == VIW'(v)) && !clear) |->
-        (WIDE'(free_cells) <= WIDE'(count_q[v])))
+        (free_valid_q && (free_vc_q == VIW'(v)) && !clear) |->
+        (WIDE'(free_cells_q) <= WIDE'(count_q[v])))
     else $error("obuf freed more cells than were admitted");
   end
 

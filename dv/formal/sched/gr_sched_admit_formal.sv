@@ -75,9 +75,11 @@ module gr_sched_admit_formal (
 
   // NEIGHBOUR RULES
   // A packet has 1 to 4 cells, a free returns no more cells than its VC counts, and the
-  // reserves of a cycle leave every count within its width.
+  // reserves of a cycle leave every count within its width. The unit registers the free
+  // at its input and applies it a cycle later, so the rule is stated for the registered
+  // record, against the count it is taken from.
   always_comb begin
-    rules_met = !in.free_valid || (in.free_cells <= count[in.free_vc]);
+    rules_met = !u_admit.free_valid_q || (u_admit.free_cells_q <= count[u_admit.free_vc_q]);
     for (int v = 0; v < V; v++) begin
       logic [OCW+2:0] total;
       total = (OCW + 3)'(count[v]);

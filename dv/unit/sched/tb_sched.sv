@@ -140,7 +140,7 @@ module tb;
   bit    free_hold      [P][V];
   int    free_delay_max;
 
-  localparam int ROOM_LAG = 3;  // cycles from a free to the scheduler's room
+  localparam int ROOM_LAG = 4;  // cycles from a free to the scheduler's room
   int recent_free[P][V][ROOM_LAG];  // cells freed per cycle, newest first
 
   // EXPECTED CROSSBAR SELECTS
