@@ -458,6 +458,14 @@ the count above 16, and the free shared space is the pool less the shared use
 of every VC. The scheduler keeps the free shared space as a count of its own,
 changed by the same admissions, frees and flushes as the VC counts.
 
+The output buffer reports the cells it frees to the scheduler, one record
+per cycle. The scheduler registers each record before it applies it, so a
+record reported in cycle ``t`` is in the counts from ``t + 2``. The
+reinitialization of output ``p`` at a flush clears its counts and its free
+shared space. A record of output ``p`` reported in the cycle of the flush
+command or in the cycle after it is dropped, because the output buffer's own
+count is cleared with it, and is never applied after the clear.
+
 A packet is admitted to ``v`` only while ``v`` has room for ``r`` largest
 packets: either they fit in what is left of ``v``'s reserve, or ``v``'s shared
 use plus their part beyond the reserve is within ``alpha * free shared
@@ -523,7 +531,8 @@ The bound applies while all of these hold:
 - the VOQ holds a cell and both ports are enabled;
 - its output VC, and every other VC of class ``c`` with a waiting packet from
   ``i`` to ``o``, has room for ``I + 1`` largest packets under the admission
-  rule (see Output buffer admission and ECN);
+  rule (see Output buffer admission and ECN), with the cells that the output
+  buffer freed in the last four cycles still counted as held;
 - no cell of a strict class waits anywhere in the core, or, when ``c`` is
   strict, no cell of a lower-numbered strict class.
 

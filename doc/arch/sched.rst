@@ -97,9 +97,10 @@ is later, so an announcement always finds an empty entry. An announcement is
 appended after the cycle's takes.
 
 At FULL size the request state is 64 x 64 x 12 VOQs of 16 bits (0.79 M flops).
-The rest of the crosspoint (request registers, VC pointers, registered accepts
-and claim positions) adds 0.32 M flops, of which the claim positions are
-0.1 M.
+The rest of the crosspoint (request registers, VC pointers, registered accepts,
+folds and claim positions) adds 0.39 M flops, of which the claim positions are
+0.1 M and the fold's first flags and cell counts 0.07 M (``make synth
+ONLY='^sched_row$'`` on ``eff05ca`` counts 18,293 flops in a row).
 
 Pipeline
 --------
@@ -250,7 +251,9 @@ Output admission
 Each output keeps, per VC, a count ``u`` of cells in the obuf plus cells
 reserved for admitted packets not yet arrived. A packet's exact cell count is
 added when its first cell is folded after accept, and ``ob_free`` records
-subtract.
+subtract. The crosspoint registers the fold at the accept, so the counts
+change in the grant cycle after it. Each ``ob_free`` record is registered at
+the scheduler's input and subtracts a cycle after it arrives.
 
 With capacity ``C = CFG.obuf_cells``, reserve ``R = CFG.vc_reserve``, largest
 packet ``M = CFG.max_pkt_cells`` and shared pool ``S = C - VCS * R``:
@@ -334,10 +337,12 @@ at all times.
    * - accept of a packet's first cell in cycle ``t`` (accept cycle)
      - the packet's cell count is added, visible from ``t + 2``
    * - ``ob_free`` record at the scheduler input in cycle ``t``
-     - its count is subtracted, visible from ``t + 1``
+     - its count is subtracted, visible from ``t + 2``
    * - ``fl_cmd`` for port ``p`` in cycle ``t``
-     - every count of output ``p`` is zero from ``t + 2``, and a record in
-       ``t + 1`` is lost
+     - every count of output ``p`` is zero from ``t + 2``. Records of output
+       ``p`` in ``t - 1`` and earlier are applied before the clear, those in
+       ``t`` and ``t + 1`` are dropped, and those from ``t + 2`` on are
+       applied after it
 
 Masks and flush
 ---------------
@@ -375,6 +380,12 @@ than one row or column, and none is in series with the grant or accept loop.
 The flush command is treated the same way. It is decoded per port and
 registered in every crosspoint and output, so no flop drives the clears of a
 whole row and column.
+
+A wire between the rows and the columns, or between the scheduler and
+another unit, should carry logic of one end only. It starts at a flop or
+ends at one, and no path crosses two unit boundaries in one cycle. The fold
+of the accepts leaves the crosspoint from flops, and ``ob_free`` ends at a
+register at the input of each output's admission.
 
 The grant cycle runs from registered requests, summaries, room and engine
 decodes through a VC select of the room bit, the 64-input arbiters and a 4:1
@@ -427,6 +438,14 @@ steps keep it short:
   loads, with the VC compare made before the accepts arrive, so the grant
   cycle reads it from a flop.
 - The accepted VC is picked by the one-hot accept, not by the encoded index.
+- The fold to the admission counters (accepted VC, first-cell flag, cell
+  count) is registered at the accept. In the accept cycle the request state
+  is the one the claim positions were formed for, so the first flag and size
+  at each position are read from it, and each class selects those of its
+  requested VC from flops. The grant's class selects among the classes as
+  the claim check runs, and the accepts of the lower engines only pick the
+  position. We read the sizes there rather than register them per class in
+  the grant cycle, which would have added 72 flops to every crosspoint.
 - The accept result of an output is registered, and the turn and deficits are
   updated from it in the following grant cycle. The class pick of that cycle
   reads the updated turn, so its choice is the same as with an immediate
@@ -437,8 +456,8 @@ steps keep it short:
 The fold, the request formation, the summaries and the room arithmetic each
 have a cycle of their own, outside the grant and accept loop. Within them:
 
-- The fold reads the size of the packet starting at each position from the
-  counts of the registered state, beside the takes.
+- ``ob_free`` is registered before the counters and the free shared pool,
+  so the free's shared part and the reserve left of its VC start at flops.
 - The state after every take count is formed from the registered state, and
   the accepted VCs only select one.
 - The single-request flags and the summaries are reduced as trees.
@@ -549,12 +568,12 @@ holds the VC's returns. Every cycle it checks:
   do not hold, with room taken from the model obuf's counts.
 
 The model obuf takes a return off its counts in the cycle it drives
-``ob_free``, and the scheduler's room registers see it two cycles later. The
-room of the bound is therefore judged with the returns of the last three
-cycles still counted. Without that, the check started waits on room the
-scheduler could not yet see, and a VOQ could be counted one cell over ``N + 1``
-at one iteration (FORMAL, iteration change test, on the design before and
-after the timing changes).
+``ob_free``, and the scheduler's room registers see it three cycles later,
+one of them in the input register. The room of the bound is therefore judged
+with the returns of the last four cycles still counted. Without that, the
+check started waits on room the scheduler could not yet see, and a VOQ
+could be counted one cell over ``N + 1`` at one iteration (FORMAL, iteration
+change test, on the design before and after the timing changes).
 
 At the end of the random, fence and flush tests, once every return has been
 made, ``adm_count`` must equal the model obuf's counts.
@@ -738,9 +757,9 @@ Known issues
   broadcast are gone from its failing paths. The fold of an accept into the
   free shared pool and counts, the free records into the pool, the engine
   room into the grant arbiters and the accept cycle from the rows into the
-  outputs' pointers remain. In the crosspoint, the guarded select of the
-  accepted VC's packet size and start flag is built as a priority chain, which
-  is most of the row's share of the worst fold path.
+  outputs' pointers remained on that commit. The fold now leaves the
+  crosspoints from flops and ``ob_free`` is registered at the scheduler's
+  input, and the whole scheduler has not been synthesized again since.
 * Synthesis trades the spare time of the 64-input arbiters for area, and then
   builds them as chains of gates. The output unit fails before repair by
   124 ps that way, and meets the estimate by 22 ps.
