@@ -66,6 +66,27 @@ module gr_sched_admit #(
     end
   end
 
+  // RESERVES
+  // The merge of the folds over the inputs is registered here, so the wires from the rows
+  // end at the merge and the counts and the free shared pool start from flops. The
+  // reserves reach the counts a cycle later, at the end of the accept cycle, so the room
+  // that loads then charges them by their cells. The flush drops them as it drops a free.
+  logic [NE-1:0]          reserve_valid_q;
+  logic [NE-1:0][VIW-1:0] reserve_vc_q;
+  logic [NE-1:0][ CW-1:0] reserve_cells_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reserve_valid_q <= '0;
+      reserve_vc_q    <= '0;
+      reserve_cells_q <= '0;
+    end else begin
+      reserve_valid_q <= clear ? '0 : reserve_valid;
+      reserve_vc_q    <= reserve_vc;
+      reserve_cells_q <= reserve_cells;
+    end
+  end
+
   // COUNTERS
   // Occupied in the obuf plus reserved for admitted packets not yet arrived. A fenced VC
   // keeps counting, because the obuf returns every cell it frees there. A flush clears every
@@ -73,7 +94,6 @@ module gr_sched_admit #(
   logic [V-1:0][OCW-1:0] count_q;
   logic [V-1:0][OCW-1:0] count_d;
 
-  // The free is taken from the count beside the reserves, which arrive late from the fold.
   // The reserves of one cycle are added to the low bits only, and the carry out selects
   // between the high bits as they are and plus one, both formed early. The result is the
   // same modulo 2 ** OCW.
@@ -92,8 +112,8 @@ module gr_sched_admit #(
       base_up = base + (OCW'(1) << SUM_W);
       for (int e = 0; e < NE; e++) begin
         term[e] = '0;
-        if (reserve_valid[e] && (reserve_vc[e] == VIW'(v))) begin
-          term[e] = SUM_W'(reserve_cells[e]);
+        if (reserve_valid_q[e] && (reserve_vc_q[e] == VIW'(v))) begin
+          term[e] = SUM_W'(reserve_cells_q[e]);
         end
       end
       for (int step = 1; step < NE; step = step * 2) begin
@@ -125,9 +145,9 @@ module gr_sched_admit #(
   // of its VC first and then its reserve. Each reserve fills what is left of its VC's
   // reserve after the free and after the reserves of lower engines on the same VC, and
   // only the rest is taken from the pool. The reserve left and the cells of one packet
-  // fit in a few bits, so the late reserves pass only a narrow select, add and compare,
-  // and a sum over the engines. A fenced VC can take more than the pool, so the register
-  // is signed.
+  // fit in a few bits, so the reserves pass only a narrow select, add and compare, and a
+  // sum over the engines. A fenced VC can take more than the pool, so the register is
+  // signed.
   localparam int unsigned SMALL_W = ((CW > $clog2(RESERVE + 1)) ? CW : $clog2(RESERVE + 1)) + 1;
   localparam int unsigned TERM_W = SMALL_W + $clog2(NE + 1) + 1;
 
@@ -138,14 +158,30 @@ module gr_sched_admit #(
     return (cells >= OCW'(RESERVE)) ? cells - OCW'(RESERVE) : '0;
   endfunction
 
+  function automatic logic [SMALL_W-1:0] gap_of(logic [OCW-1:0] cells);
+    return (cells >= OCW'(RESERVE)) ? '0 : SMALL_W'(OCW'(RESERVE) - cells);
+  endfunction
+
+  function automatic logic [SMALL_W-1:0] shared_small_of(logic [OCW-1:0] cells);
+    return (shared_of(cells) >= OCW'({SMALL_W{1'b1}})) ? '1 : SMALL_W'(shared_of(cells));
+  endfunction
+
+  // The reserve left and the saturated shared part of every VC are registered beside its
+  // count, from the next count, so the pool update starts at flops.
   logic [V-1:0][SMALL_W-1:0] gap;  // reserve left
   logic [V-1:0][SMALL_W-1:0] shared_small;  // shared part, saturated
 
-  always_comb begin
-    for (int v = 0; v < V; v++) begin
-      shared_small[v] = (shared_of(count_q[v]) >= OCW'({SMALL_W{1'b1}})) ? '1 :
-          SMALL_W'(shared_of(count_q[v]));
-      gap[v] = (count_q[v] >= OCW'(RESERVE)) ? '0 : SMALL_W'(OCW'(RESERVE) - count_q[v]);
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int v = 0; v < V; v++) begin
+        gap[v]          <= SMALL_W'(RESERVE);
+        shared_small[v] <= '0;
+      end
+    end else begin
+      for (int v = 0; v < V; v++) begin
+        gap[v]          <= gap_of(count_d[v]);
+        shared_small[v] <= shared_small_of(count_d[v]);
+      end
     end
   end
 
@@ -178,17 +214,17 @@ module gr_sched_admit #(
       logic [ TERM_W-1:0] cells;
       gap_here = '0;
       for (int v = 0; v < V; v++) begin
-        if (reserve_vc[e] == VIW'(v)) begin
+        if (reserve_vc_q[e] == VIW'(v)) begin
           gap_here = gap_here | gap_after_free[v];
         end
       end
       prior = '0;
       for (int f = 0; f < e; f++) begin
-        if (reserve_valid[f] && (reserve_vc[f] == reserve_vc[e])) begin
-          prior = prior + TERM_W'(reserve_cells[f]);
+        if (reserve_valid_q[f] && (reserve_vc_q[f] == reserve_vc_q[e])) begin
+          prior = prior + TERM_W'(reserve_cells_q[f]);
         end
       end
-      cells = reserve_valid[e] ? TERM_W'(reserve_cells[e]) : '0;
+      cells = reserve_valid_q[e] ? TERM_W'(reserve_cells_q[e]) : '0;
       if (prior >= TERM_W'(gap_here)) begin
         spill[e] = cells;
       end else if (cells + prior > TERM_W'(gap_here)) begin
@@ -238,36 +274,50 @@ module gr_sched_admit #(
   // alpha = 2 ** (code - 3) needs no multiply. Whenever need is above 0, s + need is the
   // count plus r * M - R, and need is r * M above the reserve. A fenced VC has room at
   // every rank.
+  //
+  // The cells of the registered reserves are not in the counts yet. They are taken as held
+  // by every VC and as gone from the pool, which never admits more than the exact update
+  // would, and they come from flops early in the cycle.
   localparam int unsigned LIMIT_W = FREE_W + 8;
+  localparam int unsigned PENDING_W = CW + $clog2(NE + 1);
 
-  logic signed [LIMIT_W-1:0] scaled_pool[C];  // F << code per class
+  logic [PENDING_W-1:0] pending;  // cells of the registered reserves
+  logic signed [LIMIT_W-1:0] pool_seen;  // F less the pending cells
+  logic signed [LIMIT_W-1:0] scaled_pool[C];  // pool_seen << code per class
   logic [V-1:0][RANKS-1:0] room_d;
 
   always_comb begin
+    pending = '0;
+    for (int e = 0; e < NE; e++) begin
+      pending = pending + (reserve_valid_q[e] ? PENDING_W'(reserve_cells_q[e]) : '0);
+    end
+    pool_seen = LIMIT_W'(free_pool_q) - LIMIT_W'(pending);
     for (int c = 0; c < C; c++) begin
-      scaled_pool[c] = LIMIT_W'(free_pool_q) <<< alpha[c];
+      scaled_pool[c] = pool_seen <<< alpha[c];
     end
   end
 
   always_comb begin
     for (int v = 0; v < V; v++) begin
       logic signed [LIMIT_W-1:0] pool;
+      logic signed [LIMIT_W-1:0] held;  // count with the pending cells
       pool = scaled_pool[0];
       for (int c = 1; c < C; c++) begin
         if (v / VPC == c) begin
           pool = scaled_pool[c];
         end
       end
+      held = LIMIT_W'(count_q[v]) + LIMIT_W'(pending);
       for (int r = 1; r <= RANKS; r++) begin
         logic                      need_zero;
         logic signed [LIMIT_W-1:0] excess;  // s + need
         logic signed [LIMIT_W-1:0] need;
         logic                      pool_ok;
         logic                      threshold_ok;
-        excess = LIMIT_W'(count_q[v]) + LIMIT_W'(r * MAX_PKT) - LIMIT_W'(RESERVE);
+        excess = held + LIMIT_W'(r * MAX_PKT) - LIMIT_W'(RESERVE);
         need_zero = excess <= 0;
-        need = (count_q[v] >= OCW'(RESERVE)) ? LIMIT_W'(r * MAX_PKT) : excess;
-        pool_ok = need <= LIMIT_W'(free_pool_q);
+        need = (held >= LIMIT_W'(RESERVE)) ? LIMIT_W'(r * MAX_PKT) : excess;
+        pool_ok = need <= pool_seen;
         threshold_ok = (excess <<< 3) <= pool;
         room_d[v][r-1] = fence[v] || need_zero || (pool_ok && threshold_ok);
       end
@@ -343,7 +393,7 @@ module gr_sched_admit #(
     always_comb begin
       reserved = 1'b0;
       for (int e = 0; e < NE; e++) begin
-        reserved = reserved || (reserve_valid[e] && (reserve_vc[e] == VIW'(v)));
+        reserved = reserved || (reserve_valid_q[e] && (reserve_vc_q[e] == VIW'(v)));
       end
     end
 
@@ -351,6 +401,18 @@ module gr_sched_admit #(
     cover property (@(posedge clk) disable iff (!rst_n)
         (reserved && room_first[v] && !fence[v]) ##2 !room_first[v]);
   end
+
+  logic [V-1:0] parts_agree;
+
+  always_comb begin
+    for (int v = 0; v < V; v++) begin
+      parts_agree[v] = (gap[v] == gap_of(count_q[v])) &&
+          (shared_small[v] == shared_small_of(count_q[v]));
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n) parts_agree == '1)
+  else $error("registered reserve left or shared part differs from the count");
 
   for (genvar v = 0; v < V; v++) begin : g_assert_free
     assert property (@(posedge clk) disable iff (!rst_n)

@@ -76,16 +76,16 @@ module gr_sched_admit_formal (
   // NEIGHBOUR RULES
   // A packet has 1 to 4 cells, a free returns no more cells than its VC counts, and the
   // reserves of a cycle leave every count within its width. The unit registers the free
-  // at its input and applies it a cycle later, so the rule is stated for the registered
-  // record, against the count it is taken from.
+  // and the reserves at its input and applies them a cycle later, so the rules are stated
+  // for the registered values, against the counts they change.
   always_comb begin
     rules_met = !u_admit.free_valid_q || (u_admit.free_cells_q <= count[u_admit.free_vc_q]);
     for (int v = 0; v < V; v++) begin
       logic [OCW+2:0] total;
       total = (OCW + 3)'(count[v]);
       for (int e = 0; e < NE; e++) begin
-        if (in.reserve_valid[e] && (in.reserve_vc[e] == VIW'(v))) begin
-          total = total + (OCW + 3)'(in.reserve_cells[e]);
+        if (u_admit.reserve_valid_q[e] && (u_admit.reserve_vc_q[e] == VIW'(v))) begin
+          total = total + (OCW + 3)'(u_admit.reserve_cells_q[e]);
         end
       end
       if (total > (OCW + 3)'((1 << OCW) - 1)) begin
@@ -93,24 +93,28 @@ module gr_sched_admit_formal (
       end
     end
     for (int e = 0; e < NE; e++) begin
-      if (in.reserve_valid[e] && ((in.reserve_cells[e] == '0) ||
-          (in.reserve_cells[e] > CW'(CFG.max_pkt_cells)))) begin
+      if (u_admit.reserve_valid_q[e] && ((u_admit.reserve_cells_q[e] == '0) ||
+          (u_admit.reserve_cells_q[e] > CW'(CFG.max_pkt_cells)))) begin
         rules_met = 1'b0;
       end
     end
   end
 
   // PROPERTY
-  // The free shared pool register equals the pool less the shared parts of the counts.
+  // The free shared pool register equals the pool less the shared parts of the counts, and
+  // the registered reserve left and shared part of every VC are those of its count.
   always_comb begin
     logic signed [FREE_W-1:0] shared_total;
     shared_total = '0;
+    holds        = 1'b1;
     for (int v = 0; v < V; v++) begin
       if (count[v] > OCW'(CFG.vc_reserve)) begin
         shared_total = shared_total + FREE_W'(count[v] - OCW'(CFG.vc_reserve));
       end
+      holds = holds && (u_admit.gap[v] == u_admit.gap_of(count[v])) &&
+          (u_admit.shared_small[v] == u_admit.shared_small_of(count[v]));
     end
-    holds = u_admit.free_pool_q == FREE_W'(SHARED) - shared_total;
+    holds = holds && (u_admit.free_pool_q == FREE_W'(SHARED) - shared_total);
   end
 
   assign started = started_q;

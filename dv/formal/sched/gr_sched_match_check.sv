@@ -38,6 +38,7 @@ module gr_sched_match_check #(
   logic [P-1:0][P-1:0][ V-1:0][ D-1:0][CW-1:0] cells_q;
   logic [P-1:0][P-1:0][ V-1:0][CW-1:0]         taken_q;
   logic [P-1:0][V-1:0][AW-1:0]                 admitted_q;
+  logic [P-1:0][V-1:0][AW-1:0]                 admitted_late;  // admitted_q a cycle late
   logic [P-1:0]                                unchecked_q;  // fenced or flushed output
 
   logic [P-1:0][P-1:0][ V-1:0][DW-1:0]         packets_d;
@@ -126,21 +127,25 @@ module gr_sched_match_check #(
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      packets_q   <= '0;
-      cells_q     <= '0;
-      taken_q     <= '0;
-      admitted_q  <= '0;
-      unchecked_q <= '0;
+      packets_q     <= '0;
+      cells_q       <= '0;
+      taken_q       <= '0;
+      admitted_q    <= '0;
+      admitted_late <= '0;
+      unchecked_q   <= '0;
     end else begin
-      packets_q   <= packets_d;
-      cells_q     <= cells_d;
-      taken_q     <= taken_d;
-      admitted_q  <= admitted_d;
-      unchecked_q <= unchecked_d;
+      packets_q     <= packets_d;
+      cells_q       <= cells_d;
+      taken_q       <= taken_d;
+      admitted_q    <= admitted_d;
+      admitted_late <= admitted_q;
+      unchecked_q   <= unchecked_d;
     end
   end
 
   // SUMS
+  // The scheduler's counts take a packet a cycle after its first cell is dequeued at one
+  // iteration, so they are held against the cells admitted up to the cycle before.
   logic [P-1:0][SUM_W-1:0] shared_admitted;
   logic [P-1:0][SUM_W-1:0] shared_counted;
   logic [P-1:0]            counts_cover;
@@ -165,7 +170,7 @@ module gr_sched_match_check #(
         if (adm_count[out][v] > OCW'(RESERVE)) begin
           shared_counted[out] = shared_counted[out] + SUM_W'(adm_count[out][v] - OCW'(RESERVE));
         end
-        counts_cover[out] = counts_cover[out] && (AW'(adm_count[out][v]) >= admitted_q[out][v]);
+        counts_cover[out] = counts_cover[out] && (AW'(adm_count[out][v]) >= admitted_late[out][v]);
       end
       admitted_fits[out] = unchecked_q[out] || (shared_admitted[out] <= SUM_W'(POOL));
       counted_fits[out]  = unchecked_q[out] || (shared_counted[out] <= SUM_W'(POOL));

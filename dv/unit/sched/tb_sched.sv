@@ -238,8 +238,8 @@ module tb;
   endfunction
 
   // SCHEDULING BOUND
-  // A VOQ of class c whose output VC has room for I + 1 largest packets, while no cell of a
-  // strict class ahead of c waits anywhere, sends a cell within
+  // A VOQ of class c whose output VC has room for 2 * I + 1 largest packets, while no cell
+  // of a strict class ahead of c waits anywhere, sends a cell within
   //   VPC * P * (1 + sum of the quanta of the other non-strict classes) * 2P + I + 2
   // slots. A strict class counts no other quanta.
   bit strict_waiting[C];
@@ -331,7 +331,7 @@ module tb;
       w = c * VPC + j;
       if (((w == v) || (announced[i][o][w].size() != 0)) && (head_done[i][o][w] == 0) &&
           !ob_fence[o][w] && !model_room(
-              o, w, iterations_now() + 1
+              o, w, 2 * iterations_now() + 1
           )) begin
         return 1'b0;
       end
