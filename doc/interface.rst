@@ -473,10 +473,12 @@ space`` (alpha from ``THRESHOLD.output_alpha`` of its class) and the free
 shared space itself covers that part. ``r`` counts one packet for the match
 itself, one for each younger match in flight, and one for each grant the
 output made in the slot before that may start a packet on any of its VCs.
-The packets of those grants are not yet in the counts when the room is
-judged, and a grant is charged whether or not it is accepted. The output
-buffer therefore never overflows and never drops for congestion.
-Continuation cells of an admitted packet need no room.
+The packets whose first cell the output accepted in the slot before that
+are counted with their cells, as held by ``v`` and as taken from the free
+shared space. The packets of those grants and accepts are not yet in the
+counts when the room is judged, and a grant is charged whether or not it is
+accepted. The output buffer therefore never overflows and never drops for
+congestion. Continuation cells of an admitted packet need no room.
 
 When a packet's last cell is written into the output buffer, the packet is
 marked if the cells of its output VC held in the output buffer (this packet's
@@ -530,9 +532,9 @@ The bound applies while all of these hold:
 
 - the VOQ holds a cell and both ports are enabled;
 - its output VC, and every other VC of class ``c`` with a waiting packet from
-  ``i`` to ``o``, has room for ``I + 1`` largest packets under the admission
-  rule (see Output buffer admission and ECN), with the cells that the output
-  buffer freed in the last four cycles still counted as held;
+  ``i`` to ``o``, has room for ``2 * I + 1`` largest packets under the
+  admission rule (see Output buffer admission and ECN), with the cells that
+  the output buffer freed in the last four cycles still counted as held;
 - no cell of a strict class waits anywhere in the core, or, when ``c`` is
   strict, no cell of a lower-numbered strict class.
 
@@ -552,9 +554,10 @@ quantum 1 and one iteration, ``N`` is 96 and ``W`` is 1,539. With the reset
 value of ``CLASS_STRICT`` (class 0 strict) a class other than 0 has ``N`` of 72
 and ``W`` of 1,155.
 
-The admission charge for the grants of the slot before is at most ``I``
-packets, so under the room condition above the first-iteration match always
-has room. The bound follows from the arbiters:
+The admission charge for the grants of the slot before and for the packets
+accepted in the slot before that is at most ``2 * I`` largest packets, so
+under the room condition above the first-iteration match always has room.
+The bound follows from the arbiters:
 
 - An input accepts the first valid grant of a strict class at or after its
   accept pointer, and when it holds none, the first valid grant at or after

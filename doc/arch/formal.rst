@@ -109,7 +109,8 @@ were admitted. The properties are:
   at the full build, 4 at FORMAL) admitted by the dequeues fits the shared
   pool, and so does the shared use in the scheduler's own admission counts;
 - the scheduler's admission count of each output VC covers the cells
-  admitted by dequeues.
+  admitted by dequeues up to the cycle before (at one iteration the count
+  takes a packet a cycle after its first cell is dequeued).
 
 The tasks of ``sched_match.sby`` split these properties:
 
@@ -215,12 +216,16 @@ Admission
 ``sched_admit.sby`` (task ``pool``) proves one part of the admission by
 1-induction with bitwuzla: in ``gr_sched_admit`` alone, the free shared pool
 register always equals the shared pool less the shared parts of the VC
-counts, the equality that the unit's own assertion states. The reserves,
-frees, clears, fences, alphas and ranks are free in every cycle under the
-neighbour rules: a reserve is a packet of 1 to 4 cells, a free returns no
-more cells than its VC counts, and the reserves of a cycle leave every count
-within its 6 bits. With the shared cells of a free left out of the pool
-update (in a copy of ``gr_sched_admit.sv``), a BMC fails at step 3.
+counts, and the registered reserve left and shared part of every VC are
+those of its count, the equalities that the unit's own assertions state. The
+reserves, frees, clears, fences, alphas and ranks are free in every cycle
+under the neighbour rules: a reserve is a packet of 1 to 4 cells, a free
+returns no more cells than its VC counts, and the reserves of a cycle leave
+every count within its 6 bits. The unit registers the reserves and the free
+at its input, so the rules are stated for the registered values. With the
+shared cells of a free left out of the pool update (in a copy of
+``gr_sched_admit.sv`` before its inputs were registered), a BMC failed at
+step 3.
 
 The admission checks of ``gr_sched_match_check`` are a BMC of depth 8 from
 reset, so they are not proved as invariants. An announcement in the first cycle after reset

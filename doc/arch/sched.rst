@@ -123,14 +123,17 @@ The same pipeline runs every slot for all engines at once.
      - every active engine grants. Per output, the class comes from the
        registered summaries and the input from that class's round-robin
        arbiter. Accepts of the last accept cycle fold into the request state,
-       the admission counters, the class turn and the deficits. Each row
-       registers its accept search starts and the lone flag of each
-       crosspoint. Matches issued in the last accept cycle appear on ``deq``
+       the class turn and the deficits, and each output registers the merge
+       of their reserves. Each row registers its accept search starts and the
+       lone flag of each crosspoint. Matches issued in the last accept cycle
+       appear on ``deq``
    * - phase 1 (slot s)
      - crosspoints check the claims of the grants against the current state;
        every engine's accept arbiters pick per input; engine match state,
        grant and accept pointers and the grant search starts update; the
-       oldest engine issues
+       oldest engine issues; the reserves of the accepts of slot s-1 are
+       added to the admission counters, and the crosspoints register the
+       folds of the accepts of slot s
    * - phase 0 (slot s+1)
      - ``deq`` is valid for the match issued in slot s
    * - phase 0 + ``GR_DEQ_LAT``
@@ -251,9 +254,11 @@ Output admission
 Each output keeps, per VC, a count ``u`` of cells in the obuf plus cells
 reserved for admitted packets not yet arrived. A packet's exact cell count is
 added when its first cell is folded after accept, and ``ob_free`` records
-subtract. The crosspoint registers the fold at the accept, so the counts
-change in the grant cycle after it. Each ``ob_free`` record is registered at
-the scheduler's input and subtracts a cycle after it arrives.
+subtract. The crosspoint registers the fold at the accept, the output
+registers the merge of the folds over its inputs in the grant cycle, and the
+counts change in the accept cycle of the next slot. Each ``ob_free`` record
+is registered at the scheduler's input and subtracts a cycle after it
+arrives.
 
 With capacity ``C = CFG.obuf_cells``, reserve ``R = CFG.vc_reserve``, largest
 packet ``M = CFG.max_pkt_cells`` and shared pool ``S = C - VCS * R``:
@@ -294,13 +299,15 @@ engine's rank) and one of these holds:
   longer head packet still covers the next claim.
 
 An assertion in ``gr_sched_out`` checks that every accept whose claim may
-start a packet had its grant charged. The counts of that
-accept cycle hold every accept up to the accept cycle before, so the accepts
-of the current accept cycle are the ones left out, and each of them has one of
-these grants. A grant is charged whether or not it is accepted, because its
-accept is not known until the end of the cycle in which the room register
-loads. Ranks run from 1 to ``2 * CFG.max_iter``, and a rank past the last has
-no room.
+start a packet had its grant charged. The counts of that accept cycle hold
+every accept up to two accept cycles before. The packets of the accept cycle
+before wait as reserves in the admission's input register, and the room takes
+their cells as held by every VC and as gone from ``F``, which never admits
+more than the exact update would. The accepts of the current accept cycle
+are the ones left out, and each of them has one of these grants. A grant is
+charged whether or not it is accepted, because its accept is not known until
+the end of the cycle in which the room register loads. Ranks run from 1 to
+``2 * CFG.max_iter``, and a rank past the last has no room.
 
 Charging every start on every VC is needed because a packet on another VC can
 still take up to one largest packet of the shared pool. The testbench found
@@ -310,13 +317,26 @@ first, and under load every grant cycle then followed an accept, so first
 cells needed room for two largest packets while continuations went on, and a
 VOQ could wait for room far longer than the arbiters explain.
 
-The charge is more than the earlier rule's only by grants that are refused or
-lose their claim, and like that rule it is at most ``I`` packets, so the
-youngest engine checks a rank of at most ``I + 1``. The scheduling bound and
-its room condition of ``I + 1`` largest packets are therefore unchanged.
+The grant charge is more than the earlier rule's only by grants that are
+refused or lose their claim, and like that rule it is at most ``I`` packets,
+so the youngest engine checks a rank of at most ``I + 1``. The pending
+reserves add at most ``I`` largest packets, so the room condition of the
+scheduling bound is ``2 * I + 1`` largest packets.
+
+We registered the merge because the merge over 64 inputs and the add into
+the counts and ``F`` took most of the grant cycle at the output (``make synth
+ONLY='^sched_out$'`` on ``a9283f1``: -92 ps before repair from the fold ports
+into ``F``, with a fifth of the period left for the wire from the
+crosspoints). A first version charged each pending reserve as one more rank,
+a largest packet. In a working copy, the FORMAL unit test (``make test
+ONLY='^sched'``) then failed its check that one output is busy in every slot
+at three iterations, because one-cell packets were charged 4 cells each in
+an obuf of 32. Charging the cells themselves passes it.
 
 The crosspoints form their requests from rank-1 room (``room_first``), which
-is registered in every cycle from the counts and ``F`` without a charge.
+is registered in every cycle from the counts and ``F`` without a charge. The
+request registers load from the value registered at the end of the grant
+cycle, when no reserve waits in the input register.
 
 A fenced output VC (``ob_fence``) has room at every rank, so its waiting
 packets are granted without a room check and leave their VOQs. Its count goes
@@ -335,7 +355,7 @@ at all times.
    * - Event
      - Effect on ``adm_count``
    * - accept of a packet's first cell in cycle ``t`` (accept cycle)
-     - the packet's cell count is added, visible from ``t + 2``
+     - the packet's cell count is added, visible from ``t + 3``
    * - ``ob_free`` record at the scheduler input in cycle ``t``
      - its count is subtracted, visible from ``t + 2``
    * - ``fl_cmd`` for port ``p`` in cycle ``t``
@@ -384,8 +404,9 @@ whole row and column.
 A wire between the rows and the columns, or between the scheduler and
 another unit, should carry logic of one end only. It starts at a flop or
 ends at one, and no path crosses two unit boundaries in one cycle. The fold
-of the accepts leaves the crosspoint from flops, and ``ob_free`` ends at a
-register at the input of each output's admission.
+of the accepts leaves the crosspoint from flops and ends at the merge
+register of each output's admission, and ``ob_free`` ends at a register
+beside it.
 
 The grant cycle runs from registered requests, summaries, room and engine
 decodes through a VC select of the room bit, the 64-input arbiters and a 4:1
@@ -456,8 +477,14 @@ steps keep it short:
 The fold, the request formation, the summaries and the room arithmetic each
 have a cycle of their own, outside the grant and accept loop. Within them:
 
-- ``ob_free`` is registered before the counters and the free shared pool,
-  so the free's shared part and the reserve left of its VC start at flops.
+- ``ob_free`` and the merge of the reserves are registered before the
+  counters and the free shared pool. The reserve left and the saturated
+  shared part of each VC are registered beside its count, from the next
+  count, so the free's shared part and the spills of the reserves into the
+  pool start at flops.
+- The cells of the registered reserves are summed from flops at the start
+  of the accept cycle and added to each count and taken from ``F`` ahead of
+  the room compares.
 - The state after every take count is formed from the registered state, and
   the accepted VCs only select one.
 - The single-request flags and the summaries are reduced as trees.
@@ -514,7 +541,8 @@ Invariants and assertions
      - ``gr_sched_xpoint``
    * - sum of the VC counts within ``obuf_cells``, shared parts within the pool,
        no free beyond the count, free shared pool register equal to the pool
-       less the shared parts
+       less the shared parts, registered reserve left and shared part of each
+       VC equal to those of its count
      - ``gr_sched_admit``
    * - every accept whose claim may start a packet had its grant charged in
        the rank
@@ -533,12 +561,12 @@ coverage run:
 - ``cov_queue_empties`` (``gr_sched_xpoint``): more engines grant a VOQ in
   one cycle than it has cells left, so a later iteration still carries the
   request of a queue that has emptied;
-- ``cov_vc_fills`` (``gr_sched_admit``): a packet is admitted to an output VC
-  that had rank-1 room, and two cycles later the VC has none, so it filled in
-  the slot its first cell was granted.
+- ``cov_vc_fills`` (``gr_sched_admit``): a packet's reserve is added to an
+  output VC that had rank-1 room, and two cycles later the VC has none, so
+  that packet filled it.
 
 A run of the FORMAL unit test at seed 1 with a print on each cover reached
-them 3,394 and 986 times.
+them 3,394 and 986 times, on a commit before the fold was registered.
 
 Verification
 ------------
@@ -666,8 +694,10 @@ The class shares came out at 0.5333, 0.2667, 0.1333 and 0.0667 at both
 iteration counts. At one iteration the longest wait was 95 cells of the
 output with quanta 1 (``N`` is 96) and 239 with quanta 4:3:2:1 (``N`` is 240
 for class 3), so the bound in accepts is reached and not passed. The longest
-waits in slots were 162 with quanta 1 and 401 with 4:3:2:1, well inside
-``W``. These are seed 1 on the present design. Seeds 1 to 7 gave the same
+waits in slots were 177 with quanta 1 and 402 with 4:3:2:1, well inside
+``W``. These are seed 1 on ``7a18572`` (``make test ONLY='^sched'``), and
+the figures before the merge of the folds was registered were 162 and 401
+slots with the same accept figures. Seeds 1 to 7 gave the same
 accept figures, and 142 to 200 and 275 to 408 slots, before the admission
 change. The admission test left 15 free shared cells after the fill at both
 iteration counts, below the 16 cells of a largest packet. With the pool check
@@ -681,7 +711,9 @@ the admission assertions report it. The design passes it.
 
 The random tests also print the share of linked cells that left while traffic
 ran. The share stays below 100 % by the few cells in flight at the end, so it
-is only a rough throughput figure (R8, seed 1).
+is only a rough throughput figure (R8, seed 1, ``7a18572``). The two figures
+at one iteration were 91.4 % and 67.8 % before the merge of the folds was
+registered.
 
 .. list-table::
    :header-rows: 1
@@ -691,7 +723,7 @@ is only a rough throughput figure (R8, seed 1).
      - I = 2
      - I = 3
    * - mixed sizes, 60 %, class 0 strict
-     - 91.4 %
+     - 91.1 %
      - 99.3 %
      - 99.4 %
    * - one cell, 95 %, round robin
@@ -699,7 +731,7 @@ is only a rough throughput figure (R8, seed 1).
      -
      - 97.5 %
    * - mixed sizes, 95 %, round robin
-     - 67.8 %
+     - 67.7 %
      - 87.4 %
      - 92.3 %
 
@@ -759,10 +791,17 @@ Known issues
   room into the grant arbiters and the accept cycle from the rows into the
   outputs' pointers remained on that commit. The fold now leaves the
   crosspoints from flops and ``ob_free`` is registered at the scheduler's
-  input, and the whole scheduler has not been synthesized again since.
+  input, the merge of the folds is registered at each output, and the whole
+  scheduler has not been synthesized again since.
 * Synthesis trades the spare time of the 64-input arbiters for area, and then
   builds them as chains of gates. The output unit fails before repair by
-  124 ps that way, and meets the estimate by 22 ps.
+  124 ps that way, and meets the estimate by 22 ps. On ``7a18572`` (``make
+  synth ONLY='^sched_out$'``) it fails by 136 ps before repair on the same
+  arbiter paths and meets the estimate by 1.6 ps. Its admission paths there
+  are the registered free record into ``F`` (-57 ps before repair) and the
+  pending reserve cells into the room flops (-20 ps). The row unit meets
+  the clock on ``eff05ca`` (``make synth ONLY='^sched_row$'``: +97.6 ps,
+  +59.9 ps in the estimate).
 * The slot form of the scheduling bound assumes that no request appears ahead
   of the granted input. The accept form has no such assumption but can be
   checked from outside only at one iteration.
