@@ -99,9 +99,10 @@ is later, so an announcement always finds an empty entry. An announcement is
 appended after the cycle's takes.
 
 At FULL size the request state is 64 x 64 x 12 VOQs of 16 bits (0.79 M flops).
-The rest of the crosspoint (request registers, VC pointers, registered accepts
-and claim positions) adds 0.32 M flops, of which the claim positions are
-0.1 M.
+The rest of the crosspoint (request registers, VC pointers, registered accepts,
+folds and claim positions) adds 0.39 M flops, of which the claim positions are
+0.1 M and the fold's first flags and cell counts 0.07 M (``make synth
+ONLY='^sched_row$'`` on ``eff05ca`` counts 18,293 flops in a row).
 
 Pipeline
 --------
@@ -128,16 +129,19 @@ The same pipeline runs every slot for all engines at once.
        registers. The column applies them to its match state, grant
        pointers, class turn and deficits under the decodes of slot s-1, and
        they select the search start and the class pick of this grant.
-       Accepts of slot s-1 fold into the request state and the admission
-       counters. Each row registers its accept search starts and the lone
-       flag of each crosspoint. Matches issued in slot s-1 appear on ``deq``,
-       and their crossbar selects are registered at the columns
+       Accepts of slot s-1 fold into the request state, and each output
+       registers the merge of their reserves. Each row registers its accept
+       search starts and the lone flag of each crosspoint. Matches issued in
+       slot s-1 appear on ``deq``, and their crossbar selects are registered
+       at the columns
    * - phase 1 (slot s)
      - the grants leave the columns, masked by the engine's output match
        flop; crosspoints check the claims of the grants against the current
        state; every engine's accept arbiters pick per input; the rows update
        their match state and accept pointer, register their accepts and
-       issue the oldest engine's match
+       issue the oldest engine's match; the reserves of the accepts of slot
+       s-1 are added to the admission counters, and the crosspoints register
+       the folds of the accepts of slot s
    * - phase 0 (slot s+1)
      - ``deq`` is valid for the match issued in slot s; the columns apply the
        accepts of slot s and register the crossbar select
@@ -283,7 +287,11 @@ Output admission
 Each output keeps, per VC, a count ``u`` of cells in the obuf plus cells
 reserved for admitted packets not yet arrived. A packet's exact cell count is
 added when its first cell is folded after accept, and ``ob_free`` records
-subtract.
+subtract. The crosspoint registers the fold at the accept, the output
+registers the merge of the folds over its inputs in the grant cycle, and the
+counts change in the accept cycle of the next slot. Each ``ob_free`` record
+is registered at the scheduler's input and subtracts a cycle after it
+arrives.
 
 With capacity ``C = CFG.obuf_cells``, reserve ``R = CFG.vc_reserve``, largest
 packet ``M = CFG.max_pkt_cells`` and shared pool ``S = C - VCS * R``:
@@ -324,13 +332,15 @@ engine's rank) and one of these holds:
   longer head packet still covers the next claim.
 
 An assertion in ``gr_sched_out`` checks that every accept whose claim may
-start a packet had its grant charged. The counts of that
-accept cycle hold every accept up to the accept cycle before, so the accepts
-of the current accept cycle are the ones left out, and each of them has one of
-these grants. A grant is charged whether or not it is accepted, because its
-accept is not known until the end of the cycle in which the room register
-loads. Ranks run from 1 to ``2 * CFG.max_iter``, and a rank past the last has
-no room.
+start a packet had its grant charged. The counts of that accept cycle hold
+every accept up to two accept cycles before. The packets of the accept cycle
+before wait as reserves in the admission's input register, and the room takes
+their cells as held by every VC and as gone from ``F``, which never admits
+more than the exact update would. The accepts of the current accept cycle
+are the ones left out, and each of them has one of these grants. A grant is
+charged whether or not it is accepted, because its accept is not known until
+the end of the cycle in which the room register loads. Ranks run from 1 to
+``2 * CFG.max_iter``, and a rank past the last has no room.
 
 Charging every start on every VC is needed because a packet on another VC can
 still take up to one largest packet of the shared pool. The testbench found
@@ -340,13 +350,26 @@ first, and under load every grant cycle then followed an accept, so first
 cells needed room for two largest packets while continuations went on, and a
 VOQ could wait for room far longer than the arbiters explain.
 
-The charge is more than the earlier rule's only by grants that are refused or
-lose their claim, and like that rule it is at most ``I`` packets, so the
-youngest engine checks a rank of at most ``I + 1``. The scheduling bound and
-its room condition of ``I + 1`` largest packets are therefore unchanged.
+The grant charge is more than the earlier rule's only by grants that are
+refused or lose their claim, and like that rule it is at most ``I`` packets,
+so the youngest engine checks a rank of at most ``I + 1``. The pending
+reserves add at most ``I`` largest packets, so the room condition of the
+scheduling bound is ``2 * I + 1`` largest packets.
+
+We registered the merge because the merge over 64 inputs and the add into
+the counts and ``F`` took most of the grant cycle at the output (``make synth
+ONLY='^sched_out$'`` on ``a9283f1``: -92 ps before repair from the fold ports
+into ``F``, with a fifth of the period left for the wire from the
+crosspoints). A first version charged each pending reserve as one more rank,
+a largest packet. In a working copy, the FORMAL unit test (``make test
+ONLY='^sched'``) then failed its check that one output is busy in every slot
+at three iterations, because one-cell packets were charged 4 cells each in
+an obuf of 32. Charging the cells themselves passes it.
 
 The crosspoints form their requests from rank-1 room (``room_first``), which
-is registered in every cycle from the counts and ``F`` without a charge.
+is registered in every cycle from the counts and ``F`` without a charge. The
+request registers load from the value registered at the end of the grant
+cycle, when no reserve waits in the input register.
 
 A fenced output VC (``ob_fence``) has room at every rank, so its waiting
 packets are granted without a room check and leave their VOQs. Its count goes
@@ -365,12 +388,14 @@ at all times.
    * - Event
      - Effect on ``adm_count``
    * - accept of a packet's first cell in cycle ``t`` (accept cycle)
-     - the packet's cell count is added, visible from ``t + 2``
+     - the packet's cell count is added, visible from ``t + 3``
    * - ``ob_free`` record at the scheduler input in cycle ``t``
-     - its count is subtracted, visible from ``t + 1``
+     - its count is subtracted, visible from ``t + 2``
    * - ``fl_cmd`` for port ``p`` in cycle ``t``
-     - every count of output ``p`` is zero from ``t + 2``, and a record in
-       ``t + 1`` is lost
+     - every count of output ``p`` is zero from ``t + 2``. Records of output
+       ``p`` in ``t - 1`` and earlier are applied before the clear, those in
+       ``t`` and ``t + 1`` are dropped, and those from ``t + 2`` on are
+       applied after it
 
 Masks and flush
 ---------------
@@ -409,10 +434,13 @@ The flush command is treated the same way. It is decoded per port and
 registered in every crosspoint and output, so no flop drives the clears of a
 whole row and column.
 
-Every wire between the rows and the columns carries the logic of one end
-only. The grants start at the grant flops and the rows compute on them, and
-the accepts start at the rows' accept flops and the columns compute on them.
-No path runs from the accept arbiters of a row into a column in one cycle.
+Every wire between the rows and the columns, and between the scheduler and
+another unit, carries the logic of one end only. The grants start at the
+grant flops and the rows compute on them, and the accepts start at the rows'
+accept flops and the columns compute on them. The fold of the accepts leaves
+the crosspoint from flops and ends at the merge register of each output's
+admission, and ``ob_free`` ends at a register beside it. No path runs from
+the accept arbiters of a row into a column in one cycle.
 
 The grant cycle runs from registered requests, summaries, room and engine
 decodes through a VC select of the room bit, the 64-input arbiters, a 4:1
@@ -477,6 +505,14 @@ steps keep it short:
   loads, with the VC compare made before the accepts arrive, so the grant
   cycle reads it from a flop.
 - The accepted VC is picked by the one-hot accept, not by the encoded index.
+- The fold to the admission counters (accepted VC, first-cell flag, cell
+  count) is registered at the accept. In the accept cycle the request state
+  is the one the claim positions were formed for, so the first flag and size
+  at each position are read from it, and each class selects those of its
+  requested VC from flops. The grant's class selects among the classes as
+  the claim check runs, and the accepts of the lower engines only pick the
+  position. We read the sizes there rather than register them per class in
+  the grant cycle, which would have added 72 flops to every crosspoint.
 - The accepts reach the outputs registered, and the turn and deficits are
   updated from them in the following grant cycle. The class pick of that
   cycle is selected for the updated turn, so its choice is the same as with
@@ -487,8 +523,14 @@ steps keep it short:
 The fold, the request formation, the summaries and the room arithmetic each
 have a cycle of their own, outside the grant and accept loop. Within them:
 
-- The fold reads the size of the packet starting at each position from the
-  counts of the registered state, beside the takes.
+- ``ob_free`` and the merge of the reserves are registered before the
+  counters and the free shared pool. The reserve left and the saturated
+  shared part of each VC are registered beside its count, from the next
+  count, so the free's shared part and the spills of the reserves into the
+  pool start at flops.
+- The cells of the registered reserves are summed from flops at the start
+  of the accept cycle and added to each count and taken from ``F`` ahead of
+  the room compares.
 - The state after every take count is formed from the registered state, and
   the accepted VCs only select one.
 - The single-request flags and the summaries are reduced as trees.
@@ -586,7 +628,8 @@ Invariants and assertions
      - ``gr_sched_xpoint``
    * - sum of the VC counts within ``obuf_cells``, shared parts within the pool,
        no free beyond the count, free shared pool register equal to the pool
-       less the shared parts
+       less the shared parts, registered reserve left and shared part of each
+       VC equal to those of its count
      - ``gr_sched_admit``
    * - every accept whose claim may start a packet had its grant charged in
        the rank, checked when the registered accept arrives against the
@@ -611,12 +654,12 @@ coverage run:
 - ``cov_queue_empties`` (``gr_sched_xpoint``): more engines grant a VOQ in
   one cycle than it has cells left, so a later iteration still carries the
   request of a queue that has emptied;
-- ``cov_vc_fills`` (``gr_sched_admit``): a packet is admitted to an output VC
-  that had rank-1 room, and two cycles later the VC has none, so it filled in
-  the slot its first cell was granted.
+- ``cov_vc_fills`` (``gr_sched_admit``): a packet's reserve is added to an
+  output VC that had rank-1 room, and two cycles later the VC has none, so
+  that packet filled it.
 
 A run of the FORMAL unit test at seed 1 with a print on each cover reached
-them 3,394 and 986 times.
+them 3,394 and 986 times, on a commit before the fold was registered.
 
 Verification
 ------------
@@ -646,12 +689,12 @@ holds the VC's returns. Every cycle it checks:
   do not hold, with room taken from the model obuf's counts.
 
 The model obuf takes a return off its counts in the cycle it drives
-``ob_free``, and the scheduler's room registers see it two cycles later. The
-room of the bound is therefore judged with the returns of the last three
-cycles still counted. Without that, the check started waits on room the
-scheduler could not yet see, and a VOQ could be counted one cell over ``N + 1``
-at one iteration (FORMAL, iteration change test, on the design before and
-after the timing changes).
+``ob_free``, and the scheduler's room registers see it three cycles later,
+one of them in the input register. The room of the bound is therefore judged
+with the returns of the last four cycles still counted. Without that, the
+check started waits on room the scheduler could not yet see, and a VOQ
+could be counted one cell over ``N + 1`` at one iteration (FORMAL, iteration
+change test, on the design before and after the timing changes).
 
 At the end of the random, fence and flush tests, once every return has been
 made, ``adm_count`` must equal the model obuf's counts.
@@ -744,8 +787,10 @@ The class shares came out at 0.5333, 0.2667, 0.1333 and 0.0667 at both
 iteration counts. At one iteration the longest wait was 95 cells of the
 output with quanta 1 (``N`` is 96) and 239 with quanta 4:3:2:1 (``N`` is 240
 for class 3), so the bound in accepts is reached and not passed. The longest
-waits in slots were 162 with quanta 1 and 401 with 4:3:2:1, well inside
-``W``. These are seed 1 on the present design. Seeds 1 to 7 gave the same
+waits in slots were 177 with quanta 1 and 402 with 4:3:2:1, well inside
+``W``. These are seed 1 on ``7a18572`` (``make test ONLY='^sched'``), and
+the figures before the merge of the folds was registered were 162 and 401
+slots with the same accept figures. Seeds 1 to 7 gave the same
 accept figures, and 142 to 200 and 275 to 408 slots, before the admission
 change. The admission test left 15 free shared cells after the fill at both
 iteration counts, below the 16 cells of a largest packet. With the pool check
@@ -759,7 +804,9 @@ the admission assertions report it. The design passes it.
 
 The random tests also print the share of linked cells that left while traffic
 ran. The share stays below 100 % by the few cells in flight at the end, so it
-is only a rough throughput figure (R8, seed 1).
+is only a rough throughput figure (R8, seed 1, ``7a18572``). The two figures
+at one iteration were 91.4 % and 67.8 % before the merge of the folds was
+registered.
 
 .. list-table::
    :header-rows: 1
@@ -769,7 +816,7 @@ is only a rough throughput figure (R8, seed 1).
      - I = 2
      - I = 3
    * - mixed sizes, 60 %, class 0 strict
-     - 91.4 %
+     - 91.1 %
      - 99.3 %
      - 99.4 %
    * - one cell, 95 %, round robin
@@ -777,7 +824,7 @@ is only a rough throughput figure (R8, seed 1).
      -
      - 97.5 %
    * - mixed sizes, 95 %, round robin
-     - 67.8 %
+     - 67.7 %
      - 87.4 %
      - 92.3 %
 
@@ -833,18 +880,21 @@ Known issues
   repair and 35 ps in the estimate (measured results, Synthesis). The room
   arithmetic, the rank select, the phase broadcast and the configuration
   broadcast are gone from its failing paths. The fold of an accept into the
-  free shared pool and counts, the free records into the pool and the engine
-  room into the grant arbiters remained in that run. The accept cycle from
-  the rows into the outputs' pointers has since been cut by the rows' accept
-  registers, and the whole scheduler has not been run again. In the
-  crosspoint, the guarded select of the accepted VC's packet size and start
-  flag is built as a priority chain, which is most of the row's share of the
-  worst fold path.
+  free shared pool and counts, the free records into the pool, the engine
+  room into the grant arbiters and the accept cycle from the rows into the
+  outputs' pointers remained on that commit. The fold now leaves the
+  crosspoints from flops and ``ob_free`` is registered at the scheduler's
+  input, the merge of the folds is registered at each output, and the whole
+  scheduler has not been synthesized again since.
 * Synthesis trades the spare time of the 64-input arbiters for area, and then
-  builds them as chains of gates. The output unit failed before repair by
-  124 ps that way, and met the estimate by 22 ps. With the encoders moved out
-  of the grant cycle, its grant path fails before repair by 54 ps, and the
-  unit meets the estimate by 12.4 ps (Timing).
+  builds them as chains of gates. The output unit fails before repair by
+  124 ps that way, and meets the estimate by 22 ps. On ``7a18572`` (``make
+  synth ONLY='^sched_out$'``) it fails by 136 ps before repair on the same
+  arbiter paths and meets the estimate by 1.6 ps. Its admission paths there
+  are the registered free record into ``F`` (-57 ps before repair) and the
+  pending reserve cells into the room flops (-20 ps). The row unit meets
+  the clock on ``eff05ca`` (``make synth ONLY='^sched_row$'``: +97.6 ps,
+  +59.9 ps in the estimate).
 * The slot form of the scheduling bound assumes that no request appears ahead
   of the granted input. The accept form has no such assumption but can be
   checked from outside only at one iteration.
