@@ -71,19 +71,33 @@ module gr_sched_admit #(
   // end at the merge and the counts and the free shared pool start from flops. The
   // reserves reach the counts a cycle later, at the end of the accept cycle, so the room
   // that loads then charges them by their cells. The flush drops them as it drops a free.
-  logic [NE-1:0]          reserve_valid_q;
-  logic [NE-1:0][VIW-1:0] reserve_vc_q;
-  logic [NE-1:0][ CW-1:0] reserve_cells_q;
+  // Their cells are also summed here, for the room of the next cycle.
+  localparam int unsigned PENDING_W = CW + $clog2(NE + 1);
+
+  logic [       NE-1:0]          reserve_valid_q;
+  logic [       NE-1:0][VIW-1:0] reserve_vc_q;
+  logic [       NE-1:0][ CW-1:0] reserve_cells_q;
+  logic [PENDING_W-1:0]          pending_d;
+  logic [PENDING_W-1:0]          pending;  // cells of the registered reserves
+
+  always_comb begin
+    pending_d = '0;
+    for (int e = 0; e < NE; e++) begin
+      pending_d = pending_d + (reserve_valid[e] ? PENDING_W'(reserve_cells[e]) : '0);
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       reserve_valid_q <= '0;
       reserve_vc_q    <= '0;
       reserve_cells_q <= '0;
+      pending         <= '0;
     end else begin
       reserve_valid_q <= clear ? '0 : reserve_valid;
       reserve_vc_q    <= reserve_vc;
       reserve_cells_q <= reserve_cells;
+      pending         <= clear ? '0 : pending_d;
     end
   end
 
@@ -277,46 +291,43 @@ module gr_sched_admit #(
   //
   // The cells of the registered reserves are not in the counts yet. They are taken as held
   // by every VC and as gone from the pool, which never admits more than the exact update
-  // would, and they come from flops early in the cycle.
+  // would. They are added to the constant of each rank, shared by all VCs, so the count
+  // still passes a single add before the compares.
   localparam int unsigned LIMIT_W = FREE_W + 8;
-  localparam int unsigned PENDING_W = CW + $clog2(NE + 1);
 
-  logic [PENDING_W-1:0] pending;  // cells of the registered reserves
   logic signed [LIMIT_W-1:0] pool_seen;  // F less the pending cells
   logic signed [LIMIT_W-1:0] scaled_pool[C];  // pool_seen << code per class
+  logic signed [LIMIT_W-1:0] rank_offset[RANKS];  // r * M - R plus the pending cells
   logic [V-1:0][RANKS-1:0] room_d;
 
   always_comb begin
-    pending = '0;
-    for (int e = 0; e < NE; e++) begin
-      pending = pending + (reserve_valid_q[e] ? PENDING_W'(reserve_cells_q[e]) : '0);
-    end
     pool_seen = LIMIT_W'(free_pool_q) - LIMIT_W'(pending);
     for (int c = 0; c < C; c++) begin
       scaled_pool[c] = pool_seen <<< alpha[c];
+    end
+    for (int r = 1; r <= RANKS; r++) begin
+      rank_offset[r-1] = LIMIT_W'(r * MAX_PKT) - LIMIT_W'(RESERVE) + LIMIT_W'(pending);
     end
   end
 
   always_comb begin
     for (int v = 0; v < V; v++) begin
       logic signed [LIMIT_W-1:0] pool;
-      logic signed [LIMIT_W-1:0] held;  // count with the pending cells
       pool = scaled_pool[0];
       for (int c = 1; c < C; c++) begin
         if (v / VPC == c) begin
           pool = scaled_pool[c];
         end
       end
-      held = LIMIT_W'(count_q[v]) + LIMIT_W'(pending);
       for (int r = 1; r <= RANKS; r++) begin
         logic                      need_zero;
         logic signed [LIMIT_W-1:0] excess;  // s + need
         logic signed [LIMIT_W-1:0] need;
         logic                      pool_ok;
         logic                      threshold_ok;
-        excess = held + LIMIT_W'(r * MAX_PKT) - LIMIT_W'(RESERVE);
+        excess = LIMIT_W'(count_q[v]) + rank_offset[r-1];
         need_zero = excess <= 0;
-        need = (held >= LIMIT_W'(RESERVE)) ? LIMIT_W'(r * MAX_PKT) : excess;
+        need = (excess >= LIMIT_W'(r * MAX_PKT)) ? LIMIT_W'(r * MAX_PKT) : excess;
         pool_ok = need <= pool_seen;
         threshold_ok = (excess <<< 3) <= pool;
         room_d[v][r-1] = fence[v] || need_zero || (pool_ok && threshold_ok);
@@ -401,6 +412,18 @@ module gr_sched_admit #(
     cover property (@(posedge clk) disable iff (!rst_n)
         (reserved && room_first[v] && !fence[v]) ##2 !room_first[v]);
   end
+
+  logic [PENDING_W-1:0] pending_sum;
+
+  always_comb begin
+    pending_sum = '0;
+    for (int e = 0; e < NE; e++) begin
+      pending_sum = pending_sum + (reserve_valid_q[e] ? PENDING_W'(reserve_cells_q[e]) : '0);
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n) pending == pending_sum)
+  else $error("pending cells differ from the registered reserves");
 
   logic [V-1:0] parts_agree;
 
