@@ -482,9 +482,10 @@ have a cycle of their own, outside the grant and accept loop. Within them:
   shared part of each VC are registered beside its count, from the next
   count, so the free's shared part and the spills of the reserves into the
   pool start at flops.
-- The cells of the registered reserves are summed from flops at the start
-  of the accept cycle and added to each count and taken from ``F`` ahead of
-  the room compares.
+- The cells of the reserves are summed beside the merge register and
+  registered with it. In the accept cycle the sum is added to the constant
+  of each rank and taken from ``F``, so each count still passes one add
+  before the room compares.
 - The state after every take count is formed from the registered state, and
   the accepted VCs only select one.
 - The single-request flags and the summaries are reduced as trees.
@@ -795,13 +796,13 @@ Known issues
   scheduler has not been synthesized again since.
 * Synthesis trades the spare time of the 64-input arbiters for area, and then
   builds them as chains of gates. The output unit fails before repair by
-  124 ps that way, and meets the estimate by 22 ps. On ``7a18572`` (``make
-  synth ONLY='^sched_out$'``) it fails by 136 ps before repair on the same
-  arbiter paths and meets the estimate by 1.6 ps. Its admission paths there
-  are the registered free record into ``F`` (-57 ps before repair) and the
-  pending reserve cells into the room flops (-20 ps). The row unit meets
-  the clock on ``eff05ca`` (``make synth ONLY='^sched_row$'``: +97.6 ps,
-  +59.9 ps in the estimate).
+  124 ps that way, and meets the estimate by 22 ps. On ``446702a`` (``make
+  synth ONLY='^sched_out$'``) it fails by 162 ps before repair on the same
+  arbiter paths and meets the estimate by 1.3 ps, also on an arbiter path.
+  Its worst admission path there is the registered free record into ``F``
+  (-32.5 ps before repair, +22.9 ps in the estimate). The row unit meets the
+  clock on ``eff05ca`` (``make synth ONLY='^sched_row$'``: +97.6 ps, +59.9 ps
+  in the estimate).
 * The slot form of the scheduling bound assumes that no request appears ahead
   of the granted input. The accept form has no such assumption but can be
   checked from outside only at one iteration.
