@@ -13,6 +13,7 @@ rtl/common/gr_crc16.sv
 rtl/common/gr_rst_sync.sv
 rtl/common/gr_delay.sv
 rtl/ingress/gr_ingress.sv
+rtl/route/gr_route_tables.sv
 rtl/route/gr_route.sv
 rtl/ibuf/gr_ibuf_credit.sv
 rtl/ibuf/gr_ibuf_free.sv

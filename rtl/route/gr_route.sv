@@ -33,12 +33,8 @@ module gr_route #(
   import gr_pkg::*;
 
   // SIZES
-  localparam int unsigned TABLES = 4;  // group, switch, endpoint, intermediate-group list
   localparam int unsigned INDEX_W = GR_TABLE_INDEX_W;
-  localparam int unsigned RAM_ADDR_W = INDEX_W + 1;  // {bank, index}
-  localparam int unsigned ENTRY_W = $bits(gr_route_entry_t);
   localparam int unsigned LOOKUP_LAT = 4;
-  localparam int unsigned CSR_RD_LAT = 8;
   localparam int unsigned VCS = gr_vcs(CFG);
   localparam int unsigned LAST_PHASE =
       (CFG.vcs_per_class - 1 < GR_MAX_HOP_PHASE) ? CFG.vcs_per_class - 1 : GR_MAX_HOP_PHASE;
@@ -46,144 +42,32 @@ module gr_route #(
   typedef logic [PORT_W-1:0] port_t;
   typedef logic [GR_VC_W-1:0] vc_t;
   typedef logic [INDEX_W-1:0] index_t;
-  typedef logic [RAM_ADDR_W-1:0] ram_addr_t;
-
-  function automatic int unsigned table_entries(gr_table_e table_number);
-    case (table_number)
-      GR_TABLE_GROUP:  return CFG.group_entries;
-      GR_TABLE_SWITCH: return CFG.switch_entries;
-      GR_TABLE_UGAL:   return GR_UGAL_LIST;
-      default:         return CFG.endpoint_entries;
-    endcase
-  endfunction
-
-  localparam int unsigned ROUTE_ENTRIES =
-      (CFG.group_entries > CFG.switch_entries) ?
-      ((CFG.group_entries > CFG.endpoint_entries) ? CFG.group_entries : CFG.endpoint_entries) :
-      ((CFG.switch_entries > CFG.endpoint_entries) ? CFG.switch_entries : CFG.endpoint_entries);
-  localparam int unsigned MAX_ENTRIES =
-      (ROUTE_ENTRIES > GR_UGAL_LIST) ? ROUTE_ENTRIES : GR_UGAL_LIST;
-
-  if (MAX_ENTRIES > (1 << INDEX_W)) begin : g_bad_entries
-    $error("gr_route: a table has more entries than the register index can address");
-  end
 
   if (VCS > (1 << GR_VC_W)) begin : g_bad_vcs
     $error("gr_route: VC count exceeds the VC field");
   end
 
   function automatic logic index_in_range(gr_table_e table_number, index_t index);
-    return 32'(index) < table_entries(table_number);
+    case (table_number)
+      GR_TABLE_GROUP:  return 32'(index) < CFG.group_entries;
+      GR_TABLE_SWITCH: return 32'(index) < CFG.switch_entries;
+      default:         return 32'(index) < CFG.endpoint_entries;
+    endcase
   endfunction
 
-  // TABLE RAMS
-  // The tables are stored without check bits: only the buffer memories are protected, and the
-  // encoder would sit on the write path behind rt_wr and the walk. The walk below clears the
-  // tables, so the wrappers' status outputs are left unused.
-  logic            [TABLES-1:0] ram_rd_en;
-  ram_addr_t       [TABLES-1:0] ram_rd_addr;
-  gr_route_entry_t [TABLES-1:0] ram_rd_data;
-  logic            [TABLES-1:0] ram_wr_en;
-  ram_addr_t       [TABLES-1:0] ram_wr_addr;
-  gr_route_entry_t [TABLES-1:0] ram_wr_data;
-
-  for (genvar t = 0; t < TABLES; t++) begin : g_table
-    localparam int unsigned DEPTH = 2 * table_entries(gr_table_e'(t));
-    localparam int unsigned ADDR_W = gr_clog2(DEPTH);
-
-    logic [ENTRY_W-1:0] rd_word;
-    /* verilator lint_off UNUSEDSIGNAL */
-    logic [        1:0] rd_err;
-    logic [        1:0] scrub_err;
-    logic               scrub_hold;
-    logic               ram_init_done;
-    /* verilator lint_on UNUSEDSIGNAL */
-
-    gr_ram_1r1w #(
-        .DEPTH(DEPTH),
-        .WIDTH(ENTRY_W),
-        .ECC  (1'b0)
-    ) u_ram (
-        .clk           (clk),
-        .rst_n         (rst_n),
-        .wr_en         (ram_wr_en[t]),
-        .wr_addr       (ADDR_W'({ram_wr_addr[t][INDEX_W], ram_wr_addr[t][ADDR_W-2:0]})),
-        .wr_data       (ram_wr_data[t]),
-        .rd_en         (ram_rd_en[t]),
-        .rd_addr       (ADDR_W'({ram_rd_addr[t][INDEX_W], ram_rd_addr[t][ADDR_W-2:0]})),
-        .rd_data       (rd_word),
-        .rd_err        (rd_err),
-        .scrub_en      (1'b0),
-        .scrub_interval('0),
-        .scrub_err     (scrub_err),
-        .scrub_hold    (scrub_hold),
-        .init_done     (ram_init_done)
-    );
-
-    assign ram_rd_data[t] = rd_word;
-  end
-
-  // DRAW RAM
-  // A second copy of the group table's valid bit and primary port, read one cycle after the
-  // lookup at the drawn group. It is written with the group table and copied from its read
-  // data, so its read port serves only the UGAL check.
-  typedef struct packed {
-    logic                       valid;
-    logic [GR_TABLE_PORT_W-1:0] primary;
-  } draw_entry_t;
-
-  localparam int unsigned DRAW_DEPTH = 2 * CFG.group_entries;
-  localparam int unsigned DRAW_ADDR_W = gr_clog2(DRAW_DEPTH);
-
-  logic              draw_rd_en;
-  ram_addr_t         draw_rd_addr;
-  draw_entry_t       draw_rd_data;
-  logic              draw_wr_en;
-  ram_addr_t         draw_wr_addr;
-  draw_entry_t       draw_wr_data;
-
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic        [1:0] draw_rd_err;
-  logic        [1:0] draw_scrub_err;
-  logic              draw_scrub_hold;
-  logic              draw_init_done;
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  gr_ram_1r1w #(
-      .DEPTH(DRAW_DEPTH),
-      .WIDTH($bits(draw_entry_t)),
-      .ECC  (1'b0)
-  ) u_draw_ram (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .wr_en         (draw_wr_en),
-      .wr_addr       (DRAW_ADDR_W'({draw_wr_addr[INDEX_W], draw_wr_addr[DRAW_ADDR_W-2:0]})),
-      .wr_data       (draw_wr_data),
-      .rd_en         (draw_rd_en),
-      .rd_addr       (DRAW_ADDR_W'({draw_rd_addr[INDEX_W], draw_rd_addr[DRAW_ADDR_W-2:0]})),
-      .rd_data       (draw_rd_data),
-      .rd_err        (draw_rd_err),
-      .scrub_en      (1'b0),
-      .scrub_interval('0),
-      .scrub_err     (draw_scrub_err),
-      .scrub_hold    (draw_scrub_hold),
-      .init_done     (draw_init_done)
-  );
-
   // BANK STATE
-  logic      active_q;
-  logic      init_active_q;
-  ram_addr_t init_addr_q;
-  logic      copy_active_q;
-  index_t    copy_index_q;
-  logic      copy_data_q;  // copy read data at the RAM outputs
-  index_t    copy_data_index_q;
-  logic      copy_wr_q;
-  index_t    copy_wr_index_q;
-  logic      lookup_bank;
-  logic      stale_in_flight;
+  logic                                  active;
+  logic                                  copy_busy;
+  logic                                  lookup_bank;
+  logic                                  stale_in_flight;
 
-  assign lookup_bank = swap ? !active_q : active_q;
+  gr_route_entry_t                       group_entry;
+  gr_route_entry_t                       local_entry;
+  logic            [GR_TABLE_PORT_W-1:0] list_group;
+  logic                                  draw_valid;
+  logic            [GR_TABLE_PORT_W-1:0] draw_primary;
+
+  assign lookup_bank = swap ? !active : active;
 
   // DRAW
   // A 16-bit LFSR advanced eight steps per cycle gives a fresh byte every cycle; the port
@@ -219,7 +103,7 @@ module gr_route #(
 
   count_t              incoming_count;
 
-  assign incoming_count = shadow[!active_q].ugal_count;
+  assign incoming_count = shadow[!active].ugal_count;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -247,17 +131,21 @@ module gr_route #(
   gr_table_e                          table_sel;
   gr_class_profile_t                  profile;
   logic                               adaptive;
-  index_t            [    TABLES-1:0] lookup_index;
+  logic                               at_own_switch;
+  index_t                             lookup_group;
+  index_t                             lookup_local;
 
-  assign hdr         = req.hdr;
-  assign via_inter   = hdr.nonmin && (hdr.inter_group != cfg.own_group);
-  assign route_group = via_inter ? hdr.inter_group : hdr.dst_group;
-  assign leave_group = (route_group != cfg.own_group);
+  assign hdr           = req.hdr;
+  assign via_inter     = hdr.nonmin && (hdr.inter_group != cfg.own_group);
+  assign route_group   = via_inter ? hdr.inter_group : hdr.dst_group;
+  assign leave_group   = (route_group != cfg.own_group);
+
+  assign at_own_switch = (hdr.dst_switch == cfg.own_switch);
 
   always_comb begin
     if (leave_group) begin
       table_sel = GR_TABLE_GROUP;
-    end else if (hdr.dst_switch != cfg.own_switch) begin
+    end else if (!at_own_switch) begin
       table_sel = GR_TABLE_SWITCH;
     end else begin
       table_sel = GR_TABLE_ENDPOINT;
@@ -294,10 +182,9 @@ module gr_route #(
     end
   end
 
-  assign lookup_index[GR_TABLE_GROUP] = index_t'(route_group);
-  assign lookup_index[GR_TABLE_SWITCH] = index_t'(hdr.dst_switch);
-  assign lookup_index[GR_TABLE_ENDPOINT] = index_t'(hdr.dst_endpoint);
-  assign lookup_index[GR_TABLE_UGAL] = draw_index_q[lookup_bank];
+  // The switch and endpoint tables share one RAM, so its address depends on the switch compare.
+  assign lookup_group = index_t'(route_group);
+  assign lookup_local = at_own_switch ? index_t'(hdr.dst_endpoint) : index_t'(hdr.dst_switch);
 
   logic                       s1_valid_q;
   logic                       s1_bank_q;
@@ -326,7 +213,7 @@ module gr_route #(
   always_ff @(posedge clk) begin
     if (req.valid) begin
       s1_table_q       <= table_sel;
-      s1_index_ok_q    <= index_in_range(table_sel, lookup_index[table_sel]);
+      s1_index_ok_q    <= index_in_range(table_sel, leave_group ? lookup_group : lookup_local);
       s1_adaptive_q    <= adaptive;
       s1_vc_q          <= vc_t'(hdr.cls) * vc_t'(CFG.vcs_per_class) + vc_t'(hdr.hop_phase);
       s1_phase_over_q  <= (32'(hdr.hop_phase) > LAST_PHASE) || (32'(hdr.cls) >= CFG.classes);
@@ -344,17 +231,17 @@ module gr_route #(
   logic            s1_primary_ok;
   logic            s1_alternate_ok;
 
-  assign s1_entry = ram_rd_data[s1_table_q];
+  assign s1_entry = (s1_table_q == GR_TABLE_GROUP) ? group_entry : local_entry;
   assign s1_primary_ok = (32'(s1_entry.primary) < CFG.ports);
   assign s1_alternate_ok = s1_adaptive_q && (32'(s1_entry.alternate) < CFG.ports) &&
       (s1_entry.alternate != s1_entry.primary);
 
   // The drawn group's entry is read from the bank the packet latched.
   logic [GR_GROUP_W-1:0] s1_draw_group;
+  logic                  draw_rd_en;
 
-  assign s1_draw_group = ram_rd_data[GR_TABLE_UGAL].primary;
+  assign s1_draw_group = list_group;
   assign draw_rd_en    = s1_valid_q && s1_ugal_q;
-  assign draw_rd_addr  = {s1_bank_q, index_t'(s1_draw_group)};
 
   logic                   s2_valid_q;
   logic                   s2_bank_q;
@@ -424,9 +311,9 @@ module gr_route #(
   logic  [GR_DEPTH_W-1:0] draw_depth;
   logic                   draw_en;
 
-  assign draw_ok    = draw_rd_data.valid && (32'(draw_rd_data.primary) < CFG.ports) &&
+  assign draw_ok    = draw_valid && (32'(draw_primary) < CFG.ports) &&
       !s2_draw_local_q;
-  assign draw_port = port_t'(draw_rd_data.primary);
+  assign draw_port = port_t'(draw_primary);
   assign draw_depth = depth[draw_port];
   assign draw_en = cfg.port_en[draw_port];
 
@@ -537,179 +424,46 @@ module gr_route #(
     end
   end
 
-  // SWAP AND COPY
-  // The copy reads the new active bank only in cycles the lookup and the CSR read leave free,
-  // and writes the same index of the new shadow bank two cycles later. The read data is
-  // registered first, so the wrappers' decoder and encoder are not on one path.
-  logic csr_rd_pending_q;
-  logic copy_rd;
-  logic csr_rd;
-  logic copy_last;
+  // TABLES
+  gr_route_tables #(
+      .CFG        (CFG),
+      .rt_wr_t    (rt_wr_t),
+      .rt_rd_t    (rt_rd_t),
+      .rt_rd_rsp_t(rt_rd_rsp_t)
+  ) u_tables (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .rt_wr          (rt_wr),
+      .swap           (swap),
+      .active         (active),
+      .copy_busy      (copy_busy),
+      .rt_rd          (rt_rd),
+      .rt_rd_rsp      (rt_rd_rsp),
+      .lookup_valid   (req.valid),
+      .lookup_bank    (lookup_bank),
+      .lookup_group   (lookup_group),
+      .lookup_endpoint(at_own_switch),
+      .lookup_local   (lookup_local),
+      .lookup_draw    (draw_index_q[lookup_bank]),
+      .group_entry    (group_entry),
+      .local_entry    (local_entry),
+      .list_group     (list_group),
+      .draw_rd_en     (draw_rd_en),
+      .draw_bank      (s1_bank_q),
+      .draw_group     (index_t'(s1_draw_group)),
+      .draw_valid     (draw_valid),
+      .draw_primary   (draw_primary),
+      .init_done      (init_done)
+  );
 
-  assign csr_rd    = !req.valid && csr_rd_pending_q;
-  assign copy_rd   = !req.valid && !csr_rd_pending_q && copy_active_q;
-  assign copy_last = (32'(copy_index_q) == MAX_ENTRIES - 1);
+  // SWAP BUSY
+  // Shadow writes wait after a swap until the copy has ended and no packet of the old bank is
+  // left in the pipeline.
+  assign stale_in_flight = (s1_valid_q && (s1_bank_q != active)) ||
+      (s2_valid_q && (s2_bank_q != active)) || (s3_valid_q && (s3_bank_q != active)) ||
+      (rsp.valid && (rsp_bank_q != active));
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      active_q          <= 1'b0;
-      copy_active_q     <= 1'b0;
-      copy_index_q      <= '0;
-      copy_data_q       <= 1'b0;
-      copy_data_index_q <= '0;
-      copy_wr_q         <= 1'b0;
-      copy_wr_index_q   <= '0;
-    end else begin
-      copy_data_q <= copy_rd;
-      copy_wr_q   <= copy_data_q;
-      if (copy_rd) begin
-        copy_data_index_q <= copy_index_q;
-      end
-      if (copy_data_q) begin
-        copy_wr_index_q <= copy_data_index_q;
-      end
-      if (swap) begin
-        active_q      <= !active_q;
-        copy_active_q <= 1'b1;
-        copy_index_q  <= '0;
-      end else if (copy_rd) begin
-        copy_active_q <= !copy_last;
-        copy_index_q  <= copy_index_q + 1'b1;
-      end
-    end
-  end
-
-  assign stale_in_flight = (s1_valid_q && (s1_bank_q != active_q)) ||
-      (s2_valid_q && (s2_bank_q != active_q)) || (s3_valid_q && (s3_bank_q != active_q)) ||
-      (rsp.valid && (rsp_bank_q != active_q));
-
-  assign swap_busy = copy_active_q || copy_data_q || copy_wr_q || stale_in_flight;
-
-  gr_route_entry_t [TABLES-1:0] copy_entry_q;
-
-  always_ff @(posedge clk) begin
-    if (copy_data_q) begin
-      copy_entry_q <= ram_rd_data;
-    end
-  end
-
-  // INITIALIZATION WALK
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      init_active_q <= 1'b1;
-      init_addr_q   <= '0;
-    end else if (init_active_q) begin
-      init_addr_q   <= init_addr_q + 1'b1;
-      init_active_q <= (32'(init_addr_q) != 2 * MAX_ENTRIES - 1);
-    end
-  end
-
-  assign init_done = !init_active_q;
-
-  // CSR READ
-  gr_table_e csr_rd_table_q;
-  index_t    csr_rd_index_q;
-  logic      csr_rd_data_q;
-  gr_table_e csr_rd_data_table_q;
-  logic      csr_rd_data_ok_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      csr_rd_pending_q <= 1'b0;
-      csr_rd_data_q    <= 1'b0;
-    end else begin
-      csr_rd_data_q <= csr_rd;
-      if (rt_rd.valid) begin
-        csr_rd_pending_q <= 1'b1;
-      end else if (csr_rd) begin
-        csr_rd_pending_q <= 1'b0;
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (rt_rd.valid) begin
-      csr_rd_table_q <= rt_rd.table_sel;
-      csr_rd_index_q <= rt_rd.index;
-    end
-    // A read that lands during the walk answers an invalid entry, which is what the walk
-    // is about to write there.
-    if (csr_rd) begin
-      csr_rd_data_table_q <= csr_rd_table_q;
-      csr_rd_data_ok_q    <= index_in_range(csr_rd_table_q, csr_rd_index_q) && !init_active_q;
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      rt_rd_rsp <= '0;
-    end else begin
-      rt_rd_rsp.valid <= csr_rd_data_q;
-      if (csr_rd_data_q) begin
-        rt_rd_rsp.entry <= csr_rd_data_ok_q ? ram_rd_data[csr_rd_data_table_q] : '0;
-      end
-    end
-  end
-
-  // While the copy runs the shadow bank is only partly written, so reads are taken from the
-  // active bank, which is what the shadow will hold once the copy ends.
-  logic csr_rd_bank;
-
-  assign csr_rd_bank = copy_active_q ? active_q : !active_q;
-
-  // RAM READ PORTS
-  always_comb begin
-    for (int t = 0; t < TABLES; t++) begin
-      ram_rd_en[t]   = 1'b0;
-      ram_rd_addr[t] = '0;
-      if (req.valid) begin
-        ram_rd_en[t]   = 1'b1;
-        ram_rd_addr[t] = {lookup_bank, lookup_index[t]};
-      end else if (csr_rd) begin
-        ram_rd_en[t] = (csr_rd_table_q == gr_table_e'(t)) &&
-            index_in_range(gr_table_e'(t), csr_rd_index_q);
-        ram_rd_addr[t] = {csr_rd_bank, csr_rd_index_q};
-      end else if (copy_rd) begin
-        ram_rd_en[t]   = index_in_range(gr_table_e'(t), copy_index_q);
-        ram_rd_addr[t] = {active_q, copy_index_q};
-      end
-      if (!index_in_range(gr_table_e'(t), ram_rd_addr[t][INDEX_W-1:0])) begin
-        ram_rd_en[t] = 1'b0;
-      end
-    end
-  end
-
-  // RAM WRITE PORTS
-  always_comb begin
-    for (int t = 0; t < TABLES; t++) begin
-      ram_wr_en[t]   = 1'b0;
-      ram_wr_addr[t] = '0;
-      ram_wr_data[t] = '0;
-      if (init_active_q) begin
-        ram_wr_en[t]   = index_in_range(gr_table_e'(t), init_addr_q[INDEX_W-1:0]);
-        ram_wr_addr[t] = init_addr_q;
-      end else if (copy_wr_q) begin
-        ram_wr_en[t]   = index_in_range(gr_table_e'(t), copy_wr_index_q);
-        ram_wr_addr[t] = {!active_q, copy_wr_index_q};
-        ram_wr_data[t] = copy_entry_q[t];
-      end else if (rt_wr.valid && (rt_wr.table_sel == gr_table_e'(t))) begin
-        ram_wr_en[t]   = index_in_range(gr_table_e'(t), rt_wr.index);
-        ram_wr_addr[t] = {!active_q, rt_wr.index};
-        ram_wr_data[t] = rt_wr.entry;
-      end
-    end
-  end
-
-  // DRAW RAM WRITE PORT
-  // Written with every group table write, including the walk and the copy.
-  always_comb begin
-    draw_wr_en = ram_wr_en[GR_TABLE_GROUP];
-    draw_wr_addr = ram_wr_addr[GR_TABLE_GROUP];
-    draw_wr_data = '{
-        valid: ram_wr_data[GR_TABLE_GROUP].valid,
-        primary: ram_wr_data[GR_TABLE_GROUP].primary
-    };
-  end
+  assign swap_busy = copy_busy || stale_in_flight;
 
   // ASSERTIONS
   a_req_spacing :
@@ -737,20 +491,6 @@ module gr_route #(
   assert property (@(posedge clk) disable iff (!rst_n) swap |-> init_done && !swap_busy)
   else $error("gr_route: swap while the previous one is busy");
 
-  a_rd_single :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    rt_rd.valid |-> !csr_rd_pending_q && !csr_rd_data_q)
-  else $error("gr_route: table read while one is outstanding");
-
-  a_rd_latency :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    rt_rd.valid |-> ##[1:CSR_RD_LAT] rt_rd_rsp.valid)
-  else $error("gr_route: table read not answered in time");
-
-  a_rd_port_single_user :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0({req.valid, csr_rd, copy_rd}))
-  else $error("gr_route: two users on the table read port");
-
   a_draw_read_lookup :
   assert property (@(posedge clk) disable iff (!rst_n) draw_rd_en |-> s1_valid_q)
   else $error("gr_route: draw RAM read without a lookup");
@@ -760,10 +500,6 @@ module gr_route #(
   a_count_settled :
   assert property (@(posedge clk) disable iff (!rst_n) swap |-> $stable(incoming_count))
   else $error("gr_route: list length changed in the cycle before a swap");
-
-  a_copy_after_init :
-  assert property (@(posedge clk) disable iff (!rst_n) copy_active_q |-> init_done)
-  else $error("gr_route: copy during the initialization walk");
 
   a_rsp_known :
   assert property (@(posedge clk) disable iff (!rst_n) rsp.valid |-> !$isunknown(
