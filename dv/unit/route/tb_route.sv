@@ -415,6 +415,43 @@ module tb;
     end
   endtask
 
+  // A table write in the cycle after a read of the same entry. The read is served after the
+  // write and returns the written entry.
+  task automatic table_read_then_write(int table_number, int index, gr_route_entry_t entry);
+    gr_route_entry_t want;
+    int              waited;
+    wait_not_busy();
+    @(negedge clk);
+    req             = '0;
+    rt_rd.valid     = 1'b1;
+    rt_rd.table_sel = gr_table_e'(table_number);
+    rt_rd.index     = 8'(index);
+    @(negedge clk);
+    rt_rd                                             = '0;
+    rt_wr.valid                                       = 1'b1;
+    rt_wr.table_sel                                   = gr_table_e'(table_number);
+    rt_wr.index                                       = 8'(index);
+    rt_wr.entry                                       = entry;
+    model_table[!model_active][table_number][index]   = entry;
+    model_written[!model_active][table_number][index] = 1'b1;
+    want                                              = entry;
+    @(negedge clk);
+    rt_wr  = '0;
+    waited = 2;
+    while (!rt_rd_rsp.valid && waited < RD_LAT) begin
+      @(negedge clk);
+      waited++;
+    end
+    check(rt_rd_rsp.valid, "table read beside a write not answered within 8 cycles");
+    check(rt_rd_rsp.entry == want, $sformatf(
+          "read beside a write, table %0d index %0d entry %h want %h",
+          table_number,
+          index,
+          rt_rd_rsp.entry,
+          want
+          ));
+  endtask
+
   task automatic do_swap();
     wait_not_busy();
     // Swaps land on the first cycle of a slot.
@@ -1049,6 +1086,12 @@ module tb;
     send(base_hdr);
     drain();
     table_read_check(0, 9);
+
+    // A read and a write of the same entry one cycle apart, in every table.
+    for (int t = 0; t < TABLES; t++) begin
+      table_read_then_write(t, entries_of(t) - 1, random_entry(t));
+      table_read_check(t, entries_of(t) - 1);
+    end
 
     swap_under_traffic();
 
