@@ -10,52 +10,116 @@ answers one request per slot at a fixed latency of four cycles and never stalls.
 Tables and RAMs
 ---------------
 
-Each table lives in one ``gr_ram_1r1w`` whose address is ``{bank, index}``, so
-both banks share one read port and one write port per table. Every word is a
-``gr_route_entry_t`` (valid, alternate, primary), 17 bits. The list keeps its
-group in the primary field. A fifth RAM, the draw RAM, holds a second copy of
-the group table's valid bit and primary port (9 bits), so the drawn group can be
-looked up one cycle after the destination without taking the group table's read
-port.
+The tables are kept in ``gr_route_tables``, the storage half of the unit. Each
+RAM is one ``gr_ram_1r1w`` with the bank as its top address bit, so both banks
+of a table share one read port and one write port, and a swap only changes
+that bit. Every word is a ``gr_route_entry_t`` (valid, alternate, primary), 17
+bits. The list keeps its group in the primary field.
 
-The tables carry no check bits (``ECC`` off in the wrappers). Only the buffer
-memories are protected, and the encoder would otherwise sit on the write path
-behind ``rt_wr`` and the walk, which failed the clock in synthesis.
+The switch and endpoint tables share the local RAM, whose address is
+``{bank, endpoint, index}`` with the endpoint table in the upper half of each
+bank. Either table alone is 128 words of 17 bits with both banks, 2,176 bits,
+under the 4,096-bit limit above which ``gr_mem_1r1w`` maps an array to
+register file macros. Held apart they were flops, 2,211 for each table in the
+netlist of ``make synth ONLY='^in_slice$'`` on ``49e602c``. Together they are
+256 words and map to two macros.
+
+A fourth RAM, the draw RAM, holds a second copy of the group table's valid bit
+and primary port (9 bits), so the drawn group can be looked up one cycle after
+the destination without taking the group RAM's read port.
 
 .. list-table::
    :header-rows: 1
 
-   * - Table
-     - Entries per bank
-     - RAM words
-     - Index
+   * - RAM
+     - Contents
+     - Words
+     - Address
+     - Macros
    * - group
-     - 256
+     - group table, 256 entries per bank
      - 512
-     - target group
-   * - switch
-     - 64
-     - 128
-     - ``dst_switch``
-   * - endpoint
-     - 64
-     - 128
-     - ``dst_endpoint``
-   * - intermediate-group list
+     - ``{bank, group}``
+     - 4
+   * - local
+     - switch and endpoint tables, 64 entries each per bank
      - 256
+     - ``{bank, endpoint, index}``
+     - 2
+   * - list
+     - intermediate-group list, 256 entries per bank
      - 512
-     - draw index
-   * - draw RAM (group table copy)
-     - 256
+     - ``{bank, draw index}``
+     - 4
+   * - draw
+     - valid and primary of the group table
      - 512
-     - drawn group
+     - ``{bank, group}``
+     - 4
+
+The macros are ``fakeregfile_128x64``, counted in the netlist of
+``make synth ONLY='^in_slice$'`` (Synthesis, below). The RAM depths are powers
+of two, so every address a lookup can form exists in the RAM.
+
+The tables carry no check bits (``ECC`` off in the wrappers). The
+specification protects only the buffer memories, and the encoder would
+otherwise sit on the write path behind ``rt_wr`` and the walk, which failed the
+clock in synthesis.
 
 The alternate field is only used in the group table. An index at or above the
 table size is a miss on lookup, is ignored on write and reads back as zero.
 
-After reset an initialization walk writes an all-zero word to every address of
-both banks, one address per cycle in all five RAMs at once. It takes 512 cycles,
-after which ``init_done`` rises. No lookup, write or swap is accepted before that.
+Read ports
+~~~~~~~~~~
+
+A lookup needs exactly one read of each RAM:
+
+- the group RAM at the target group;
+- the local RAM at ``dst_switch`` or, when ``dst_switch`` is our own switch, at
+  ``dst_endpoint``;
+- the list at the bank's registered draw index;
+- the draw RAM in cycle 1, at the group read from the list.
+
+Both candidates of the adaptive choice come from the one group word (primary
+and alternate), and the non-minimal candidate of UGAL comes from the draw RAM,
+so no RAM needs two reads in a cycle and no further copy is kept. Requests are
+at least one slot (two cycles) apart, so the lookups take at most every other
+read cycle and the route throughput is one header per slot, as before. The
+cycles left over serve the CSR read and the post-swap copy.
+
+The compare of ``dst_switch`` with our own switch sits on the local RAM's read
+address. It is the only part of the table choice on an address path, because
+the group and list addresses do not depend on the choice.
+
+Read hold and bypass
+~~~~~~~~~~~~~~~~~~~~
+
+The RAMs are built without the wrapper's read hold and write-first bypass
+(``HOLD`` and ``BYPASS`` off). Every read is used in the cycle after it, by the
+stage 1 registers, the copy register, the CSR read response or, for the draw
+RAM, stage 2. A read never meets a write of its own word:
+
+- a lookup reads the active bank (the incoming one in a swap cycle), and every
+  write goes to the shadow bank, never in a swap cycle;
+- the draw RAM is read in the bank the packet latched, which is the active bank
+  in cycle 1;
+- the copy reads the active bank and writes the shadow bank;
+- a CSR read waits for a cycle without ``rt_wr``, so a read of the entry that
+  the CSR writes in the next cycle returns the written entry.
+
+The wrappers assert that no read meets a write of its word
+(``a_no_collision``), in every simulation.
+
+Initialization
+~~~~~~~~~~~~~~
+
+The RAMs hold nothing defined after reset, and the testbench models read X
+until written. After reset an initialization walk writes an all-zero word to
+every address of both banks, one address per cycle in all four RAMs at once,
+including the words past a table's size. It takes 512 cycles, after which
+``init_done`` rises and every entry reads invalid, as the specification
+requires. No lookup, write or swap is accepted before that, and a CSR read in
+the walk does not touch the RAMs.
 
 Lookup rule
 -----------
@@ -154,8 +218,8 @@ Pipeline
    * - 0
      - ``req`` valid. Latch the bank (the new one if ``swap`` is high in the same
        cycle), pick the target group and the table, select the class profile and
-       bias, decide whether UGAL applies, compute the output VC, and issue the
-       read on the four table RAMs, the list at the bank's draw index.
+       bias, decide whether UGAL applies, compute the output VC, and read the
+       group, local and list RAMs.
    * - 1
      - RAM data. Select the chosen table's entry, check the primary and
        alternate against the port count, and read the draw RAM at
@@ -170,10 +234,11 @@ Pipeline
      - ``rsp`` valid from its register.
 
 ``depth`` and the enables are sampled in cycle 2, so the choice and the DISABLED
-check of one packet see the same enables. Reading all four RAMs in cycle 0 keeps
-the table choice off the address path, at the cost of spare reads per lookup. The
-latency is unchanged from the deterministic and adaptive unit, so the idle
-latency of the core is not affected.
+check of one packet see the same enables. Every table is read in cycle 0, with
+its data at the RAM output in cycle 1, as when the switch and endpoint tables
+were flops, so the latency stays at four cycles. The idle latency of the core is
+unchanged at 28 cycles against the limit of 32 (``top_latency_full`` on
+``7766dfd``, ``make test``).
 
 RAM port use
 ------------
@@ -191,16 +256,18 @@ most one of any two cycles. The other users fit in the cycles left over.
    * - read
      - 1
      - lookup
-     - cycle 0 of a request, ``{latched bank, index}`` in all four RAMs
+     - cycle 0 of a request, ``{latched bank, word}`` in the group, local and
+       list RAMs
    * - read
      - 2
      - CSR read
-     - first cycle without a lookup after ``rt_rd``, one RAM only
+     - first cycle without a lookup or ``rt_wr`` after ``rt_rd``, one RAM only,
+       none during the walk
    * - read
      - 3
      - post-swap copy
-     - any cycle without a lookup or CSR read, ``{active, copy index}`` in all
-       four RAMs
+     - any cycle without a lookup or pending CSR read, ``{active, step}`` in
+       the group, local and list RAMs
    * - write
      - 1
      - initialization walk
@@ -208,31 +275,33 @@ most one of any two cycles. The other users fit in the cycles left over.
    * - write
      - 2
      - post-swap copy
-     - two cycles after each copy read, ``{shadow, copy index}``, data from a
+     - two cycles after each copy read, ``{shadow, step}``, data from a
        register loaded from the RAM output
    * - write
      - 3
      - ``rt_wr``
-     - the cycle it arrives, ``{shadow, index}``
+     - the cycle it arrives, ``{shadow, word}``
 
 The copy and ``rt_wr`` never meet, because the CSR writes only while
-``rt_swap_busy`` is low. A lookup and a copy write touch different banks, so the
-RAM bypass is never needed between them.
+``rt_swap_busy`` is low. An assertion checks that at most one user takes each
+port in a cycle.
 
 The draw RAM is read only in cycle 1 of a UGAL request. Its write port follows
-the group table's write port exactly (walk, copy with the group RAM's read data,
+the group RAM's write port exactly (walk, copy with the group RAM's read data,
 ``rt_wr`` of the group table), so it never needs a copy read of its own.
 
 Swap and copy
 -------------
 
 ``swap`` flips the active bank at the end of its cycle. From the next cycle the
-unit walks the 256 indexes of the new active bank and copies each one into the
-new shadow bank, so the shadow again starts as a copy of the active tables.
-``swap_busy`` is high from the cycle after ``swap`` until the copy has written
-its last entry and no packet that latched the old bank is left in cycles 1 to 4.
-The copy needs 256 read cycles, so under a request every slot it ends about 512
-cycles after the swap. A packet latches its bank in cycle 0 and reads the tables
+unit walks the 256 steps of the new active bank and copies each word into the
+new shadow bank, so the shadow again starts as a copy of the active tables. A
+step is a group and a list word, and the steps below 128 also copy the local
+RAM, 64 switch entries and then 64 endpoint entries. ``swap_busy`` is high from
+the cycle after ``swap`` until the copy has written its last entry and no
+packet that latched the old bank is left in cycles 1 to 4. The copy needs 256
+read cycles, so under a request every slot it ends about 512 cycles after the
+swap. A packet latches its bank in cycle 0 and reads the tables
 in that cycle. Its draw RAM read in cycle 1 is at the latest in the swap cycle,
 and the first copy write comes three cycles after the swap, so copy writes into
 the old active bank cannot reach it either.
@@ -248,12 +317,12 @@ cycle as ``swap``. An assertion checks this, and that no swap arrives while busy
 CSR reads
 ---------
 
-``rt_rd`` is held until a read cycle is free and answered on ``rt_rd_rsp`` three
-or four cycles after it arrives. One read may be outstanding. While the copy
-runs, the read is served from the active bank, because that is what the shadow
-holds once the copy ends. A read during the initialization walk answers an
-all-zero (invalid) entry, which is what the walk writes. Reads at other times
-come from the shadow bank.
+``rt_rd`` is held until a read cycle is free, one without a lookup or a table
+write, and answered on ``rt_rd_rsp`` three to six cycles after it arrives. One
+read may be outstanding. While the copy runs, the read is served from the
+active bank, because that is what the shadow holds once the copy ends. A read
+during the initialization walk answers an all-zero (invalid) entry, which is
+what the walk writes. Reads at other times come from the shadow bank.
 
 Assertions
 ----------
@@ -263,9 +332,12 @@ Assertions
   and VC, and an output VC inside the build when not dropped.
 - ``rt_wr`` only while initialized, not busy and not in a swap cycle. ``swap``
   only while initialized and not busy.
-- One CSR read outstanding, answered within 8 cycles.
-- At most one user of the read port per cycle. No copy before ``init_done``.
-- The draw RAM is read only by a lookup in cycle 1.
+- One CSR read outstanding, answered within 8 cycles, with known data.
+- At most one user of the read port and of the write port per cycle. No copy
+  before ``init_done``.
+- A lookup reads the bank that is active after a swap in its cycle. The draw
+  RAM is read only by a lookup in cycle 1, in the active bank.
+- No RAM read meets a write of its word (in the wrappers).
 - The incoming bank's list length is stable in the cycle before a swap.
 
 Verification
@@ -289,10 +361,19 @@ hop phase 3 in every class on a local and a global port and behind a miss (MISS
 wins), a disabled alternate and a disabled primary given depth 0 as a flushed
 buffer reports it, both candidates disabled (DISABLED), a disabled primary in a
 deterministic and an ordered class (DISABLED), a random mix of requests, writes,
-reads, profile, bias, list length and configuration changes and swaps, and a
-reset with requests in flight followed by a table read in the first cycle after
-it. Each response is also checked for a
-constant latency of at most four cycles.
+reads, profile, bias, list length and configuration changes and swaps, a table
+read followed in the next cycle by a write of the same entry in every table
+(the read must return the written entry), and a reset with requests in flight
+followed by a table read in the first cycle after it. Each response is also
+checked for a constant latency of at most four cycles.
+
+``route_macros`` runs the bench on the macro-mapped build (``GR_ASAP7_MACROS``)
+with the register file models, which read X until written, drive their output
+only in the cycle after a read and give X when a read meets a write of its word.
+It checks the walk, the dropped read hold and the dropped bypass on the RAMs
+that the layout uses. Without the wait for ``rt_wr`` in the CSR read, the
+read-then-write case fails in ``route_full`` (the wrapper's collision assertion
+and a zero entry) and in ``route_macros`` (an unknown entry).
 
 The UGAL cases use steady depths, so each case has one allowed outcome:
 
@@ -316,6 +397,10 @@ The UGAL cases use steady depths, so each case has one allowed outcome:
   mixed a bias, list or table of the two banks would get another port, flag or
   intermediate group.
 
+The results below are from ``make test ONLY='^route' SEED=N`` on ``7766dfd``,
+with ``route_full_vl`` from ``make test-long``. The FORMAL row is the same bench
+run alone with ``TB_CFG=GR_CFG_FORMAL``.
+
 .. list-table::
    :header-rows: 1
 
@@ -329,25 +414,31 @@ The UGAL cases use steady depths, so each case has one allowed outcome:
      - FULL
      - 1, 2, 3
      - simulator
-     - 24,475 to 24,561
+     - 24,511 to 24,608
      - 0
    * - ``route_layout``
      - LAYOUT
      - 1, 2, 3
      - simulator
-     - 24,529 to 24,639
+     - 24,573 to 24,676
+     - 0
+   * - ``route_macros``
+     - FULL, macros
+     - 1, 2, 3
+     - simulator
+     - 24,511 to 24,608
      - 0
    * - ``route_full_vl``
      - FULL
      - 1
      - Verilator
-     - 24,390
+     - 24,412
      - 0
    * - (outside the list)
      - FORMAL
      - 1
      - simulator
-     - 17,477
+     - 17,502
      - 0
 
 The FORMAL build has two classes, so the directed UGAL cases are skipped there
@@ -365,11 +456,57 @@ with a disabled candidate (it chose the disabled port at depth 0), and passes
 the phase 3 cases, which it already dropped. The top-level test
 ``top_route_rules`` fails on that unit and passes on this one.
 
-Line coverage of the seed 1 run, measured with Verilator, reaches every line of
-``gr_route.sv`` outside functions. The only lines counted as never run are inside
-functions, which Verilator inlines without counting.
+Line coverage of the seed 1 run at LAYOUT (``cov_route``, run alone through the
+script of ``make coverage`` on ``7766dfd``) reaches every line of ``gr_route.sv``
+and every line of ``gr_route_tables.sv`` outside functions (99 of 112 lines,
+and 37 of 37 branches). The 13 lines counted as never run are inside functions,
+which Verilator inlines without counting.
 
-Synthesis of the input slice at full parameters on the slow corner at 2,083 ps
-(commit ``4d240b6``) leaves one route path short before repair, the UGAL draw
-byte into the draw index by 6.2 ps, with 564 ps of slack on pin loads only.
-Every other failing path of that run is in the input buffer.
+Synthesis
+---------
+
+``make synth ONLY='^in_slice$'`` synthesizes the input slice at full parameters
+on the slow corner at 2,083 ps. We ran it on ``49e602c``, with the switch and
+endpoint tables in flops, and on ``7766dfd``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Commit
+     - Worst slack (ps)
+     - Estimate slack (ps)
+     - Failing endpoints
+     - Cells
+     - Flops
+     - Macros
+     - Area (um²)
+   * - ``49e602c``
+     - -233.5
+     - 23.9
+     - 123
+     - 134,789
+     - 21,251
+     - 82
+     - 90,385.8
+   * - ``7766dfd``
+     - -372.1
+     - 4.8
+     - 188
+     - 115,936
+     - 16,722
+     - 84
+     - 88,293.9
+
+Counted by register and macro names under ``u_route`` in the two netlists, the
+route unit drops from 4,859 flops to 330 and goes from 12 macros to 14, so the
+full build loses about 290 K flops and gains 128 macros. On ``49e602c`` one
+route path failed before repair, ``rt_swap`` into the read of the switch and
+endpoint flop arrays (-31.3 ps). On ``7766dfd`` no route endpoint fails.
+
+Every other failing group is in the input buffer, but for an ingress group of
+-3.6 ps on ``49e602c``. The input buffer's RTL is the same in the two commits.
+Its worst group, from the free list macro into the enables
+of the cell RAM macros, went from -233.5 ps to -372.1 ps, and the input
+buffer's free list flush state appeared at -240.5 ps. Two runs of the same
+route logic gave identical figures, so the change comes from the different
+netlist around those paths, not from run-to-run noise.
