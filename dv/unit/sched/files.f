@@ -1,4 +1,5 @@
 +incdir+rtl/pkg
++incdir+dv/unit/sched
 rtl/pkg/gr_pkg.sv
 rtl/common/gr_rr_arb.sv
 rtl/common/gr_delay.sv

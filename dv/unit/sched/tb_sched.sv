@@ -1349,6 +1349,8 @@ module tb;
     end_test();
   endtask
 
+  `include "tb_sched_timing.svh"
+
   // MAIN
   initial begin
     int seed;
@@ -1371,6 +1373,12 @@ module tb;
     test_stale_first_flag();
 `elsif TB_WINDOW
     test_random(3, 95, 12000, 1'b1, 1'b0);
+`elsif TB_FEW
+    test_few_outputs(`TB_FEW);
+`elsif TB_SELECT
+    test_select_agreement(`TB_SELECT);
+`elsif TB_FLUSH_FREE
+    test_flush_free(`TB_FLUSH_FREE, free_offset_arg());
 `else
     for (int iterations = 1; iterations <= NE; iterations++) begin
       test_lone_latency(iterations);
