@@ -495,6 +495,70 @@ from the first rising edge inside reset to the end of reset, and every reset
 of the testbench lasts at least 4 cycles. A reset asserted under traffic is
 checked from its first edge as before.
 
+Scheduler unit tests
+--------------------
+
+These tests run in the scheduler's unit testbench (``dv/unit/sched``), with
+its model ibuf and model obuf, and cover the scheduler timing in which each
+row registers its accepts and the output applies them in the next grant
+cycle, and ``ob_free`` is registered at the scheduler's input. Their tasks
+and monitors are in ``dv/unit/sched/tb_sched_timing.svh``. Every one of
+them also runs the bench's own checks (matching, announced cells, select,
+admission, scheduling bound and drain).
+
+A second select monitor runs in every test of the bench. It keeps the input
+that dequeued for each output over the last ``GR_DEQ_LAT + 1`` cycles,
+expects that input on ``xb_sel`` exactly ``GR_DEQ_LAT`` and
+``GR_DEQ_LAT + 1`` cycles after the ``deq``, and no select otherwise. It
+counts the selects it compared at each iteration count, and a test that
+compared none at its count fails.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 48 40
+
+   * - Test
+     - Stimulus
+     - Checks
+   * - ``sched_few_outputs_i2``, ``sched_few_outputs_i3``
+     - R8, 2 and 3 iterations, no strict class. For 1,500 slots every input
+       keeps one VC of every class towards outputs 0 and 1 at exactly one
+       one-cell packet, refilled with a chance of 3 in 4 in each slot once
+       the VOQ is empty, and the VC of each class rotates every 97 slots.
+       Most inputs lose at their output in the first iteration, so a later
+       iteration of an engine meets outputs that an earlier iteration of
+       the same engine matched.
+     - No output taken twice in a slot, each ``deq`` followed by its
+       ``xb_sel``, every announced cell dequeued exactly once, the
+       admission counts equal to the model obuf's once every return is
+       made, and the two outputs matched in at least half of the slots
+       after the first 100 (a check of the stimulus).
+   * - ``sched_select_r8``, ``sched_select_full``
+     - R8 and FULL, 1, 2 and 3 iterations in turn, each from reset. Uniform
+       mixed traffic at 70 % for 600 slots (R8) or 40 slots (FULL), then a
+       drain.
+     - Selects compared at each iteration count and none missing, no
+       output taken twice, and the admission counts against the model
+       obuf.
+   * - ``sched_flush_free_before``, ``sched_flush_free_same``,
+       ``sched_flush_free_after``
+     - R8, 3 iterations, random traffic at 40 %. Output 3 gets packets
+       from every other input on VC 3 and another VC while its returns
+       are held. It is made quiet, masked, and left ``GR_DRAIN_CYCLES`` to
+       drain. Then one return on VC 3 is let out so that it is at the
+       scheduler's input one cycle before ``fl_cmd`` for port 3, in the
+       cycle of ``fl_cmd``, or one cycle after (``+free_offset=-1``, ``0``,
+       ``1``). The port is enabled again and every input sends it four
+       packets.
+     - In the cycle after ``fl_cmd`` each count of the output equals the
+       model obuf's held cells, less the record only where it came before
+       the command (applied, then cleared), because a record in the cycle
+       of the command or the cycle after is dropped. From two cycles after
+       the command every count is zero for 41 cycles. No count of the
+       output goes past capacity (a count below zero wraps there) for the
+       rest of the test, ``fl_busy`` rises within two cycles, and the
+       counts balance against the model obuf after the new traffic.
+
 Target measurements
 -------------------
 
