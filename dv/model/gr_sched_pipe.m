@@ -4,6 +4,9 @@
 const
   ADMIT_RULE     : 1;   -- 0: threshold room only, 1: free shared cells also cover the rank
   CANDIDATE_RULE : 1;   -- 0: VC picked before room, 1: VC is a candidate only with room or a continuation
+  MATCH_MASK     : 1;   -- 0: grants of an output already matched in the engine go out, 1: masked in the accept cycle
+  MASKED_CHARGE  : 0;   -- 1: a masked grant is still charged in the room rank
+  FLUSH_CLEAR    : 1;   -- 0: the flush clears the counts only, 1: also the registered free record
 
 -- SIZES
   PORTS      : 2;
@@ -15,10 +18,13 @@ const
   ALPHA      : 2;       -- dynamic threshold factor
   MAXITER    : 3;
   REQCELLS   : 3;       -- unscheduled count saturates here
-  ITER_CHANGES : 1;     -- writes of the iteration register per run
+  RESET_ITERS  : 3;     -- lowest iteration count at reset, one start state per count up to MAXITER
+  ITER_CHANGES : 0;     -- writes of the iteration register per run
   WAIT_BOUND : 7;       -- slots a persistent request may wait, inside the scheduling bound (21 here)
   QUIET_OUT  : 1;       -- gets VC 0 from input 0 only
   OFFERED    : 2;       -- packets each input offers in a run
+  FLUSHES    : 1;       -- flushes of output FLUSH_OUT per run
+  FLUSH_OUT  : 1;
   WATCH_IN   : 0;       -- the VOQ whose wait is counted
   WATCH_OUT  : 0;
   WATCH_VC   : 1;
@@ -59,12 +65,14 @@ type
     vc      : vc_t;
     checked : boolean;      -- room was checked, so the grant may take a first cell
     masked  : boolean;      -- claim beyond the unscheduled count
+    stale   : boolean;      -- the output was matched in the engine's last iteration
   end;
 
   engine_t : record
     active : boolean;
     age    : 0..MAXITER;    -- iterations done
-    out_of : array [port_t] of boolean;              -- output matched
+    out_of : array [port_t] of boolean;              -- output match flop
+    out_new : array [port_t] of boolean;             -- accept registered in the row, not yet in out_of
     in_out : array [port_t] of port_t;               -- per input, undefined when unmatched
     in_vc  : array [port_t] of vc_t;
     grant  : array [port_t] of grant_t;              -- per output, grant cycle to accept cycle
@@ -77,6 +85,8 @@ type
   end;
 
   phase_t : enum { GRANT_CYCLE, ACCEPT_CYCLE };
+  record_t : 0..VCS;        -- free record of one cell on a VC, VCS when none
+  flush_t : enum { FLUSH_IDLE, FLUSH_COMMAND, FLUSH_BUSY };
 
 var
   phase    : phase_t;
@@ -95,6 +105,10 @@ var
   room_reg : array [port_t] of array [vc_t] of ocnt_t;   -- counters registered for the room terms
   charged  : array [port_t] of 0..MAXITER;               -- grants of the last grant cycle that may start a packet
   done     : array [port_t] of array [vc_t] of ocnt_t;   -- cells of whole packets in the obuf
+  free_in  : array [port_t] of record_t;                 -- ob_free at the scheduler input this cycle
+  free_q   : array [port_t] of record_t;                 -- ob_free registered at the input
+  flush    : flush_t;
+  flushes  : 0..FLUSHES;
   reasm    : array [port_t] of array [port_t] of array [vc_t] of reasm_t;
 
   offered  : array [port_t] of 0..OFFERED;
@@ -159,6 +173,12 @@ begin
   return r;
 end;
 
+-- An engine with k younger engines starts its grant and accept searches k * PORTS / MAXITER
+-- ports past the pointers, so engines that share a one-cell VOQ do not all grant it.
+function search_offset(rank : iter_t) : port_t;
+begin
+  return ((rank - 1) * PORTS / MAXITER) % PORTS;
+end;
 
 function crosspoint_requests(i : port_t; o : port_t) : boolean;
 begin
@@ -273,6 +293,7 @@ begin
     undefine g[o].vc;
     undefine g[o].checked;
     undefine g[o].masked;
+    undefine g[o].stale;
   endfor;
 end;
 
@@ -282,6 +303,7 @@ begin
   e.age := 0;
   for p : port_t do
     e.out_of[p] := false;
+    e.out_new[p] := false;
     undefine e.in_out[p];
     undefine e.in_vc[p];
   endfor;
@@ -322,11 +344,55 @@ begin
   end;
 end;
 
+-- Nothing of the output is left in the ibufs, the request registers or the engines, as after
+-- its mask and the drain of the pipeline.
+function output_drained(o : port_t) : boolean;
+begin
+  return (forall i : port_t do forall v : vc_t do
+            voq[i][o][v].count = 0 & snap[i][o][v].count = 0 & reasm[o][i][v].left = 0
+          endforall endforall) &
+         (forall e : eng_t do
+            !engine[e].grant[o].valid & !engine[e].out_of[o] & !engine[e].out_new[o]
+          endforall);
+end;
+
+-- The free record registered at the input reaches the counts a cycle after it arrives. The
+-- flush clears the counts of its output in the cycle after the command, and with them the
+-- registered record, so records in those two cycles are dropped.
+procedure clock_frees();
+begin
+  for o : port_t do
+    if o = FLUSH_OUT & flush = FLUSH_BUSY then
+      for v : vc_t do
+        used[o][v] := 0;
+        done[o][v] := 0;
+      endfor;
+      if FLUSH_CLEAR = 1 then
+        free_q[o] := VCS;
+      else
+        free_q[o] := free_in[o];
+      endif;
+    else
+      if free_q[o] < VCS then
+        if used[o][free_q[o]] = 0 then error "admission count below zero" endif;
+        used[o][free_q[o]] := used[o][free_q[o]] - 1;
+      endif;
+      free_q[o] := free_in[o];
+    endif;
+    free_in[o] := VCS;
+  endfor;
+  if flush = FLUSH_BUSY then
+    flush := FLUSH_IDLE;
+  elsif flush = FLUSH_COMMAND then
+    flush := FLUSH_BUSY;
+  endif;
+end;
+
 -- ENVIRONMENT
 ruleset i : port_t; o : port_t; v : vc_t; s : size_t do
   rule "packet announced"
     phase = GRANT_CYCLE & input_cells(i) + s <= IBUF & (o != QUIET_OUT | (i = 0 & v = 0)) &
-    offered[i] < OFFERED
+    offered[i] < OFFERED & (o != FLUSH_OUT | flush = FLUSH_IDLE)
   ==>
   begin
     offered[i] := offered[i] + 1;
@@ -347,12 +413,20 @@ end;
 
 ruleset o : port_t; v : vc_t do
   rule "egress frees a cell"
-    phase = GRANT_CYCLE & done[o][v] > 0
+    phase = GRANT_CYCLE & done[o][v] > 0 & free_in[o] = VCS
   ==>
   begin
     done[o][v] := done[o][v] - 1;
-    used[o][v] := used[o][v] - 1;
+    free_in[o] := v;
   end;
+end;
+
+rule "flush command"
+  flushes > 0 & flush = FLUSH_IDLE & output_drained(FLUSH_OUT)
+==>
+begin
+  flush := FLUSH_COMMAND;
+  flushes := flushes - 1;
 end;
 
 ruleset n : iter_t do
@@ -382,7 +456,7 @@ begin
       for o : port_t do
         if !engine[e].out_of[o] then
           found := false;
-          i := grant_ptr[o];
+          i := (grant_ptr[o] + search_offset(rank)) % PORTS;
           for k : port_t do
             if !found & isundefined(engine[e].in_out[i]) then
               pick := candidate(i, o, e);
@@ -404,6 +478,18 @@ begin
     endif;
   endfor;
 
+  -- The output match flops take the accepts the rows registered in the last accept cycle.
+  -- A grant the arbiters made from the old flop is stale and masked as it leaves the output.
+  for e : eng_t do
+    for o : port_t do
+      if engine[e].grant[o].valid then
+        engine[e].grant[o].stale := MATCH_MASK = 1 & engine[e].out_new[o];
+      endif;
+      engine[e].out_of[o] := engine[e].out_of[o] | engine[e].out_new[o];
+      engine[e].out_new[o] := false;
+    endfor;
+  endfor;
+
   -- claims beyond the unscheduled count are masked ahead of the accept arbiters
   for e : eng_t do
     for o : port_t do
@@ -411,19 +497,20 @@ begin
         if g.valid then
           position := 0;
           for f : eng_t do
-            if f != e & engine[f].grant[o].valid then
+            if f != e & engine[f].grant[o].valid & !engine[f].grant[o].stale then
               if engine[f].grant[o].input = g.input & engine[f].grant[o].vc = g.vc &
                  claims_before(g.input, f, e) then
                 position := position + 1;
               endif;
             endif;
           endfor;
-          g.masked := position >= snap[g.input][o][g.vc].count;
+          g.masked := g.stale | (position >= snap[g.input][o][g.vc].count);
         endif;
       end;
     endfor;
   endfor;
 
+  clock_frees();
   phase := ACCEPT_CYCLE;
 end;
 
@@ -450,7 +537,9 @@ begin
     charged[p] := 0;
     for f : eng_t do
       if engine[f].grant[p].valid then
-        if engine[f].grant[p].checked then charged[p] := charged[p] + 1; endif;
+        if engine[f].grant[p].checked & (MASKED_CHARGE = 1 | !engine[f].grant[p].stale) then
+          charged[p] := charged[p] + 1;
+        endif;
       endif;
     endfor;
   endfor;
@@ -461,7 +550,7 @@ begin
       chosen[f] := PORTS;
       if engine[f].active then
         found := false;
-        o := accept_ptr[i];
+        o := (accept_ptr[i] + search_offset(rank_of(f))) % PORTS;
         for k : port_t do
           if !found then
             alias g : engine[f].grant[o] do
@@ -506,7 +595,7 @@ begin
           taken := q.sched;
           if taken < q.count then
             if !q.cell[taken].first | engine[e].grant[o].checked then
-              if engine[e].out_of[o] | !isundefined(engine[e].in_out[i]) then
+              if engine[e].out_of[o] | engine[e].out_new[o] | !isundefined(engine[e].in_out[i]) then
                 error "match pairs an input or output twice"
               endif;
               q.sched := q.sched + 1;
@@ -514,7 +603,7 @@ begin
                 q.cell[taken].admitted := true;
                 used[o][v] := used[o][v] + q.cell[taken].size;
               endif;
-              engine[e].out_of[o] := true;
+              engine[e].out_new[o] := true;
               engine[e].in_out[i] := o;
               engine[e].in_vc[i] := v;
               if i = WATCH_IN & o = WATCH_OUT & v = WATCH_VC then claimed := true; endif;
@@ -588,11 +677,14 @@ begin
   end;
   claimed := false;
 
+  clock_frees();
   phase := GRANT_CYCLE;
 end;
 
 -- RESET
-startstate
+-- One start state per iteration count from RESET_ITERS to MAXITER
+ruleset n : RESET_ITERS..MAXITER do
+startstate "reset"
 begin
   phase := GRANT_CYCLE;
   for i : port_t do
@@ -619,16 +711,21 @@ begin
     endfor;
     charged[i] := 0;
     offered[i] := 0;
+    free_in[i] := VCS;
+    free_q[i] := VCS;
   endfor;
+  flush := FLUSH_IDLE;
+  flushes := FLUSHES;
   for e : eng_t do
     idle_engine(engine[e]);
   endfor;
-  iters := MAXITER;
-  iters_q := MAXITER;
+  iters := n;
+  iters_q := iters;
   changes := ITER_CHANGES;
   waited := 0;
   claimed := false;
-  engine[MAXITER - 1].active := true;
+  engine[iters - 1].active := true;
+end;
 end;
 
 -- OUTPUT SPACE
@@ -663,7 +760,8 @@ end;
 
 invariant "admission counts whole packets, partial packets and reservations"
   forall o : port_t do forall v : vc_t do
-    used[o][v] = done[o][v] + in_reassembly(o, v) + reserved_not_arrived(o, v)
+    used[o][v] = done[o][v] + in_reassembly(o, v) + reserved_not_arrived(o, v) +
+      (free_in[o] = v ? 1 : 0) + (free_q[o] = v ? 1 : 0)
   endforall endforall;
 
 invariant "no overbooked output"
