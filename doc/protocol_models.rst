@@ -98,12 +98,19 @@ an accept cycle. The model holds:
 - up to three match engines, indexed by the slot in which they issue. A new engine starts every
   slot and every active engine runs one grant and accept iteration per slot. The engine due in the
   current slot issues after its accept cycle;
-- the iteration register, written once per run at any slot;
+- per engine, the accepts each input row registers at the end of an accept cycle, which the output
+  match flops take at the end of the next grant cycle;
+- the iteration count, two or three at reset (one start state each), and an iteration register
+  that a rule variant lets the environment write once per run at any slot;
 - one grant pointer per output, one accept pointer per input, and one VC pointer per crosspoint;
 - per output and VC, the admission counter (occupied plus reserved), the cells of whole packets
   waiting for the egress, and the reassembly context per input;
 - the room terms, registered from the admission counters in the accept cycle before the counters
-  take that cycle's reservations.
+  take that cycle's reservations;
+- per output, the free record at the scheduler's input in the current cycle and the register it
+  is taken into, so a return reaches the admission counter at the end of the cycle after it
+  arrives;
+- one flush of output 1, with its command cycle and its busy cycle.
 
 Each input offers two packets of one or two cells, at any slot, into any VOQ that keeps its input
 buffer within two cells. Input 0 sends to both outputs and input 1 only to output 0, so requests
@@ -112,13 +119,30 @@ VC and a shared pool of one cell, with alpha = 2. The egress frees a cell of a w
 time, or never.
 
 A grant cycle works as follows. Each crosspoint picks a candidate VC from the VC pointer. Each
-output arbiter picks an input by its grant pointer. A grant that could take a first cell is
+output arbiter picks an input by its grant pointer, searching from ``k * 2 / 3`` ports past it in
+an engine with ``k`` younger engines, as the RTL does (the oldest of three engines starts one port
+on, the accept search likewise). A grant that could take a first cell is
 checked for room at its rank. Several engines that grant one VOQ get its unscheduled cells in
 claim order, and a claim past the unscheduled count is masked. In the accept cycle each input
 runs one accept arbiter per engine. The accepted claims of a VOQ then take its cells in claim
 order and are checked against the cells they actually take. A first cell reserves the packet's
 cell count at its output VC. Pointers move on accepts of a first iteration, and the VC pointer
 moves on every accepted claim.
+
+The outputs arbitrate from their match flops, which miss the accepts of the last accept cycle, so
+in the next iteration an output can grant again in an engine that has just matched it. At the
+end of the grant cycle the flops take the registered accepts, and a grant from an output now
+marked matched is stale. It is masked as it leaves the output, so it claims no cell and no input
+sees it, and by default it is not charged in the room rank either.
+
+The egress frees one cell of a whole packet at a time, as a record of one cell on the output's
+free input in a grant cycle. The flush is allowed once nothing of output 1 is left in the input
+buffers, the request registers or the engines, as after the port's mask and drain, and no packet
+for output 1 is announced during it. In the cycle after the command the counters of the output
+are cleared and the obuf starts over, and the registered free record is cleared with them. A
+record in the cycle before the command is therefore applied and then cleared, and records in the
+cycle of the command and the cycle after are dropped. Records can arrive in each of these cycles,
+because the command may come in either cycle of a slot.
 
 .. list-table:: Pipeline model properties
    :header-rows: 1
@@ -138,7 +162,10 @@ moves on every accepted claim.
        output, and every reassembly must begin with a first cell
    * - no overbooked output
      - the shared use of both VCs never exceeds the shared pool, and each admission counter
-       equals whole packets plus partial packets plus reserved cells still in the ibuf
+       equals whole packets plus partial packets plus reserved cells still in the ibuf plus
+       free records not yet applied
+   * - no count below zero
+     - a free record applied to an admission counter of zero is an error, also after a flush
    * - bounded wait
      - a request of VOQ (input 0, output 0, VC 1) whose next cell is a continuation or whose VC
        has room for a largest packet is claimed within ``WAIT_BOUND`` slots
@@ -148,7 +175,12 @@ Left out of the pipeline model:
 - class arbitration (strict priority and deficit round robin), because one class is modelled;
 - the announce protocol, because with two cells per input every cell fits the request state;
 - the crossbar delay and the egress pacing, because a dequeued cell reaches the obuf at once;
-- port masks, fences and flushes, which the message model covers;
+- port masks and fences, which the message model covers. The flush is of output 1 only, and it
+  waits for the output to drain instead of masking it;
+- iteration changes, by default. ``ITER_CHANGES`` = 1 brings back one write of the iteration
+  register at any slot, but the model then does not finish within five minutes (Results);
+- one iteration, where no engine has a later iteration that could meet its own match, and which
+  ``RESET_ITERS`` = 1 adds;
 - traffic beyond two packets per input and a second write of the iteration register.
 
 The bounded wait is checked for one VOQ only. It is the VOQ that the VC pointer passes over
@@ -177,14 +209,29 @@ counterexample.
      - the crosspoint picks its VC by the VC pointer and then checks room, so a VC without room
        hides the other VC
      - a VC is a candidate only if its next cell is a continuation or its VC has room
+   * - ``MATCH_MASK``
+     - a grant made from an output match flop that misses the last accepts goes out to the rows
+     - the grant is masked as it leaves the output once the flop has taken the accepts
+   * - ``FLUSH_CLEAR``
+     - the flush clears the admission counters of the output only
+     - the flush also clears the registered free record of the output
+
+``MASKED_CHARGE`` (0 by default) set to 1 charges the stale grants in the room rank as well,
+which is what a design that forms the charge from the unmasked grant registers would do. It has
+not been run.
 
 Results
 -------
 
-Both models were compiled with ``cc -O2 -mcx16`` and run with eight threads on one machine. The
-times are wall-clock times of the checker alone. The machine was shared with other jobs, so the
-times vary from run to run. The two default rows come from one run of the model Makefile, and
-the message model was then run a second time on its own.
+Both models are compiled with ``cc -O2 -mcx16``, and the times are wall-clock times of the
+checker alone. The message model rows come from an earlier run of the model Makefile with eight
+threads, and the message model was then run a second time on its own. The pipeline model rows
+are runs of the model of commit ``a2735a6`` (registered accepts and free records), made with the
+model Makefile's commands and one or two threads on the shared machine at load averages of 40
+to 60, so their times are far longer than on an idle machine. A variant row is the same model
+with one constant changed. The rows marked "before the search offset" were run on the same
+model without the rank offset of the grant and accept searches, which left the state count of
+the default unchanged.
 
 .. list-table:: Runs
    :header-rows: 1
@@ -202,28 +249,52 @@ the message model was then run a second time on its own.
      - 93 s, 62 s alone
      - no error, liveness proved
    * - gr_sched_pipe
-     - default (``WAIT_BOUND`` = 7)
-     - 4,894,124
-     - 9,085,427
-     - 194 s
+     - default (three iterations, ``WAIT_BOUND`` = 7, one flush)
+     - 2,039,154
+     - 3,610,021
+     - 559 s, two threads
      - no error
    * - gr_sched_pipe
-     - ``WAIT_BOUND`` = 6
-     - 85,713
-     - 121,229
-     - 1 s
-     - bound exceeded
+     - ``RESET_ITERS`` = 2 (two and three iterations), before the search offset
+     - 4,055,840
+     - 7,269,591
+     - 764 s, two threads
+     - no error
    * - gr_sched_pipe
-     - ``ADMIT_RULE`` = 0
-     - 1,415
-     - 1,882
-     - under 1 s
+     - ``ITER_CHANGES`` = 1, before the search offset
+     - more than 10,000,000
+     - not finished
+     - stopped after 900 s, two threads
+     - no error in 8,440,000 states, 1,900,000 still queued
+   * - gr_sched_pipe
+     - ``WAIT_BOUND`` = 6, before the search offset
+     - 2,039,154
+     - 3,610,021
+     - 296 s, one thread
+     - no error
+   * - gr_sched_pipe
+     - ``MATCH_MASK`` = 0, before the search offset
+     - 2,039,154
+     - 3,610,021
+     - 460 s, two threads
+     - no error
+   * - gr_sched_pipe
+     - ``FLUSH_CLEAR`` = 0, before the search offset
+     - 60,699
+     - 92,071
+     - 6 s, one thread
+     - admission count left with a record it cannot take
+   * - gr_sched_pipe
+     - ``ADMIT_RULE`` = 0, before the search offset
+     - 17,651
+     - 25,631
+     - 4 s, one thread
      - output overbooked
    * - gr_sched_pipe
-     - ``CANDIDATE_RULE`` = 0
-     - 1,450,601
-     - 2,515,753
-     - 22 s
+     - ``CANDIDATE_RULE`` = 0, before the search offset
+     - 885,178
+     - 1,440,612
+     - 373 s, one thread
      - bound exceeded
 
 The message model with two packets from each partner did not finish within five minutes, so
@@ -233,11 +304,25 @@ with link drops only has 942,355 states and a run with port disables only has 1,
 both fault kinds stay in one run. A flush that reports only the arrived cells of a
 partial packet to the admission counters is still found, after 2,541 states.
 
-The longest wait of a persistent request is seven slots at this size. It is made of the first
-slot, in which the request registers are still empty, two slots lost to empty matches after the
-iteration count drops from three to one, and the slots in which the other VC and the other input
-win the output. The figure holds for this size only. The formal bound at radix 4 is stated in the
-specification.
+On the model before the registered accepts, with the iteration change, the longest wait of a
+persistent request was seven slots. It was made of the first slot, in which the request
+registers are still empty, two slots lost to empty matches after the iteration count drops from
+three to one, and the slots in which the other VC and the other input win the output. Without
+the iteration change the default holds the wait to six slots (``WAIT_BOUND`` = 6 finds no error),
+and the default keeps the bound of seven. The figures hold for this size only. The formal bound
+at radix 4 is stated in the specification.
+
+With the iteration change the model has more than five times the states of the default and did
+not finish in 15 minutes on the shared machine, so the default leaves it out, and it starts at
+three iterations only. The iteration change is checked in simulation (``sched_r8``, iteration
+change under load). The start at two iterations has twice the states of the default.
+
+At this size ``MATCH_MASK`` = 0 finds no error. A later iteration can grant only a
+continuation, because room at rank 2 needs two largest packets and an output VC holds its
+reserve of one largest packet plus a shared pool of one cell. Stale grants are reached, but with
+the mask off none of them is accepted. The grant mask of the output match flop is therefore
+checked in simulation (``sched_few_outputs_i2`` and ``sched_few_outputs_i3``), and the model
+shows only that the mask loses no match and no cell.
 
 Findings and decisions
 ----------------------
@@ -290,6 +375,12 @@ Each item is a rule that the RTL must follow.
 11. **A link drop loses the wire.** When link_up falls, the ibuf returns its outstanding credits
     to the free count, drops its partial packet, and ignores nothing else. Cells on the wire are
     lost with the partner's partial packet, and the ibuf grants afresh when the link comes up.
+12. **A flush clears the registered free record of its output.** With ``ob_free`` registered at
+    the scheduler's input, a record that arrives in the cycle after the flush command is still
+    in the register when the counts clear. Unless the flush clears the register as well, the
+    record is taken from a count of zero. The pipeline model finds this with ``FLUSH_CLEAR`` = 0.
+    The obuf may therefore send records of the flushed port up to the cycle after the command,
+    and none later.
 
 Tests for the test plan
 -----------------------
