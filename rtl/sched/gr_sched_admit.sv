@@ -45,6 +45,62 @@ module gr_sched_admit #(
   localparam int unsigned WIDE = OCW + 8;
   localparam int unsigned VPC = CFG.vcs_per_class;
 
+  // FREE RECORD
+  // The record is registered at the scheduler's input, so the wire from the obuf ends at a
+  // flop, and the counts see it a cycle later. The flush clears the register with the
+  // counts, so a record of the cycle after the command is dropped and never applied after
+  // the clear.
+  logic           free_valid_q;
+  logic [VIW-1:0] free_vc_q;
+  logic [ CW-1:0] free_cells_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      free_valid_q <= 1'b0;
+      free_vc_q    <= '0;
+      free_cells_q <= '0;
+    end else begin
+      free_valid_q <= free_valid && !clear;
+      free_vc_q    <= free_vc;
+      free_cells_q <= free_cells;
+    end
+  end
+
+  // RESERVES
+  // The merge of the folds over the inputs is registered here, so the wires from the rows
+  // end at the merge and the counts and the free shared pool start from flops. The
+  // reserves reach the counts a cycle later, at the end of the accept cycle, so the room
+  // that loads then charges them by their cells. The flush drops them as it drops a free.
+  // Their cells are also summed here, for the room of the next cycle.
+  localparam int unsigned PENDING_W = CW + $clog2(NE + 1);
+
+  logic [       NE-1:0]          reserve_valid_q;
+  logic [       NE-1:0][VIW-1:0] reserve_vc_q;
+  logic [       NE-1:0][ CW-1:0] reserve_cells_q;
+  logic [PENDING_W-1:0]          pending_d;
+  logic [PENDING_W-1:0]          pending;  // cells of the registered reserves
+
+  always_comb begin
+    pending_d = '0;
+    for (int e = 0; e < NE; e++) begin
+      pending_d = pending_d + (reserve_valid[e] ? PENDING_W'(reserve_cells[e]) : '0);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reserve_valid_q <= '0;
+      reserve_vc_q    <= '0;
+      reserve_cells_q <= '0;
+      pending         <= '0;
+    end else begin
+      reserve_valid_q <= clear ? '0 : reserve_valid;
+      reserve_vc_q    <= reserve_vc;
+      reserve_cells_q <= reserve_cells;
+      pending         <= clear ? '0 : pending_d;
+    end
+  end
+
   // COUNTERS
   // Occupied in the obuf plus reserved for admitted packets not yet arrived. A fenced VC
   // keeps counting, because the obuf returns every cell it frees there. A flush clears every
@@ -52,7 +108,6 @@ module gr_sched_admit #(
   logic [V-1:0][OCW-1:0] count_q;
   logic [V-1:0][OCW-1:0] count_d;
 
-  // The free is taken from the count beside the reserves, which arrive late from the fold.
   // The reserves of one cycle are added to the low bits only, and the carry out selects
   // between the high bits as they are and plus one, both formed early. The result is the
   // same modulo 2 ** OCW.
@@ -65,14 +120,14 @@ module gr_sched_admit #(
       logic [ NE-1:0][SUM_W-1:0] term;
       logic [SUM_W:0]            low;
       base = count_q[v];
-      if (free_valid && (free_vc == VIW'(v))) begin
-        base = base - OCW'(free_cells);
+      if (free_valid_q && (free_vc_q == VIW'(v))) begin
+        base = base - OCW'(free_cells_q);
       end
       base_up = base + (OCW'(1) << SUM_W);
       for (int e = 0; e < NE; e++) begin
         term[e] = '0;
-        if (reserve_valid[e] && (reserve_vc[e] == VIW'(v))) begin
-          term[e] = SUM_W'(reserve_cells[e]);
+        if (reserve_valid_q[e] && (reserve_vc_q[e] == VIW'(v))) begin
+          term[e] = SUM_W'(reserve_cells_q[e]);
         end
       end
       for (int step = 1; step < NE; step = step * 2) begin
@@ -104,9 +159,9 @@ module gr_sched_admit #(
   // of its VC first and then its reserve. Each reserve fills what is left of its VC's
   // reserve after the free and after the reserves of lower engines on the same VC, and
   // only the rest is taken from the pool. The reserve left and the cells of one packet
-  // fit in a few bits, so the late reserves pass only a narrow select, add and compare,
-  // and a sum over the engines. A fenced VC can take more than the pool, so the register
-  // is signed.
+  // fit in a few bits, so the reserves pass only a narrow select, add and compare, and a
+  // sum over the engines. A fenced VC can take more than the pool, so the register is
+  // signed.
   localparam int unsigned SMALL_W = ((CW > $clog2(RESERVE + 1)) ? CW : $clog2(RESERVE + 1)) + 1;
   localparam int unsigned TERM_W = SMALL_W + $clog2(NE + 1) + 1;
 
@@ -117,14 +172,30 @@ module gr_sched_admit #(
     return (cells >= OCW'(RESERVE)) ? cells - OCW'(RESERVE) : '0;
   endfunction
 
+  function automatic logic [SMALL_W-1:0] gap_of(logic [OCW-1:0] cells);
+    return (cells >= OCW'(RESERVE)) ? '0 : SMALL_W'(OCW'(RESERVE) - cells);
+  endfunction
+
+  function automatic logic [SMALL_W-1:0] shared_small_of(logic [OCW-1:0] cells);
+    return (shared_of(cells) >= OCW'({SMALL_W{1'b1}})) ? '1 : SMALL_W'(shared_of(cells));
+  endfunction
+
+  // The reserve left and the saturated shared part of every VC are registered beside its
+  // count, from the next count, so the pool update starts at flops.
   logic [V-1:0][SMALL_W-1:0] gap;  // reserve left
   logic [V-1:0][SMALL_W-1:0] shared_small;  // shared part, saturated
 
-  always_comb begin
-    for (int v = 0; v < V; v++) begin
-      shared_small[v] = (shared_of(count_q[v]) >= OCW'({SMALL_W{1'b1}})) ? '1 :
-          SMALL_W'(shared_of(count_q[v]));
-      gap[v] = (count_q[v] >= OCW'(RESERVE)) ? '0 : SMALL_W'(OCW'(RESERVE) - count_q[v]);
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int v = 0; v < V; v++) begin
+        gap[v]          <= SMALL_W'(RESERVE);
+        shared_small[v] <= '0;
+      end
+    end else begin
+      for (int v = 0; v < V; v++) begin
+        gap[v]          <= gap_of(count_d[v]);
+        shared_small[v] <= shared_small_of(count_d[v]);
+      end
     end
   end
 
@@ -135,13 +206,13 @@ module gr_sched_admit #(
 
   always_comb begin
     logic [SMALL_W-1:0] free_here;
-    free_here = SMALL_W'(free_cells);
+    free_here = SMALL_W'(free_cells_q);
     freed     = '0;
     for (int v = 0; v < V; v++) begin
       logic [SMALL_W-1:0] freed_here;
       freed_here = (free_here <= shared_small[v]) ? free_here : shared_small[v];
       gap_after_free[v] = gap[v];
-      if (free_valid && (free_vc == VIW'(v))) begin
+      if (free_valid_q && (free_vc_q == VIW'(v))) begin
         freed             = freed_here;
         gap_after_free[v] = gap[v] + free_here - freed_here;
       end
@@ -157,17 +228,17 @@ module gr_sched_admit #(
       logic [ TERM_W-1:0] cells;
       gap_here = '0;
       for (int v = 0; v < V; v++) begin
-        if (reserve_vc[e] == VIW'(v)) begin
+        if (reserve_vc_q[e] == VIW'(v)) begin
           gap_here = gap_here | gap_after_free[v];
         end
       end
       prior = '0;
       for (int f = 0; f < e; f++) begin
-        if (reserve_valid[f] && (reserve_vc[f] == reserve_vc[e])) begin
-          prior = prior + TERM_W'(reserve_cells[f]);
+        if (reserve_valid_q[f] && (reserve_vc_q[f] == reserve_vc_q[e])) begin
+          prior = prior + TERM_W'(reserve_cells_q[f]);
         end
       end
-      cells = reserve_valid[e] ? TERM_W'(reserve_cells[e]) : '0;
+      cells = reserve_valid_q[e] ? TERM_W'(reserve_cells_q[e]) : '0;
       if (prior >= TERM_W'(gap_here)) begin
         spill[e] = cells;
       end else if (cells + prior > TERM_W'(gap_here)) begin
@@ -217,14 +288,25 @@ module gr_sched_admit #(
   // alpha = 2 ** (code - 3) needs no multiply. Whenever need is above 0, s + need is the
   // count plus r * M - R, and need is r * M above the reserve. A fenced VC has room at
   // every rank.
+  //
+  // The cells of the registered reserves are not in the counts yet. They are taken as held
+  // by every VC and as gone from the pool, which never admits more than the exact update
+  // would. They are added to the constant of each rank, shared by all VCs, so the count
+  // still passes a single add before the compares.
   localparam int unsigned LIMIT_W = FREE_W + 8;
 
-  logic signed [LIMIT_W-1:0] scaled_pool[C];  // F << code per class
+  logic signed [LIMIT_W-1:0] pool_seen;  // F less the pending cells
+  logic signed [LIMIT_W-1:0] scaled_pool[C];  // pool_seen << code per class
+  logic signed [LIMIT_W-1:0] rank_offset[RANKS];  // r * M - R plus the pending cells
   logic [V-1:0][RANKS-1:0] room_d;
 
   always_comb begin
+    pool_seen = LIMIT_W'(free_pool_q) - LIMIT_W'(pending);
     for (int c = 0; c < C; c++) begin
-      scaled_pool[c] = LIMIT_W'(free_pool_q) <<< alpha[c];
+      scaled_pool[c] = pool_seen <<< alpha[c];
+    end
+    for (int r = 1; r <= RANKS; r++) begin
+      rank_offset[r-1] = LIMIT_W'(r * MAX_PKT) - LIMIT_W'(RESERVE) + LIMIT_W'(pending);
     end
   end
 
@@ -243,10 +325,10 @@ module gr_sched_admit #(
         logic signed [LIMIT_W-1:0] need;
         logic                      pool_ok;
         logic                      threshold_ok;
-        excess = LIMIT_W'(count_q[v]) + LIMIT_W'(r * MAX_PKT) - LIMIT_W'(RESERVE);
+        excess = LIMIT_W'(count_q[v]) + rank_offset[r-1];
         need_zero = excess <= 0;
-        need = (count_q[v] >= OCW'(RESERVE)) ? LIMIT_W'(r * MAX_PKT) : excess;
-        pool_ok = need <= LIMIT_W'(free_pool_q);
+        need = (excess >= LIMIT_W'(r * MAX_PKT)) ? LIMIT_W'(r * MAX_PKT) : excess;
+        pool_ok = need <= pool_seen;
         threshold_ok = (excess <<< 3) <= pool;
         room_d[v][r-1] = fence[v] || need_zero || (pool_ok && threshold_ok);
       end
@@ -322,7 +404,7 @@ module gr_sched_admit #(
     always_comb begin
       reserved = 1'b0;
       for (int e = 0; e < NE; e++) begin
-        reserved = reserved || (reserve_valid[e] && (reserve_vc[e] == VIW'(v)));
+        reserved = reserved || (reserve_valid_q[e] && (reserve_vc_q[e] == VIW'(v)));
       end
     end
 
@@ -331,10 +413,34 @@ module gr_sched_admit #(
         (reserved && room_first[v] && !fence[v]) ##2 !room_first[v]);
   end
 
+  logic [PENDING_W-1:0] pending_sum;
+
+  always_comb begin
+    pending_sum = '0;
+    for (int e = 0; e < NE; e++) begin
+      pending_sum = pending_sum + (reserve_valid_q[e] ? PENDING_W'(reserve_cells_q[e]) : '0);
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n) pending == pending_sum)
+  else $error("pending cells differ from the registered reserves");
+
+  logic [V-1:0] parts_agree;
+
+  always_comb begin
+    for (int v = 0; v < V; v++) begin
+      parts_agree[v] = (gap[v] == gap_of(count_q[v])) &&
+          (shared_small[v] == shared_small_of(count_q[v]));
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n) parts_agree == '1)
+  else $error("registered reserve left or shared part differs from the count");
+
   for (genvar v = 0; v < V; v++) begin : g_assert_free
     assert property (@(posedge clk) disable iff (!rst_n)
-        (free_valid && (free_vc == VIW'(v)) && !clear) |->
-        (WIDE'(free_cells) <= WIDE'(count_q[v])))
+        (free_valid_q && (free_vc_q == VIW'(v)) && !clear) |->
+        (WIDE'(free_cells_q) <= WIDE'(count_q[v])))
     else $error("obuf freed more cells than were admitted");
   end
 
