@@ -149,10 +149,19 @@ Weaknesses found
   VOQ, not three, at the size at which it completes in five minutes. The
   scheduler pipeline model has no classes, so it does not check the class
   terms of the scheduling bound.
-- The scheduler pipeline model needs about 8 minutes of processor time
-  (5,713,636 states). On two threads of a loaded machine it took 27 minutes,
-  so ``make model`` stopped it at its five-minute limit there and failed. The
-  same model run without the limit found no error.
+- The scheduler pipeline model with the registered accepts and free records
+  (commit ``a2735a6``) has 2,039,154 states and finds no error. It leaves out
+  the iteration change, which takes it past 10 M states, and starts at three
+  iterations only (``doc/protocol_models.rst``). Even so, ``make model`` with
+  two threads stopped it at its five-minute limit on the shared machine at a
+  load average near 60 and failed. The same model took 559 s on two threads
+  there, and a run of the same state space on one thread took 296 s at a
+  load average near 45.
+- At the pipeline model's size a later iteration can grant only a
+  continuation, and with the grant mask of the output match flop removed
+  (``MATCH_MASK`` = 0) no stale grant is accepted, so the model cannot fail
+  without the mask. The mask is checked in simulation only
+  (``sched_few_outputs_i2``, ``sched_few_outputs_i3``).
 - Two register races cannot be lined up in one cycle from the ports and are
   not tested at the top level: a drop meeting a write of 1 to the same
   ``IRQ_STATUS`` bit, and an error meeting a write to ``ECC_COUNT``. The

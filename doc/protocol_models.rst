@@ -177,6 +177,9 @@ Left out of the pipeline model:
 - the crossbar delay and the egress pacing, because a dequeued cell reaches the obuf at once;
 - port masks and fences, which the message model covers. The flush is of output 1 only, and it
   waits for the output to drain instead of masking it;
+- the registered fold of accepts into the admission counters. The model's counters take an
+  accepted first cell in its own accept cycle, and the room charge holds only the grants of the
+  last grant cycle, as before the fold was registered;
 - iteration changes, by default. ``ITER_CHANGES`` = 1 brings back one write of the iteration
   register at any slot, but the model then does not finish within five minutes (Results);
 - one iteration, where no engine has a later iteration that could meet its own match, and which
@@ -231,7 +234,9 @@ model Makefile's commands and one or two threads on the shared machine at load a
 to 60, so their times are far longer than on an idle machine. A variant row is the same model
 with one constant changed. The rows marked "before the search offset" were run on the same
 model without the rank offset of the grant and accept searches, which left the state count of
-the default unchanged.
+the default unchanged. ``make model THREADS=2`` on ``a2735a6`` stopped the pipeline model at its
+five-minute limit at a load average near 60 and failed, so the default row comes from the same
+commands run without the limit.
 
 .. list-table:: Runs
    :header-rows: 1
@@ -273,22 +278,22 @@ the default unchanged.
      - 296 s, one thread
      - no error
    * - gr_sched_pipe
-     - ``MATCH_MASK`` = 0, before the search offset
+     - ``MATCH_MASK`` = 0
      - 2,039,154
      - 3,610,021
-     - 460 s, two threads
+     - 1,023 s, one thread
      - no error
    * - gr_sched_pipe
-     - ``FLUSH_CLEAR`` = 0, before the search offset
-     - 60,699
-     - 92,071
-     - 6 s, one thread
+     - ``FLUSH_CLEAR`` = 0
+     - 62,865
+     - 94,500
+     - 21 s, one thread
      - admission count left with a record it cannot take
    * - gr_sched_pipe
-     - ``ADMIT_RULE`` = 0, before the search offset
+     - ``ADMIT_RULE`` = 0
      - 17,651
      - 25,631
-     - 4 s, one thread
+     - 3 s, one thread
      - output overbooked
    * - gr_sched_pipe
      - ``CANDIDATE_RULE`` = 0, before the search offset
