@@ -296,10 +296,10 @@ commands run without the limit.
      - 3 s, one thread
      - output overbooked
    * - gr_sched_pipe
-     - ``CANDIDATE_RULE`` = 0, before the search offset
+     - ``CANDIDATE_RULE`` = 0
      - 885,178
      - 1,440,612
-     - 373 s, one thread
+     - 415 s, one thread
      - bound exceeded
 
 The message model with two packets from each partner did not finish within five minutes, so

@@ -559,6 +559,14 @@ compared none at its count fails.
        rest of the test, ``fl_busy`` rises within two cycles, and the
        counts balance against the model obuf after the new traffic.
 
+With the scheduler RTL of ``49e602c``, which applied ``ob_free`` in the
+cycle it arrived, ``make test`` (seed 1) passed all of these tests but
+``sched_flush_free_same``. There the record in the cycle of the command was
+applied, and the count of VC 3 read 15 in the cycle after the command
+where 16 was expected. With the registered accepts and free records
+(``f3f034b``) all of them pass at seed 1, and the R8 ones also at seeds 2
+and 3.
+
 Target measurements
 -------------------
 
