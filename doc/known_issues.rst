@@ -155,8 +155,8 @@ Weaknesses found
   iterations only (``doc/protocol_models.rst``). Even so, ``make model`` with
   two threads stopped it at its five-minute limit on the shared machine at a
   load average near 60 and failed. The same model took 559 s on two threads
-  there, and a run of the same state space on one thread took 296 s at a
-  load average near 45.
+  there, and a variant with the same state space (``WAIT_BOUND`` = 6) took
+  185 s on one thread.
 - At the pipeline model's size a later iteration can grant only a
   continuation, and with the grant mask of the output match flop removed
   (``MATCH_MASK`` = 0) no stale grant is accepted, so the model cannot fail

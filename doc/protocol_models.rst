@@ -272,10 +272,10 @@ commands run without the limit.
      - stopped after 900 s, two threads
      - no error in 8,440,000 states, 1,900,000 still queued
    * - gr_sched_pipe
-     - ``WAIT_BOUND`` = 6, before the search offset
+     - ``WAIT_BOUND`` = 6
      - 2,039,154
      - 3,610,021
-     - 296 s, one thread
+     - 185 s, one thread
      - no error
    * - gr_sched_pipe
      - ``MATCH_MASK`` = 0
