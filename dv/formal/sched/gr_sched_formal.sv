@@ -7,7 +7,7 @@ module gr_sched_formal (
     output logic          started,
     output logic          rules_met,
     output logic [   4:0] holds,
-    output logic [   5:0] pairing     // helper invariants of the match state
+    output logic [   6:0] pairing     // helper invariants of the match state
 );
 
   localparam gr_pkg::gr_cfg_t CFG = gr_pkg::GR_CFG_FORMAL;
@@ -119,7 +119,8 @@ module gr_sched_formal (
   // engines in flight are due in distinct slots, so at most one issues, the decodes
   // registered for the rows are those of the engine state in the accept cycle, and the
   // claim orders are permutations (the copies in the rows are all zero until the first
-  // accept cycle).
+  // accept cycle). The engines of the next slot have distinct ranks, the first-iteration
+  // one rank 0, and in the grant cycle no row has a match in the first-iteration engine.
   localparam int unsigned NE = CFG.max_iter;
   localparam int unsigned PW = gr_pkg::gr_port_w(CFG);
   localparam int unsigned C = CFG.classes;
@@ -243,6 +244,26 @@ module gr_sched_formal (
         if (u_sched.engine_active_q[e] && u_sched.engine_active_q[f] &&
             (u_sched.engine_left_q[e] == u_sched.engine_left_q[f])) begin
           pairing[5] = 1'b0;
+        end
+      end
+    end
+    for (int e = 0; e < NE; e++) begin
+      if (u_sched.engine_first_next[e] && (!u_sched.engine_active_next[e] ||
+          (u_sched.engine_rank_next[e] != '0))) begin
+        pairing[6] = 1'b0;
+      end
+      if (u_sched.engine_active_next[e] && (int'(u_sched.engine_rank_next[e]) >= NE)) begin
+        pairing[6] = 1'b0;
+      end
+      for (int f = e + 1; f < NE; f++) begin
+        if (u_sched.engine_active_next[e] && u_sched.engine_active_next[f] &&
+            (u_sched.engine_rank_next[e] == u_sched.engine_rank_next[f])) begin
+          pairing[6] = 1'b0;
+        end
+      end
+      for (int p = 0; p < P; p++) begin
+        if (!phase && row_first[p][e] && row_match_valid[p][e]) begin
+          pairing[6] = 1'b0;
         end
       end
     end

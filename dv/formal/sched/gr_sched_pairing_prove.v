@@ -5,7 +5,7 @@ module gr_sched_pairing_prove;
   wire       started;
   wire       rules_met;
   wire [4:0] holds;
-  wire [5:0] pairing;
+  wire [6:0] pairing;
 
   gr_sched_formal u_harness (
       .clk      (clk),
@@ -25,6 +25,7 @@ module gr_sched_pairing_prove;
       assert (pairing[3]);
       assert (pairing[4]);
       assert (pairing[5]);
+      assert (pairing[6]);
     end
   end
 

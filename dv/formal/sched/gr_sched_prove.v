@@ -5,7 +5,7 @@ module gr_sched_prove;
   wire       started;
   wire       rules_met;
   wire [4:0] holds;
-  wire [5:0] pairing;
+  wire [6:0] pairing;
 
   gr_sched_formal u_harness (
       .clk      (clk),

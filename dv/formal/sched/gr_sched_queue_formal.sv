@@ -7,7 +7,8 @@ module gr_sched_queue_formal (
     input  logic [   1:0] watch_out,  // the output the helpers look at
     output logic          started,
     output logic          rules_met,
-    output logic [   7:0] holds
+    output logic [   7:0] holds,
+    output logic          pend_holds  // folded first cells cover the checker's admissions
 );
 
   localparam gr_pkg::gr_cfg_t CFG = gr_pkg::GR_CFG_FORMAL;
@@ -377,6 +378,72 @@ module gr_sched_queue_formal (
     // the property itself, for the watched output
     if (deq_valid && (deq_port == watch_out) && (count_seen[deq_vc] == '0)) begin
       helpers[6] = 1'b0;
+    end
+  end
+
+  // ADMITTED AT THE FOLD
+  // Per VC of the watched output, the cells of the packets whose first cell the crosspoint
+  // folded, less the cells the checker admits at the dequeue of a first cell. It equals the
+  // cells of the packets whose first cell is among the cells folded and not yet dequeued,
+  // so the admission at the fold always covers the admission at the dequeue.
+  localparam int unsigned PEND_W = SUM_W + 2;
+
+  logic [V-1:0][PEND_W-1:0] pend_q;
+  logic [V-1:0][PEND_W-1:0] pend_d;
+
+  always_comb begin
+    pend_d = pend_q;
+    for (int v = 0; v < V; v++) begin
+      for (int e = 0; e < NE; e++) begin
+        if (fold_first[watch_out][e] && (fold_vc[watch_out][e] == VIW'(v))) begin
+          pend_d[v] = pend_d[v] + PEND_W'(fold_cells[watch_out][e]);
+        end
+      end
+      if (deq_valid && (deq_port == watch_out) && (deq_vc == VIW'(v)) && (count_seen[v] != '0) &&
+          (taken_seen[v] == '0)) begin
+        pend_d[v] = pend_d[v] - PEND_W'(shadow_seen[v][0]);
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pend_q <= '0;
+    end else begin
+      pend_q <= pend_d;
+    end
+  end
+
+  always_comb begin
+    pend_holds = 1'b1;
+    for (int v = 0; v < V; v++) begin
+      logic signed [PEND_W:0] folded;  // folded cells not yet dequeued
+      logic signed [PEND_W:0] start;
+      logic        [PEND_W-1:0] expected;
+      folded   = '0;
+      expected = '0;
+      for (int e = 0; e < NE; e++) begin
+        if (match_valid[e] && (match_port[e] == watch_out) && (match_vc[e] == VIW'(v))) begin
+          folded = folded + 1'b1;
+        end
+        if (accept_seen[e] && (accept_vc_seen[e] == VIW'(v))) begin
+          folded = folded - 1'b1;
+        end
+      end
+      if (u_row.issue_q.valid && (u_row.issue_q.port == watch_out) &&
+          (u_row.issue_q.vc == VIW'(v))) begin
+        folded = folded + 1'b1;
+      end
+      start = -(PEND_W + 1)'(taken_seen[v]);
+      for (int k = 0; k < D; k++) begin
+        if ((DW'(k) < count_seen[v]) && (start >= 0) && (start < folded)) begin
+          expected = expected + PEND_W'(shadow_seen[v][k]);
+        end
+        start = start + (PEND_W + 1)'(shadow_seen[v][k]);
+      end
+      if (pend_q[v] != expected) begin
+        pend_holds = 1'b0;
+      end
     end
   end
 

@@ -6,6 +6,7 @@ module gr_sched_queue_prove;
   wire       started;
   wire       rules_met;
   wire [7:0] holds;
+  wire       pend_holds;
 
   gr_sched_queue_formal u_harness (
       .clk      (clk),
@@ -13,7 +14,8 @@ module gr_sched_queue_prove;
       .watch_out(watch_out),
       .started  (started),
       .rules_met(rules_met),
-      .holds    (holds)
+      .holds    (holds),
+      .pend_holds(pend_holds)
   );
 
   always @* begin

@@ -5,7 +5,9 @@ module gr_sched_room_formal (
     output logic          started,
     output logic          rules_met,
     output logic [   1:0] holds,
-    output logic          helpers_met  // helper invariants of the output
+    output logic          helpers_met,  // helper invariants of the output
+    output logic          link_rules_met,
+    output logic [   1:0] link_holds
 );
 
   localparam gr_pkg::gr_cfg_t CFG = gr_pkg::GR_CFG_FORMAL;
@@ -22,6 +24,7 @@ module gr_sched_room_formal (
   localparam int unsigned AW = gr_pkg::GR_ALPHA_W;
   localparam int unsigned QW = gr_pkg::GR_SCHED_QUANTUM_W;
   localparam int unsigned OCW = gr_pkg::gr_obuf_count_w(CFG);
+  localparam int unsigned LEFT_W = $clog2(NE + 1);
 
   // RESET
   logic started_q = 1'b0;
@@ -60,6 +63,7 @@ module gr_sched_room_formal (
     logic                          free_valid;
     logic [VIW-1:0]                free_vc;
     logic [CW-1:0]                 free_cells;
+    logic [LEFT_W-1:0]             iterations;
   } inputs_t;
 
   inputs_t in;
@@ -149,12 +153,83 @@ module gr_sched_room_formal (
       .holds             (holds)
   );
 
+  // BOUND CONDITIONS
+  // The configuration and the iteration count hold. The engines active in the next slot
+  // are at most I, and the first-iteration engine among them has rank 0.
+  inputs_t                    held_q;
+  logic                       setup_met;
+  logic                       link_check_met;
+
+  always_ff @(posedge clk) begin
+    held_q <= in;
+  end
+
+  always_comb begin
+    inputs_t previous;
+    int      active;
+    previous    = held_q;
+    active    = 0;
+    setup_met = !started_q || ((in.in_enable == previous.in_enable) &&
+        (in.out_enable == previous.out_enable) && (in.alpha == previous.alpha) &&
+        (in.iterations == previous.iterations));
+    for (int e = 0; e < NE; e++) begin
+      active += int'(in.engine_active_next[e]);
+      if (in.engine_first_next[e] && (!in.engine_active_next[e] ||
+          (in.engine_rank_next[e] != '0))) begin
+        setup_met = 1'b0;
+      end
+    end
+    if (active > int'(in.iterations)) begin
+      setup_met = 1'b0;
+    end
+  end
+
+  gr_sched_link_check #(
+      .CFG       (CFG),
+      .RETURN_LAG(1)
+  ) u_link (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .accept_cycle (u_out.accept_cycle),
+      .flush        (1'b0),
+      .iterations   (in.iterations),
+      .in_enable    (in.in_enable),
+      .out_enable   (in.out_enable),
+      .alpha        (in.alpha),
+      .engine_active(u_out.engine_active),
+      .engine_first (u_out.engine_first),
+      .in_matched   (in.in_matched),
+      .req          (in.req),
+      .req_first    (in.req_first),
+      .req_vc_offset(in.req_vc_offset),
+      .eligible     ({u_out.g_engine[2].eligible, u_out.g_engine[1].eligible,
+                      u_out.g_engine[0].eligible}),
+      .fold_first   (in.fold_first),
+      .fold_cells   (in.fold_cells),
+      .fold_vc      (in.fold_vc),
+      .free_valid   (in.free_valid),
+      .free_vc      (in.free_vc),
+      .free_cells   (in.free_cells),
+      .count        (count),
+      .rules_met    (link_check_met),
+      .holds        (link_holds)
+  );
+
+  assign link_rules_met = setup_met && link_check_met;
+
   // HELPERS
-  // Nothing is fenced or flushed, folds come only in the grant cycle, and a grant is
-  // one-hot and held only in the accept cycle.
+  // Nothing is fenced or flushed, folds come only in the grant cycle, at most one input
+  // folds for each engine, and a grant is one-hot and held only in the accept cycle.
   always_comb begin
     helpers_met = !u_check.fenced_q && (u_out.accept_cycle ? (u_check.taken_q == '0) : 1'b1);
     for (int e = 0; e < NE; e++) begin
+      logic [P-1:0] folding;
+      for (int port = 0; port < P; port++) begin
+        folding[port] = u_check.taken_q[port][e];
+      end
+      if ((folding & (folding - 1'b1)) != '0) begin
+        helpers_met = 1'b0;
+      end
       if ((u_out.grant_q[e] != '0) && (!u_out.accept_cycle ||
           ((u_out.grant_q[e] & (u_out.grant_q[e] - 1'b1)) != '0))) begin
         helpers_met = 1'b0;

@@ -6,6 +6,8 @@ module gr_sched_room_prove;
   wire       rules_met;
   wire [1:0] holds;
   wire       helpers_met;
+  wire       link_rules_met;
+  wire [1:0] link_holds;
 
   gr_sched_room_formal u_harness (
       .clk        (clk),
@@ -13,7 +15,9 @@ module gr_sched_room_prove;
       .started    (started),
       .rules_met  (rules_met),
       .holds      (holds),
-      .helpers_met(helpers_met)
+      .helpers_met(helpers_met),
+      .link_rules_met(link_rules_met),
+      .link_holds(link_holds)
   );
 
   always @* begin

@@ -11,6 +11,7 @@ module gr_sched_start_check #(
     input  logic                         clk,
     input  logic                         rst_n,
     input  logic                         accept_phase,
+    input  logic                         flush,
     input  logic [  C-1:0]               req,
     input  logic [  C-1:0]               req_first,
     input  logic [  C-1:0]               req_ending,
@@ -144,16 +145,28 @@ module gr_sched_start_check #(
     end
   end
 
+  // A flush clears the request state under a loaded request register, so the checks stop
+  // after it. The port is masked before a flush and grants nothing then.
+  logic flushed_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      flushed_q <= 1'b0;
+    end else begin
+      flushed_q <= flushed_q || flush;
+    end
+  end
+
   // The proof reads these bits, because its front end takes no implication.
-  assign holds = {vc_ok, fold_ok, start_ok};
+  assign holds = {vc_ok, flushed_q || fold_ok, flushed_q || start_ok};
 
   // ASSERTIONS
   a_start_charged :
-  assert property (@(posedge clk) disable iff (!rst_n) start_ok)
+  assert property (@(posedge clk) disable iff (!rst_n) holds[0])
   else $error("gr_sched_start_check: first-cell claim without room or charge");
 
   a_fold_starts :
-  assert property (@(posedge clk) disable iff (!rst_n) fold_ok)
+  assert property (@(posedge clk) disable iff (!rst_n) holds[1])
   else $error("gr_sched_start_check: fold reports more first cells than were claimed");
 
   a_request_vc :

@@ -1,14 +1,34 @@
 // Proof harness of one crosspoint's first-cell claims at the FORMAL build.
-module gr_sched_start_formal (
+module gr_sched_start_formal #(
+    parameter int unsigned VCS_PER_CLASS = 1,  // 2 for the VC pointer step
+    parameter int unsigned VC_LIMIT = 2 * VCS_PER_CLASS - 1  // accepts of the pair
+) (
     input  logic          clk,
     input  logic [1023:0] free,       // a free value in every cycle
     output logic          started,
     output logic          rules_met,
     output logic [   2:0] holds,
-    output logic          helpers_met  // helper invariants of the crosspoint
+    output logic          helpers_met,  // helper invariants of the crosspoint
+    output logic          vc_holds
 );
 
-  localparam gr_pkg::gr_cfg_t CFG = gr_pkg::GR_CFG_FORMAL;
+  localparam gr_pkg::gr_cfg_t FORMAL = gr_pkg::GR_CFG_FORMAL;
+  localparam gr_pkg::gr_cfg_t CFG = '{
+      ports: FORMAL.ports,
+      beat_bits: FORMAL.beat_bits,
+      cell_beats: FORMAL.cell_beats,
+      max_pkt_cells: FORMAL.max_pkt_cells,
+      ibuf_cells: FORMAL.ibuf_cells,
+      obuf_cells: FORMAL.obuf_cells,
+      classes: FORMAL.classes,
+      vcs_per_class: VCS_PER_CLASS,
+      vc_reserve: FORMAL.vc_reserve,
+      group_entries: FORMAL.group_entries,
+      switch_entries: FORMAL.switch_entries,
+      endpoint_entries: FORMAL.endpoint_entries,
+      max_iter: FORMAL.max_iter,
+      ann_depth: FORMAL.ann_depth
+  };
   localparam int unsigned V = gr_pkg::gr_vcs(CFG);
   localparam int unsigned C = CFG.classes;
   localparam int unsigned NE = CFG.max_iter;
@@ -111,6 +131,7 @@ module gr_sched_start_formal (
       .clk          (clk),
       .rst_n        (rst_n),
       .accept_phase (accept_phase),
+      .flush        (1'b0),
       .req          (req),
       .req_first    (req_first),
       .req_ending   (req_ending),
@@ -130,6 +151,48 @@ module gr_sched_start_formal (
       .rules_met    (check_rules_met),
       .holds        (holds)
   );
+
+  // VC POINTER
+  localparam int unsigned KW = $clog2(2 * VCS_PER_CLASS);
+
+  logic [V-1:0][KW:0] vc_passed;
+  logic               vc_limit;
+
+  gr_sched_vc_check #(
+      .CFG  (CFG),
+      .LIMIT(VC_LIMIT)
+  ) u_vc_check (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .accept_phase(accept_phase),
+      .flush       (1'b0),
+      .port_ok     (in.port_ok),
+      .room_first  (in.room_first),
+      .voq         (u_xpoint.voq_q),
+      .accept      (in.accept),
+      .claim_vc    (claim_vc),
+      .passed      (vc_passed),
+      .holds       (vc_limit)
+  );
+
+  // In the accept cycle the VC pointer of a VC passed over has moved to it, and once it has
+  // been passed over twice the request names it too, since the request loads a slot behind
+  // the pointer. Stated for two VCs per class.
+  always_comb begin
+    vc_holds = vc_limit;
+    for (int v = 0; v < V; v++) begin
+      int class_index;
+      class_index = v / VCS_PER_CLASS;
+      if (accept_phase && (vc_passed[v] != '0) &&
+          (int'(u_xpoint.vc_pointer_q[class_index]) != v % VCS_PER_CLASS)) begin
+        vc_holds = 1'b0;
+      end
+      if (accept_phase && (int'(vc_passed[v]) >= 2) && !(u_xpoint.req_q[class_index] &&
+          (int'(u_xpoint.req_vc_offset_q[class_index]) == v % VCS_PER_CLASS))) begin
+        vc_holds = 1'b0;
+      end
+    end
+  end
 
   // IBUF RULES
   // An announcement names a VC and 1 to 4 cells and finds an empty entry.

@@ -6,6 +6,7 @@ module gr_sched_start_prove;
   wire       rules_met;
   wire [2:0] holds;
   wire       helpers_met;
+  wire       vc_holds;
 
   gr_sched_start_formal u_harness (
       .clk      (clk),
@@ -13,7 +14,8 @@ module gr_sched_start_prove;
       .started  (started),
       .rules_met(rules_met),
       .holds    (holds),
-      .helpers_met(helpers_met)
+      .helpers_met(helpers_met),
+      .vc_holds(vc_holds)
   );
 
   always @* begin

@@ -17,3 +17,9 @@ dv/formal/sched/gr_sched_accept_check.sv
 dv/formal/sched/gr_sched_accept_bind.sv
 dv/formal/sched/gr_sched_grant_check.sv
 dv/formal/sched/gr_sched_grant_bind.sv
+dv/formal/sched/gr_sched_room_check.sv
+dv/formal/sched/gr_sched_link_check.sv
+dv/formal/sched/gr_sched_room_bind.sv
+dv/formal/sched/gr_sched_start_check.sv
+dv/formal/sched/gr_sched_vc_check.sv
+dv/formal/sched/gr_sched_start_bind.sv

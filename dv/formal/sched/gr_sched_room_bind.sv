@@ -1,0 +1,62 @@
+// Admission and bound condition checkers in every output of a scheduler simulation. Every
+// build has three engines, so the eligible vectors of the engine blocks are listed by hand.
+bind gr_sched_out gr_sched_room_check #(
+    .CFG(CFG)
+) u_room_check (
+    .clk               (clk),
+    .rst_n             (rst_n),
+    .accept_cycle      (accept_cycle),
+    .fence             (fence),
+    .flush             (flush_q),
+    .engine_active_next(engine_active_next),
+    .engine_rank_next  (engine_rank_next),
+    .req_first         (req_first),
+    .req_ending        (req_ending),
+    .req_vc_offset     (req_vc_offset),
+    .grant             (grant_q),
+    .grant_class       (grant_class_q),
+    .grant_room        (grant_room_q),
+    .accept            (accept),
+    .accept_start      (accept_start),
+    .fold_valid        (fold_valid),
+    .fold_first        (fold_first),
+    .fold_cells        (fold_cells),
+    .fold_vc           (fold_vc),
+    .free_valid        (free_valid),
+    .free_vc           (free_vc),
+    .free_cells        (free_cells),
+    .count             (count),
+    .free_pool         (u_admit.free_pool_q),
+    .rules_met         (),
+    .holds             ()
+);
+
+bind gr_sched_out gr_sched_link_check #(
+    .CFG       (CFG),
+    .RETURN_LAG(1)
+) u_link_check (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .accept_cycle (accept_cycle),
+    .flush        (flush_q),
+    .iterations   (gr_sched.iterations_q),
+    .in_enable    (in_enable),
+    .out_enable   (out_enable),
+    .alpha        (alpha),
+    .engine_active(engine_active),
+    .engine_first (engine_first),
+    .in_matched   (in_matched),
+    .req          (req),
+    .req_first    (req_first),
+    .req_vc_offset(req_vc_offset),
+    .eligible     ({g_engine[2].eligible, g_engine[1].eligible, g_engine[0].eligible}),
+    .fold_first   (fold_first),
+    .fold_cells   (fold_cells),
+    .fold_vc      (fold_vc),
+    .free_valid   (free_valid),
+    .free_vc      (free_vc),
+    .free_cells   (free_cells),
+    .count        (count),
+    .rules_met    (),
+    .holds        ()
+);
