@@ -84,17 +84,19 @@ Targets not yet met
     neither a full pool nor a debt. k-induction and ``abc pdr`` do not
     finish (below). Its checker runs in the input buffer, credit and
     top-level tests;
-  - of the scheduler match, the pairing, the rule that a dequeue names a
-    VOQ with a cell and the free shared pool register of the admission are
-    proved by induction, but the admission checks against the dequeued
-    packets (shared pool and counts against the admitted cells) are a
-    bounded run of depth 8. Earlier k-induction and ``abc pdr`` runs on the
-    whole scheduler did not finish within a few minutes;
-  - of the scheduling bound, the class, accept pointer and class input
-    pointer steps are proved. The VC pointer step (FORMAL has one VC per
-    class), the link from the bound's conditions to a request eligible for
-    the first iteration, and the slot form are not. ``sched_r8`` and
-    ``top_lone`` check the whole bound in simulation.
+  - the scheduler admission is proved in parts on single units, and its
+    checks against the dequeued packets follow from those parts by an
+    argument, not from one proof. The scheduler proofs have no fence and no
+    flush;
+  - the scheduling bound's VC pointer step holds with ``2 * K - 1``
+    accepts of the pair, not the specification's ``K``. A request loads
+    before the VC pointer moves past the VC just accepted, so one VC can be
+    accepted in two slots in a row while another VC of its class waits
+    (``sched_room.sby`` task ``vc_spec`` fails at step 7 from reset, in
+    ``make formal-long``). The ``vc`` task proves ``2 * K - 1`` at
+    ``K = 2``, so ``N`` is proved only at one VC per class. The slot form
+    ``W`` is not proved. ``sched_r8`` and ``top_lone`` check the whole
+    bound in simulation.
 
 Weaknesses found
 ----------------

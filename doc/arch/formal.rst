@@ -3,9 +3,9 @@ Formal proofs
 
 ``make formal`` proves the SECDED codec at every ECC RAM width of every build,
 the egress credit invariant, the pairing of the scheduler match, the rule
-that a dequeue names a VOQ with a cell, the free shared pool of the
-admission and three steps of the scheduling bound, and checks the rest of
-the scheduler admission and the input buffer capacity sum to a bound, at
+that a dequeue names a VOQ with a cell, the scheduler admission, and the
+steps of the scheduling bound with the link from its conditions to the
+first iteration, and checks the input buffer capacity sum to a bound, at
 the FORMAL build (radix 4, two classes of one VC, 32-cell buffers, packets
 of up to 4 cells).
 Each property is computed by a checker module. The proof harness places the
@@ -111,7 +111,8 @@ were admitted. The properties are:
 - the scheduler's admission count of each output VC covers the cells
   admitted by dequeues.
 
-The tasks of ``sched_match.sby`` split these properties:
+The tasks of ``sched_match.sby`` prove the first two, and the tasks of
+Admission below prove the other two:
 
 .. list-table::
    :header-rows: 1
@@ -123,11 +124,12 @@ The tasks of ``sched_match.sby`` split these properties:
      - no output is dequeued by two inputs
      - k-induction, depth 2, on the whole scheduler
    * - ``queues``
-     - every dequeue names a VOQ that holds a cell
+     - every dequeue names a VOQ that holds a cell, and the cells admitted
+       at the fold cover those admitted at the dequeue, per crosspoint
      - k-induction, depth 1, on one row
    * - ``bmc``
-     - all of them, including the three admission checks
-     - BMC, 8 cycles from reset
+     - all of them, to 8 cycles from reset
+     - BMC, outside CI (``make formal-long``), because the proofs cover it
 
 Pairing
 ~~~~~~~
@@ -153,7 +155,12 @@ rests on the row and output arbitration alone. The helper invariants are:
   sampled iteration count is in that range, at most one engine issues, the
   decodes registered for the rows in the accept cycle are those of the
   current engine state, and the claim orders are permutations (a copy in a
-  row may also be all zero, as it is until the first accept cycle).
+  row may also be all zero, as it is until the first accept cycle);
+- the engines of the next slot have distinct ranks, the first-iteration
+  one has rank 0, the copies of the active and issuing engines agree with
+  the glue, an idle engine holds no match, and in a grant cycle no row has a
+  match in the first-iteration engine. The admission and bound tasks below take these as
+  rules.
 
 With the matched-output check left out of the grant (a copy of
 ``gr_sched_out.sv`` whose ``grant_valid`` ignores ``out_matched``), the base
@@ -200,7 +207,12 @@ output, a free constant of the proof, so they hold for every output:
   marked as existing has a cell;
 - the row's claim orders are permutations (or still all zero from reset),
   at most one of its engines issues, and its issue register is empty in the
-  accept cycle.
+  accept cycle;
+- per VC, the cells of the packets whose first cell the crosspoint has
+  folded, less the cells the checker admits at the dequeue of a first cell,
+  equal the cells of the packets whose first cell is among the cells folded
+  and not yet dequeued. The Admission section uses this count, which is
+  never negative.
 
 1-induction closes with bitwuzla in about a minute. yices had no result
 after 3 to 6 minutes on earlier forms of this task. With the existence check
@@ -212,36 +224,151 @@ dequeue of an empty VOQ.
 Admission
 ~~~~~~~~~
 
-``sched_admit.sby`` (task ``pool``) proves one part of the admission by
-1-induction with bitwuzla: in ``gr_sched_admit`` alone, the free shared pool
-register always equals the shared pool less the shared parts of the VC
-counts, the equality that the unit's own assertion states. The reserves,
-frees, clears, fences, alphas and ranks are free in every cycle under the
-neighbour rules: a reserve is a packet of 1 to 4 cells, a free returns no
-more cells than its VC counts, and the reserves of a cycle leave every count
-within its 6 bits. With the shared cells of a free left out of the pool
-update (in a copy of ``gr_sched_admit.sv``), a BMC fails at step 3.
+The admission is proved in parts, each on the smallest unit that holds it.
+The neighbours of each unit are free inputs under rules that another task
+proves for them.
 
-The admission checks of ``gr_sched_match_check`` are a BMC of depth 8 from
-reset, so they are not proved as invariants. An announcement in the first cycle after reset
-reaches ``deq`` 4 or 5 cycles later at every iteration count (a lone request
-goes to the oldest match), so the depth covers the first two slots of
-dequeues. It does not reach a full output buffer, which needs at least 8
-admitted packets at one output. The admission checks are therefore exercised
-mainly in simulation (``sched_admit_alpha8`` fills the shared pool).
-k-induction was tried on an earlier form of the harness and had not
-finished its induction step after two minutes, and ``abc pdr`` ran for 8
-minutes on it without a result. The AIG of the harness has 2,255 latches
-and 89,224 AND nodes, and both ``abc bmc3`` and ``smtbmc`` reach only about
-10 steps in two and a half minutes, so a deeper bound does not fit the CI
-budget either.
+.. list-table::
+   :header-rows: 1
+
+   * - Task
+     - Unit
+     - Proved
+     - Method
+   * - ``sched_admit.sby`` ``pool``
+     - ``gr_sched_admit``
+     - the free shared pool register equals the shared pool less the shared
+       parts of the counts
+     - k-induction, depth 1, bitwuzla
+   * - ``sched_room.sby`` ``start``
+     - ``gr_sched_xpoint``
+     - the crosspoint rules of the column (below)
+     - k-induction, depth 4, yices
+   * - ``sched_room.sby`` ``column``
+     - ``gr_sched_out``
+     - the shared parts of the counts stay within the shared pool
+     - k-induction, depth 6, yices
+   * - ``sched_room.sby`` ``counts``
+     - ``gr_sched_out``
+     - each count equals the cells of the packets whose first cell was
+       folded, less the cells returned
+     - k-induction, depth 3, bitwuzla
+   * - ``sched_match.sby`` ``queues``
+     - ``gr_sched_row``
+     - per crosspoint, the cells admitted at the fold cover those the match
+       checker admits at the dequeue (see VOQ holds a cell)
+     - k-induction, depth 1, bitwuzla
+
+The ``pool`` task runs ``gr_sched_admit`` alone. The reserves, frees, clears,
+fences, alphas and ranks are free in every cycle under these rules: a reserve
+is a packet of 1 to 4 cells, a free returns no more cells than its VC counts,
+and the reserves of a cycle leave every count within its 6 bits. With the
+shared cells of a free left out of the pool update (in a copy of
+``gr_sched_admit.sv``), a BMC fails at step 3.
+
+The ``column`` and ``counts`` tasks run one ``gr_sched_out`` with its class
+pick and admission (``gr_sched_room_formal``). Its requests, accepts, folds,
+frees, configuration and engine decodes are free in every cycle, under the
+rules that ``gr_sched_room_check`` states:
+
+- an accept answers a grant of its engine in the accept cycle;
+- an accepted claim that may start a packet had room at its grant, and the
+  request's next cell started a packet, or another engine granted the same
+  input, or the input was taken in the slot before with its head packet
+  within three cells of its end;
+- the fold of the next cycle reports exactly the accepts, on the VC of the
+  granted class, with no more first cells per input and VC than there were
+  such accepts, each of 1 to 4 cells;
+- a request names a VC of its class;
+- the engines of the next slot have distinct ranks;
+- a free returns no more cells than its VC counts, and nothing is fenced or
+  flushed.
+
+The second to fourth are crosspoint rules, which the ``start`` task proves
+for one ``gr_sched_xpoint`` (``gr_sched_start_check``), and the engine rule
+is a ``pairing`` helper. The ``accept`` task of ``sched_bound.sby`` proves the
+accept rule for one row: each engine accepts at most one output, and only
+one whose grant of the accept cycle carries a valid claim. In the ``start`` task a
+grant carries one class of a present request and comes only in the accept
+cycle, the claim orders are permutations, an accept takes a granted valid
+claim, and an announcement names a VC and 1 to 4 cells and finds an empty
+entry. Its helpers are that the request state is well formed and that no
+take is left to fold in the accept cycle. The column's helpers are the pool
+equality, no fold in the accept cycle, at most one input folding for each
+engine, and a grant that is one-hot and held only in the accept cycle.
+
+Leaving the requests and engine decodes free over-approximates the rows and
+the glue: the column must keep its pool for any grant choice that the rules
+allow, not only for those of the real requests. ``gr_sched_link_check``
+keeps its own count per VC for the ``counts`` task: the cells of every
+first-cell fold, less every return once it is a cycle old. The scheduler's
+count must equal it less the returns of that last cycle.
+
+The properties of ``gr_sched_match_check`` follow for output ``o`` and VC
+``v``. The scheduler's count is the folded packets less the returns
+(``counts``), and the checker's admitted count is the packets admitted at a
+dequeue less the same returns. Their difference is the sum over the inputs
+of the per-crosspoint count of the ``queues`` task, which is never negative,
+so the count covers the admitted cells. The folds that reach output ``o`` are
+those of the crosspoints of column ``o`` (the transposition in
+``gr_sched``), and the ``queues`` task watches one output chosen as a free
+constant, with its row standing for every row. The shared part of a VC
+grows with its count, so the admitted shared parts fit the pool whenever the
+counted ones do (``column``).
+
+The assumptions form no cycle. The rules that a task assumes are proved by
+tasks that do not assume its property: the crosspoint rules by ``start``, the
+engine ranks by ``pairing``, and the rule that a free returns no more than
+the count from the obuf's rule (no more than was admitted) and the count
+covering the admitted cells, which rests on earlier cycles only. The bound's
+``eligible`` task (below) assumes the ``column`` and ``counts`` properties,
+but only for the cycle before the one it checks. Every property at cycle
+``t`` therefore rests on proved properties at cycles before ``t`` and on rules
+proved on other units.
+
+We planted one fault per task in a copy of the RTL, never in the product:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Task
+     - Fault
+     - Result
+   * - ``start``
+     - the room term left out of the claim check of ``gr_sched_xpoint.sv``
+     - a BMC fails at step 4 on a first-cell claim without room
+   * - ``column``
+     - the charge left out of the engine ranks of ``gr_sched_out.sv``
+     - a BMC fails at step 10 on the shared parts above the pool
+   * - ``counts``
+     - every engine's reserve taken as that of engine 0 in
+       ``gr_sched_admit.sv``
+     - a BMC fails at step 6 on the count equality
+   * - ``queues``
+     - the fold reports the size of the packet at the head position for
+       every engine in ``gr_sched_xpoint.sv``
+     - the base case fails at step 6 on the per-crosspoint count
+   * - ``eligible``
+     - every engine rank one higher than its charge in ``gr_sched_out.sv``
+     - a BMC fails at step 5 on a waiting request that is not eligible
+   * - ``vc``
+     - the VC pointer held on an accept in ``gr_sched_xpoint.sv``
+     - a BMC fails at step 6 on the VC limit or its helpers
+
+In simulation, with the pool
+check left out of the room rule in a copy of ``gr_sched_admit.sv``,
+``sched_admit_alpha8`` fails at both iteration counts, and
+``gr_sched_room_check`` reports the shared parts above the pool beside the
+unit's own assertions and the match checker.
 
 Scheduling bound
 ----------------
 
 The specification derives ``N = K * P * (1 + S_c)`` from arbiter steps
-(Class arbitration and pacing, Scheduling bound). Three of them are proved
-by k-induction, each on its own unit with its neighbours as free inputs:
+(Class arbitration and pacing, Scheduling bound). The steps and the link
+from the bound's conditions to the requests they start from are proved by
+k-induction, each on its own unit with its neighbours as free inputs. The VC
+pointer step holds only with a higher limit than the specification's:
 
 .. list-table::
    :header-rows: 1
@@ -250,6 +377,26 @@ by k-induction, each on its own unit with its neighbours as free inputs:
      - Task
      - Unit
      - Proved
+   * - conditions to a request
+     - ``sched_room.sby`` ``start``
+     - ``gr_sched_xpoint``
+     - a VC that has an unscheduled cell which continues a packet or has
+       rank-1 room, with both ports up, when the request loads, is requested
+       for its class in the next grant cycle, unless an accept of that cycle
+       took it (at one VC per class)
+   * - conditions to eligibility
+     - ``sched_room.sby`` ``eligible``
+     - ``gr_sched_out``
+     - room for ``I + 1`` largest packets gives rank-1 room, and a present
+       request with both ports enabled and, for a first cell, room for
+       ``I + 1`` largest packets on its VC is eligible for the
+       first-iteration engine
+   * - VC pointer
+     - ``sched_room.sby`` ``vc``
+     - ``gr_sched_xpoint`` at two VCs per class
+     - a waiting VC is passed over by fewer than ``2 * K - 1`` accepts of
+       other VCs of its class at the pair (``K`` in the specification, see
+       VC pointer)
    * - class turns
      - ``sched_class.sby`` ``kind``
      - ``gr_sched_class_pick``
@@ -335,30 +482,92 @@ count plus the distance from the pointer to its input stays below ``P``.
 The simulation bind lists the three engine blocks by hand, because every
 build has ``max_iter`` 3.
 
+Conditions to eligibility
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The ``eligible`` task runs the harness of the ``column`` task
+(``gr_sched_room_formal``) with ``gr_sched_link_check``. The room of the
+bound is judged by the admission rule of the specification on the checker's
+own counts, in which a return stays counted for one cycle after it reaches
+the output unit. The scheduler's count equals these counts less the returns
+of that cycle (``counts``), so it is never above them. The rules are those of
+the ``column`` task and these:
+
+- the configuration and the iteration count ``I`` hold;
+- at most ``I`` engines are active, and the first-iteration engine of the
+  next slot has rank 0 (``pairing``);
+- in a grant cycle the first-iteration engine has matched no input
+  (``pairing``).
+
+The rule of ``I`` engines holds once the matches started with an earlier
+count have issued, which is where the specification states the bound. The
+``column`` and ``counts`` properties are assumed for the cycle before the one
+checked. 3-induction closes. The room and the enables are taken from the
+accept cycle before the grant, when the engine room loads, and the request
+from the grant cycle. The rank of the first-iteration engine is its charge
+for the grants of the slot before, at most ``I``, so it checks at most
+``I + 1`` packets on counts no higher than those of the condition.
+
+The ``start`` task covers the request itself at one VC per class. A VOQ that
+holds a cell but has no unscheduled cell in its crosspoint has its cells in
+flight in the row's matches and issue register (``queues``), so one of them
+was accepted.
+
+VC pointer
+~~~~~~~~~~
+
+FORMAL has one VC per class, so the ``vc`` task builds its configuration
+from FORMAL with two VCs per class (parameter ``VCS_PER_CLASS`` of
+``gr_sched_start_formal``) and runs one crosspoint under the rules of the
+``start`` task. ``gr_sched_vc_check`` counts, for each VC, the accept cycles
+with an accept of another VC of its class and none of its own while the VC
+waits. A VC waits while the ports are up and it has an unscheduled cell that
+continues a packet or has rank-1 room, judged in the accept cycle, when the
+request loads. The count restarts when the VC is accepted or does not wait.
+
+The step as the specification states it does not hold. The request loads at
+the end of the accept cycle from the VC pointer as it stands then, and the
+pointer moves past an accepted VC only at the fold in the next cycle, so the
+request of the next slot still names the VC just accepted. One VC can
+therefore be accepted in two slots in a row while another waits. Task
+``vc_spec`` (BMC with the limit ``K``, in ``make formal-long``) fails at step
+7 from reset: VC 0 of class 0 is accepted at steps 4 and 6 while VC 1 of the
+class holds 4 cells with rank-1 room from step 2. The ``vc`` task proves the
+limit ``2 * K - 1`` at ``K = 2`` (at most two accepts of the other VC) with
+two helpers: in the accept cycle the pointer of a VC that was passed over
+has moved to it, and once the VC was passed over twice the request names it
+too. The helpers are written for two VCs per class, so the proof covers
+``K = 2`` only.
+
 What the steps give
 ~~~~~~~~~~~~~~~~~~~
 
-Take input ``i``, output ``o`` and class ``c`` with no strict class. While
-the request of ``(i, o)`` in class ``c`` stays eligible for the
-first-iteration engine in every grant cycle and the quanta hold, the class
-input pointer step lets fewer than ``P`` first-iteration accepts of class
-``c`` at ``o`` go to other inputs before one goes to ``i``, and the class
-step puts at most ``S_c`` first-iteration accepts of other classes before
-each of them. That is at most ``P * (1 + S_c)`` first-iteration accepts at
-``o``, which is ``N`` at FORMAL, where ``K`` is 1. In the slots between
-those accepts in which ``o`` grants ``i`` and ``i`` takes another output,
-the accept pointer step bounds the refusals to ``P - 1``.
+Take input ``i``, output ``o`` and class ``c`` with no strict class, at
+FORMAL, where ``K`` is 1. While the bound's conditions hold, the VOQ either
+has a cell in flight, which was accepted, or its crosspoint requests it in
+every grant cycle (``start``), and the request is eligible for the
+first-iteration engine (``eligible``). The class input pointer step then lets
+fewer than ``P`` first-iteration accepts of class ``c`` at ``o`` go to other
+inputs before one goes to ``i``, and the class step puts at most ``S_c``
+first-iteration accepts of other classes before each of them. That is at
+most ``P * (1 + S_c)`` first-iteration accepts at ``o``, which is ``N``. In
+the slots between those accepts in which ``o`` grants ``i`` and ``i`` takes
+another output, the accept pointer step bounds the refusals to ``P - 1``.
+
+The condition that no strict cell waits enters through the class step,
+which has no strict class. The room and the enables are judged at the end of
+the accept cycle before each grant, so the conditions must hold from one
+cycle before the slot.
 
 These parts are not proved:
 
-- the VC pointer step (``K`` accepts of the pair), because FORMAL has one VC
-  per class;
-- that the specification's conditions (a cell in the VOQ, both ports
-  enabled, room for ``I + 1`` largest packets, no strict cell waiting) keep
-  the request eligible for the first-iteration engine in every grant cycle.
-  This rests on the request registers, the stale-request mask and the room
-  ranks of the whole scheduler;
-- the slot form ``W``.
+- the VC pointer step with ``K`` accepts of the pair, which the design
+  exceeds (VC pointer). With ``K`` above 1, ``N`` therefore rests on a step
+  that does not hold. The ``vc`` task proves ``2 * K - 1`` at ``K = 2``
+  only;
+- the slot form ``W``. It needs the row and the output together over many
+  slots, and it assumes that no request appears at ``o`` ahead of the
+  granted input, which no unit proof can state. We did not attempt it.
 
 The whole bound is checked in simulation by ``sched_r8`` and ``top_lone``.
 
@@ -515,6 +724,12 @@ Checkers in simulation
    * - ``gr_ibuf_capacity_check``
      - ``gr_ibuf_credit``
      - every input buffer and credit unit test and every top-level test
+   * - ``gr_sched_room_check``, ``gr_sched_link_check``
+     - ``gr_sched_out``
+     - every scheduler unit test
+   * - ``gr_sched_start_check``, ``gr_sched_vc_check``
+     - ``gr_sched_xpoint``
+     - every scheduler unit test
 
 With the egress and match checkers bound, we ran the egress tests
 ``egress_layout``, ``egress_full`` and ``egress_formal``, the scheduler tests
@@ -568,12 +783,14 @@ Not proved
   simulation. The link from the credit module's free count
   to the cells on the free list, in the bump region and in the holding
   register is checked only by the unit's own assertions in simulation.
-- The scheduler admission checks against the dequeued packets are a BMC of
-  depth 8 (see Admission). Only the free shared pool register is proved.
-- Of the scheduling bound, the VC pointer step, the link from the
-  specification's conditions to an eligible request and the slot form are
-  not proved (see What the steps give). The whole bound is checked in
-  simulation by ``sched_r8`` and ``top_lone``.
+- The scheduling bound's VC pointer step holds with ``2 * K - 1`` accepts of
+  the pair, not ``K`` (see VC pointer), and is proved at ``K = 2`` only, so
+  ``N`` is proved only at one VC per class. The slot form ``W`` is not
+  proved. The whole bound is checked in simulation by ``sched_r8`` and
+  ``top_lone``.
+- The scheduler proofs have no fence and no flush. The admission checks of
+  ``gr_sched_match_check`` follow from the admission tasks by the argument
+  in Admission, not from one proof.
 
 Results
 -------

@@ -4,7 +4,8 @@ module gr_sched_accept_formal (
     input  logic [1023:0] free,       // a free value in every cycle
     output logic          started,
     output logic          rules_met,
-    output logic [   1:0] holds
+    output logic [   1:0] holds,
+    output logic          accept_met  // an accept takes a granted valid claim
 );
 
   localparam gr_pkg::gr_cfg_t CFG = gr_pkg::GR_CFG_FORMAL;
@@ -170,6 +171,24 @@ module gr_sched_accept_formal (
       distance = PW'(out) - u_row.accept_pointer_q;
       if ((refused[out] != '0) && (int'(refused[out]) + int'(distance) > P - 1)) begin
         helpers_met = 1'b0;
+      end
+    end
+  end
+
+  // ACCEPT RULE
+  // Each engine accepts at most one output, and only one whose grant of the accept cycle
+  // carries a valid claim. The admission proofs take this as a rule of the row.
+  always_comb begin
+    accept_met = 1'b1;
+    for (int e = 0; e < NE; e++) begin
+      if ((accept[e] & (accept[e] - 1'b1)) != '0) begin
+        accept_met = 1'b0;
+      end
+      for (int out = 0; out < P; out++) begin
+        if (accept[e][out] && !(u_row.accept_cycle && (grant[e][out] != '0) &&
+            u_row.claim_ok[e][out])) begin
+          accept_met = 1'b0;
+        end
       end
     end
   end

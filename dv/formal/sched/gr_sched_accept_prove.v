@@ -5,13 +5,15 @@ module gr_sched_accept_prove;
   wire       started;
   wire       rules_met;
   wire [1:0] holds;
+  wire       accept_met;
 
   gr_sched_accept_formal u_harness (
       .clk      (clk),
       .free     (free),
       .started  (started),
       .rules_met(rules_met),
-      .holds    (holds)
+      .holds    (holds),
+      .accept_met(accept_met)
   );
 
   always @* begin
@@ -19,6 +21,7 @@ module gr_sched_accept_prove;
       assume (rules_met);
       assert (holds[0]);
       assert (holds[1]);
+      assert (accept_met);
     end
   end
 

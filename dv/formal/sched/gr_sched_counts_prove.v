@@ -7,7 +7,7 @@ module gr_sched_counts_prove;
   wire [1:0] holds;
   wire       helpers_met;
   wire       link_rules_met;
-  wire [1:0] link_holds;
+  wire [2:0] link_holds;
 
   gr_sched_room_formal u_harness (
       .clk           (clk),

@@ -120,7 +120,9 @@ module gr_sched_formal (
   // registered for the rows are those of the engine state in the accept cycle, and the
   // claim orders are permutations (the copies in the rows are all zero until the first
   // accept cycle). The engines of the next slot have distinct ranks, the first-iteration
-  // one rank 0, and in the grant cycle no row has a match in the first-iteration engine.
+  // one rank 0, the copies of the active and issuing engines agree with the glue, an idle
+  // engine holds no match, and in the grant cycle no row has a match in
+  // the first-iteration engine.
   localparam int unsigned NE = CFG.max_iter;
   localparam int unsigned PW = gr_pkg::gr_port_w(CFG);
   localparam int unsigned C = CFG.classes;
@@ -132,6 +134,7 @@ module gr_sched_formal (
   logic [P-1:0][NE-1:0]          row_issue;
   logic [P-1:0][NE-1:0]          out_first;
   logic [P-1:0][NE-1:0]          out_issue;
+  logic [P-1:0][NE-1:0]          out_active;
   logic [P-1:0][NE-1:0][ NE-1:0] row_young;
   logic [P-1:0][NE-1:0][ NE-1:0] row_old;
   logic [P-1:0][NE-1:0]          row_match_valid;
@@ -154,6 +157,7 @@ module gr_sched_formal (
     assign row_issue[p]       = u_sched.g_row[p].u_row.engine_issue;
     assign out_first[p]       = u_sched.g_col[p].u_out.engine_first;
     assign out_issue[p]       = u_sched.g_col[p].u_out.engine_issue;
+    assign out_active[p]      = u_sched.g_col[p].u_out.engine_active;
     assign row_young[p]       = u_sched.g_row[p].u_row.order_young;
     assign row_old[p]         = u_sched.g_row[p].u_row.order_old;
     assign row_issue_valid[p] = u_sched.g_row[p].u_row.issue_q.valid;
@@ -247,6 +251,9 @@ module gr_sched_formal (
         end
       end
     end
+    if (phase && (row_issue[0] != u_sched.engine_issue)) begin
+      pairing[6] = 1'b0;
+    end
     for (int e = 0; e < NE; e++) begin
       if (u_sched.engine_first_next[e] && (!u_sched.engine_active_next[e] ||
           (u_sched.engine_rank_next[e] != '0))) begin
@@ -262,7 +269,10 @@ module gr_sched_formal (
         end
       end
       for (int p = 0; p < P; p++) begin
-        if (!phase && row_first[p][e] && row_match_valid[p][e]) begin
+        if ((out_active[p][e] != u_sched.engine_active_q[e]) ||
+            (!phase && row_first[p][e] && row_match_valid[p][e]) ||
+            (!u_sched.engine_active_q[e] && (row_match_valid[p][e] || out_match_valid[p][e])))
+        begin
           pairing[6] = 1'b0;
         end
       end

@@ -34,8 +34,9 @@ module gr_sched_link_check #(
     input  logic        [   VIW-1:0]                   free_vc,
     input  logic        [    CW-1:0]                   free_cells,
     input  logic        [     V-1:0][OCW-1:0]          count,
+    input  logic        [     V-1:0]                   room_first,
     output logic                                       rules_met,    // engine and row rules
-    output logic        [       1:0]                   holds
+    output logic        [       2:0]                   holds
 );
 
   localparam int unsigned VPC = CFG.vcs_per_class;
@@ -205,12 +206,18 @@ module gr_sched_link_check #(
   end
 
   // The proof reads these bits, because its front end takes no implication.
-  assign holds = {flushed_q || counts_match, flushed_q || served};
+  // Room for I + 1 packets also gives the rank-1 room that the requests are formed from.
+  assign holds = {flushed_q || ((room_spec_q & ~room_first) == '0), flushed_q || counts_match,
+                  flushed_q || served};
 
   // ASSERTIONS
   a_counts_match :
   assert property (@(posedge clk) disable iff (!rst_n) holds[1])
   else $error("gr_sched_link_check: admission counts differ from the folded packets");
+
+  a_first_room :
+  assert property (@(posedge clk) disable iff (!rst_n) rules_met && rules_q |-> holds[2])
+  else $error("gr_sched_link_check: room for I + 1 packets without rank-1 room");
 
   a_first_eligible :
   assert property (@(posedge clk) disable iff (!rst_n) rules_met && rules_q |-> holds[0])

@@ -7,7 +7,7 @@ module gr_sched_link_prove;
   wire [1:0] holds;
   wire       helpers_met;
   wire       link_rules_met;
-  wire [1:0] link_holds;
+  wire [2:0] link_holds;
   reg        earlier_started = 1'b0;
   reg        earlier_met;
 
@@ -37,6 +37,7 @@ module gr_sched_link_prove;
         assume (earlier_met);
       end
       assert (link_holds[0]);
+      assert (link_holds[2]);
       assert (helpers_met);
     end
   end

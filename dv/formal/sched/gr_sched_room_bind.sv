@@ -57,6 +57,7 @@ bind gr_sched_out gr_sched_link_check #(
     .free_vc      (free_vc),
     .free_cells   (free_cells),
     .count        (count),
+    .room_first   (room_first),
     .rules_met    (),
     .holds        ()
 );

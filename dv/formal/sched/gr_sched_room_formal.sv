@@ -7,7 +7,7 @@ module gr_sched_room_formal (
     output logic [   1:0] holds,
     output logic          helpers_met,  // helper invariants of the output
     output logic          link_rules_met,
-    output logic [   1:0] link_holds
+    output logic [   2:0] link_holds
 );
 
   localparam gr_pkg::gr_cfg_t CFG = gr_pkg::GR_CFG_FORMAL;
@@ -211,6 +211,7 @@ module gr_sched_room_formal (
       .free_vc      (in.free_vc),
       .free_cells   (in.free_cells),
       .count        (count),
+      .room_first   (room_first),
       .rules_met    (link_check_met),
       .holds        (link_holds)
   );

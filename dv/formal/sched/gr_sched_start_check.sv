@@ -6,12 +6,16 @@ module gr_sched_start_check #(
     localparam int unsigned NE = CFG.max_iter,
     localparam int unsigned VIW = gr_pkg::gr_clog2(V),
     localparam int unsigned VPW = gr_pkg::gr_clog2(CFG.vcs_per_class),
-    localparam int unsigned CW = gr_pkg::gr_cells_w(CFG)
+    localparam int unsigned CW = gr_pkg::gr_cells_w(CFG),
+    localparam int unsigned VOQ_W = CFG.ann_depth * gr_pkg::gr_cells_w(CFG) + 1
 ) (
     input  logic                         clk,
     input  logic                         rst_n,
     input  logic                         accept_phase,
     input  logic                         flush,
+    input  logic                         port_ok,
+    input  logic [  V-1:0]               room_first,
+    input  logic [  V-1:0][VOQ_W-1:0]    voq,  // request state: started flag, then the counts
     input  logic [  C-1:0]               req,
     input  logic [  C-1:0]               req_first,
     input  logic [  C-1:0]               req_ending,
@@ -29,7 +33,7 @@ module gr_sched_start_check #(
     input  logic [ NE-1:0][ CW-1:0]      fold_cells,
     input  logic [ NE-1:0][VIW-1:0]      fold_vc,
     output logic                         rules_met,  // output and row rules
-    output logic [    2:0]               holds
+    output logic [    3:0]               holds
 );
 
   localparam int unsigned VPC = CFG.vcs_per_class;
@@ -145,6 +149,36 @@ module gr_sched_start_check #(
     end
   end
 
+  // WAITING VOQS
+  // A VC that has an unscheduled cell that continues a packet or has rank-1 room, while
+  // the ports are up, in the accept cycle when the request loads, is requested for its
+  // class in the grant cycle that follows, unless an accept of that cycle took the VC.
+  // Checked at one VC per class, because with more the request may name another VC of
+  // the class whose cells that cycle's accepts took.
+  logic [C-1:0] wanted_q;
+  logic         requested;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wanted_q <= '0;
+    end else begin
+      wanted_q <= '0;
+      for (int v = 0; v < V; v++) begin
+        logic taken;
+        taken = 1'b0;
+        for (int e = 0; e < NE; e++) begin
+          taken = taken || (accept[e] && (claim_vc[e] == VIW'(v)));
+        end
+        if (accept_phase && port_ok && (voq[v][CW-1:0] != '0) &&
+            (voq[v][VOQ_W-1] || room_first[v]) && !taken) begin
+          wanted_q[v/VPC] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  assign requested = (VPC > 1) || ((wanted_q & ~req) == '0);
+
   // A flush clears the request state under a loaded request register, so the checks stop
   // after it. The port is masked before a flush and grants nothing then.
   logic flushed_q;
@@ -158,7 +192,7 @@ module gr_sched_start_check #(
   end
 
   // The proof reads these bits, because its front end takes no implication.
-  assign holds = {vc_ok, flushed_q || fold_ok, flushed_q || start_ok};
+  assign holds = {flushed_q || requested, vc_ok, flushed_q || fold_ok, flushed_q || start_ok};
 
   // ASSERTIONS
   a_start_charged :
@@ -168,6 +202,10 @@ module gr_sched_start_check #(
   a_fold_starts :
   assert property (@(posedge clk) disable iff (!rst_n) holds[1])
   else $error("gr_sched_start_check: fold reports more first cells than were claimed");
+
+  a_requested :
+  assert property (@(posedge clk) disable iff (!rst_n) holds[3])
+  else $error("gr_sched_start_check: waiting VC of a class not requested");
 
   a_request_vc :
   assert property (@(posedge clk) disable iff (!rst_n) vc_ok)

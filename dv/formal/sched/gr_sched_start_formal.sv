@@ -7,7 +7,7 @@ module gr_sched_start_formal #(
     input  logic [1023:0] free,       // a free value in every cycle
     output logic          started,
     output logic          rules_met,
-    output logic [   2:0] holds,
+    output logic [   3:0] holds,
     output logic          helpers_met,  // helper invariants of the crosspoint
     output logic          vc_holds
 );
@@ -132,6 +132,9 @@ module gr_sched_start_formal #(
       .rst_n        (rst_n),
       .accept_phase (accept_phase),
       .flush        (1'b0),
+      .port_ok      (in.port_ok),
+      .room_first   (in.room_first),
+      .voq          (u_xpoint.voq_q),
       .req          (req),
       .req_first    (req_first),
       .req_ending   (req_ending),

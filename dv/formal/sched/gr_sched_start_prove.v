@@ -4,7 +4,7 @@ module gr_sched_start_prove;
   (* anyseq *) reg [1023:0] free;
   wire       started;
   wire       rules_met;
-  wire [2:0] holds;
+  wire [3:0] holds;
   wire       helpers_met;
   wire       vc_holds;
 
@@ -24,6 +24,7 @@ module gr_sched_start_prove;
       assert (holds[0]);
       assert (holds[1]);
       assert (holds[2]);
+      assert (holds[3]);
       assert (helpers_met);
     end
   end

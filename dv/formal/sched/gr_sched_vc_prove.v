@@ -4,7 +4,7 @@ module gr_sched_vc_prove;
   (* anyseq *) reg [1023:0] free;
   wire       started;
   wire       rules_met;
-  wire [2:0] holds;
+  wire [3:0] holds;
   wire       helpers_met;
   wire       vc_holds;
 

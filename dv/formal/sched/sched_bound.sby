@@ -32,3 +32,4 @@ gr_sched_accept_prove.v
 gr_sched_grant_check.sv
 gr_sched_grant_formal.sv
 gr_sched_grant_prove.v
+
