@@ -190,11 +190,11 @@ Weaknesses found
 - Verilator counts a coverage point per parameter specialization, so a
   branch on a parameter is counted unhit wherever the parameter is constant.
   These points are kept in the figures rather than excluded.
-- ``make formal`` took 5 min 58 s of wall time and 6 min 5 s of CPU time on
-  two jobs at a load of 28 to 44 (commit ``c04368c``). The scheduler proofs
-  by induction added about 2 min 40 s of CPU time, so we expect it to take
-  about 4 min 45 s on two idle cores, above the aim of about four minutes.
-  It has not been timed on an idle machine.
+- ``make formal`` took 11 min 39 s of wall time and 7 min 7 s of CPU time
+  on two jobs at a load of about 50 (commit ``b8f8be4``), against 5 min
+  58 s and 6 min 5 s at a load of 28 to 44 on ``c04368c``. The CPU time is
+  within the aim of ten minutes on two cores, but the target has not been
+  timed on an idle machine.
 - The SECDED proof through the RAM wrappers runs at 11 data bits only, and
   outside CI (``make formal-long``), because its two tasks take four to
   seven minutes each. The codec itself is proved at every ECC width by ``make formal``

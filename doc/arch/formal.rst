@@ -214,7 +214,7 @@ output, a free constant of the proof, so they hold for every output:
   and not yet dequeued. The Admission section uses this count, which is
   never negative.
 
-1-induction closes with bitwuzla in about a minute. yices had no result
+1-induction closes with bitwuzla in about a minute without the last helper, and in 260 s with it at a load of about 50 (Results). yices had no result
 after 3 to 6 minutes on earlier forms of this task. With the existence check
 taken out of the claim check (in a copy of ``gr_sched_xpoint.sv``), a BMC
 fails at step 5, on the packet helper and, with the helpers left out, on a
@@ -858,6 +858,80 @@ load of about 33 with the proofs of that commit. The new scheduler proofs
 thus added about 2 min 40 s of CPU time, and on two idle cores we expect
 the target to take about 4 min 45 s, above the aim of about four minutes.
 That has not been measured. The wall times above are inflated by the load.
+
+``make formal`` (``JOBS=2``) on commit ``b8f8be4``, at a load average of
+about 50 on the shared machine, passed all 38 proofs in 11 min 39 s of wall
+time and 7 min 7 s of CPU time (user and system). The scheduler tasks took:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Task
+     - Engine
+     - Depth
+     - Result
+     - Wall time
+   * - ``sched_match.sby queues``
+     - ``smtbmc`` with bitwuzla
+     - k-induction, 1 step
+     - proved
+     - 260 s
+   * - ``sched_room.sby column``
+     - ``smtbmc`` with yices
+     - k-induction, 6 steps
+     - proved
+     - 119 s
+   * - ``sched_match.sby pairing``
+     - ``smtbmc`` with yices
+     - k-induction, 2 steps
+     - proved
+     - 109 s
+   * - ``sched_room.sby counts``
+     - ``smtbmc`` with bitwuzla
+     - k-induction, 3 steps
+     - proved
+     - 104 s
+   * - ``sched_admit.sby pool``
+     - ``smtbmc`` with bitwuzla
+     - k-induction, 1 step
+     - proved
+     - 99 s
+   * - ``sched_bound.sby accept``
+     - ``smtbmc`` with yices
+     - k-induction, 4 steps
+     - proved
+     - 12 s
+   * - ``sched_bound.sby grant``
+     - ``smtbmc`` with yices
+     - k-induction, 4 steps
+     - proved
+     - 11 s
+   * - ``sched_room.sby eligible``
+     - ``smtbmc`` with yices
+     - k-induction, 3 steps
+     - proved
+     - 10 s
+   * - ``sched_class.sby kind``
+     - ``smtbmc`` with yices
+     - k-induction, 12 steps
+     - proved
+     - 10 s
+   * - ``sched_room.sby vc``
+     - ``smtbmc`` with yices
+     - k-induction, 4 steps
+     - proved
+     - 8 s
+   * - ``sched_room.sby start``
+     - ``smtbmc`` with yices
+     - k-induction, 4 steps
+     - proved
+     - 7 s
+
+The ``bmc`` task is no longer in the target, and ``vc_spec`` runs in
+``make formal-long``, where it fails as described in VC pointer. Earlier
+forms of ``eligible`` that asserted the ``column`` and ``counts`` properties
+beside eligibility, at depth 6, had no result from yices after 7 minutes and
+took about 5.5 minutes with bitwuzla, so the task assumes them for earlier cycles.
 
 Each proof was also run against a fault to show that it can fail: the
 codec with the decoder's range check changed from ``<=`` to ``<``, the
