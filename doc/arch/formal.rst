@@ -109,7 +109,8 @@ were admitted. The properties are:
   at the full build, 4 at FORMAL) admitted by the dequeues fits the shared
   pool, and so does the shared use in the scheduler's own admission counts;
 - the scheduler's admission count of each output VC covers the cells
-  admitted by dequeues.
+  admitted by dequeues up to the cycle before (at one iteration the count
+  takes a packet a cycle after its first cell is dequeued).
 
 The tasks of ``sched_match.sby`` prove the first two, and the tasks of
 Admission below prove the other two:
@@ -144,21 +145,23 @@ rests on the row and output arbitration alone. The helper invariants are:
 - the slot phase copies of every row and output agree with the glue, and so
   do their copies of the first-iteration and issuing engines;
 - every row match of an engine names an output whose match in that engine
-  names the row, and the other way round;
-- a grant is one-hot, carries one class, names the input its index register
-  holds, comes only in the accept cycle, and goes only from an output and to
-  an input that its engine has not matched;
+  names the row, and the other way round. In a grant cycle the output's
+  match is taken with the accepts that arrive in it, and without the match
+  of an engine that issued in the slot before;
+- a grant is one-hot, carries one class and comes only in the accept cycle,
+  and a grant sent goes only to an input that its engine has not matched;
 - in a grant cycle the issue register of a row names an output exactly when
-  the select register of that output names the row, and in an accept cycle
-  no row issues;
+  the issue that the output forms in that cycle names the row, and in an
+  accept cycle no row issues;
 - the engines in flight have distinct counts from 1 to ``max_iter``, the
   sampled iteration count is in that range, at most one engine issues, the
   decodes registered for the rows in the accept cycle are those of the
   current engine state, and the claim orders are permutations (a copy in a
   row may also be all zero, as it is until the first accept cycle);
 - the engines of the next slot have distinct ranks, the first-iteration
-  one has rank 0, the copies of the active and issuing engines agree with
-  the glue, an idle engine holds no match, and in a grant cycle no row has a
+  one has rank 0, the copies of the active and issuing engines and the
+  outputs' decodes of the slot before agree with the glue, an idle engine
+  holds no match, and in a grant cycle no row has a
   match in the first-iteration engine. The admission and bound tasks below take these as
   rules.
 
@@ -212,7 +215,10 @@ output, a free constant of the proof, so they hold for every output:
   folded, less the cells the checker admits at the dequeue of a first cell,
   equal the cells of the packets whose first cell is among the cells folded
   and not yet dequeued. The Admission section uses this count, which is
-  never negative.
+  never negative;
+- in the grant cycle that reports a fold, which the crosspoint registers at
+  the accept, each engine's first flag and size are those of the position
+  that its engine order gives among the accepts of its VC.
 
 1-induction closes with bitwuzla in about a minute without the last helper, and in 260 s with it at a load of about 50 (Results). yices had no result
 after 3 to 6 minutes on earlier forms of this task. With the existence check
@@ -259,30 +265,36 @@ proves for them.
        checker admits at the dequeue (see VOQ holds a cell)
      - k-induction, depth 1, bitwuzla
 
-The ``pool`` task runs ``gr_sched_admit`` alone. The reserves, frees, clears,
-fences, alphas and ranks are free in every cycle under these rules: a reserve
-is a packet of 1 to 4 cells, a free returns no more cells than its VC counts,
-and the reserves of a cycle leave every count within its 6 bits. With the
-shared cells of a free left out of the pool update (in a copy of
-``gr_sched_admit.sv``), a BMC fails at step 3.
+The ``pool`` task runs ``gr_sched_admit`` alone. Besides the pool equality it
+proves that the registered reserve left and shared part of every VC are
+those of its count, the equalities that the unit's own assertions state. The
+reserves, frees, clears, fences, alphas and ranks are free in every cycle
+under these rules: a reserve is a packet of 1 to 4 cells, a free returns no
+more cells than its VC counts, and the reserves of a cycle leave every count
+within its 6 bits. The unit registers the reserves and the free at its
+input, so the rules are stated for the registered values. With the shared
+cells of a free left out of the pool update (in a copy of
+``gr_sched_admit.sv`` before its inputs were registered), a BMC failed at
+step 3.
 
 The ``column`` and ``counts`` tasks run one ``gr_sched_out`` with its class
 pick and admission (``gr_sched_room_formal``). Its requests, accepts, folds,
 frees, configuration and engine decodes are free in every cycle, under the
 rules that ``gr_sched_room_check`` states:
 
-- an accept answers a grant of its engine in the accept cycle;
-- an accepted claim that may start a packet had room at its grant, and the
-  request's next cell started a packet, or another engine granted the same
-  input, or the input was taken in the slot before with its head packet
-  within three cells of its end;
-- the fold of the next cycle reports exactly the accepts, on the VC of the
-  granted class, with no more first cells per input and VC than there were
+- the rows register their accepts, so an accept arrives in the grant cycle
+  after the accept cycle, for a grant that this output sent then;
+- an accepted claim that may start a packet had room at its grant, and in
+  the accept cycle the request's next cell started a packet, or another
+  engine granted the same input, or the input was taken in the slot before
+  with its head packet within three cells of its end;
+- the fold arrives with the accepts, reports exactly them, on the VC of the
+  granted class, with no more first cells per input and VC than there are
   such accepts, each of 1 to 4 cells;
 - a request names a VC of its class;
 - the engines of the next slot have distinct ranks;
-- a free returns no more cells than its VC counts, and nothing is fenced or
-  flushed.
+- a free returns no more cells than its VC counts when the counts take it,
+  a cycle after it arrives, and nothing is fenced or flushed.
 
 The second to fourth are crosspoint rules, which the ``start`` task proves
 for one ``gr_sched_xpoint`` (``gr_sched_start_check``), and the engine rule
@@ -294,20 +306,26 @@ cycle, the claim orders are permutations, an accept takes a granted valid
 claim, and an announcement names a VC and 1 to 4 cells and finds an empty
 entry. Its helpers are that the request state is well formed and that no
 take is left to fold in the accept cycle. The column's helpers are the pool
-equality, no fold in the accept cycle, at most one input folding for each
-engine, and a grant that is one-hot and held only in the accept cycle.
+equality, a grant that is one-hot and held only in the accept cycle, a
+grant sent that is one-hot, and reserves held at the admission only in the
+accept cycle.
 
 Leaving the requests and engine decodes free over-approximates the rows and
 the glue: the column must keep its pool for any grant choice that the rules
 allow, not only for those of the real requests. ``gr_sched_link_check``
 keeps its own count per VC for the ``counts`` task: the cells of every
-first-cell fold, less every return once it is a cycle old. The scheduler's
-count must equal it less the returns of that last cycle.
+first-cell fold, less every return once it is two cycles old. The
+admission registers the folds and the returns before its counts take them,
+so its count must equal the checker's less the folds of the last cycle and
+the return of the cycle before. The helpers are that the reserves held at
+the admission are those folds, and that the return it holds is that of the
+last cycle.
 
 The properties of ``gr_sched_match_check`` follow for output ``o`` and VC
-``v``. The scheduler's count is the folded packets less the returns
-(``counts``), and the checker's admitted count is the packets admitted at a
-dequeue less the same returns. Their difference is the sum over the inputs
+``v``. The scheduler's count in cycle ``t`` is the folded packets less the
+returns up to cycle ``t - 2`` (``counts``), and the checker holds it against
+its admitted count of the cycle before, the packets admitted at a dequeue
+less the same returns up to ``t - 2``. Their difference is the sum over the inputs
 of the per-crosspoint count of the ``queues`` task, which is never negative,
 so the count covers the admitted cells. The folds that reach output ``o`` are
 those of the crosspoints of column ``o`` (the transposition in
@@ -387,9 +405,9 @@ pointer step holds only with a higher limit than the specification's:
    * - conditions to eligibility
      - ``sched_room.sby`` ``eligible``
      - ``gr_sched_out``
-     - room for ``I + 1`` largest packets gives rank-1 room, and a present
-       request with both ports enabled and, for a first cell, room for
-       ``I + 1`` largest packets on its VC is eligible for the
+     - room for ``2 * I + 1`` largest packets gives rank-1 room, and a
+       present request with both ports enabled and, for a first cell, room
+       for ``2 * I + 1`` largest packets on its VC is eligible for the
        first-iteration engine
    * - VC pointer
      - ``sched_room.sby`` ``vc``
@@ -426,7 +444,7 @@ alone, by k-induction of depth 12:
 
 - every engine grants the class picked in the grant cycle, and the accepts
   of that class (0 to 3, one per engine, any of them the first-iteration
-  one) come only in the accept cycle that follows;
+  one) come only in the next grant cycle, because the rows register them;
 - the requests of each class are free in every cycle, no class is strict,
   and the quanta are free and held.
 
@@ -468,17 +486,22 @@ Class input pointer
 
 ``gr_sched_grant_formal`` runs one ``gr_sched_out`` with its class pick and
 admission. Requests, accepts, folds, frees, the configuration and the engine
-decodes are free in every cycle, under the same engine rule as above.
+decodes are free in every cycle, under the same engine rule as above. An
+accept arrives in the grant cycle after the accept cycle, for a grant that
+the output sent then, because the rows register their accepts.
 ``gr_sched_grant_check`` records in each grant cycle which inputs are
 eligible for the first-iteration engine in each class (``eligible`` of the
-engine block). On every first-iteration accept of class ``c`` it restarts
-the count of the accepted input and of every input that was not eligible,
-and adds one for every other input. The count must stay below ``P``. The
-helper invariants are that a grant is one-hot, held only in the accept
-cycle, and has the next pointer one past it, that the first engine's search
-start equals the class pointer in the grant cycle, that its grant lies
-between the pointer and every eligible input of its class, and that each
-count plus the distance from the pointer to its input stays below ``P``.
+engine block). On every first-iteration accept of class ``c``, as it
+arrives, it restarts the count of the accepted input and of every input
+that was not eligible, and adds one for every other input. The count must
+stay below ``P``. The helper invariants are that a grant is one-hot and held
+only in the accept cycle, that the grant being accepted has its index and
+next pointer registered, that the first engine's search start (from the
+pointer kept or moved, as the arriving accepts select) equals the class
+pointer as those accepts leave it, that its grant lies between the pointer
+and every eligible input of its class in the accept cycle and when its
+accept arrives, and that each count plus the distance from the pointer to
+its input stays below ``P``.
 The simulation bind lists the three engine blocks by hand, because every
 build has ``max_iter`` 3.
 
@@ -487,10 +510,14 @@ Conditions to eligibility
 
 The ``eligible`` task runs the harness of the ``column`` task
 (``gr_sched_room_formal``) with ``gr_sched_link_check``. The room of the
-bound is judged by the admission rule of the specification on the checker's
-own counts, in which a return stays counted for one cycle after it reaches
-the output unit. The scheduler's count equals these counts less the returns
-of that cycle (``counts``), so it is never above them. The rules are those of
+bound is judged by the admission rule of the specification for ``2 * I + 1``
+largest packets on the checker's own counts, in which a return stays counted
+for two cycles after it reaches the scheduler, one more than before the
+return was registered at its input. The packets folded in the last cycle,
+which the rule counts as accepted in the slot before the last, are counted
+as held by the VC judged and as taken from the free shared space. The
+specification counts returns for four cycles, so its condition implies this
+one. The scheduler's count is never above the checker's (``counts``). The rules are those of
 the ``column`` task and these:
 
 - the configuration and the iteration count ``I`` hold;
@@ -504,9 +531,11 @@ count have issued, which is where the specification states the bound. The
 ``column`` and ``counts`` properties are assumed for the cycle before the one
 checked. 3-induction closes. The room and the enables are taken from the
 accept cycle before the grant, when the engine room loads, and the request
-from the grant cycle. The rank of the first-iteration engine is its charge
-for the grants of the slot before, at most ``I``, so it checks at most
-``I + 1`` packets on counts no higher than those of the condition.
+from the grant cycle. The rank of the first-iteration engine is one more
+than its charge for the grants of the slot before, at most ``I``, and the
+packets accepted in the slot before the last, at most ``I`` largest ones,
+are counted with their cells, so it checks no more than the ``2 * I + 1``
+packets of the condition, on counts no higher than the checker's.
 
 The ``start`` task covers the request itself at one VC per class. A VOQ that
 holds a cell but has no unscheduled cell in its crosspoint has its cells in
