@@ -58,7 +58,8 @@ module gr_sched_accept_formal (
   logic [  P-1:0][ C-1:0]          req_ending;
   logic [  P-1:0][ C-1:0]          req_vc_offset;
   logic [ NE-1:0]                  in_matched;
-  logic [ NE-1:0][ P-1:0]          accept;
+  logic [ NE-1:0][ P-1:0]          accept;  // of the accept cycle, inside the row
+  logic [ NE-1:0][ P-1:0]          accept_registered;
   logic [ NE-1:0][ P-1:0]          accept_start;
   logic [  P-1:0][NE-1:0]          fold_valid;
   logic [  P-1:0][NE-1:0]          fold_first;
@@ -67,6 +68,8 @@ module gr_sched_accept_formal (
   logic                            deq_valid;
   logic [ PW-1:0]                  deq_port;
   logic [VIW-1:0]                  deq_vc;
+
+  assign accept = u_row.accept;
 
   gr_sched_row #(
       .CFG(CFG)
@@ -98,8 +101,8 @@ module gr_sched_accept_formal (
       .in_matched        (in_matched),
       .grant             (grant),
       .grant_room        (grant_room),
-      .accept            (accept),
-      .accept_start      (accept_start),
+      .accept_q          (accept_registered),
+      .accept_start_q    (accept_start),
       .fold_valid        (fold_valid),
       .fold_first        (fold_first),
       .fold_cells        (fold_cells),

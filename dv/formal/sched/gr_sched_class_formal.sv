@@ -65,14 +65,15 @@ module gr_sched_class_formal (
   );
 
   // GRANTS AND ACCEPTS
-  // Every engine grants the class picked in the grant cycle, and the accepts of that class
-  // come in the accept cycle that follows, at most one per engine.
+  // Every engine grants the class picked in the grant cycle. The rows register their
+  // accepts, so the accepts of that class arrive in the next grant cycle, at most one per
+  // engine, and the pick is held until then.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       picked_q <= 1'b0;
       pick_q   <= '0;
-    end else begin
-      picked_q <= !accept_phase_q && valid;
+    end else if (!accept_phase_q) begin
+      picked_q <= valid;
       pick_q   <= pick;
     end
   end
@@ -84,7 +85,7 @@ module gr_sched_class_formal (
   end
 
   assign rules_met = (!started_q || (quantum == quantum_q)) &&
-      ((accept_count == '0) || (accept_phase_q && picked_q && (32'(accept_count) <= NE))) &&
+      ((accept_count == '0) || (!accept_phase_q && picked_q && (32'(accept_count) <= NE))) &&
       (!accept_first || (accept_count != '0));
 
   // CHECKER
@@ -112,8 +113,9 @@ module gr_sched_class_formal (
   // HELPERS
   // Invariants that the induction needs: no deficit is above its class's refill, and while
   // class c waits in the other class's turn, that class's first-iteration accepts so far
-  // and its remaining deficit, both as the next cycle will see them, stay within its
-  // refill, and the accepts stay below it, because the turn would have ended.
+  // and its remaining deficit stay within its refill, and the accepts stay below it,
+  // because the turn would have ended. The accepts reach the pick and the checker in the
+  // same cycle, so both are read as they stand.
   logic [C-1:0] deficit_capped;
   logic [C-1:0] turn_accounted;
 
@@ -126,11 +128,11 @@ module gr_sched_class_formal (
       k = (c == 0) ? 1 : 0;
       refill_c = (quantum[c] == '0) ? 1 : int'(quantum[c]);
       refill_k = (quantum[k] == '0) ? 1 : int'(quantum[k]);
-      deficit_k = int'(u_pick.deficit_d[k]);
+      deficit_k = int'(u_pick.deficit_q[k]);
       deficit_capped[c] = int'(u_pick.deficit_q[c]) <= refill_c;
       turn_accounted[c] = (others_q[c] == '0) ||
-          ((u_pick.turn_d == CLW'(c)) && (int'(others_q[c]) <= refill_k)) ||
-          ((u_pick.turn_d == CLW'(k)) && (int'(others_q[c]) + deficit_k <= refill_k) &&
+          ((u_pick.turn_q == CLW'(c)) && (int'(others_q[c]) <= refill_k)) ||
+          ((u_pick.turn_q == CLW'(k)) && (int'(others_q[c]) + deficit_k <= refill_k) &&
            (int'(others_q[c]) < refill_k));
     end
   end

@@ -149,6 +149,13 @@ module gr_sched_formal (
   logic [P-1:0][PW-1:0]          row_issue_port;
   logic [P-1:0]                  out_sel_valid;
   logic [P-1:0][PW-1:0]          out_sel_src;
+  logic [P-1:0][NE-1:0]          out_issue_last;
+  logic [P-1:0][NE-1:0]          out_first_last;
+  logic [P-1:0][NE-1:0]          out_next_valid;
+  logic [P-1:0][NE-1:0][ PW-1:0] out_next_src;
+  logic [P-1:0][NE-1:0][  P-1:0] out_sent;
+  logic [P-1:0]                  out_issue_valid;
+  logic [P-1:0][PW-1:0]          out_issue_src;
 
   for (genvar p = 0; p < P; p++) begin : g_tap
     assign row_phase[p]       = u_sched.g_row[p].u_row.accept_cycle;
@@ -164,17 +171,50 @@ module gr_sched_formal (
     assign row_issue_port[p]  = u_sched.g_row[p].u_row.issue_q.port;
     assign out_sel_valid[p]   = u_sched.g_col[p].u_out.sel_q.valid;
     assign out_sel_src[p]     = u_sched.g_col[p].u_out.sel_q.src;
+    assign out_issue_last[p]  = u_sched.g_col[p].u_out.engine_issue_last;
+    assign out_first_last[p]  = u_sched.g_col[p].u_out.engine_first_last;
+    assign out_issue_valid[p] = u_sched.g_col[p].u_out.issue_d.valid;
+    assign out_issue_src[p]   = u_sched.g_col[p].u_out.issue_d.src;
     for (genvar e = 0; e < NE; e++) begin : g_engine
       assign row_match_valid[p][e]     = u_sched.g_row[p].u_row.match_q[e].valid;
       assign row_match_port[p][e]      = u_sched.g_row[p].u_row.match_q[e].port;
       assign out_match_valid[p][e]     = u_sched.g_col[p].u_out.match_q[e].valid;
       assign out_match_src[p][e]       = u_sched.g_col[p].u_out.match_q[e].src;
       assign out_grant[p][e]           = u_sched.g_col[p].u_out.grant_q[e];
+      assign out_sent[p][e]            = u_sched.g_col[p].u_out.grant_sent[e];
+      assign out_next_valid[p][e]      = u_sched.g_col[p].u_out.match_next[e].valid;
+      assign out_next_src[p][e]        = u_sched.g_col[p].u_out.match_next[e].src;
       assign out_grant_index[p][e]     = u_sched.g_col[p].u_out.grant_index_q[e];
       assign out_grant_class_hot[p][e] = u_sched.g_col[p].u_out.grant_class_hot_q[e];
       assign out_grant_class[p][e]     = u_sched.g_col[p].u_out.grant_class_q[e];
     end
   end
+
+  // The outputs apply the accepts of a slot in the grant cycle of the next one, under the
+  // decodes of their own slot, which the harness keeps here as well.
+  logic [NE-1:0] issue_before_q;
+  logic [NE-1:0] first_before_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      issue_before_q <= '0;
+      first_before_q <= '0;
+    end else if (u_sched.accept_phase) begin
+      issue_before_q <= u_sched.engine_issue;
+      first_before_q <= row_first[0];
+    end
+  end
+
+  function automatic logic [PW-1:0] index_of(logic [P-1:0] bits);
+    logic [PW-1:0] index;
+    index = '0;
+    for (int in = 0; in < P; in++) begin
+      if (bits[in]) begin
+        index = index | PW'(in);
+      end
+    end
+    return index;
+  endfunction
 
   always_comb begin
     logic phase;
@@ -192,14 +232,16 @@ module gr_sched_formal (
     for (int in = 0; in < P; in++) begin
       for (int out = 0; out < P; out++) begin
         for (int e = 0; e < NE; e++) begin
-          if ((row_match_valid[in][e] && (row_match_port[in][e] == PW'(out))) !=
-              (out_match_valid[out][e] && (out_match_src[out][e] == PW'(in)))) begin
+          if ((row_match_valid[in][e] && (row_match_port[in][e] == PW'(out))) != (phase ?
+              (out_match_valid[out][e] && (out_match_src[out][e] == PW'(in))) :
+              (!out_issue_last[out][e] && out_next_valid[out][e] &&
+               (out_next_src[out][e] == PW'(in))))) begin
             pairing[2] = 1'b0;
           end
         end
         if (phase ? row_issue_valid[in] :
             ((row_issue_valid[in] && (row_issue_port[in] == PW'(out))) !=
-             (out_sel_valid[out] && (out_sel_src[out] == PW'(in))))) begin
+             (out_issue_valid[out] && (out_issue_src[out] == PW'(in))))) begin
           pairing[4] = 1'b0;
         end
       end
@@ -270,8 +312,11 @@ module gr_sched_formal (
       end
       for (int p = 0; p < P; p++) begin
         if ((out_active[p][e] != u_sched.engine_active_q[e]) ||
+            (out_issue_last[p][e] != issue_before_q[e]) ||
+            (out_first_last[p][e] != first_before_q[e]) ||
             (!phase && row_first[p][e] && row_match_valid[p][e]) ||
-            (!u_sched.engine_active_q[e] && (row_match_valid[p][e] || out_match_valid[p][e])))
+            (!u_sched.engine_active_q[e] && (row_match_valid[p][e] || (out_match_valid[p][e] &&
+                                              (phase || !out_issue_last[p][e])))))
         begin
           pairing[6] = 1'b0;
         end
@@ -283,9 +328,11 @@ module gr_sched_formal (
             (out_grant_class_hot[out][e] != (C'(1) << out_grant_class[out][e]))) begin
           pairing[3] = 1'b0;
         end
-        if ((out_grant[out][e] != '0) && (!phase || out_match_valid[out][e] ||
-            (out_grant[out][e] != (P'(1) << out_grant_index[out][e])) ||
-            row_match_valid[out_grant_index[out][e]][e])) begin
+        if ((out_grant[out][e] != '0) && (!phase ||
+            ((out_grant[out][e] & (out_grant[out][e] - 1'b1)) != '0))) begin
+          pairing[3] = 1'b0;
+        end
+        if ((out_sent[out][e] != '0) && row_match_valid[index_of(out_sent[out][e])][e]) begin
           pairing[3] = 1'b0;
         end
       end

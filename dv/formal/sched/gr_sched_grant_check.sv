@@ -10,10 +10,11 @@ module gr_sched_grant_check #(
     input  logic                          rst_n,
     input  logic                          accept_cycle,
     input  logic [NE-1:0]                 engine_first,
+    input  logic [NE-1:0]                 engine_first_last,  // of the slot being accepted
     input  logic [NE-1:0][  C-1:0][P-1:0] eligible,
-    input  logic [NE-1:0][  P-1:0]        grant,
+    input  logic [NE-1:0][  P-1:0]        grant,  // the grant being accepted
     input  logic [NE-1:0][CLW-1:0]        grant_class,
-    input  logic [NE-1:0][  P-1:0]        accept,
+    input  logic [NE-1:0][  P-1:0]        accept,  // registered at the rows
     output logic [ C-1:0][  P-1:0]        watched,
     output logic [ C-1:0][  P-1:0][ PW:0] passed,        // first-iteration accepts of others
     output logic                          holds
@@ -23,6 +24,8 @@ module gr_sched_grant_check #(
   // While input i is eligible for the first-iteration engine in class c, fewer than P
   // first-iteration accepts of class c at this output go to other inputs before one goes
   // to i. The count restarts when such an accept finds i not eligible in its grant cycle.
+  // The rows register their accepts, so the accepts of a slot arrive in the grant cycle of
+  // the next one, beside the eligibility of that slot's grant.
   logic [C-1:0][P-1:0]       watch_q;
   logic [C-1:0][P-1:0][PW:0] passed_q;
 
@@ -42,9 +45,9 @@ module gr_sched_grant_check #(
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       passed_q <= '0;
-    end else if (accept_cycle) begin
+    end else if (!accept_cycle) begin
       for (int e = 0; e < NE; e++) begin
-        if (engine_first[e] && ((grant[e] & accept[e]) != '0)) begin
+        if (engine_first_last[e] && ((grant[e] & accept[e]) != '0)) begin
           for (int c = 0; c < C; c++) begin
             for (int in = 0; in < P; in++) begin
               if (grant_class[e] == CLW'(c)) begin

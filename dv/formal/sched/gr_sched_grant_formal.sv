@@ -117,11 +117,19 @@ module gr_sched_grant_formal (
       .sel_src           (sel_src)
   );
 
-  // ENGINE RULES
+  // ENGINE AND ROW RULES
   // At most one engine is in its first iteration and it is the youngest, whose search
-  // starts at the pointers.
+  // starts at the pointers. The rows register their accepts, so an accept arrives in the
+  // grant cycle after the accept cycle, for the grant this output sent then.
   always_comb begin
     rules_met = ((in.engine_first_next & (in.engine_first_next - 1'b1)) == '0);
+    for (int e = 0; e < NE; e++) begin
+      if (((in.accept[e] != '0) && u_out.accept_cycle) ||
+          ((in.accept[e] & ~u_out.grant_sent_q[e]) != '0) ||
+          ((in.accept_start[e] & ~in.accept[e]) != '0)) begin
+        rules_met = 1'b0;
+      end
+    end
     for (int e = 0; e < NE; e++) begin
       if (in.engine_first_next[e] && (in.engine_offset_next[e] != '0)) begin
         rules_met = 1'b0;
@@ -159,8 +167,9 @@ module gr_sched_grant_formal (
       .rst_n       (rst_n),
       .accept_cycle(u_out.accept_cycle),
       .engine_first(u_out.engine_first),
+      .engine_first_last(u_out.engine_first_last),
       .eligible    (eligible),
-      .grant       (grant_q),
+      .grant       (u_out.grant_sent_q),
       .grant_class (grant_class),
       .accept      (in.accept),
       .watched     (watched),
@@ -169,33 +178,60 @@ module gr_sched_grant_formal (
   );
 
   // HELPERS
-  // The engine copy keeps the rules. A grant is one-hot, held only in the accept cycle,
-  // and its next pointer is one past it. The first engine searches from the pointers, so
-  // its grant lies between the pointer and every input watched in its class. Each count
-  // plus the distance from the pointer to its input stays below P.
+  // The engine copy keeps the rules. A grant is one-hot and held only in the accept cycle,
+  // and the grant being accepted has its index and next pointer registered one past it.
+  // The first engine searches from the pointers as the arriving accepts leave them, so its
+  // grant lies between the pointer and every input watched in its class, in the accept
+  // cycle and when its accept arrives. Each count plus the distance from the pointer to its
+  // input stays below P.
   logic helpers_met;
+
+  function automatic logic [PW-1:0] index_of(logic [P-1:0] bits);
+    logic [PW-1:0] index;
+    index = '0;
+    for (int in = 0; in < P; in++) begin
+      if (bits[in]) begin
+        index = index | PW'(in);
+      end
+    end
+    return index;
+  endfunction
 
   always_comb begin
     logic [C-1:0][PW-1:0] pointer;
     pointer     = u_out.grant_pointer_q;
-    helpers_met = ((u_out.engine_first & (u_out.engine_first - 1'b1)) == '0);
+    helpers_met = ((u_out.engine_first & (u_out.engine_first - 1'b1)) == '0) &&
+        ((u_out.engine_first_last & (u_out.engine_first_last - 1'b1)) == '0);
     for (int e = 0; e < NE; e++) begin
+      logic [P-1:0] sent;
+      sent = u_out.grant_sent_q[e];
       if ((grant_q[e] != '0) && (!u_out.accept_cycle ||
-          (grant_q[e] != (P'(1) << grant_index[e])) ||
+          ((grant_q[e] & (grant_q[e] - 1'b1)) != '0))) begin
+        helpers_met = 1'b0;
+      end
+      if (!u_out.accept_cycle && (sent != '0) && ((sent != (P'(1) << grant_index[e])) ||
           (grant_next[e] != PW'(grant_index[e] + 1'b1)))) begin
         helpers_met = 1'b0;
       end
-      if (u_out.engine_first[e]) begin
+      if (u_out.engine_first[e] && !u_out.accept_cycle) begin
         for (int c = 0; c < C; c++) begin
-          if (!u_out.accept_cycle && (search_start[e][c] != pointer[c])) begin
+          if ((u_out.first_iteration_accept ? u_out.search_moved_q[e][c] :
+               search_start[e][c]) != u_out.grant_pointer_d[c]) begin
             helpers_met = 1'b0;
           end
-          for (int in = 0; in < P; in++) begin
-            if (u_out.accept_cycle && (grant_q[e] != '0) && (grant_class[e] == CLW'(c)) &&
-                watched[c][in] && (PW'(grant_index[e] - pointer[c]) > PW'(PW'(in) - pointer[c])))
-            begin
-              helpers_met = 1'b0;
-            end
+        end
+      end
+      for (int c = 0; c < C; c++) begin
+        for (int in = 0; in < P; in++) begin
+          if (u_out.engine_first[e] && u_out.accept_cycle && (grant_q[e] != '0) &&
+              (grant_class[e] == CLW'(c)) && watched[c][in] &&
+              (PW'(index_of(grant_q[e]) - pointer[c]) > PW'(PW'(in) - pointer[c]))) begin
+            helpers_met = 1'b0;
+          end
+          if (u_out.engine_first_last[e] && !u_out.accept_cycle && (sent != '0) &&
+              (grant_class[e] == CLW'(c)) && watched[c][in] &&
+              (PW'(index_of(sent) - pointer[c]) > PW'(PW'(in) - pointer[c]))) begin
+            helpers_met = 1'b0;
           end
         end
       end

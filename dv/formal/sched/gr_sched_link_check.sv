@@ -1,7 +1,7 @@
 // Bound condition checker of one scheduler output: a waiting request is eligible for the first iteration.
 module gr_sched_link_check #(
     parameter gr_pkg::gr_cfg_t CFG = gr_pkg::GR_CFG_FULL,
-    parameter int unsigned RETURN_LAG = 1,  // cycles a return stays counted
+    parameter int unsigned RETURN_LAG = 2,  // cycles a return stays counted
     localparam int unsigned P = CFG.ports,
     localparam int unsigned V = gr_pkg::gr_vcs(CFG),
     localparam int unsigned C = CFG.classes,
@@ -34,6 +34,12 @@ module gr_sched_link_check #(
     input  logic        [   VIW-1:0]                   free_vc,
     input  logic        [    CW-1:0]                   free_cells,
     input  logic        [     V-1:0][OCW-1:0]          count,
+    input  logic                                       applied_valid,  // return the counts take
+    input  logic        [   VIW-1:0]                   applied_vc,
+    input  logic        [    CW-1:0]                   applied_cells,
+    input  logic        [    NE-1:0]                   pending_valid,  // folds not yet counted
+    input  logic        [    NE-1:0][VIW-1:0]          pending_vc,
+    input  logic        [    NE-1:0][ CW-1:0]          pending_cells,
     input  logic        [     V-1:0]                   room_first,
     output logic                                       rules_met,    // engine and row rules
     output logic        [       2:0]                   holds
@@ -44,47 +50,50 @@ module gr_sched_link_check #(
   localparam int unsigned POOL = CFG.obuf_cells - V * RESERVE;
   localparam int unsigned MAX_PKT = CFG.max_pkt_cells;
   localparam int unsigned WIDE = OCW + 8;
-  localparam int unsigned LAG = (RETURN_LAG == 0) ? 1 : RETURN_LAG;
 
   // COUNTS OF THE SPECIFICATION
   // Per VC, the cells of every packet whose first cell was folded, less every return older
   // than RETURN_LAG cycles, so a return stays counted for that long. The counts wrap like
   // the scheduler's, and the equality below keeps them within its width.
+  localparam int unsigned LAG = (RETURN_LAG < 1) ? 1 : RETURN_LAG;
+
   logic [V-1:0][OCW-1:0] spec_q;
   logic [V-1:0][OCW-1:0] spec_d;
   logic [V-1:0][OCW-1:0] lagged_q[LAG];
   logic [V-1:0][OCW-1:0] returned;
+  logic [V-1:0][OCW-1:0] folded;
+  logic [V-1:0][OCW-1:0] folded_q;
 
   always_comb begin
     returned = '0;
     if (free_valid) begin
       returned[free_vc] = OCW'(free_cells);
     end
-    spec_d = spec_q;
+    folded = '0;
     for (int v = 0; v < V; v++) begin
       for (int in = 0; in < P; in++) begin
         for (int e = 0; e < NE; e++) begin
           if (fold_first[in][e] && (fold_vc[in][e] == VIW'(v))) begin
-            spec_d[v] = spec_d[v] + OCW'(fold_cells[in][e]);
+            folded[v] = folded[v] + OCW'(fold_cells[in][e]);
           end
         end
       end
-      if (RETURN_LAG == 0) begin
-        spec_d[v] = spec_d[v] - returned[v];
-      end else begin
-        spec_d[v] = spec_d[v] - lagged_q[LAG-1][v];
-      end
+    end
+    for (int v = 0; v < V; v++) begin
+      spec_d[v] = spec_q[v] + folded[v] - lagged_q[LAG-1][v];
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      spec_q <= '0;
+      spec_q   <= '0;
+      folded_q <= '0;
       for (int k = 0; k < LAG; k++) begin
         lagged_q[k] <= '0;
       end
     end else begin
       spec_q      <= spec_d;
+      folded_q    <= folded;
       lagged_q[0] <= returned;
       for (int k = 1; k < LAG; k++) begin
         lagged_q[k] <= lagged_q[k-1];
@@ -92,41 +101,69 @@ module gr_sched_link_check #(
     end
   end
 
-  // The scheduler's count is the specification's less the returns still counted there.
+  // The scheduler registers the folds and the returns before its counts take them, so its
+  // count is the specification's less the folds of the last cycle and the returns that
+  // the specification still counts from the cycle before the last on. The folds of the
+  // last cycle are the reserves it holds for the next count, and the return of the last
+  // cycle is the record it holds.
   logic counts_match;
 
   always_comb begin
     logic [V-1:0][OCW-1:0] expected;
     expected = spec_q;
-    if (RETURN_LAG != 0) begin
-      for (int k = 0; k < LAG; k++) begin
-        for (int v = 0; v < V; v++) begin
-          expected[v] = expected[v] - lagged_q[k][v];
-        end
+    for (int v = 0; v < V; v++) begin
+      expected[v] = expected[v] - folded_q[v];
+      for (int k = 1; k < LAG; k++) begin
+        expected[v] = expected[v] - lagged_q[k][v];
       end
     end
     counts_match = expected == count;
+    for (int v = 0; v < V; v++) begin
+      logic [OCW-1:0] pending;
+      pending = '0;
+      for (int e = 0; e < NE; e++) begin
+        if (pending_valid[e] && (pending_vc[e] == VIW'(v))) begin
+          pending = pending + OCW'(pending_cells[e]);
+        end
+      end
+      counts_match = counts_match && (pending == folded_q[v]) &&
+          (folded_q[v] <= OCW'(NE * MAX_PKT)) &&
+          (lagged_q[0][v] == ((applied_valid && (applied_vc == VIW'(v))) ?
+                              OCW'(applied_cells) : '0));
+      for (int k = 0; k < LAG; k++) begin
+        counts_match = counts_match && (lagged_q[k][v] < OCW'(1 << CW));
+      end
+    end
   end
 
-  // ROOM FOR I + 1 LARGEST PACKETS
-  // The admission rule of the specification on its own counts.
+  // ROOM FOR 2 * I + 1 LARGEST PACKETS
+  // The admission rule of the specification on its own counts. The packets whose first
+  // cell was folded in the last cycle are those accepted in the slot before the last, and
+  // the rule counts their cells as held by the VC judged and as taken from the free shared
+  // space.
   logic [V-1:0] room_spec;
 
   always_comb begin
     logic signed [WIDE-1:0] shared_free;
+    logic        [WIDE-1:0] recent;
     shared_free = WIDE'(POOL);
+    recent      = '0;
     for (int v = 0; v < V; v++) begin
+      recent = recent + WIDE'(folded_q[v]);
       if (spec_q[v] > OCW'(RESERVE)) begin
         shared_free = shared_free - WIDE'(spec_q[v] - OCW'(RESERVE));
       end
     end
+    shared_free = shared_free - WIDE'(recent);
     for (int v = 0; v < V; v++) begin
+      logic        [  WIDE-1:0] held;
       logic signed [WIDE-1:0] shared;
       logic signed [WIDE-1:0] part;  // beyond the reserve
       logic signed [WIDE-1:0] left;  // of the reserve
-      shared = (spec_q[v] > OCW'(RESERVE)) ? WIDE'(spec_q[v] - OCW'(RESERVE)) : '0;
-      left = (spec_q[v] < OCW'(RESERVE)) ? WIDE'(OCW'(RESERVE) - spec_q[v]) : '0;
-      part = WIDE'((int'(iterations) + 1) * MAX_PKT) - left;
+      held   = WIDE'(spec_q[v]) + recent - WIDE'(folded_q[v]);
+      shared = (held > WIDE'(RESERVE)) ? WIDE'(held - WIDE'(RESERVE)) : '0;
+      left   = (held < WIDE'(RESERVE)) ? WIDE'(WIDE'(RESERVE) - held) : '0;
+      part   = WIDE'((2 * int'(iterations) + 1) * MAX_PKT) - left;
       room_spec[v] = (part <= 0) || ((part <= shared_free) &&
           (((shared + part) <<< 3) <= (shared_free <<< alpha[v/VPC])));
     end
@@ -206,7 +243,7 @@ module gr_sched_link_check #(
   end
 
   // The proof reads these bits, because its front end takes no implication.
-  // Room for I + 1 packets also gives the rank-1 room that the requests are formed from.
+  // Room for 2 * I + 1 packets also gives the rank-1 room that the requests are formed from.
   assign holds = {flushed_q || ((room_spec_q & ~room_first) == '0), flushed_q || counts_match,
                   flushed_q || served};
 
@@ -217,7 +254,7 @@ module gr_sched_link_check #(
 
   a_first_room :
   assert property (@(posedge clk) disable iff (!rst_n) rules_met && rules_q |-> holds[2])
-  else $error("gr_sched_link_check: room for I + 1 packets without rank-1 room");
+  else $error("gr_sched_link_check: room for 2 * I + 1 packets without rank-1 room");
 
   a_first_eligible :
   assert property (@(posedge clk) disable iff (!rst_n) rules_met && rules_q |-> holds[0])

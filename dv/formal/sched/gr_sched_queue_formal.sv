@@ -66,7 +66,8 @@ module gr_sched_queue_formal (
   logic [  P-1:0][ C-1:0]          req_ending;
   logic [  P-1:0][ C-1:0]          req_vc_offset;
   logic [ NE-1:0]                  in_matched;
-  logic [ NE-1:0][ P-1:0]          accept;
+  logic [ NE-1:0][ P-1:0]          accept;  // of the accept cycle, inside the row
+  logic [ NE-1:0][ P-1:0]          accept_registered;
   logic [ NE-1:0][ P-1:0]          accept_start;
   logic [  P-1:0][NE-1:0]          fold_valid;
   logic [  P-1:0][NE-1:0]          fold_first;
@@ -75,6 +76,8 @@ module gr_sched_queue_formal (
   logic                            deq_valid;
   logic [ PW-1:0]                  deq_port;
   logic [VIW-1:0]                  deq_vc;
+
+  assign accept = u_row.accept;
 
   gr_sched_row #(
       .CFG(CFG)
@@ -106,8 +109,8 @@ module gr_sched_queue_formal (
       .in_matched        (in_matched),
       .grant             (in.grant),
       .grant_room        (in.grant_room),
-      .accept            (accept),
-      .accept_start      (accept_start),
+      .accept_q          (accept_registered),
+      .accept_start_q    (accept_start),
       .fold_valid        (fold_valid),
       .fold_first        (fold_first),
       .fold_cells        (fold_cells),
@@ -414,8 +417,49 @@ module gr_sched_queue_formal (
     end
   end
 
+  // The fold is registered at the accept. In the grant cycle that reports it, the state is
+  // still the one it was read from, so each engine's first flag and size are those of the
+  // position its engine order gives among the accepts of its VC.
+  localparam int unsigned SPAN = 2 * NE;
+
+  logic [P-1:0][V-1:0][SPAN-1:0]      xp_start_at;
+  logic [P-1:0][V-1:0][ NE-1:0][CW-1:0] xp_size_at;
+
+  for (genvar out = 0; out < P; out++) begin : g_fold_tap
+    assign xp_start_at[out] = u_row.g_xpoint[out].u_xpoint.start_at;
+    assign xp_size_at[out]  = u_row.g_xpoint[out].u_xpoint.size_at;
+  end
+
+  logic fold_holds;
+
   always_comb begin
-    pend_holds = 1'b1;
+    fold_holds = 1'b1;
+    for (int e = 0; e < NE; e++) begin
+      int ahead;
+      ahead = 0;
+      for (int f = 0; f < e; f++) begin
+        if (accept_seen[f] && (accept_vc_seen[f] == accept_vc_seen[e])) begin
+          ahead++;
+        end
+      end
+      if (!accept_seen[e] && fold_first[watch_out][e]) begin
+        fold_holds = 1'b0;
+      end
+      for (int v = 0; v < V; v++) begin
+        for (int k = 0; k < NE; k++) begin
+          if (accept_seen[e] && (accept_vc_seen[e] == VIW'(v)) && (k == ahead) &&
+              ((fold_first[watch_out][e] != xp_start_at[watch_out][v][k]) ||
+               (fold_first[watch_out][e] &&
+                (fold_cells[watch_out][e] != xp_size_at[watch_out][v][k])))) begin
+            fold_holds = 1'b0;
+          end
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    pend_holds = fold_holds;
     for (int v = 0; v < V; v++) begin
       logic signed [PEND_W:0] folded;  // folded cells not yet dequeued
       logic signed [PEND_W:0] start;

@@ -13,7 +13,7 @@ bind gr_sched_out gr_sched_room_check #(
     .req_first         (req_first),
     .req_ending        (req_ending),
     .req_vc_offset     (req_vc_offset),
-    .grant             (grant_q),
+    .grant             (grant_sent_q),
     .grant_class       (grant_class_q),
     .grant_room        (grant_room_q),
     .accept            (accept),
@@ -22,9 +22,9 @@ bind gr_sched_out gr_sched_room_check #(
     .fold_first        (fold_first),
     .fold_cells        (fold_cells),
     .fold_vc           (fold_vc),
-    .free_valid        (free_valid),
-    .free_vc           (free_vc),
-    .free_cells        (free_cells),
+    .free_valid        (u_admit.free_valid_q),
+    .free_vc           (u_admit.free_vc_q),
+    .free_cells        (u_admit.free_cells_q),
     .count             (count),
     .free_pool         (u_admit.free_pool_q),
     .rules_met         (),
@@ -33,7 +33,7 @@ bind gr_sched_out gr_sched_room_check #(
 
 bind gr_sched_out gr_sched_link_check #(
     .CFG       (CFG),
-    .RETURN_LAG(1)
+    .RETURN_LAG(2)
 ) u_link_check (
     .clk          (clk),
     .rst_n        (rst_n),
@@ -57,6 +57,12 @@ bind gr_sched_out gr_sched_link_check #(
     .free_vc      (free_vc),
     .free_cells   (free_cells),
     .count        (count),
+    .applied_valid(u_admit.free_valid_q),
+    .applied_vc   (u_admit.free_vc_q),
+    .applied_cells(u_admit.free_cells_q),
+    .pending_valid(u_admit.reserve_valid_q),
+    .pending_vc   (u_admit.reserve_vc_q),
+    .pending_cells(u_admit.reserve_cells_q),
     .room_first   (room_first),
     .rules_met    (),
     .holds        ()

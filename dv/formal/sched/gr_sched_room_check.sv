@@ -23,7 +23,7 @@ module gr_sched_room_check #(
     input  logic        [     P-1:0][  C-1:0]       req_first,
     input  logic        [     P-1:0][  C-1:0]       req_ending,
     input  logic        [     P-1:0][  C-1:0][VPW-1:0] req_vc_offset,
-    input  logic        [    NE-1:0][  P-1:0]       grant,
+    input  logic        [    NE-1:0][  P-1:0]       grant,  // as sent in the accept cycle
     input  logic        [    NE-1:0][CLW-1:0]       grant_class,
     input  logic        [    NE-1:0][  P-1:0]       grant_room,
     input  logic        [    NE-1:0][  P-1:0]       accept,
@@ -48,58 +48,49 @@ module gr_sched_room_check #(
   localparam int unsigned SUM_W = OCW + $clog2(V + 1);
   localparam int unsigned NW = $clog2(NE + 1);
 
-  // ACCEPTS OF THE LAST ACCEPT CYCLE
-  // Per input, the accepts of each engine and the VC of each, the first-cell accepts per
-  // VC for the fold that follows, and whether the input was taken at all.
-  logic [P-1:0][NE-1:0]          taken_q;
-  logic [P-1:0][NE-1:0][VIW-1:0] taken_vc_q;
-  logic [P-1:0][V-1:0][NW-1:0]   starts_q;
-  logic [P-1:0]                  took_q;
-  logic [P-1:0][NE-1:0]          taken_d;
-  logic [P-1:0][NE-1:0][VIW-1:0] taken_vc_d;
-  logic [P-1:0][V-1:0][NW-1:0]   starts_d;
+  // REQUESTS OF THE ACCEPT CYCLE
+  // The rows register their accepts, so the accepts of an accept cycle arrive with their
+  // folds in the grant cycle that follows. The request registers load at the end of the
+  // accept cycle, so their values of that cycle are kept here, and so is whether each
+  // input was taken in the slot before.
+  logic [P-1:0][C-1:0]          req_first_q;
+  logic [P-1:0][C-1:0]          req_ending_q;
+  logic [P-1:0][C-1:0][VPW-1:0] req_vc_offset_q;
+  logic [P-1:0]                 took_q;
 
   function automatic logic [VIW-1:0] vc_of(logic [CLW-1:0] class_index, logic [VPW-1:0] offset);
     return VIW'(class_index) * VIW'(VPC) + VIW'(offset);
   endfunction
 
-  always_comb begin
-    for (int in = 0; in < P; in++) begin
-      starts_d[in] = '0;
-      for (int e = 0; e < NE; e++) begin
-        taken_d[in][e]    = accept_cycle && grant[e][in] && accept[e][in];
-        taken_vc_d[in][e] = vc_of(grant_class[e], req_vc_offset[in][grant_class[e]]);
-        if (taken_d[in][e] && accept_start[e][in]) begin
-          starts_d[in][taken_vc_d[in][e]] = starts_d[in][taken_vc_d[in][e]] + 1'b1;
-        end
-      end
-    end
-  end
-
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      taken_q    <= '0;
-      taken_vc_q <= '0;
-      starts_q   <= '0;
-      took_q     <= '0;
+      req_first_q     <= '0;
+      req_ending_q    <= '0;
+      req_vc_offset_q <= '0;
+      took_q          <= '0;
+    end else if (accept_cycle) begin
+      req_first_q     <= req_first;
+      req_ending_q    <= req_ending;
+      req_vc_offset_q <= req_vc_offset;
     end else begin
-      taken_q    <= taken_d;
-      taken_vc_q <= taken_vc_d;
-      starts_q   <= starts_d;
-      if (accept_cycle) begin
-        for (int in = 0; in < P; in++) begin
-          took_q[in] <= |taken_d[in];
+      for (int in = 0; in < P; in++) begin
+        took_q[in] <= 1'b0;
+        for (int e = 0; e < NE; e++) begin
+          if (accept[e][in]) begin
+            took_q[in] <= 1'b1;
+          end
         end
       end
     end
   end
 
   // ROW RULES
-  // A request names a VC of its class. An accept answers a grant in the accept cycle. A first-cell accept had room, and its
+  // A request names a VC of its class. An accept arrives in the grant cycle for a grant
+  // this output sent in the accept cycle before. A first-cell accept had room, and its
   // request's next cell started a packet, or another engine granted the same input, or the
   // input was taken in the slot before with its head packet within NE cells of its end.
-  // The fold that follows reports exactly the accepts, on their VCs, and no more first
-  // cells per input and VC than there were first-cell accepts, each of 1 to M cells.
+  // The fold beside it reports exactly the accepts, on their VCs, and no more first cells
+  // per input and VC than there are first-cell accepts, each of 1 to M cells.
   logic row_met;
 
   always_comb begin
@@ -116,16 +107,16 @@ module gr_sched_room_check #(
         for (int f = 0; f < NE; f++) begin
           shared = shared || ((f != e) && grant[f][in]);
         end
-        if (accept[e][in] && !(accept_cycle && grant[e][in])) begin
+        if (accept[e][in] && !(!accept_cycle && grant[e][in])) begin
           row_met = 1'b0;
         end
-        if (taken_d[in][e] && accept_start[e][in] && !(grant_room[e][in] &&
-            (req_first[in][grant_class[e]] || shared ||
-             (took_q[in] && req_ending[in][grant_class[e]])))) begin
+        if (accept[e][in] && accept_start[e][in] && !(grant_room[e][in] &&
+            (req_first_q[in][grant_class[e]] || shared ||
+             (took_q[in] && req_ending_q[in][grant_class[e]])))) begin
           row_met = 1'b0;
         end
-        if ((fold_valid[in][e] != taken_q[in][e]) ||
-            (fold_valid[in][e] && (fold_vc[in][e] != taken_vc_q[in][e])) ||
+        if ((fold_valid[in][e] != accept[e][in]) || (fold_valid[in][e] &&
+            (fold_vc[in][e] != vc_of(grant_class[e], req_vc_offset_q[in][grant_class[e]]))) ||
             (fold_first[in][e] && (!fold_valid[in][e] || (fold_cells[in][e] == '0) ||
                                    (fold_cells[in][e] > CW'(MAX_PKT))))) begin
           row_met = 1'b0;
@@ -133,11 +124,16 @@ module gr_sched_room_check #(
       end
       for (int v = 0; v < V; v++) begin
         logic [NW-1:0] firsts;
+        logic [NW-1:0] starts;
         firsts = '0;
+        starts = '0;
         for (int e = 0; e < NE; e++) begin
           firsts = firsts + NW'(fold_first[in][e] && (fold_vc[in][e] == VIW'(v)));
+          starts = starts + NW'(accept[e][in] && accept_start[e][in] &&
+                                (vc_of(grant_class[e], req_vc_offset_q[in][grant_class[e]]) ==
+                                 VIW'(v)));
         end
-        if (firsts > starts_q[in][v]) begin
+        if (firsts > starts) begin
           row_met = 1'b0;
         end
       end
@@ -146,7 +142,7 @@ module gr_sched_room_check #(
 
   // ENGINE AND OBUF RULES
   // The engines active in the next slot have distinct ranks, and a free returns no more
-  // cells than its VC counts.
+  // cells than its VC counts when the counts take it.
   logic engine_met;
   logic free_met;
   logic fenced_q;

@@ -135,7 +135,7 @@ module gr_sched_room_formal (
       .req_first         (in.req_first),
       .req_ending        (in.req_ending),
       .req_vc_offset     (in.req_vc_offset),
-      .grant             (u_out.grant_q),
+      .grant             (u_out.grant_sent_q),
       .grant_class       (u_out.grant_class_q),
       .grant_room        (u_out.grant_room_q),
       .accept            (in.accept),
@@ -144,9 +144,9 @@ module gr_sched_room_formal (
       .fold_first        (in.fold_first),
       .fold_cells        (in.fold_cells),
       .fold_vc           (in.fold_vc),
-      .free_valid        (in.free_valid),
-      .free_vc           (in.free_vc),
-      .free_cells        (in.free_cells),
+      .free_valid        (u_out.u_admit.free_valid_q),
+      .free_vc           (u_out.u_admit.free_vc_q),
+      .free_cells        (u_out.u_admit.free_cells_q),
       .count             (count),
       .free_pool         (u_out.u_admit.free_pool_q),
       .rules_met         (rules_met),
@@ -186,7 +186,7 @@ module gr_sched_room_formal (
 
   gr_sched_link_check #(
       .CFG       (CFG),
-      .RETURN_LAG(1)
+      .RETURN_LAG(2)
   ) u_link (
       .clk          (clk),
       .rst_n        (rst_n),
@@ -211,6 +211,12 @@ module gr_sched_room_formal (
       .free_vc      (in.free_vc),
       .free_cells   (in.free_cells),
       .count        (count),
+      .applied_valid(u_out.u_admit.free_valid_q),
+      .applied_vc   (u_out.u_admit.free_vc_q),
+      .applied_cells(u_out.u_admit.free_cells_q),
+      .pending_valid(u_out.u_admit.reserve_valid_q),
+      .pending_vc   (u_out.u_admit.reserve_vc_q),
+      .pending_cells(u_out.u_admit.reserve_cells_q),
       .room_first   (room_first),
       .rules_met    (link_check_met),
       .holds        (link_holds)
@@ -219,20 +225,20 @@ module gr_sched_room_formal (
   assign link_rules_met = setup_met && link_check_met;
 
   // HELPERS
-  // Nothing is fenced or flushed, folds come only in the grant cycle, at most one input
-  // folds for each engine, and a grant is one-hot and held only in the accept cycle.
+  // Nothing is fenced or flushed, a grant is one-hot and held only in the accept cycle,
+  // and the grant sent is one-hot in the grant cycle that takes its accept. The reserves
+  // registered at the admission come only in the accept cycle.
   always_comb begin
-    helpers_met = !u_check.fenced_q && (u_out.accept_cycle ? (u_check.taken_q == '0) : 1'b1);
+    helpers_met = !u_check.fenced_q;
     for (int e = 0; e < NE; e++) begin
-      logic [P-1:0] folding;
-      for (int port = 0; port < P; port++) begin
-        folding[port] = u_check.taken_q[port][e];
-      end
-      if ((folding & (folding - 1'b1)) != '0) begin
-        helpers_met = 1'b0;
-      end
       if ((u_out.grant_q[e] != '0) && (!u_out.accept_cycle ||
           ((u_out.grant_q[e] & (u_out.grant_q[e] - 1'b1)) != '0))) begin
+        helpers_met = 1'b0;
+      end
+      if ((u_out.grant_sent_q[e] & (u_out.grant_sent_q[e] - 1'b1)) != '0) begin
+        helpers_met = 1'b0;
+      end
+      if (!u_out.accept_cycle && u_out.u_admit.reserve_valid_q[e]) begin
         helpers_met = 1'b0;
       end
     end

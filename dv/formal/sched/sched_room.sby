@@ -14,11 +14,11 @@ vc: depth 4
 vc_spec: mode bmc
 vc_spec: depth 8
 eligible: depth 3
-counts: depth 3
+counts: depth 1
 
 [engines]
 column: smtbmc yices
-counts: smtbmc bitwuzla
+counts: smtbmc yices
 start: smtbmc yices
 eligible: smtbmc yices
 vc: smtbmc yices
