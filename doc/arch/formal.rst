@@ -125,8 +125,11 @@ Admission below prove the other two:
      - no output is dequeued by two inputs
      - k-induction, depth 2, on the whole scheduler
    * - ``queues``
-     - every dequeue names a VOQ that holds a cell, and the cells admitted
-       at the fold cover those admitted at the dequeue, per crosspoint
+     - every dequeue names a VOQ that holds a cell
+     - k-induction, depth 1, on one row
+   * - ``admitted``
+     - per crosspoint, the cells admitted at the fold cover those admitted
+       at the dequeue
      - k-induction, depth 1, on one row
    * - ``bmc``
      - all of them, to 8 cycles from reset
@@ -211,6 +214,11 @@ output, a free constant of the proof, so they hold for every output:
 - the row's claim orders are permutations (or still all zero from reset),
   at most one of its engines issues, and its issue register is empty in the
   accept cycle;
+
+The ``admitted`` task runs the same harness and assumes these helpers for
+the cycle before the one it checks. It proves two more for the watched
+output:
+
 - per VC, the cells of the packets whose first cell the crosspoint has
   folded, less the cells the checker admits at the dequeue of a first cell,
   equal the cells of the packets whose first cell is among the cells folded
@@ -220,7 +228,9 @@ output, a free constant of the proof, so they hold for every output:
   the accept, each engine's first flag and size are those of the position
   that its engine order gives among the accepts of its VC.
 
-1-induction closes with bitwuzla in about a minute without the last helper, and in 260 s with it at a load of about 50 (Results). yices had no result
+1-induction closes with bitwuzla in about a minute, and so does the
+``admitted`` task (Results). Proved together in one task on the new timing,
+they ran past the limit of 480 s at a load of about 70. yices had no result
 after 3 to 6 minutes on earlier forms of this task. With the existence check
 taken out of the claim check (in a copy of ``gr_sched_xpoint.sv``), a BMC
 fails at step 5, on the packet helper and, with the helpers left out, on a
@@ -258,8 +268,8 @@ proves for them.
      - ``gr_sched_out``
      - each count equals the cells of the packets whose first cell was
        folded, less the cells returned
-     - k-induction, depth 3, bitwuzla
-   * - ``sched_match.sby`` ``queues``
+     - k-induction, depth 1, yices
+   * - ``sched_match.sby`` ``admitted``
      - ``gr_sched_row``
      - per crosspoint, the cells admitted at the fold cover those the match
        checker admits at the dequeue (see VOQ holds a cell)
@@ -325,11 +335,11 @@ The properties of ``gr_sched_match_check`` follow for output ``o`` and VC
 ``v``. The scheduler's count in cycle ``t`` is the folded packets less the
 returns up to cycle ``t - 2`` (``counts``), and the checker holds it against
 its admitted count of the cycle before, the packets admitted at a dequeue
-less the same returns up to ``t - 2``. Their difference is the sum over the inputs
-of the per-crosspoint count of the ``queues`` task, which is never negative,
-so the count covers the admitted cells. The folds that reach output ``o`` are
+less the same returns up to ``t - 2``. Their difference is the sum over the
+inputs of the per-crosspoint count of the ``admitted`` task, which is never
+negative, so the count covers the admitted cells. The folds that reach output ``o`` are
 those of the crosspoints of column ``o`` (the transposition in
-``gr_sched``), and the ``queues`` task watches one output chosen as a free
+``gr_sched``), and the ``admitted`` task watches one output chosen as a free
 constant, with its row standing for every row. The shared part of a VC
 grows with its count, so the admitted shared parts fit the pool whenever the
 counted ones do (``column``).
@@ -340,11 +350,13 @@ engine ranks by ``pairing``, and the rule that a free returns no more than
 the count from the obuf's rule (no more than was admitted) and the count
 covering the admitted cells, which rests on earlier cycles only. The bound's
 ``eligible`` task (below) assumes the ``column`` and ``counts`` properties,
-but only for the cycle before the one it checks. Every property at cycle
+and the ``admitted`` task the ``queues`` helpers, but only for the cycle
+before the one each checks. Every property at cycle
 ``t`` therefore rests on proved properties at cycles before ``t`` and on rules
 proved on other units.
 
-We planted one fault per task in a copy of the RTL, never in the product:
+We planted one fault per task in a copy of the RTL of ``d62210c``, never in
+the product:
 
 .. list-table::
    :header-rows: 1
@@ -357,18 +369,21 @@ We planted one fault per task in a copy of the RTL, never in the product:
      - a BMC fails at step 4 on a first-cell claim without room
    * - ``column``
      - the charge left out of the engine ranks of ``gr_sched_out.sv``
-     - a BMC fails at step 10 on the shared parts above the pool
+     - a BMC fails at step 11 on the shared parts above the pool
    * - ``counts``
-     - every engine's reserve taken as that of engine 0 in
+     - every engine's registered reserve taken as that of engine 0 in
        ``gr_sched_admit.sv``
-     - a BMC fails at step 6 on the count equality
+     - a BMC fails at step 7 on the count equality
    * - ``queues``
-     - the fold reports the size of the packet at the head position for
-       every engine in ``gr_sched_xpoint.sv``
-     - the base case fails at step 6 on the per-crosspoint count
+     - the registered fold takes the size at the head position for every
+       engine in ``gr_sched_xpoint.sv``
+     - the base case fails at step 5 on the per-crosspoint count
    * - ``eligible``
-     - every engine rank one higher than its charge in ``gr_sched_out.sv``
-     - a BMC fails at step 5 on a waiting request that is not eligible
+     - every engine rank two higher than its charge in ``gr_sched_out.sv``
+     - a BMC fails at step 7 on a waiting request that is not eligible. With
+       the rank one higher, a BMC of 12 steps finds no failure, which
+       suggests that the condition's room for ``2 * I + 1`` packets has one
+       packet to spare
    * - ``vc``
      - the VC pointer held on an accept in ``gr_sched_xpoint.sv``
      - a BMC fails at step 6 on the VC limit or its helpers

@@ -28,7 +28,6 @@ module gr_sched_queue_prove;
       assert (holds[4]);
       assert (holds[5]);
       assert (holds[6]);
-      assert (pend_holds);
     end
   end
 

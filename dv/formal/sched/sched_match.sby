@@ -2,6 +2,7 @@
 bmc
 pairing
 queues
+admitted
 
 [options]
 bmc: mode bmc
@@ -10,11 +11,14 @@ pairing: mode prove
 pairing: depth 2
 queues: mode prove
 queues: depth 1
+admitted: mode prove
+admitted: depth 1
 
 [engines]
 bmc: smtbmc yices
 pairing: smtbmc yices
 queues: smtbmc bitwuzla
+admitted: smtbmc bitwuzla
 
 [script]
 bmc: read_slang --ignore-assertions -I rtl/pkg rtl/pkg/gr_pkg.sv rtl/common/gr_rr_arb.sv rtl/common/gr_delay.sv rtl/sched/gr_sched_xpoint.sv rtl/sched/gr_sched_row.sv rtl/sched/gr_sched_admit.sv rtl/sched/gr_sched_class_pick.sv rtl/sched/gr_sched_out.sv rtl/sched/gr_sched.sv gr_sched_match_check.sv gr_sched_formal.sv --top gr_sched_formal
@@ -29,6 +33,10 @@ queues: read_slang --ignore-assertions -I rtl/pkg rtl/pkg/gr_pkg.sv rtl/common/g
 queues: read_verilog -formal gr_sched_queue_prove.v
 queues: prep -top gr_sched_queue_prove
 queues: cutpoint gr_sched_queue_formal/w:u_row.g_xpoint*.u_xpoint.req gr_sched_queue_formal/w:u_row.g_xpoint*.u_xpoint.req_next gr_sched_queue_formal/w:u_row.g_xpoint*.u_xpoint.req_first gr_sched_queue_formal/w:u_row.g_xpoint*.u_xpoint.req_ending
+admitted: read_slang --ignore-assertions -I rtl/pkg rtl/pkg/gr_pkg.sv rtl/common/gr_rr_arb.sv rtl/sched/gr_sched_xpoint.sv rtl/sched/gr_sched_row.sv gr_sched_match_check.sv gr_sched_queue_formal.sv --top gr_sched_queue_formal
+admitted: read_verilog -formal gr_sched_pend_prove.v
+admitted: prep -top gr_sched_pend_prove
+admitted: cutpoint gr_sched_queue_formal/w:u_row.g_xpoint*.u_xpoint.req gr_sched_queue_formal/w:u_row.g_xpoint*.u_xpoint.req_next gr_sched_queue_formal/w:u_row.g_xpoint*.u_xpoint.req_first gr_sched_queue_formal/w:u_row.g_xpoint*.u_xpoint.req_ending
 async2sync
 
 [files]
@@ -48,4 +56,4 @@ gr_sched_prove.v
 gr_sched_pairing_prove.v
 gr_sched_queue_formal.sv
 gr_sched_queue_prove.v
-
+gr_sched_pend_prove.v
