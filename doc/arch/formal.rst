@@ -263,7 +263,7 @@ proves for them.
    * - ``sched_room.sby`` ``column``
      - ``gr_sched_out``
      - the shared parts of the counts stay within the shared pool
-     - k-induction, depth 6, yices
+     - k-induction, depth 6, bitwuzla
    * - ``sched_room.sby`` ``counts``
      - ``gr_sched_out``
      - each count equals the cells of the packets whose first cell was

@@ -17,7 +17,7 @@ eligible: depth 3
 counts: depth 1
 
 [engines]
-column: smtbmc yices
+column: smtbmc bitwuzla
 counts: smtbmc yices
 start: smtbmc yices
 eligible: smtbmc yices
