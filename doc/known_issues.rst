@@ -190,10 +190,11 @@ Weaknesses found
 - Verilator counts a coverage point per parameter specialization, so a
   branch on a parameter is counted unhit wherever the parameter is constant.
   These points are kept in the figures rather than excluded.
-- ``make formal`` took 11 min 39 s of wall time and 7 min 7 s of CPU time
-  on two jobs at a load of about 50 (commit ``b8f8be4``), against 5 min
-  58 s and 6 min 5 s at a load of 28 to 44 on ``c04368c``. The CPU time is
-  within the aim of ten minutes on two cores, but the target has not been
+- ``make formal`` took 4 min 25 s of wall time and 4 min 19 s of CPU time
+  on two jobs while the load of the shared machine fell from about 26 to 13
+  (commit ``9f0b8ff``). At a load of about 70 an earlier form of the queue
+  proof, which also held the admission count, ran past the limit of 480 s
+  a proof, so the count is now a task of its own. The target has not been
   timed on an idle machine.
 - The SECDED proof through the RAM wrappers runs at 11 data bits only, and
   outside CI (``make formal-long``), because its two tasks take four to

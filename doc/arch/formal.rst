@@ -228,9 +228,9 @@ output:
   the accept, each engine's first flag and size are those of the position
   that its engine order gives among the accepts of its VC.
 
-1-induction closes with bitwuzla in about a minute, and so does the
-``admitted`` task (Results). Proved together in one task on the new timing,
-they ran past the limit of 480 s at a load of about 70. yices had no result
+1-induction closes with bitwuzla in 131 s, and the ``admitted`` task in
+50 s (Results). Proved together in one task on the new timing, they ran past
+the limit of 480 s at a load of about 70. yices had no result
 after 3 to 6 minutes on earlier forms of this task. With the existence check
 taken out of the claim check (in a copy of ``gr_sched_xpoint.sv``), a BMC
 fails at step 5, on the packet helper and, with the helpers left out, on a
@@ -355,7 +355,7 @@ before the one each checks. Every property at cycle
 ``t`` therefore rests on proved properties at cycles before ``t`` and on rules
 proved on other units.
 
-We planted one fault per task in a copy of the RTL of ``d62210c``, never in
+We planted one fault per task in a copy of the RTL of ``9f0b8ff``, never in
 the product:
 
 .. list-table::
@@ -374,7 +374,7 @@ the product:
      - every engine's registered reserve taken as that of engine 0 in
        ``gr_sched_admit.sv``
      - a BMC fails at step 7 on the count equality
-   * - ``queues``
+   * - ``admitted``
      - the registered fold takes the size at the head position for every
        engine in ``gr_sched_xpoint.sv``
      - the base case fails at step 5 on the per-crosspoint count
@@ -903,9 +903,11 @@ thus added about 2 min 40 s of CPU time, and on two idle cores we expect
 the target to take about 4 min 45 s, above the aim of about four minutes.
 That has not been measured. The wall times above are inflated by the load.
 
-``make formal`` (``JOBS=2``) on commit ``b8f8be4``, at a load average of
-about 50 on the shared machine, passed all 38 proofs in 11 min 39 s of wall
-time and 7 min 7 s of CPU time (user and system). The scheduler tasks took:
+``make formal`` (``JOBS=2``) on commit ``9f0b8ff``, with the scheduler's
+registered accepts, folds and returns, passed all 39 proofs in 4 min 25 s of
+wall time and 4 min 19 s of CPU time (user and system), while the load
+average of the shared machine fell from about 26 to 13. The scheduler tasks
+took:
 
 .. list-table::
    :header-rows: 1
@@ -919,63 +921,71 @@ time and 7 min 7 s of CPU time (user and system). The scheduler tasks took:
      - ``smtbmc`` with bitwuzla
      - k-induction, 1 step
      - proved
-     - 260 s
-   * - ``sched_room.sby column``
-     - ``smtbmc`` with yices
-     - k-induction, 6 steps
-     - proved
-     - 119 s
+     - 131 s
    * - ``sched_match.sby pairing``
      - ``smtbmc`` with yices
      - k-induction, 2 steps
      - proved
-     - 109 s
-   * - ``sched_room.sby counts``
+     - 71 s
+   * - ``sched_match.sby admitted``
      - ``smtbmc`` with bitwuzla
-     - k-induction, 3 steps
+     - k-induction, 1 step
      - proved
-     - 104 s
+     - 50 s
    * - ``sched_admit.sby pool``
      - ``smtbmc`` with bitwuzla
      - k-induction, 1 step
      - proved
-     - 99 s
-   * - ``sched_bound.sby accept``
-     - ``smtbmc`` with yices
-     - k-induction, 4 steps
+     - 36 s
+   * - ``sched_room.sby column``
+     - ``smtbmc`` with bitwuzla
+     - k-induction, 6 steps
      - proved
-     - 12 s
-   * - ``sched_bound.sby grant``
+     - 35 s
+   * - ``sched_room.sby counts``
      - ``smtbmc`` with yices
-     - k-induction, 4 steps
+     - k-induction, 1 step
      - proved
-     - 11 s
+     - 8 s
    * - ``sched_room.sby eligible``
      - ``smtbmc`` with yices
      - k-induction, 3 steps
      - proved
-     - 10 s
-   * - ``sched_class.sby kind``
+     - 5 s
+   * - ``sched_bound.sby accept``
      - ``smtbmc`` with yices
-     - k-induction, 12 steps
+     - k-induction, 4 steps
      - proved
-     - 10 s
+     - 5 s
+   * - ``sched_bound.sby grant``
+     - ``smtbmc`` with yices
+     - k-induction, 4 steps
+     - proved
+     - 4 s
    * - ``sched_room.sby vc``
      - ``smtbmc`` with yices
      - k-induction, 4 steps
      - proved
-     - 8 s
+     - 3 s
+   * - ``sched_class.sby kind``
+     - ``smtbmc`` with yices
+     - k-induction, 12 steps
+     - proved
+     - 3 s
    * - ``sched_room.sby start``
      - ``smtbmc`` with yices
      - k-induction, 4 steps
      - proved
-     - 7 s
+     - 2 s
 
 The ``bmc`` task is no longer in the target, and ``vc_spec`` runs in
-``make formal-long``, where it fails as described in VC pointer. Earlier
-forms of ``eligible`` that asserted the ``column`` and ``counts`` properties
-beside eligibility, at depth 6, had no result from yices after 7 minutes and
-took about 5.5 minutes with bitwuzla, so the task assumes them for earlier cycles.
+``make formal-long``, where it fails as described in VC pointer. On
+``b8f8be4``, before the new timing, ``make formal`` took 11 min 39 s of wall
+time and 7 min 7 s of CPU time at a load of about 50. Earlier forms of
+``eligible`` that asserted the ``column`` and ``counts`` properties beside
+eligibility, at depth 6, had no result from yices after 7 minutes and took
+about 5.5 minutes with bitwuzla, so the task assumes them for earlier
+cycles.
 
 Each proof was also run against a fault to show that it can fail: the
 codec with the decoder's range check changed from ``<=`` to ``<``, the
