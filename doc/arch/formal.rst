@@ -814,6 +814,17 @@ runs. With the credits given back left out of the free count update in a
 copy of the credit module, ``ingress_credit_full`` fails on the checker's
 sum.
 
+With the room, link, start and VC checkers bound as well, the scheduler
+tests ``sched_formal``, ``sched_r8``, ``sched_r8_heavy_i1`` to ``_i3``,
+``sched_admit_alpha8``, ``sched_stale_first`` and ``sched_claim`` passed on
+``d62210c`` and ``sched_full_short`` on ``9f0b8ff``, whose checkers are the
+same (``make test JOBS=2``, seed 1). In a copy of ``gr_sched_admit.sv`` with
+the pool check left out of the room rule, ``gr_sched_room_check`` fires in
+``sched_admit_alpha8``. The link checker asserts eligibility only while its
+rules have held for a slot, and the start and VC checkers stop at a flush
+of their crosspoint. The request check of the start checker runs at one VC
+per class only.
+
 In simulation the checkers also assert the neighbour rules. After a fence
 or a flush the admission checks of the affected outputs stop, because the
 obufs then return cells that were never admitted by a dequeue (a flush) or
@@ -978,8 +989,9 @@ took:
      - proved
      - 2 s
 
-The ``bmc`` task is no longer in the target, and ``vc_spec`` runs in
-``make formal-long``, where it fails as described in VC pointer. On
+The ``bmc`` task is no longer in the target. Run alone on ``9f0b8ff``, it
+found no failure in 8 cycles in 47 s, and ``vc_spec`` failed at step 7 as
+described in VC pointer. Both run in ``make formal-long``. On
 ``b8f8be4``, before the new timing, ``make formal`` took 11 min 39 s of wall
 time and 7 min 7 s of CPU time at a load of about 50. Earlier forms of
 ``eligible`` that asserted the ``column`` and ``counts`` properties beside
