@@ -12,11 +12,11 @@ module gr_sched_grant_check #(
     input  logic [NE-1:0]                 engine_first,
     input  logic [NE-1:0]                 engine_first_last,  // of the slot being accepted
     input  logic [NE-1:0][  C-1:0][P-1:0] eligible,
-    input  logic [NE-1:0][  P-1:0]        grant,  // the grant being accepted
+    input  logic [NE-1:0][  P-1:0]        grant,              // the grant being accepted
     input  logic [NE-1:0][CLW-1:0]        grant_class,
-    input  logic [NE-1:0][  P-1:0]        accept,  // registered at the rows
+    input  logic [NE-1:0][  P-1:0]        accept,             // registered at the rows
     output logic [ C-1:0][  P-1:0]        watched,
-    output logic [ C-1:0][  P-1:0][ PW:0] passed,        // first-iteration accepts of others
+    output logic [ C-1:0][  P-1:0][ PW:0] passed,             // first-iteration accepts of others
     output logic                          holds
 );
 

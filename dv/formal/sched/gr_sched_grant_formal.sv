@@ -163,18 +163,18 @@ module gr_sched_grant_formal (
       .C (C),
       .NE(NE)
   ) u_check (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .accept_cycle(u_out.accept_cycle),
-      .engine_first(u_out.engine_first),
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .accept_cycle     (u_out.accept_cycle),
+      .engine_first     (u_out.engine_first),
       .engine_first_last(u_out.engine_first_last),
-      .eligible    (eligible),
-      .grant       (u_out.grant_sent_q),
-      .grant_class (grant_class),
-      .accept      (in.accept),
-      .watched     (watched),
-      .passed      (passed),
-      .holds       (in_limit)
+      .eligible         (eligible),
+      .grant            (u_out.grant_sent_q),
+      .grant_class      (grant_class),
+      .accept           (in.accept),
+      .watched          (watched),
+      .passed           (passed),
+      .holds            (in_limit)
   );
 
   // HELPERS
@@ -199,7 +199,7 @@ module gr_sched_grant_formal (
 
   always_comb begin
     logic [C-1:0][PW-1:0] pointer;
-    pointer     = u_out.grant_pointer_q;
+    pointer = u_out.grant_pointer_q;
     helpers_met = ((u_out.engine_first & (u_out.engine_first - 1'b1)) == '0) &&
         ((u_out.engine_first_last & (u_out.engine_first_last - 1'b1)) == '0);
     for (int e = 0; e < NE; e++) begin
@@ -225,12 +225,16 @@ module gr_sched_grant_formal (
         for (int in = 0; in < P; in++) begin
           if (u_out.engine_first[e] && u_out.accept_cycle && (grant_q[e] != '0) &&
               (grant_class[e] == CLW'(c)) && watched[c][in] &&
-              (PW'(index_of(grant_q[e]) - pointer[c]) > PW'(PW'(in) - pointer[c]))) begin
+              (PW'(index_of(
+                  grant_q[e]
+              ) - pointer[c]) > PW'(PW'(in) - pointer[c]))) begin
             helpers_met = 1'b0;
           end
           if (u_out.engine_first_last[e] && !u_out.accept_cycle && (sent != '0) &&
               (grant_class[e] == CLW'(c)) && watched[c][in] &&
-              (PW'(index_of(sent) - pointer[c]) > PW'(PW'(in) - pointer[c]))) begin
+              (PW'(index_of(
+                  sent
+              ) - pointer[c]) > PW'(PW'(in) - pointer[c]))) begin
             helpers_met = 1'b0;
           end
         end

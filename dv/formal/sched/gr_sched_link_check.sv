@@ -12,37 +12,37 @@ module gr_sched_link_check #(
     localparam int unsigned OCW = gr_pkg::gr_obuf_count_w(CFG),
     localparam int unsigned LEFT_W = $clog2(CFG.max_iter + 1)
 ) (
-    input  logic                                       clk,
-    input  logic                                       rst_n,
-    input  logic                                       accept_cycle,
-    input  logic                                       flush,
-    input  logic        [LEFT_W-1:0]                   iterations,   // I in force
-    input  logic        [     P-1:0]                   in_enable,
-    input  logic                                       out_enable,
-    input  logic        [     C-1:0][gr_pkg::GR_ALPHA_W-1:0] alpha,
-    input  logic        [    NE-1:0]                   engine_active,
-    input  logic        [    NE-1:0]                   engine_first,
-    input  logic        [    NE-1:0][  P-1:0]          in_matched,
-    input  logic        [     P-1:0][  C-1:0]          req,
-    input  logic        [     P-1:0][  C-1:0]          req_first,
-    input  logic        [     P-1:0][  C-1:0][VPW-1:0] req_vc_offset,
-    input  logic        [    NE-1:0][  C-1:0][  P-1:0] eligible,
-    input  logic        [     P-1:0][ NE-1:0]          fold_first,
-    input  logic        [     P-1:0][ NE-1:0][ CW-1:0] fold_cells,
-    input  logic        [     P-1:0][ NE-1:0][VIW-1:0] fold_vc,
-    input  logic                                       free_valid,
-    input  logic        [   VIW-1:0]                   free_vc,
-    input  logic        [    CW-1:0]                   free_cells,
-    input  logic        [     V-1:0][OCW-1:0]          count,
-    input  logic                                       applied_valid,  // return the counts take
-    input  logic        [   VIW-1:0]                   applied_vc,
-    input  logic        [    CW-1:0]                   applied_cells,
-    input  logic        [    NE-1:0]                   pending_valid,  // folds not yet counted
-    input  logic        [    NE-1:0][VIW-1:0]          pending_vc,
-    input  logic        [    NE-1:0][ CW-1:0]          pending_cells,
-    input  logic        [     V-1:0]                   room_first,
-    output logic                                       rules_met,    // engine and row rules
-    output logic        [       2:0]                   holds
+    input logic clk,
+    input logic rst_n,
+    input logic accept_cycle,
+    input logic flush,
+    input logic [LEFT_W-1:0] iterations,  // I in force
+    input logic [P-1:0] in_enable,
+    input logic out_enable,
+    input logic [C-1:0][gr_pkg::GR_ALPHA_W-1:0] alpha,
+    input logic [NE-1:0] engine_active,
+    input logic [NE-1:0] engine_first,
+    input logic [NE-1:0][P-1:0] in_matched,
+    input logic [P-1:0][C-1:0] req,
+    input logic [P-1:0][C-1:0] req_first,
+    input logic [P-1:0][C-1:0][VPW-1:0] req_vc_offset,
+    input logic [NE-1:0][C-1:0][P-1:0] eligible,
+    input logic [P-1:0][NE-1:0] fold_first,
+    input logic [P-1:0][NE-1:0][CW-1:0] fold_cells,
+    input logic [P-1:0][NE-1:0][VIW-1:0] fold_vc,
+    input logic free_valid,
+    input logic [VIW-1:0] free_vc,
+    input logic [CW-1:0] free_cells,
+    input logic [V-1:0][OCW-1:0] count,
+    input logic applied_valid,  // return the counts take
+    input logic [VIW-1:0] applied_vc,
+    input logic [CW-1:0] applied_cells,
+    input logic [NE-1:0] pending_valid,  // folds not yet counted
+    input logic [NE-1:0][VIW-1:0] pending_vc,
+    input logic [NE-1:0][CW-1:0] pending_cells,
+    input logic [V-1:0] room_first,
+    output logic rules_met,  // engine and row rules
+    output logic [2:0] holds
 );
 
   localparam int unsigned VPC = CFG.vcs_per_class;
@@ -59,7 +59,7 @@ module gr_sched_link_check #(
 
   logic [V-1:0][OCW-1:0] spec_q;
   logic [V-1:0][OCW-1:0] spec_d;
-  logic [V-1:0][OCW-1:0] lagged_q[LAG];
+  logic [V-1:0][OCW-1:0] lagged_q [LAG];
   logic [V-1:0][OCW-1:0] returned;
   logic [V-1:0][OCW-1:0] folded;
   logic [V-1:0][OCW-1:0] folded_q;
@@ -156,14 +156,14 @@ module gr_sched_link_check #(
     end
     shared_free = shared_free - WIDE'(recent);
     for (int v = 0; v < V; v++) begin
-      logic        [  WIDE-1:0] held;
+      logic        [WIDE-1:0] held;
       logic signed [WIDE-1:0] shared;
       logic signed [WIDE-1:0] part;  // beyond the reserve
       logic signed [WIDE-1:0] left;  // of the reserve
-      held   = WIDE'(spec_q[v]) + recent - WIDE'(folded_q[v]);
+      held = WIDE'(spec_q[v]) + recent - WIDE'(folded_q[v]);
       shared = (held > WIDE'(RESERVE)) ? WIDE'(held - WIDE'(RESERVE)) : '0;
-      left   = (held < WIDE'(RESERVE)) ? WIDE'(WIDE'(RESERVE) - held) : '0;
-      part   = WIDE'((2 * int'(iterations) + 1) * MAX_PKT) - left;
+      left = (held < WIDE'(RESERVE)) ? WIDE'(WIDE'(RESERVE) - held) : '0;
+      part = WIDE'((2 * int'(iterations) + 1) * MAX_PKT) - left;
       room_spec[v] = (part <= 0) || ((part <= shared_free) &&
           (((shared + part) <<< 3) <= (shared_free <<< alpha[v/VPC])));
     end
@@ -244,8 +244,9 @@ module gr_sched_link_check #(
 
   // The proof reads these bits, because its front end takes no implication.
   // Room for 2 * I + 1 packets also gives the rank-1 room that the requests are formed from.
-  assign holds = {flushed_q || ((room_spec_q & ~room_first) == '0), flushed_q || counts_match,
-                  flushed_q || served};
+  assign holds = {
+    flushed_q || ((room_spec_q & ~room_first) == '0), flushed_q || counts_match, flushed_q || served
+  };
 
   // ASSERTIONS
   a_counts_match :

@@ -422,8 +422,8 @@ module gr_sched_queue_formal (
   // position its engine order gives among the accepts of its VC.
   localparam int unsigned SPAN = 2 * NE;
 
-  logic [P-1:0][V-1:0][SPAN-1:0]      xp_start_at;
-  logic [P-1:0][V-1:0][ NE-1:0][CW-1:0] xp_size_at;
+  logic [P-1:0][V-1:0][SPAN-1:0]         xp_start_at;
+  logic [P-1:0][V-1:0][  NE-1:0][CW-1:0] xp_size_at;
 
   for (genvar out = 0; out < P; out++) begin : g_fold_tap
     assign xp_start_at[out] = u_row.g_xpoint[out].u_xpoint.start_at;
@@ -461,8 +461,8 @@ module gr_sched_queue_formal (
   always_comb begin
     pend_holds = fold_holds;
     for (int v = 0; v < V; v++) begin
-      logic signed [PEND_W:0] folded;  // folded cells not yet dequeued
-      logic signed [PEND_W:0] start;
+      logic signed [  PEND_W:0] folded;  // folded cells not yet dequeued
+      logic signed [  PEND_W:0] start;
       logic        [PEND_W-1:0] expected;
       folded   = '0;
       expected = '0;

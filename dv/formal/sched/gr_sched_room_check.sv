@@ -13,32 +13,32 @@ module gr_sched_room_check #(
     localparam int unsigned OCW = gr_pkg::gr_obuf_count_w(CFG),
     localparam int unsigned FREE_W = OCW + 5
 ) (
-    input  logic                                    clk,
-    input  logic                                    rst_n,
-    input  logic                                    accept_cycle,
-    input  logic        [     V-1:0]                fence,
-    input  logic                                    flush,
-    input  logic        [    NE-1:0]                engine_active_next,
-    input  logic        [    NE-1:0][RKW-1:0]       engine_rank_next,
-    input  logic        [     P-1:0][  C-1:0]       req_first,
-    input  logic        [     P-1:0][  C-1:0]       req_ending,
-    input  logic        [     P-1:0][  C-1:0][VPW-1:0] req_vc_offset,
-    input  logic        [    NE-1:0][  P-1:0]       grant,  // as sent in the accept cycle
-    input  logic        [    NE-1:0][CLW-1:0]       grant_class,
-    input  logic        [    NE-1:0][  P-1:0]       grant_room,
-    input  logic        [    NE-1:0][  P-1:0]       accept,
-    input  logic        [    NE-1:0][  P-1:0]       accept_start,
-    input  logic        [     P-1:0][ NE-1:0]       fold_valid,
-    input  logic        [     P-1:0][ NE-1:0]       fold_first,
-    input  logic        [     P-1:0][ NE-1:0][ CW-1:0] fold_cells,
-    input  logic        [     P-1:0][ NE-1:0][VIW-1:0] fold_vc,
-    input  logic                                    free_valid,
-    input  logic        [   VIW-1:0]                free_vc,
-    input  logic        [    CW-1:0]                free_cells,
-    input  logic        [     V-1:0][OCW-1:0]       count,
-    input  logic signed [FREE_W-1:0]                free_pool,
-    output logic                                    rules_met,  // row and engine rules
-    output logic        [       1:0]                holds
+    input logic clk,
+    input logic rst_n,
+    input logic accept_cycle,
+    input logic [V-1:0] fence,
+    input logic flush,
+    input logic [NE-1:0] engine_active_next,
+    input logic [NE-1:0][RKW-1:0] engine_rank_next,
+    input logic [P-1:0][C-1:0] req_first,
+    input logic [P-1:0][C-1:0] req_ending,
+    input logic [P-1:0][C-1:0][VPW-1:0] req_vc_offset,
+    input logic [NE-1:0][P-1:0] grant,  // as sent in the accept cycle
+    input logic [NE-1:0][CLW-1:0] grant_class,
+    input logic [NE-1:0][P-1:0] grant_room,
+    input logic [NE-1:0][P-1:0] accept,
+    input logic [NE-1:0][P-1:0] accept_start,
+    input logic [P-1:0][NE-1:0] fold_valid,
+    input logic [P-1:0][NE-1:0] fold_first,
+    input logic [P-1:0][NE-1:0][CW-1:0] fold_cells,
+    input logic [P-1:0][NE-1:0][VIW-1:0] fold_vc,
+    input logic free_valid,
+    input logic [VIW-1:0] free_vc,
+    input logic [CW-1:0] free_cells,
+    input logic [V-1:0][OCW-1:0] count,
+    input logic signed [FREE_W-1:0] free_pool,
+    output logic rules_met,  // row and engine rules
+    output logic [1:0] holds
 );
 
   localparam int unsigned VPC = CFG.vcs_per_class;
@@ -115,10 +115,10 @@ module gr_sched_room_check #(
              (took_q[in] && req_ending_q[in][grant_class[e]])))) begin
           row_met = 1'b0;
         end
-        if ((fold_valid[in][e] != accept[e][in]) || (fold_valid[in][e] &&
-            (fold_vc[in][e] != vc_of(grant_class[e], req_vc_offset_q[in][grant_class[e]]))) ||
-            (fold_first[in][e] && (!fold_valid[in][e] || (fold_cells[in][e] == '0) ||
-                                   (fold_cells[in][e] > CW'(MAX_PKT))))) begin
+        if ((fold_valid[in][e] != accept[e][in]) || (fold_valid[in][e] && (fold_vc[in][e] != vc_of(
+                grant_class[e], req_vc_offset_q[in][grant_class[e]]
+            ))) || (fold_first[in][e] && (!fold_valid[in][e] || (fold_cells[in][e] == '0) ||
+                                          (fold_cells[in][e] > CW'(MAX_PKT))))) begin
           row_met = 1'b0;
         end
       end
@@ -129,9 +129,9 @@ module gr_sched_room_check #(
         starts = '0;
         for (int e = 0; e < NE; e++) begin
           firsts = firsts + NW'(fold_first[in][e] && (fold_vc[in][e] == VIW'(v)));
-          starts = starts + NW'(accept[e][in] && accept_start[e][in] &&
-                                (vc_of(grant_class[e], req_vc_offset_q[in][grant_class[e]]) ==
-                                 VIW'(v)));
+          starts = starts +
+              NW'(accept[e][in] && accept_start[e][in] &&
+                  (vc_of(grant_class[e], req_vc_offset_q[in][grant_class[e]]) == VIW'(v)));
         end
         if (firsts > starts) begin
           row_met = 1'b0;

@@ -1,11 +1,11 @@
 // Proof harness of one scheduler output's admission at the FORMAL build, with the rows as models.
 module gr_sched_room_formal (
     input  logic          clk,
-    input  logic [1023:0] free,       // a free value in every cycle
+    input  logic [1023:0] free,            // a free value in every cycle
     output logic          started,
     output logic          rules_met,
     output logic [   1:0] holds,
-    output logic          helpers_met,  // helper invariants of the output
+    output logic          helpers_met,     // helper invariants of the output
     output logic          link_rules_met,
     output logic [   2:0] link_holds
 );
@@ -156,9 +156,9 @@ module gr_sched_room_formal (
   // BOUND CONDITIONS
   // The configuration and the iteration count hold. The engines active in the next slot
   // are at most I, and the first-iteration engine among them has rank 0.
-  inputs_t                    held_q;
-  logic                       setup_met;
-  logic                       link_check_met;
+  inputs_t held_q;
+  logic    setup_met;
+  logic    link_check_met;
 
   always_ff @(posedge clk) begin
     held_q <= in;
@@ -167,8 +167,8 @@ module gr_sched_room_formal (
   always_comb begin
     inputs_t previous;
     int      active;
-    previous    = held_q;
-    active    = 0;
+    previous = held_q;
+    active = 0;
     setup_met = !started_q || ((in.in_enable == previous.in_enable) &&
         (in.out_enable == previous.out_enable) && (in.alpha == previous.alpha) &&
         (in.iterations == previous.iterations));
@@ -188,38 +188,39 @@ module gr_sched_room_formal (
       .CFG       (CFG),
       .RETURN_LAG(2)
   ) u_link (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .accept_cycle (u_out.accept_cycle),
-      .flush        (1'b0),
-      .iterations   (in.iterations),
-      .in_enable    (in.in_enable),
-      .out_enable   (in.out_enable),
-      .alpha        (in.alpha),
+      .clk(clk),
+      .rst_n(rst_n),
+      .accept_cycle(u_out.accept_cycle),
+      .flush(1'b0),
+      .iterations(in.iterations),
+      .in_enable(in.in_enable),
+      .out_enable(in.out_enable),
+      .alpha(in.alpha),
       .engine_active(u_out.engine_active),
-      .engine_first (u_out.engine_first),
-      .in_matched   (in.in_matched),
-      .req          (in.req),
-      .req_first    (in.req_first),
+      .engine_first(u_out.engine_first),
+      .in_matched(in.in_matched),
+      .req(in.req),
+      .req_first(in.req_first),
       .req_vc_offset(in.req_vc_offset),
-      .eligible     ({u_out.g_engine[2].eligible, u_out.g_engine[1].eligible,
-                      u_out.g_engine[0].eligible}),
-      .fold_first   (in.fold_first),
-      .fold_cells   (in.fold_cells),
-      .fold_vc      (in.fold_vc),
-      .free_valid   (in.free_valid),
-      .free_vc      (in.free_vc),
-      .free_cells   (in.free_cells),
-      .count        (count),
+      .eligible({
+        u_out.g_engine[2].eligible, u_out.g_engine[1].eligible, u_out.g_engine[0].eligible
+      }),
+      .fold_first(in.fold_first),
+      .fold_cells(in.fold_cells),
+      .fold_vc(in.fold_vc),
+      .free_valid(in.free_valid),
+      .free_vc(in.free_vc),
+      .free_cells(in.free_cells),
+      .count(count),
       .applied_valid(u_out.u_admit.free_valid_q),
-      .applied_vc   (u_out.u_admit.free_vc_q),
+      .applied_vc(u_out.u_admit.free_vc_q),
       .applied_cells(u_out.u_admit.free_cells_q),
       .pending_valid(u_out.u_admit.reserve_valid_q),
-      .pending_vc   (u_out.u_admit.reserve_vc_q),
+      .pending_vc(u_out.u_admit.reserve_vc_q),
       .pending_cells(u_out.u_admit.reserve_cells_q),
-      .room_first   (room_first),
-      .rules_met    (link_check_met),
-      .holds        (link_holds)
+      .room_first(room_first),
+      .rules_met(link_check_met),
+      .holds(link_holds)
   );
 
   assign link_rules_met = setup_met && link_check_met;

@@ -9,31 +9,31 @@ module gr_sched_start_check #(
     localparam int unsigned CW = gr_pkg::gr_cells_w(CFG),
     localparam int unsigned VOQ_W = CFG.ann_depth * gr_pkg::gr_cells_w(CFG) + 1
 ) (
-    input  logic                         clk,
-    input  logic                         rst_n,
-    input  logic                         accept_phase,
-    input  logic                         flush,
-    input  logic                         port_ok,
-    input  logic [  V-1:0]               room_first,
-    input  logic [  V-1:0][VOQ_W-1:0]    voq,  // request state: started flag, then the counts
-    input  logic [  C-1:0]               req,
-    input  logic [  C-1:0]               req_first,
-    input  logic [  C-1:0]               req_ending,
-    input  logic [  C-1:0][VPW-1:0]      req_vc_offset,
-    input  logic [ NE-1:0][  C-1:0]      grant,
-    input  logic [ NE-1:0]               grant_room,
-    input  logic [ NE-1:0][ NE-1:0]      order_young,
-    input  logic [ NE-1:0][ NE-1:0]      order_old,
-    input  logic [ NE-1:0]               claim_ok,
-    input  logic [ NE-1:0]               claim_first,
-    input  logic [ NE-1:0][VIW-1:0]      claim_vc,
-    input  logic [ NE-1:0]               accept,
-    input  logic [ NE-1:0]               fold_valid,
-    input  logic [ NE-1:0]               fold_first,
-    input  logic [ NE-1:0][ CW-1:0]      fold_cells,
-    input  logic [ NE-1:0][VIW-1:0]      fold_vc,
-    output logic                         rules_met,  // output and row rules
-    output logic [    3:0]               holds
+    input  logic                     clk,
+    input  logic                     rst_n,
+    input  logic                     accept_phase,
+    input  logic                     flush,
+    input  logic                     port_ok,
+    input  logic [ V-1:0]            room_first,
+    input  logic [ V-1:0][VOQ_W-1:0] voq,            // request state: started flag, then the counts
+    input  logic [ C-1:0]            req,
+    input  logic [ C-1:0]            req_first,
+    input  logic [ C-1:0]            req_ending,
+    input  logic [ C-1:0][  VPW-1:0] req_vc_offset,
+    input  logic [NE-1:0][    C-1:0] grant,
+    input  logic [NE-1:0]            grant_room,
+    input  logic [NE-1:0][   NE-1:0] order_young,
+    input  logic [NE-1:0][   NE-1:0] order_old,
+    input  logic [NE-1:0]            claim_ok,
+    input  logic [NE-1:0]            claim_first,
+    input  logic [NE-1:0][  VIW-1:0] claim_vc,
+    input  logic [NE-1:0]            accept,
+    input  logic [NE-1:0]            fold_valid,
+    input  logic [NE-1:0]            fold_first,
+    input  logic [NE-1:0][   CW-1:0] fold_cells,
+    input  logic [NE-1:0][  VIW-1:0] fold_vc,
+    output logic                     rules_met,      // output and row rules
+    output logic [   3:0]            holds
 );
 
   localparam int unsigned VPC = CFG.vcs_per_class;
@@ -41,11 +41,11 @@ module gr_sched_start_check #(
   localparam int unsigned NW = $clog2(NE + 1);
 
   // ACCEPTS OF THE LAST ACCEPT CYCLE
-  logic [NE-1:0]             taken_q;
-  logic [NE-1:0][VIW-1:0]    taken_vc_q;
-  logic [ V-1:0][ NW-1:0]    starts_q;
-  logic                      took_q;  // taken in the slot before
-  logic [ V-1:0][ NW-1:0]    starts_d;
+  logic [NE-1:0]          taken_q;
+  logic [NE-1:0][VIW-1:0] taken_vc_q;
+  logic [ V-1:0][ NW-1:0] starts_q;
+  logic                   took_q;  // taken in the slot before
+  logic [ V-1:0][ NW-1:0] starts_d;
 
   always_comb begin
     starts_d = '0;

@@ -4,7 +4,7 @@ module gr_sched_start_formal #(
     parameter int unsigned VC_LIMIT = 2 * VCS_PER_CLASS - 1  // accepts of the pair
 ) (
     input  logic          clk,
-    input  logic [1023:0] free,       // a free value in every cycle
+    input  logic [1023:0] free,         // a free value in every cycle
     output logic          started,
     output logic          rules_met,
     output logic [   3:0] holds,
@@ -59,17 +59,17 @@ module gr_sched_start_formal #(
 
   // FREE INPUTS
   typedef struct packed {
-    logic                   port_ok;
-    logic [V-1:0]           room_first;
-    logic                   ann_valid;
-    logic [VIW-1:0]         ann_vc;
-    logic [CW-1:0]          ann_cells;
-    logic [NE-1:0][C-1:0]   grant;
-    logic [NE-1:0]          grant_room;
-    logic [NE-1:0][NE-1:0]  order_young;
-    logic [NE-1:0][NE-1:0]  order_old;
-    logic                   lone;
-    logic [NE-1:0]          accept;
+    logic                  port_ok;
+    logic [V-1:0]          room_first;
+    logic                  ann_valid;
+    logic [VIW-1:0]        ann_vc;
+    logic [CW-1:0]         ann_cells;
+    logic [NE-1:0][C-1:0]  grant;
+    logic [NE-1:0]         grant_room;
+    logic [NE-1:0][NE-1:0] order_young;
+    logic [NE-1:0][NE-1:0] order_old;
+    logic                  lone;
+    logic [NE-1:0]         accept;
   } inputs_t;
 
   inputs_t in;

@@ -9,17 +9,17 @@ module gr_sched_vc_check #(
     localparam int unsigned VOQ_W = CFG.ann_depth * gr_pkg::gr_cells_w(CFG) + 1,
     localparam int unsigned KW = $clog2(2 * CFG.vcs_per_class)
 ) (
-    input  logic                    clk,
-    input  logic                    rst_n,
-    input  logic                    accept_phase,
-    input  logic                    flush,
-    input  logic                    port_ok,
-    input  logic [ V-1:0]           room_first,
-    input  logic [ V-1:0][VOQ_W-1:0] voq,  // request state: started flag, then the counts
-    input  logic [NE-1:0]           accept,
-    input  logic [NE-1:0][VIW-1:0]  claim_vc,
-    output logic [ V-1:0][   KW:0]  passed,      // accepts of other VCs of the class
-    output logic                    holds
+    input  logic                     clk,
+    input  logic                     rst_n,
+    input  logic                     accept_phase,
+    input  logic                     flush,
+    input  logic                     port_ok,
+    input  logic [ V-1:0]            room_first,
+    input  logic [ V-1:0][VOQ_W-1:0] voq,           // request state: started flag, then the counts
+    input  logic [NE-1:0]            accept,
+    input  logic [NE-1:0][  VIW-1:0] claim_vc,
+    output logic [ V-1:0][     KW:0] passed,        // accepts of other VCs of the class
+    output logic                     holds
 );
 
   // ACCEPTS AHEAD OF A VC
@@ -42,7 +42,7 @@ module gr_sched_vc_check #(
     for (int v = 0; v < V; v++) begin
       waiting[v] = port_ok && (voq[v][gr_pkg::gr_cells_w(CFG)-1:0] != '0) &&
           (voq[v][VOQ_W-1] || room_first[v]);
-      others[v]  = 1'b0;
+      others[v] = 1'b0;
       for (int w = 0; w < V; w++) begin
         others[v] = others[v] || ((w != v) && (w / VPC == v / VPC) && taken[w]);
       end
