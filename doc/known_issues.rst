@@ -84,17 +84,19 @@ Targets not yet met
     neither a full pool nor a debt. k-induction and ``abc pdr`` do not
     finish (below). Its checker runs in the input buffer, credit and
     top-level tests;
-  - of the scheduler match, the pairing, the rule that a dequeue names a
-    VOQ with a cell and the free shared pool register of the admission are
-    proved by induction, but the admission checks against the dequeued
-    packets (shared pool and counts against the admitted cells) are a
-    bounded run of depth 8. Earlier k-induction and ``abc pdr`` runs on the
-    whole scheduler did not finish within a few minutes;
-  - of the scheduling bound, the class, accept pointer and class input
-    pointer steps are proved. The VC pointer step (FORMAL has one VC per
-    class), the link from the bound's conditions to a request eligible for
-    the first iteration, and the slot form are not. ``sched_r8`` and
-    ``top_lone`` check the whole bound in simulation.
+  - the scheduler admission is proved in parts on single units, and its
+    checks against the dequeued packets follow from those parts by an
+    argument, not from one proof. The scheduler proofs have no fence and no
+    flush;
+  - the scheduling bound's VC pointer step holds with ``2 * K - 1``
+    accepts of the pair, not the specification's ``K``. A request loads
+    before the VC pointer moves past the VC just accepted, so one VC can be
+    accepted in two slots in a row while another VC of its class waits
+    (``sched_room.sby`` task ``vc_spec`` fails at step 7 from reset, in
+    ``make formal-long``). The ``vc`` task proves ``2 * K - 1`` at
+    ``K = 2``, so ``N`` is proved only at one VC per class. The slot form
+    ``W`` is not proved. ``sched_r8`` and ``top_lone`` check the whole
+    bound in simulation.
 
 Weaknesses found
 ----------------
@@ -197,11 +199,12 @@ Weaknesses found
 - Verilator counts a coverage point per parameter specialization, so a
   branch on a parameter is counted unhit wherever the parameter is constant.
   These points are kept in the figures rather than excluded.
-- ``make formal`` took 5 min 58 s of wall time and 6 min 5 s of CPU time on
-  two jobs at a load of 28 to 44 (commit ``c04368c``). The scheduler proofs
-  by induction added about 2 min 40 s of CPU time, so we expect it to take
-  about 4 min 45 s on two idle cores, above the aim of about four minutes.
-  It has not been timed on an idle machine.
+- ``make formal`` took 4 min 25 s of wall time and 4 min 19 s of CPU time
+  on two jobs while the load of the shared machine fell from about 26 to 13
+  (commit ``9f0b8ff``). At a load of about 70 an earlier form of the queue
+  proof, which also held the admission count, ran past the limit of 480 s
+  a proof, so the count is now a task of its own. The target has not been
+  timed on an idle machine.
 - The SECDED proof through the RAM wrappers runs at 11 data bits only, and
   outside CI (``make formal-long``), because its two tasks take four to
   seven minutes each. The codec itself is proved at every ECC width by ``make formal``

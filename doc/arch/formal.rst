@@ -3,9 +3,9 @@ Formal proofs
 
 ``make formal`` proves the SECDED codec at every ECC RAM width of every build,
 the egress credit invariant, the pairing of the scheduler match, the rule
-that a dequeue names a VOQ with a cell, the free shared pool of the
-admission and three steps of the scheduling bound, and checks the rest of
-the scheduler admission and the input buffer capacity sum to a bound, at
+that a dequeue names a VOQ with a cell, the scheduler admission, and the
+steps of the scheduling bound with the link from its conditions to the
+first iteration, and checks the input buffer capacity sum to a bound, at
 the FORMAL build (radix 4, two classes of one VC, 32-cell buffers, packets
 of up to 4 cells).
 Each property is computed by a checker module. The proof harness places the
@@ -112,7 +112,8 @@ were admitted. The properties are:
   admitted by dequeues up to the cycle before (at one iteration the count
   takes a packet a cycle after its first cell is dequeued).
 
-The tasks of ``sched_match.sby`` split these properties:
+The tasks of ``sched_match.sby`` prove the first two, and the tasks of
+Admission below prove the other two:
 
 .. list-table::
    :header-rows: 1
@@ -126,9 +127,13 @@ The tasks of ``sched_match.sby`` split these properties:
    * - ``queues``
      - every dequeue names a VOQ that holds a cell
      - k-induction, depth 1, on one row
+   * - ``admitted``
+     - per crosspoint, the cells admitted at the fold cover those admitted
+       at the dequeue
+     - k-induction, depth 1, on one row
    * - ``bmc``
-     - all of them, including the three admission checks
-     - BMC, 8 cycles from reset
+     - all of them, to 8 cycles from reset
+     - BMC, outside CI (``make formal-long``), because the proofs cover it
 
 Pairing
 ~~~~~~~
@@ -143,18 +148,25 @@ rests on the row and output arbitration alone. The helper invariants are:
 - the slot phase copies of every row and output agree with the glue, and so
   do their copies of the first-iteration and issuing engines;
 - every row match of an engine names an output whose match in that engine
-  names the row, and the other way round;
-- a grant is one-hot, carries one class, names the input its index register
-  holds, comes only in the accept cycle, and goes only from an output and to
-  an input that its engine has not matched;
+  names the row, and the other way round. In a grant cycle the output's
+  match is taken with the accepts that arrive in it, and without the match
+  of an engine that issued in the slot before;
+- a grant is one-hot, carries one class and comes only in the accept cycle,
+  and a grant sent goes only to an input that its engine has not matched;
 - in a grant cycle the issue register of a row names an output exactly when
-  the select register of that output names the row, and in an accept cycle
-  no row issues;
+  the issue that the output forms in that cycle names the row, and in an
+  accept cycle no row issues;
 - the engines in flight have distinct counts from 1 to ``max_iter``, the
   sampled iteration count is in that range, at most one engine issues, the
   decodes registered for the rows in the accept cycle are those of the
   current engine state, and the claim orders are permutations (a copy in a
-  row may also be all zero, as it is until the first accept cycle).
+  row may also be all zero, as it is until the first accept cycle);
+- the engines of the next slot have distinct ranks, the first-iteration
+  one has rank 0, the copies of the active and issuing engines and the
+  outputs' decodes of the slot before agree with the glue, an idle engine
+  holds no match, and in a grant cycle no row has a
+  match in the first-iteration engine. The admission and bound tasks below take these as
+  rules.
 
 With the matched-output check left out of the grant (a copy of
 ``gr_sched_out.sv`` whose ``grant_valid`` ignores ``out_matched``), the base
@@ -201,9 +213,24 @@ output, a free constant of the proof, so they hold for every output:
   marked as existing has a cell;
 - the row's claim orders are permutations (or still all zero from reset),
   at most one of its engines issues, and its issue register is empty in the
-  accept cycle.
+  accept cycle;
 
-1-induction closes with bitwuzla in about a minute. yices had no result
+The ``admitted`` task runs the same harness and assumes these helpers for
+the cycle before the one it checks. It proves two more for the watched
+output:
+
+- per VC, the cells of the packets whose first cell the crosspoint has
+  folded, less the cells the checker admits at the dequeue of a first cell,
+  equal the cells of the packets whose first cell is among the cells folded
+  and not yet dequeued. The Admission section uses this count, which is
+  never negative;
+- in the grant cycle that reports a fold, which the crosspoint registers at
+  the accept, each engine's first flag and size are those of the position
+  that its engine order gives among the accepts of its VC.
+
+1-induction closes with bitwuzla in 131 s, and the ``admitted`` task in
+50 s (Results). Proved together in one task on the new timing, they ran past
+the limit of 480 s at a load of about 70. yices had no result
 after 3 to 6 minutes on earlier forms of this task. With the existence check
 taken out of the claim check (in a copy of ``gr_sched_xpoint.sv``), a BMC
 fails at step 5, on the packet helper and, with the helpers left out, on a
@@ -213,40 +240,168 @@ dequeue of an empty VOQ.
 Admission
 ~~~~~~~~~
 
-``sched_admit.sby`` (task ``pool``) proves one part of the admission by
-1-induction with bitwuzla: in ``gr_sched_admit`` alone, the free shared pool
-register always equals the shared pool less the shared parts of the VC
-counts, and the registered reserve left and shared part of every VC are
+The admission is proved in parts, each on the smallest unit that holds it.
+The neighbours of each unit are free inputs under rules that another task
+proves for them.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Task
+     - Unit
+     - Proved
+     - Method
+   * - ``sched_admit.sby`` ``pool``
+     - ``gr_sched_admit``
+     - the free shared pool register equals the shared pool less the shared
+       parts of the counts
+     - k-induction, depth 1, bitwuzla
+   * - ``sched_room.sby`` ``start``
+     - ``gr_sched_xpoint``
+     - the crosspoint rules of the column (below)
+     - k-induction, depth 4, yices
+   * - ``sched_room.sby`` ``column``
+     - ``gr_sched_out``
+     - the shared parts of the counts stay within the shared pool
+     - k-induction, depth 6, bitwuzla
+   * - ``sched_room.sby`` ``counts``
+     - ``gr_sched_out``
+     - each count equals the cells of the packets whose first cell was
+       folded, less the cells returned
+     - k-induction, depth 1, yices
+   * - ``sched_match.sby`` ``admitted``
+     - ``gr_sched_row``
+     - per crosspoint, the cells admitted at the fold cover those the match
+       checker admits at the dequeue (see VOQ holds a cell)
+     - k-induction, depth 1, bitwuzla
+
+The ``pool`` task runs ``gr_sched_admit`` alone. Besides the pool equality it
+proves that the registered reserve left and shared part of every VC are
 those of its count, the equalities that the unit's own assertions state. The
 reserves, frees, clears, fences, alphas and ranks are free in every cycle
-under the neighbour rules: a reserve is a packet of 1 to 4 cells, a free
-returns no more cells than its VC counts, and the reserves of a cycle leave
-every count within its 6 bits. The unit registers the reserves and the free
-at its input, so the rules are stated for the registered values. With the
-shared cells of a free left out of the pool update (in a copy of
+under these rules: a reserve is a packet of 1 to 4 cells, a free returns no
+more cells than its VC counts, and the reserves of a cycle leave every count
+within its 6 bits. The unit registers the reserves and the free at its
+input, so the rules are stated for the registered values. With the shared
+cells of a free left out of the pool update (in a copy of
 ``gr_sched_admit.sv`` before its inputs were registered), a BMC failed at
 step 3.
 
-The admission checks of ``gr_sched_match_check`` are a BMC of depth 8 from
-reset, so they are not proved as invariants. An announcement in the first cycle after reset
-reaches ``deq`` 4 or 5 cycles later at every iteration count (a lone request
-goes to the oldest match), so the depth covers the first two slots of
-dequeues. It does not reach a full output buffer, which needs at least 8
-admitted packets at one output. The admission checks are therefore exercised
-mainly in simulation (``sched_admit_alpha8`` fills the shared pool).
-k-induction was tried on an earlier form of the harness and had not
-finished its induction step after two minutes, and ``abc pdr`` ran for 8
-minutes on it without a result. The AIG of the harness has 2,255 latches
-and 89,224 AND nodes, and both ``abc bmc3`` and ``smtbmc`` reach only about
-10 steps in two and a half minutes, so a deeper bound does not fit the CI
-budget either.
+The ``column`` and ``counts`` tasks run one ``gr_sched_out`` with its class
+pick and admission (``gr_sched_room_formal``). Its requests, accepts, folds,
+frees, configuration and engine decodes are free in every cycle, under the
+rules that ``gr_sched_room_check`` states:
+
+- the rows register their accepts, so an accept arrives in the grant cycle
+  after the accept cycle, for a grant that this output sent then;
+- an accepted claim that may start a packet had room at its grant, and in
+  the accept cycle the request's next cell started a packet, or another
+  engine granted the same input, or the input was taken in the slot before
+  with its head packet within three cells of its end;
+- the fold arrives with the accepts, reports exactly them, on the VC of the
+  granted class, with no more first cells per input and VC than there are
+  such accepts, each of 1 to 4 cells;
+- a request names a VC of its class;
+- the engines of the next slot have distinct ranks;
+- a free returns no more cells than its VC counts when the counts take it,
+  a cycle after it arrives, and nothing is fenced or flushed.
+
+The second to fourth are crosspoint rules, which the ``start`` task proves
+for one ``gr_sched_xpoint`` (``gr_sched_start_check``), and the engine rule
+is a ``pairing`` helper. The ``accept`` task of ``sched_bound.sby`` proves the
+accept rule for one row: each engine accepts at most one output, and only
+one whose grant of the accept cycle carries a valid claim. In the ``start`` task a
+grant carries one class of a present request and comes only in the accept
+cycle, the claim orders are permutations, an accept takes a granted valid
+claim, and an announcement names a VC and 1 to 4 cells and finds an empty
+entry. Its helpers are that the request state is well formed and that no
+take is left to fold in the accept cycle. The column's helpers are the pool
+equality, a grant that is one-hot and held only in the accept cycle, a
+grant sent that is one-hot, and reserves held at the admission only in the
+accept cycle.
+
+Leaving the requests and engine decodes free over-approximates the rows and
+the glue: the column must keep its pool for any grant choice that the rules
+allow, not only for those of the real requests. ``gr_sched_link_check``
+keeps its own count per VC for the ``counts`` task: the cells of every
+first-cell fold, less every return once it is two cycles old. The
+admission registers the folds and the returns before its counts take them,
+so its count must equal the checker's less the folds of the last cycle and
+the return of the cycle before. The helpers are that the reserves held at
+the admission are those folds, and that the return it holds is that of the
+last cycle.
+
+The properties of ``gr_sched_match_check`` follow for output ``o`` and VC
+``v``. The scheduler's count in cycle ``t`` is the folded packets less the
+returns up to cycle ``t - 2`` (``counts``), and the checker holds it against
+its admitted count of the cycle before, the packets admitted at a dequeue
+less the same returns up to ``t - 2``. Their difference is the sum over the
+inputs of the per-crosspoint count of the ``admitted`` task, which is never
+negative, so the count covers the admitted cells. The folds that reach output ``o`` are
+those of the crosspoints of column ``o`` (the transposition in
+``gr_sched``), and the ``admitted`` task watches one output chosen as a free
+constant, with its row standing for every row. The shared part of a VC
+grows with its count, so the admitted shared parts fit the pool whenever the
+counted ones do (``column``).
+
+The assumptions form no cycle. The rules that a task assumes are proved by
+tasks that do not assume its property: the crosspoint rules by ``start``, the
+engine ranks by ``pairing``, and the rule that a free returns no more than
+the count from the obuf's rule (no more than was admitted) and the count
+covering the admitted cells, which rests on earlier cycles only. The bound's
+``eligible`` task (below) assumes the ``column`` and ``counts`` properties,
+and the ``admitted`` task the ``queues`` helpers, but only for the cycle
+before the one each checks. Every property at cycle
+``t`` therefore rests on proved properties at cycles before ``t`` and on rules
+proved on other units.
+
+We planted one fault per task in a copy of the RTL of ``9f0b8ff``, never in
+the product:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Task
+     - Fault
+     - Result
+   * - ``start``
+     - the room term left out of the claim check of ``gr_sched_xpoint.sv``
+     - a BMC fails at step 4 on a first-cell claim without room
+   * - ``column``
+     - the charge left out of the engine ranks of ``gr_sched_out.sv``
+     - a BMC fails at step 11 on the shared parts above the pool
+   * - ``counts``
+     - every engine's registered reserve taken as that of engine 0 in
+       ``gr_sched_admit.sv``
+     - a BMC fails at step 7 on the count equality
+   * - ``admitted``
+     - the registered fold takes the size at the head position for every
+       engine in ``gr_sched_xpoint.sv``
+     - the base case fails at step 5 on the per-crosspoint count
+   * - ``eligible``
+     - every engine rank two higher than its charge in ``gr_sched_out.sv``
+     - a BMC fails at step 7 on a waiting request that is not eligible. With
+       the rank one higher, a BMC of 12 steps finds no failure, which
+       suggests that the condition's room for ``2 * I + 1`` packets has one
+       packet to spare
+   * - ``vc``
+     - the VC pointer held on an accept in ``gr_sched_xpoint.sv``
+     - a BMC fails at step 6 on the VC limit or its helpers
+
+In simulation, with the pool
+check left out of the room rule in a copy of ``gr_sched_admit.sv``,
+``sched_admit_alpha8`` fails at both iteration counts, and
+``gr_sched_room_check`` reports the shared parts above the pool beside the
+unit's own assertions and the match checker.
 
 Scheduling bound
 ----------------
 
 The specification derives ``N = K * P * (1 + S_c)`` from arbiter steps
-(Class arbitration and pacing, Scheduling bound). Three of them are proved
-by k-induction, each on its own unit with its neighbours as free inputs:
+(Class arbitration and pacing, Scheduling bound). The steps and the link
+from the bound's conditions to the requests they start from are proved by
+k-induction, each on its own unit with its neighbours as free inputs. The VC
+pointer step holds only with a higher limit than the specification's:
 
 .. list-table::
    :header-rows: 1
@@ -255,6 +410,26 @@ by k-induction, each on its own unit with its neighbours as free inputs:
      - Task
      - Unit
      - Proved
+   * - conditions to a request
+     - ``sched_room.sby`` ``start``
+     - ``gr_sched_xpoint``
+     - a VC that has an unscheduled cell which continues a packet or has
+       rank-1 room, with both ports up, when the request loads, is requested
+       for its class in the next grant cycle, unless an accept of that cycle
+       took it (at one VC per class)
+   * - conditions to eligibility
+     - ``sched_room.sby`` ``eligible``
+     - ``gr_sched_out``
+     - room for ``2 * I + 1`` largest packets gives rank-1 room, and a
+       present request with both ports enabled and, for a first cell, room
+       for ``2 * I + 1`` largest packets on its VC is eligible for the
+       first-iteration engine
+   * - VC pointer
+     - ``sched_room.sby`` ``vc``
+     - ``gr_sched_xpoint`` at two VCs per class
+     - a waiting VC is passed over by fewer than ``2 * K - 1`` accepts of
+       other VCs of its class at the pair (``K`` in the specification, see
+       VC pointer)
    * - class turns
      - ``sched_class.sby`` ``kind``
      - ``gr_sched_class_pick``
@@ -284,7 +459,7 @@ alone, by k-induction of depth 12:
 
 - every engine grants the class picked in the grant cycle, and the accepts
   of that class (0 to 3, one per engine, any of them the first-iteration
-  one) come only in the accept cycle that follows;
+  one) come only in the next grant cycle, because the rows register them;
 - the requests of each class are free in every cycle, no class is strict,
   and the quanta are free and held.
 
@@ -326,44 +501,117 @@ Class input pointer
 
 ``gr_sched_grant_formal`` runs one ``gr_sched_out`` with its class pick and
 admission. Requests, accepts, folds, frees, the configuration and the engine
-decodes are free in every cycle, under the same engine rule as above.
+decodes are free in every cycle, under the same engine rule as above. An
+accept arrives in the grant cycle after the accept cycle, for a grant that
+the output sent then, because the rows register their accepts.
 ``gr_sched_grant_check`` records in each grant cycle which inputs are
 eligible for the first-iteration engine in each class (``eligible`` of the
-engine block). On every first-iteration accept of class ``c`` it restarts
-the count of the accepted input and of every input that was not eligible,
-and adds one for every other input. The count must stay below ``P``. The
-helper invariants are that a grant is one-hot, held only in the accept
-cycle, and has the next pointer one past it, that the first engine's search
-start equals the class pointer in the grant cycle, that its grant lies
-between the pointer and every eligible input of its class, and that each
-count plus the distance from the pointer to its input stays below ``P``.
+engine block). On every first-iteration accept of class ``c``, as it
+arrives, it restarts the count of the accepted input and of every input
+that was not eligible, and adds one for every other input. The count must
+stay below ``P``. The helper invariants are that a grant is one-hot and held
+only in the accept cycle, that the grant being accepted has its index and
+next pointer registered, that the first engine's search start (from the
+pointer kept or moved, as the arriving accepts select) equals the class
+pointer as those accepts leave it, that its grant lies between the pointer
+and every eligible input of its class in the accept cycle and when its
+accept arrives, and that each count plus the distance from the pointer to
+its input stays below ``P``.
 The simulation bind lists the three engine blocks by hand, because every
 build has ``max_iter`` 3.
+
+Conditions to eligibility
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The ``eligible`` task runs the harness of the ``column`` task
+(``gr_sched_room_formal``) with ``gr_sched_link_check``. The room of the
+bound is judged by the admission rule of the specification for ``2 * I + 1``
+largest packets on the checker's own counts, in which a return stays counted
+for two cycles after it reaches the scheduler, one more than before the
+return was registered at its input. The packets folded in the last cycle,
+which the rule counts as accepted in the slot before the last, are counted
+as held by the VC judged and as taken from the free shared space. The
+specification counts returns for four cycles, so its condition implies this
+one. The scheduler's count is never above the checker's (``counts``). The rules are those of
+the ``column`` task and these:
+
+- the configuration and the iteration count ``I`` hold;
+- at most ``I`` engines are active, and the first-iteration engine of the
+  next slot has rank 0 (``pairing``);
+- in a grant cycle the first-iteration engine has matched no input
+  (``pairing``).
+
+The rule of ``I`` engines holds once the matches started with an earlier
+count have issued, which is where the specification states the bound. The
+``column`` and ``counts`` properties are assumed for the cycle before the one
+checked. 3-induction closes. The room and the enables are taken from the
+accept cycle before the grant, when the engine room loads, and the request
+from the grant cycle. The rank of the first-iteration engine is one more
+than its charge for the grants of the slot before, at most ``I``, and the
+packets accepted in the slot before the last, at most ``I`` largest ones,
+are counted with their cells, so it checks no more than the ``2 * I + 1``
+packets of the condition, on counts no higher than the checker's.
+
+The ``start`` task covers the request itself at one VC per class. A VOQ that
+holds a cell but has no unscheduled cell in its crosspoint has its cells in
+flight in the row's matches and issue register (``queues``), so one of them
+was accepted.
+
+VC pointer
+~~~~~~~~~~
+
+FORMAL has one VC per class, so the ``vc`` task builds its configuration
+from FORMAL with two VCs per class (parameter ``VCS_PER_CLASS`` of
+``gr_sched_start_formal``) and runs one crosspoint under the rules of the
+``start`` task. ``gr_sched_vc_check`` counts, for each VC, the accept cycles
+with an accept of another VC of its class and none of its own while the VC
+waits. A VC waits while the ports are up and it has an unscheduled cell that
+continues a packet or has rank-1 room, judged in the accept cycle, when the
+request loads. The count restarts when the VC is accepted or does not wait.
+
+The step as the specification states it does not hold. The request loads at
+the end of the accept cycle from the VC pointer as it stands then, and the
+pointer moves past an accepted VC only at the fold in the next cycle, so the
+request of the next slot still names the VC just accepted. One VC can
+therefore be accepted in two slots in a row while another waits. Task
+``vc_spec`` (BMC with the limit ``K``, in ``make formal-long``) fails at step
+7 from reset: VC 0 of class 0 is accepted at steps 4 and 6 while VC 1 of the
+class holds 4 cells with rank-1 room from step 2. The ``vc`` task proves the
+limit ``2 * K - 1`` at ``K = 2`` (at most two accepts of the other VC) with
+two helpers: in the accept cycle the pointer of a VC that was passed over
+has moved to it, and once the VC was passed over twice the request names it
+too. The helpers are written for two VCs per class, so the proof covers
+``K = 2`` only.
 
 What the steps give
 ~~~~~~~~~~~~~~~~~~~
 
-Take input ``i``, output ``o`` and class ``c`` with no strict class. While
-the request of ``(i, o)`` in class ``c`` stays eligible for the
-first-iteration engine in every grant cycle and the quanta hold, the class
-input pointer step lets fewer than ``P`` first-iteration accepts of class
-``c`` at ``o`` go to other inputs before one goes to ``i``, and the class
-step puts at most ``S_c`` first-iteration accepts of other classes before
-each of them. That is at most ``P * (1 + S_c)`` first-iteration accepts at
-``o``, which is ``N`` at FORMAL, where ``K`` is 1. In the slots between
-those accepts in which ``o`` grants ``i`` and ``i`` takes another output,
-the accept pointer step bounds the refusals to ``P - 1``.
+Take input ``i``, output ``o`` and class ``c`` with no strict class, at
+FORMAL, where ``K`` is 1. While the bound's conditions hold, the VOQ either
+has a cell in flight, which was accepted, or its crosspoint requests it in
+every grant cycle (``start``), and the request is eligible for the
+first-iteration engine (``eligible``). The class input pointer step then lets
+fewer than ``P`` first-iteration accepts of class ``c`` at ``o`` go to other
+inputs before one goes to ``i``, and the class step puts at most ``S_c``
+first-iteration accepts of other classes before each of them. That is at
+most ``P * (1 + S_c)`` first-iteration accepts at ``o``, which is ``N``. In
+the slots between those accepts in which ``o`` grants ``i`` and ``i`` takes
+another output, the accept pointer step bounds the refusals to ``P - 1``.
+
+The condition that no strict cell waits enters through the class step,
+which has no strict class. The room and the enables are judged at the end of
+the accept cycle before each grant, so the conditions must hold from one
+cycle before the slot.
 
 These parts are not proved:
 
-- the VC pointer step (``K`` accepts of the pair), because FORMAL has one VC
-  per class;
-- that the specification's conditions (a cell in the VOQ, both ports
-  enabled, room for ``I + 1`` largest packets, no strict cell waiting) keep
-  the request eligible for the first-iteration engine in every grant cycle.
-  This rests on the request registers, the stale-request mask and the room
-  ranks of the whole scheduler;
-- the slot form ``W``.
+- the VC pointer step with ``K`` accepts of the pair, which the design
+  exceeds (VC pointer). With ``K`` above 1, ``N`` therefore rests on a step
+  that does not hold. The ``vc`` task proves ``2 * K - 1`` at ``K = 2``
+  only;
+- the slot form ``W``. It needs the row and the output together over many
+  slots, and it assumes that no request appears at ``o`` ahead of the
+  granted input, which no unit proof can state. We did not attempt it.
 
 The whole bound is checked in simulation by ``sched_r8`` and ``top_lone``.
 
@@ -520,6 +768,12 @@ Checkers in simulation
    * - ``gr_ibuf_capacity_check``
      - ``gr_ibuf_credit``
      - every input buffer and credit unit test and every top-level test
+   * - ``gr_sched_room_check``, ``gr_sched_link_check``
+     - ``gr_sched_out``
+     - every scheduler unit test
+   * - ``gr_sched_start_check``, ``gr_sched_vc_check``
+     - ``gr_sched_xpoint``
+     - every scheduler unit test
 
 With the egress and match checkers bound, we ran the egress tests
 ``egress_layout``, ``egress_full`` and ``egress_formal``, the scheduler tests
@@ -560,6 +814,17 @@ runs. With the credits given back left out of the free count update in a
 copy of the credit module, ``ingress_credit_full`` fails on the checker's
 sum.
 
+With the room, link, start and VC checkers bound as well, the scheduler
+tests ``sched_formal``, ``sched_r8``, ``sched_r8_heavy_i1`` to ``_i3``,
+``sched_admit_alpha8``, ``sched_stale_first`` and ``sched_claim`` passed on
+``d62210c`` and ``sched_full_short`` on ``9f0b8ff``, whose checkers are the
+same (``make test JOBS=2``, seed 1). In a copy of ``gr_sched_admit.sv`` with
+the pool check left out of the room rule, ``gr_sched_room_check`` fires in
+``sched_admit_alpha8``. The link checker asserts eligibility only while its
+rules have held for a slot, and the start and VC checkers stop at a flush
+of their crosspoint. The request check of the start checker runs at one VC
+per class only.
+
 In simulation the checkers also assert the neighbour rules. After a fence
 or a flush the admission checks of the affected outputs stop, because the
 obufs then return cells that were never admitted by a dequeue (a flush) or
@@ -573,12 +838,14 @@ Not proved
   simulation. The link from the credit module's free count
   to the cells on the free list, in the bump region and in the holding
   register is checked only by the unit's own assertions in simulation.
-- The scheduler admission checks against the dequeued packets are a BMC of
-  depth 8 (see Admission). Only the free shared pool register is proved.
-- Of the scheduling bound, the VC pointer step, the link from the
-  specification's conditions to an eligible request and the slot form are
-  not proved (see What the steps give). The whole bound is checked in
-  simulation by ``sched_r8`` and ``top_lone``.
+- The scheduling bound's VC pointer step holds with ``2 * K - 1`` accepts of
+  the pair, not ``K`` (see VC pointer), and is proved at ``K = 2`` only, so
+  ``N`` is proved only at one VC per class. The slot form ``W`` is not
+  proved. The whole bound is checked in simulation by ``sched_r8`` and
+  ``top_lone``.
+- The scheduler proofs have no fence and no flush. The admission checks of
+  ``gr_sched_match_check`` follow from the admission tasks by the argument
+  in Admission, not from one proof.
 
 Results
 -------
@@ -646,6 +913,91 @@ load of about 33 with the proofs of that commit. The new scheduler proofs
 thus added about 2 min 40 s of CPU time, and on two idle cores we expect
 the target to take about 4 min 45 s, above the aim of about four minutes.
 That has not been measured. The wall times above are inflated by the load.
+
+``make formal`` (``JOBS=2``) on commit ``9f0b8ff``, with the scheduler's
+registered accepts, folds and returns, passed all 39 proofs in 4 min 25 s of
+wall time and 4 min 19 s of CPU time (user and system), while the load
+average of the shared machine fell from about 26 to 13. The scheduler tasks
+took:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Task
+     - Engine
+     - Depth
+     - Result
+     - Wall time
+   * - ``sched_match.sby queues``
+     - ``smtbmc`` with bitwuzla
+     - k-induction, 1 step
+     - proved
+     - 131 s
+   * - ``sched_match.sby pairing``
+     - ``smtbmc`` with yices
+     - k-induction, 2 steps
+     - proved
+     - 71 s
+   * - ``sched_match.sby admitted``
+     - ``smtbmc`` with bitwuzla
+     - k-induction, 1 step
+     - proved
+     - 50 s
+   * - ``sched_admit.sby pool``
+     - ``smtbmc`` with bitwuzla
+     - k-induction, 1 step
+     - proved
+     - 36 s
+   * - ``sched_room.sby column``
+     - ``smtbmc`` with bitwuzla
+     - k-induction, 6 steps
+     - proved
+     - 35 s
+   * - ``sched_room.sby counts``
+     - ``smtbmc`` with yices
+     - k-induction, 1 step
+     - proved
+     - 8 s
+   * - ``sched_room.sby eligible``
+     - ``smtbmc`` with yices
+     - k-induction, 3 steps
+     - proved
+     - 5 s
+   * - ``sched_bound.sby accept``
+     - ``smtbmc`` with yices
+     - k-induction, 4 steps
+     - proved
+     - 5 s
+   * - ``sched_bound.sby grant``
+     - ``smtbmc`` with yices
+     - k-induction, 4 steps
+     - proved
+     - 4 s
+   * - ``sched_room.sby vc``
+     - ``smtbmc`` with yices
+     - k-induction, 4 steps
+     - proved
+     - 3 s
+   * - ``sched_class.sby kind``
+     - ``smtbmc`` with yices
+     - k-induction, 12 steps
+     - proved
+     - 3 s
+   * - ``sched_room.sby start``
+     - ``smtbmc`` with yices
+     - k-induction, 4 steps
+     - proved
+     - 2 s
+
+The ``bmc`` task is no longer in the target. Run alone on ``9f0b8ff``, it
+found no failure in 8 cycles in 47 s, and ``vc_spec`` failed at step 7 as
+described in VC pointer. Both run in ``make formal-long``. On
+``b8f8be4``, before the new timing, ``make formal`` took 11 min 39 s of wall
+time and 7 min 7 s of CPU time at a load of about 50. Earlier forms of
+``eligible`` that asserted the ``column`` and ``counts`` properties beside
+eligibility, at depth 6, had no result from yices after 7 minutes and took
+about 5.5 minutes with bitwuzla, so the task assumes them for earlier
+cycles.
 
 Each proof was also run against a fault to show that it can fail: the
 codec with the decoder's range check changed from ``<=`` to ``<``, the

@@ -4,7 +4,8 @@ module gr_sched_accept_formal (
     input  logic [1023:0] free,       // a free value in every cycle
     output logic          started,
     output logic          rules_met,
-    output logic [   1:0] holds
+    output logic [   1:0] holds,
+    output logic          accept_met  // an accept takes a granted valid claim
 );
 
   localparam gr_pkg::gr_cfg_t CFG = gr_pkg::GR_CFG_FORMAL;
@@ -57,7 +58,8 @@ module gr_sched_accept_formal (
   logic [  P-1:0][ C-1:0]          req_ending;
   logic [  P-1:0][ C-1:0]          req_vc_offset;
   logic [ NE-1:0]                  in_matched;
-  logic [ NE-1:0][ P-1:0]          accept;
+  logic [ NE-1:0][ P-1:0]          accept;  // of the accept cycle, inside the row
+  logic [ NE-1:0][ P-1:0]          accept_registered;
   logic [ NE-1:0][ P-1:0]          accept_start;
   logic [  P-1:0][NE-1:0]          fold_valid;
   logic [  P-1:0][NE-1:0]          fold_first;
@@ -66,6 +68,8 @@ module gr_sched_accept_formal (
   logic                            deq_valid;
   logic [ PW-1:0]                  deq_port;
   logic [VIW-1:0]                  deq_vc;
+
+  assign accept = u_row.accept;
 
   gr_sched_row #(
       .CFG(CFG)
@@ -97,8 +101,8 @@ module gr_sched_accept_formal (
       .in_matched        (in_matched),
       .grant             (grant),
       .grant_room        (grant_room),
-      .accept            (accept),
-      .accept_start      (accept_start),
+      .accept_q          (accept_registered),
+      .accept_start_q    (accept_start),
       .fold_valid        (fold_valid),
       .fold_first        (fold_first),
       .fold_cells        (fold_cells),
@@ -170,6 +174,24 @@ module gr_sched_accept_formal (
       distance = PW'(out) - u_row.accept_pointer_q;
       if ((refused[out] != '0) && (int'(refused[out]) + int'(distance) > P - 1)) begin
         helpers_met = 1'b0;
+      end
+    end
+  end
+
+  // ACCEPT RULE
+  // Each engine accepts at most one output, and only one whose grant of the accept cycle
+  // carries a valid claim. The admission proofs take this as a rule of the row.
+  always_comb begin
+    accept_met = 1'b1;
+    for (int e = 0; e < NE; e++) begin
+      if ((accept[e] & (accept[e] - 1'b1)) != '0) begin
+        accept_met = 1'b0;
+      end
+      for (int out = 0; out < P; out++) begin
+        if (accept[e][out] && !(u_row.accept_cycle && (grant[e][out] != '0) &&
+            u_row.claim_ok[e][out])) begin
+          accept_met = 1'b0;
+        end
       end
     end
   end

@@ -7,7 +7,7 @@ module gr_sched_formal (
     output logic          started,
     output logic          rules_met,
     output logic [   4:0] holds,
-    output logic [   5:0] pairing     // helper invariants of the match state
+    output logic [   6:0] pairing     // helper invariants of the match state
 );
 
   localparam gr_pkg::gr_cfg_t CFG = gr_pkg::GR_CFG_FORMAL;
@@ -119,7 +119,10 @@ module gr_sched_formal (
   // engines in flight are due in distinct slots, so at most one issues, the decodes
   // registered for the rows are those of the engine state in the accept cycle, and the
   // claim orders are permutations (the copies in the rows are all zero until the first
-  // accept cycle).
+  // accept cycle). The engines of the next slot have distinct ranks, the first-iteration
+  // one rank 0, the copies of the active and issuing engines agree with the glue, an idle
+  // engine holds no match, and in the grant cycle no row has a match in
+  // the first-iteration engine.
   localparam int unsigned NE = CFG.max_iter;
   localparam int unsigned PW = gr_pkg::gr_port_w(CFG);
   localparam int unsigned C = CFG.classes;
@@ -131,6 +134,7 @@ module gr_sched_formal (
   logic [P-1:0][NE-1:0]          row_issue;
   logic [P-1:0][NE-1:0]          out_first;
   logic [P-1:0][NE-1:0]          out_issue;
+  logic [P-1:0][NE-1:0]          out_active;
   logic [P-1:0][NE-1:0][ NE-1:0] row_young;
   logic [P-1:0][NE-1:0][ NE-1:0] row_old;
   logic [P-1:0][NE-1:0]          row_match_valid;
@@ -145,6 +149,13 @@ module gr_sched_formal (
   logic [P-1:0][PW-1:0]          row_issue_port;
   logic [P-1:0]                  out_sel_valid;
   logic [P-1:0][PW-1:0]          out_sel_src;
+  logic [P-1:0][NE-1:0]          out_issue_last;
+  logic [P-1:0][NE-1:0]          out_first_last;
+  logic [P-1:0][NE-1:0]          out_next_valid;
+  logic [P-1:0][NE-1:0][ PW-1:0] out_next_src;
+  logic [P-1:0][NE-1:0][  P-1:0] out_sent;
+  logic [P-1:0]                  out_issue_valid;
+  logic [P-1:0][PW-1:0]          out_issue_src;
 
   for (genvar p = 0; p < P; p++) begin : g_tap
     assign row_phase[p]       = u_sched.g_row[p].u_row.accept_cycle;
@@ -153,23 +164,57 @@ module gr_sched_formal (
     assign row_issue[p]       = u_sched.g_row[p].u_row.engine_issue;
     assign out_first[p]       = u_sched.g_col[p].u_out.engine_first;
     assign out_issue[p]       = u_sched.g_col[p].u_out.engine_issue;
+    assign out_active[p]      = u_sched.g_col[p].u_out.engine_active;
     assign row_young[p]       = u_sched.g_row[p].u_row.order_young;
     assign row_old[p]         = u_sched.g_row[p].u_row.order_old;
     assign row_issue_valid[p] = u_sched.g_row[p].u_row.issue_q.valid;
     assign row_issue_port[p]  = u_sched.g_row[p].u_row.issue_q.port;
     assign out_sel_valid[p]   = u_sched.g_col[p].u_out.sel_q.valid;
     assign out_sel_src[p]     = u_sched.g_col[p].u_out.sel_q.src;
+    assign out_issue_last[p]  = u_sched.g_col[p].u_out.engine_issue_last;
+    assign out_first_last[p]  = u_sched.g_col[p].u_out.engine_first_last;
+    assign out_issue_valid[p] = u_sched.g_col[p].u_out.issue_d.valid;
+    assign out_issue_src[p]   = u_sched.g_col[p].u_out.issue_d.src;
     for (genvar e = 0; e < NE; e++) begin : g_engine
       assign row_match_valid[p][e]     = u_sched.g_row[p].u_row.match_q[e].valid;
       assign row_match_port[p][e]      = u_sched.g_row[p].u_row.match_q[e].port;
       assign out_match_valid[p][e]     = u_sched.g_col[p].u_out.match_q[e].valid;
       assign out_match_src[p][e]       = u_sched.g_col[p].u_out.match_q[e].src;
       assign out_grant[p][e]           = u_sched.g_col[p].u_out.grant_q[e];
+      assign out_sent[p][e]            = u_sched.g_col[p].u_out.grant_sent[e];
+      assign out_next_valid[p][e]      = u_sched.g_col[p].u_out.match_next[e].valid;
+      assign out_next_src[p][e]        = u_sched.g_col[p].u_out.match_next[e].src;
       assign out_grant_index[p][e]     = u_sched.g_col[p].u_out.grant_index_q[e];
       assign out_grant_class_hot[p][e] = u_sched.g_col[p].u_out.grant_class_hot_q[e];
       assign out_grant_class[p][e]     = u_sched.g_col[p].u_out.grant_class_q[e];
     end
   end
+
+  // The outputs apply the accepts of a slot in the grant cycle of the next one, under the
+  // decodes of their own slot, which the harness keeps here as well.
+  logic [NE-1:0] issue_before_q;
+  logic [NE-1:0] first_before_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      issue_before_q <= '0;
+      first_before_q <= '0;
+    end else if (u_sched.accept_phase) begin
+      issue_before_q <= u_sched.engine_issue;
+      first_before_q <= row_first[0];
+    end
+  end
+
+  function automatic logic [PW-1:0] index_of(logic [P-1:0] bits);
+    logic [PW-1:0] index;
+    index = '0;
+    for (int in = 0; in < P; in++) begin
+      if (bits[in]) begin
+        index = index | PW'(in);
+      end
+    end
+    return index;
+  endfunction
 
   always_comb begin
     logic phase;
@@ -187,14 +232,16 @@ module gr_sched_formal (
     for (int in = 0; in < P; in++) begin
       for (int out = 0; out < P; out++) begin
         for (int e = 0; e < NE; e++) begin
-          if ((row_match_valid[in][e] && (row_match_port[in][e] == PW'(out))) !=
-              (out_match_valid[out][e] && (out_match_src[out][e] == PW'(in)))) begin
+          if ((row_match_valid[in][e] && (row_match_port[in][e] == PW'(out))) != (phase ?
+              (out_match_valid[out][e] && (out_match_src[out][e] == PW'(in))) :
+              (!out_issue_last[out][e] && out_next_valid[out][e] &&
+               (out_next_src[out][e] == PW'(in))))) begin
             pairing[2] = 1'b0;
           end
         end
         if (phase ? row_issue_valid[in] :
             ((row_issue_valid[in] && (row_issue_port[in] == PW'(out))) !=
-             (out_sel_valid[out] && (out_sel_src[out] == PW'(in))))) begin
+             (out_issue_valid[out] && (out_issue_src[out] == PW'(in))))) begin
           pairing[4] = 1'b0;
         end
       end
@@ -246,15 +293,46 @@ module gr_sched_formal (
         end
       end
     end
+    if (phase && (row_issue[0] != u_sched.engine_issue)) begin
+      pairing[6] = 1'b0;
+    end
+    for (int e = 0; e < NE; e++) begin
+      if (u_sched.engine_first_next[e] && (!u_sched.engine_active_next[e] ||
+          (u_sched.engine_rank_next[e] != '0))) begin
+        pairing[6] = 1'b0;
+      end
+      if (u_sched.engine_active_next[e] && (int'(u_sched.engine_rank_next[e]) >= NE)) begin
+        pairing[6] = 1'b0;
+      end
+      for (int f = e + 1; f < NE; f++) begin
+        if (u_sched.engine_active_next[e] && u_sched.engine_active_next[f] &&
+            (u_sched.engine_rank_next[e] == u_sched.engine_rank_next[f])) begin
+          pairing[6] = 1'b0;
+        end
+      end
+      for (int p = 0; p < P; p++) begin
+        if ((out_active[p][e] != u_sched.engine_active_q[e]) ||
+            (out_issue_last[p][e] != issue_before_q[e]) ||
+            (out_first_last[p][e] != first_before_q[e]) ||
+            (!phase && row_first[p][e] && row_match_valid[p][e]) ||
+            (!u_sched.engine_active_q[e] && (row_match_valid[p][e] || (out_match_valid[p][e] &&
+                                              (phase || !out_issue_last[p][e])))))
+        begin
+          pairing[6] = 1'b0;
+        end
+      end
+    end
     for (int out = 0; out < P; out++) begin
       for (int e = 0; e < NE; e++) begin
         if ((out_grant[out][e] != '0) &&
             (out_grant_class_hot[out][e] != (C'(1) << out_grant_class[out][e]))) begin
           pairing[3] = 1'b0;
         end
-        if ((out_grant[out][e] != '0) && (!phase || out_match_valid[out][e] ||
-            (out_grant[out][e] != (P'(1) << out_grant_index[out][e])) ||
-            row_match_valid[out_grant_index[out][e]][e])) begin
+        if ((out_grant[out][e] != '0) && (!phase ||
+            ((out_grant[out][e] & (out_grant[out][e] - 1'b1)) != '0))) begin
+          pairing[3] = 1'b0;
+        end
+        if ((out_sent[out][e] != '0) && row_match_valid[index_of(out_sent[out][e])][e]) begin
           pairing[3] = 1'b0;
         end
       end
