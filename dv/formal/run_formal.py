@@ -3,7 +3,8 @@
 
 The SECDED codec is proved at every data width that an ECC RAM wrapper has in
 any build of gr_pkg, and the widths are read from the elaborated design each
-run. The SymbiYosys proofs are listed in dv/formal/proofs.list. A proof
+run. The SymbiYosys proofs and the step proofs (.step files, run by step_induct.py) are
+listed in dv/formal/proofs.list. A proof
 passes only on an explicit pass from its prover, and a time-out, an error or
 an undecided result fails the run.
 """
@@ -15,6 +16,8 @@ import re
 import subprocess
 import sys
 import time
+
+import step_induct
 
 ROOT = os.path.abspath(os.path.join(os.path.dirname(__file__), "..", ".."))
 BUILDS = ["FULL", "LAYOUT", "R8", "R16", "FORMAL"]
@@ -133,6 +136,9 @@ def sby_jobs(long_runs):
 
 
 def sby(path, task, build_dir, timeout):
+    if path.endswith(".step"):
+        stem = os.path.splitext(os.path.basename(path))[0] + f"_{task}"
+        return step_induct.prove(path, task, os.path.join(build_dir, stem), timeout)
     stem = os.path.splitext(os.path.basename(path))[0] + (f"_{task}" if task else "")
     work = os.path.join(build_dir, stem)
     command = ["sby", "-f", "-d", work, path] + ([task] if task else [])
