@@ -6,7 +6,8 @@ module gr_ibuf_capacity_formal (
     input  logic [1023:0] free,       // a free value in every cycle
     output logic          started,
     output logic          rules_met,
-    output logic [  13:0] holds
+    output logic [  14:0] holds,
+    output logic [   6:0] rules
 );
 
   localparam gr_pkg::gr_cfg_t CFG = gr_pkg::GR_CFG_FORMAL;
@@ -198,9 +199,38 @@ module gr_ibuf_capacity_formal (
   assign debt_within = !free_signed[COUNT_W] ||
       ((COUNT_W + 1)'(0) - free_signed <= (COUNT_W + 1)'(u_credit.out_of_use_q));
 
+  // The module's counts against the checker's, without the per-VC counts
+  logic links_agree;
+
+  always_comb begin
+    links_agree = (u_credit.out_of_use_q == COUNT_W'(out_of_use)) &&
+        (u_credit.enable_seen_q == u_check.enable_seen_q) &&
+        (u_credit.enable_seen_q || ((u_credit.credit_q == '0) && (u_credit.owed_total_q == '0) &&
+                                    !u_credit.grant_q.valid)) &&
+        (!u_credit.grant_q.valid || ((u_credit.grant_q.count != '0) &&
+                                     (u_credit.grant_q.count <= 5'(gr_pkg::GR_CRD_MAX))));
+    // A debt voids the pick made in its cycle, so the grant two cycles on
+    links_agree = links_agree && !(u_check.debt_seen_q[0] && !slot_phase_q && u_credit.pick_valid_q) &&
+        !(u_check.debt_seen_q[1] && u_credit.grant_q.valid);
+    for (int vc = 0; vc < VCS; vc++) begin
+      links_agree = links_agree && (u_credit.enable_seen_q || (u_check.upstream_q[vc] == '0));
+    end
+  end
+
+  // The VC ranges alone, implied by the rules, for the proofs that need no more
+  logic ranges_ok;
+
+  assign ranges_ok = (!take_valid || (take_vc < VC_W'(VCS))) &&
+      (!release_valid || (release_vc < VC_W'(VCS))) &&
+      (!recycle_valid || (recycle_vc < VC_W'(VCS))) &&
+      !(release_valid && recycle_valid && (release_vc == recycle_vc)) &&
+      (!fence_valid || (fence_vc < VC_W'(VCS))) &&
+      (!(crd_enable && crd_release.valid) || (crd_release.vc < VC_W'(VCS)));
+  assign rules = {ranges_ok, u_check.lost_ok, u_check.restore_ok, u_check.give_back_ok,
+                  u_check.fence_ok, u_check.free_ok, u_check.take_ok};
   assign started = started_q;
   assign holds = {
-    debt_within, pick_in_range, sum_agrees, shadows_agree, totals_agree, copies_agree, check_holds
+    links_agree, debt_within, pick_in_range, sum_agrees, shadows_agree, totals_agree, copies_agree, check_holds
   };
 
 endmodule

@@ -4,14 +4,15 @@ module gr_ibuf_capacity_prove;
   (* anyseq *) reg [1023:0] free;
   wire       started;
   wire       rules_met;
-  wire [13:0] holds;
+  wire [14:0] holds;
 
   gr_ibuf_capacity_formal u_harness (
       .clk      (clk),
       .free     (free),
       .started  (started),
       .rules_met(rules_met),
-      .holds    (holds)
+      .holds    (holds),
+      .rules    ()
   );
 
   always @* begin
@@ -34,6 +35,7 @@ module gr_ibuf_capacity_prove;
       assert (holds[10]);
       assert (holds[11]);
       assert (holds[12]);
+      assert (holds[14]);
 `endif
 `endif
     end
