@@ -14,3 +14,5 @@ dv/formal/sched/gr_sched_grant_check.sv
 dv/formal/sched/gr_sched_grant_bind.sv
 dv/formal/ibuf/gr_ibuf_capacity_check.sv
 dv/formal/ibuf/gr_ibuf_capacity_bind.sv
+dv/formal/obuf/gr_obuf_capacity_check.sv
+dv/formal/obuf/gr_obuf_capacity_bind.sv

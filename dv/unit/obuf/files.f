@@ -15,4 +15,6 @@ rtl/obuf/gr_obuf_walk.sv
 rtl/obuf/gr_obuf_read.sv
 rtl/obuf/gr_obuf_account.sv
 rtl/obuf/gr_obuf.sv
+dv/formal/obuf/gr_obuf_capacity_check.sv
+dv/formal/obuf/gr_obuf_capacity_bind.sv
 dv/unit/obuf/tb.sv
