@@ -226,11 +226,25 @@ module gr_ibuf_capacity_formal (
       !(release_valid && recycle_valid && (release_vc == recycle_vc)) &&
       (!fence_valid || (fence_vc < VC_W'(VCS))) &&
       (!(crd_enable && crd_release.valid) || (crd_release.vc < VC_W'(VCS)));
-  assign rules = {ranges_ok, u_check.lost_ok, u_check.restore_ok, u_check.give_back_ok,
-                  u_check.fence_ok, u_check.free_ok, u_check.take_ok};
+  assign rules = {
+    ranges_ok,
+    u_check.lost_ok,
+    u_check.restore_ok,
+    u_check.give_back_ok,
+    u_check.fence_ok,
+    u_check.free_ok,
+    u_check.take_ok
+  };
   assign started = started_q;
   assign holds = {
-    links_agree, debt_within, pick_in_range, sum_agrees, shadows_agree, totals_agree, copies_agree, check_holds
+    links_agree,
+    debt_within,
+    pick_in_range,
+    sum_agrees,
+    shadows_agree,
+    totals_agree,
+    copies_agree,
+    check_holds
   };
 
 endmodule

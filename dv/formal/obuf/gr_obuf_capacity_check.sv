@@ -9,39 +9,39 @@ module gr_obuf_capacity_check #(
     localparam int unsigned VC_W = gr_pkg::GR_VC_W,
     localparam int unsigned WIDE = COUNT_W + 3
 ) (
-    input  logic                         clk,
-    input  logic                         rst_n,
-    input  logic                         reinit,
-    input  logic                         take,
-    input  logic                         store,
-    input  logic [    VCS-1:0]           arrival_select,
-    input  logic                         splice_valid,
-    input  logic [   VC_W-1:0]           splice_vc,
-    input  logic [CELLS_W-1:0]           splice_cells,
-    input  logic                         splice_fenced,
-    input  logic                         to_drop_queue,
-    input  logic                         read_cell,
-    input  logic [    VCS-1:0]           rd_select,
-    input  logic                         walk_active,
-    input  logic                         walk_step,
-    input  logic                         walk_error,
-    input  logic [   VC_W-1:0]           walk_vc,
-    input  logic [CELLS_W-1:0]           walk_left,
-    input  logic [    VCS-1:0]           fence_new,
-    input  desc_t [  FRONT-1:0]          drop_front,
-    input  logic [  FRONT-1:0]           drop_front_valid,
-    input  logic                         drop_refill_error,
-    input  logic                         free_lost,
-    input  logic                         release_valid,   // cell on its way to the free list
-    input  logic [COUNT_W-1:0]           free_count,
-    input  logic [COUNT_W-1:0]           out_of_use,
-    output logic [    VCS-1:0][WIDE-1:0] reassembly,
-    output logic [    VCS-1:0][WIDE-1:0] queued,
-    output logic [    VCS-1:0][WIDE-1:0] dropping,
-    output logic [   WIDE-1:0]           free,
-    output logic [   WIDE-1:0]           fenced,
-    output logic                         rules_met,
-    output logic [        3:0]           holds
+    input  logic                          clk,
+    input  logic                          rst_n,
+    input  logic                          reinit,
+    input  logic                          take,
+    input  logic                          store,
+    input  logic  [    VCS-1:0]           arrival_select,
+    input  logic                          splice_valid,
+    input  logic  [   VC_W-1:0]           splice_vc,
+    input  logic  [CELLS_W-1:0]           splice_cells,
+    input  logic                          splice_fenced,
+    input  logic                          to_drop_queue,
+    input  logic                          read_cell,
+    input  logic  [    VCS-1:0]           rd_select,
+    input  logic                          walk_active,
+    input  logic                          walk_step,
+    input  logic                          walk_error,
+    input  logic  [   VC_W-1:0]           walk_vc,
+    input  logic  [CELLS_W-1:0]           walk_left,
+    input  logic  [    VCS-1:0]           fence_new,
+    input  desc_t [  FRONT-1:0]           drop_front,
+    input  logic  [  FRONT-1:0]           drop_front_valid,
+    input  logic                          drop_refill_error,
+    input  logic                          free_lost,
+    input  logic                          release_valid,      // cell on its way to the free list
+    input  logic  [COUNT_W-1:0]           free_count,
+    input  logic  [COUNT_W-1:0]           out_of_use,
+    output logic  [    VCS-1:0][WIDE-1:0] reassembly,
+    output logic  [    VCS-1:0][WIDE-1:0] queued,
+    output logic  [    VCS-1:0][WIDE-1:0] dropping,
+    output logic  [   WIDE-1:0]           free,
+    output logic  [   WIDE-1:0]           fenced,
+    output logic                          rules_met,
+    output logic  [        3:0]           holds
 );
 
   localparam logic [WIDE-1:0] CAPACITY = WIDE'(CFG.obuf_cells);
@@ -65,8 +65,7 @@ module gr_obuf_capacity_check #(
   wide_t           leaving;  // cells out of use from this cycle
 
   always_comb begin
-    leaving = wide_t'(free_lost) + wide_t'(take && !store) +
-        (walk_error ? wide_t'(walk_left) : '0);
+    leaving = wide_t'(free_lost) + wide_t'(take && !store) + (walk_error ? wide_t'(walk_left) : '0);
     for (int v = 0; v < VCS; v++) begin
       logic  splice_here;
       logic  walk_here;
@@ -151,7 +150,7 @@ module gr_obuf_capacity_check #(
         splice_ok = splice_ok && (wide_t'(splice_cells) <= reassembly_q[v]);
       end
       release_ok = release_ok && !queued_after[v][WIDE-1] && !dropping_after[v][WIDE-1];
-      refill_ok = refill_ok && (!drop_refill_error || (kept[v] <= dropping_after[v]));
+      refill_ok  = refill_ok && (!drop_refill_error || (kept[v] <= dropping_after[v]));
     end
   end
 
@@ -186,7 +185,10 @@ module gr_obuf_capacity_check #(
 
   a_capacity :
   assert property (@(posedge clk) !rst_n || capacity_ok)
-  else $error("gr_obuf_capacity_check: free, stored, returning and out of use cells differ from capacity");
+  else
+    $error(
+        "gr_obuf_capacity_check: free, stored, returning and out of use cells differ from capacity"
+    );
 
   a_free :
   assert property (@(posedge clk) !rst_n || free_ok)
@@ -198,6 +200,9 @@ module gr_obuf_capacity_check #(
 
   a_release :
   assert property (@(posedge clk) !rst_n || release_seen_ok)
-  else $error("gr_obuf_capacity_check: return to the free list differs from the cells read and walked");
+  else
+    $error(
+        "gr_obuf_capacity_check: return to the free list differs from the cells read and walked"
+    );
 
 endmodule

@@ -47,50 +47,52 @@ module gr_obuf_capacity_formal (
   assign rst_n = started_q;
 
   // FREE INPUTS
-  logic                                  reinit;
-  logic                                  arrive;
-  logic                                  arrival_fenced;
-  logic                                  context_error;
-  logic                                  first_arrival;
-  logic     [     CELLS_W-1:0]           arrival_pkt_cells;
-  logic     [        VC_W-1:0]           arrival_vc;
-  logic                                  arrival_ect;
-  logic     [ CFG.classes-1:0][ECN_W-1:0] ecn_threshold;
-  logic                                  splice_valid;
-  logic     [        VC_W-1:0]           splice_vc;
-  logic     [     CELLS_W-1:0]           splice_cells;
-  logic     [     CELLS_W-1:0]           splice_total;
-  logic                                  splice_fenced;
-  logic                                  splice_enqueue;
-  logic                                  to_drop_queue;
-  logic     [         VCS-1:0]           splice_queued;
-  logic                                  splice_dropped;
-  logic                                  splice_flush;
-  logic                                  splice_poison;
-  logic                                  splice_mark;
-  logic     [       LEN_W-1:0]           splice_bytes;
-  logic                                  read_cell;
-  logic     [         VCS-1:0]           rd_select;
-  logic                                  walk_active;
-  logic                                  walk_step;
-  logic                                  walk_error;
-  logic     [        VC_W-1:0]           walk_vc;
-  logic     [     CELLS_W-1:0]           walk_left;
-  logic     [        VC_W-1:0]           release_vc;
-  logic     [         VCS-1:0]           fence;
-  logic     [         VCS-1:0]           fence_new;
-  logic     [         VCS-1:0][COUNT_W-1:0] packets;
-  logic     [         VCS-1:0]           pop;
-  desc_t    [       FRONT-1:0]           drop_front;
-  logic     [       FRONT-1:0]           drop_front_valid;
-  logic                                  drop_refill_error;
-  logic     [      ADDR_W-1:0]           release_addr;
-  logic                                  scrub_en;
-  logic     [gr_pkg::GR_SCRUB_W-1:0]     scrub_interval;
+  logic                                        reinit;
+  logic                                        arrive;
+  logic                                        arrival_fenced;
+  logic                                        context_error;
+  logic                                        first_arrival;
+  logic  [           CELLS_W-1:0]              arrival_pkt_cells;
+  logic  [              VC_W-1:0]              arrival_vc;
+  logic                                        arrival_ect;
+  logic  [       CFG.classes-1:0][  ECN_W-1:0] ecn_threshold;
+  logic                                        splice_valid;
+  logic  [              VC_W-1:0]              splice_vc;
+  logic  [           CELLS_W-1:0]              splice_cells;
+  logic  [           CELLS_W-1:0]              splice_total;
+  logic                                        splice_fenced;
+  logic                                        splice_enqueue;
+  logic                                        to_drop_queue;
+  logic  [               VCS-1:0]              splice_queued;
+  logic                                        splice_dropped;
+  logic                                        splice_flush;
+  logic                                        splice_poison;
+  logic                                        splice_mark;
+  logic  [             LEN_W-1:0]              splice_bytes;
+  logic                                        read_cell;
+  logic  [               VCS-1:0]              rd_select;
+  logic                                        walk_active;
+  logic                                        walk_step;
+  logic                                        walk_error;
+  logic  [              VC_W-1:0]              walk_vc;
+  logic  [           CELLS_W-1:0]              walk_left;
+  logic  [              VC_W-1:0]              release_vc;
+  logic  [               VCS-1:0]              fence;
+  logic  [               VCS-1:0]              fence_new;
+  logic  [               VCS-1:0][COUNT_W-1:0] packets;
+  logic  [               VCS-1:0]              pop;
+  desc_t [             FRONT-1:0]              drop_front;
+  logic  [             FRONT-1:0]              drop_front_valid;
+  logic                                        drop_refill_error;
+  logic  [            ADDR_W-1:0]              release_addr;
+  logic                                        scrub_en;
+  logic  [gr_pkg::GR_SCRUB_W-1:0]              scrub_interval;
 
   localparam int unsigned FREE_W = 4 + CELLS_W + VC_W + 1 + CFG.classes * ECN_W + 1 + VC_W +
       2 * CELLS_W + 2 + 1 + VCS + 4 + LEN_W + 1 + VCS + 3 + VC_W + CELLS_W + VC_W + 2 * VCS +
-      VCS * COUNT_W + VCS + FRONT * $bits(desc_t) + FRONT + 1 + ADDR_W + 1 + gr_pkg::GR_SCRUB_W;
+      VCS * COUNT_W + VCS + FRONT * $bits(
+      desc_t
+  ) + FRONT + 1 + ADDR_W + 1 + gr_pkg::GR_SCRUB_W;
 
   assign {reinit, arrive, arrival_fenced, context_error, arrival_pkt_cells, arrival_vc,
           arrival_ect, ecn_threshold, splice_valid, splice_vc, splice_cells, splice_total,
@@ -130,14 +132,14 @@ module gr_obuf_capacity_formal (
   end
 
   // DESIGN
-  logic                            alloc_valid;
-  logic     [  ADDR_W-1:0]         alloc_addr;
-  logic     [ COUNT_W-1:0]         free_count;
-  logic     [gr_pkg::GR_DEPTH_W-1:0] depth;
-  logic                            free_lost;
-  logic     [         1:0]         rd_err;
-  logic     [         1:0]         scrub_err;
-  logic                            init_done;
+  logic                          alloc_valid;
+  logic [            ADDR_W-1:0] alloc_addr;
+  logic [           COUNT_W-1:0] free_count;
+  logic [gr_pkg::GR_DEPTH_W-1:0] depth;
+  logic                          free_lost;
+  logic [                   1:0] rd_err;
+  logic [                   1:0] scrub_err;
+  logic                          init_done;
 
   gr_obuf_free #(
       .CFG(CFG)
@@ -160,14 +162,14 @@ module gr_obuf_capacity_formal (
       .init_done     (init_done)
   );
 
-  logic     [VCS-1:0][COUNT_W-1:0] held_count;
-  logic     [COUNT_W-1:0]          out_of_use;
-  logic     [COUNT_W+4:0]          stored_total;
-  logic                            reports_idle;
-  logic                            ecn_mark;
-  ob_free_t                        ob_free;
-  drop_t                           drop;
-  st_pkt_t                         mark;
+  logic     [    VCS-1:0][COUNT_W-1:0] held_count;
+  logic     [COUNT_W-1:0]              out_of_use;
+  logic     [COUNT_W+4:0]              stored_total;
+  logic                                reports_idle;
+  logic                                ecn_mark;
+  ob_free_t                            ob_free;
+  drop_t                               drop;
+  st_pkt_t                             mark;
 
   gr_obuf_account #(
       .CFG      (CFG),
@@ -228,13 +230,13 @@ module gr_obuf_capacity_formal (
   );
 
   // CHECKER
-  logic [VCS-1:0][WIDE-1:0] reassembly;
-  logic [VCS-1:0][WIDE-1:0] queued;
-  logic [VCS-1:0][WIDE-1:0] dropping;
-  logic [   WIDE-1:0]       free_cells;
-  logic [   WIDE-1:0]       fenced;
-  logic                     check_rules;
-  logic [        3:0]       check_holds;
+  logic [ VCS-1:0][WIDE-1:0] reassembly;
+  logic [ VCS-1:0][WIDE-1:0] queued;
+  logic [ VCS-1:0][WIDE-1:0] dropping;
+  logic [WIDE-1:0]           free_cells;
+  logic [WIDE-1:0]           fenced;
+  logic                      check_rules;
+  logic [     3:0]           check_holds;
 
   gr_obuf_capacity_check #(
       .CFG   (CFG),
@@ -303,6 +305,6 @@ module gr_obuf_capacity_formal (
       (u_free.bump_q <= COUNT_W'(CELLS)) && (u_free.fifo_count_q <= COUNT_W'(CELLS));
 
   assign started = started_q;
-  assign holds   = {list_agrees, counts_agree, check_holds};
+  assign holds = {list_agrees, counts_agree, check_holds};
 
 endmodule
