@@ -79,11 +79,23 @@ Targets not yet met
   minutes, inside the 60-minute limit and above the aim of 30.
 - Formal proofs of two of the three invariants are partial (``doc/arch/formal.rst``):
 
-  - the input buffer sum of free, queued and reserved cells and upstream
-    credits is checked by bounded runs of 7 and 10 cycles, which reach
-    neither a full pool nor a debt. k-induction and ``abc pdr`` do not
-    finish (below). Its checker runs in the input buffer, credit and
-    top-level tests;
+  - of the input buffer sum, the credit module's own sum, its occupancy,
+    its links to the checker and the grant rules are proved by step
+    induction with a BDD check, but the credit count against the credits
+    at the sender is not (no result in 150 s), and neither is the checker's
+    sum of free, held and out of use cells and upstream credits, which
+    rests on it. The pool and debt bounds are bounded
+    runs of 10 cycles, which reach neither a full pool nor a debt, and no
+    cover statements show their depth. The checker runs in the input
+    buffer, credit and top-level tests;
+  - of the output buffer sum, the free list's count and its return
+    register are proved by step induction. The checker's own sum of free,
+    stored, returning and out of use cells, the accounting's counts per VC
+    and its cells out of use, and the free list's count against its bump
+    pointer, FIFO and registers had no result in 150 to 200 s and run in
+    ``make formal-long``. The cells reserved for admitted packets not yet
+    arrived are not in the checker's sum. The checker runs in the output
+    buffer and top-level tests;
   - of the scheduler match, the pairing, the rule that a dequeue names a
     VOQ with a cell and the free shared pool register of the admission are
     proved by induction, but the admission checks against the dequeued

@@ -478,6 +478,8 @@ total alone 4 s. On the whole harness with the policy cut, ``abc pdr`` had no
 result after 15 minutes, and ABC's BDD reachability (``reach``) none after 4
 minutes. The task (depth 4, policy cut) is kept in ``make formal-long``, where
 it reaches its time limit and fails.
+The sum and most of its links are now proved by step induction instead
+(see Capacity sums by step induction).
 
 We planted faults in copies of ``gr_ibuf_credit.sv``. With the credits given
 back left out of the free count update, ``sum`` fails at step 5 on the
@@ -487,6 +489,243 @@ and ``ingress_credit_lost_zero`` fails on the module's assertions (a credit
 earned while a lost cell is owed). The credit module as it was before the
 debt fails the same test on the wrapped free count, on its own cover and
 sum assertions and on the checker's bound.
+
+Capacity sums by step induction
+-------------------------------
+
+The capacity sums are linear identities over the counts, modulo their width,
+and every solver we tried gets stuck on their induction step. In the input
+buffer harness, the module's own sum (bit 11 below) alone, with the grant
+decisions cut, had no 1-induction result after 2 minutes with yices,
+bitwuzla or ``abc pdr``, nor after 90 s with yices under ``--unroll`` or
+``--stbv``. A model of just four counters with the same updates (free,
+held, credits, out of use) had none after 5 minutes with yices and 2 minutes
+with ``abc pdr``. With the free count at 6 bits instead of 7 and the link
+enable and restore fixed, yices proved it in 54 s of CPU time and bitwuzla
+had no result after 2 minutes. The one-step miter of that model, collapsed
+to a BDD by ABC, is proved at once, because the BDD of a sum of a few narrow
+counts stays small.
+
+``dv/formal/step_induct.py`` therefore proves these properties by induction
+with a BDD check of one step. Yosys flattens the harness, makes the cut nets
+inputs and turns every flop into an input (its value) and an output (its next
+value). A miter joins two copies of this step. The first copy takes a free
+state and free inputs, and the second takes the first copy's next state. The
+miter output is high when the second copy meets the rules and a target bit is
+low, while the first copy is either in reset (the base case, in which every
+flop reads its reset value) or started, meets the rules and holds every
+hypothesis bit (the step). ABC collapses the miter to a BDD, and the task
+passes only if ABC's ``sat`` then finds the output unsatisfiable. A task is
+a line of a ``.step`` file that names its target bits, its hypothesis bits
+and the rule bits it assumes (all of the harness's rules by default).
+
+Soundness
+~~~~~~~~~
+
+The tasks of one ``.step`` file form one simultaneous induction over time.
+Every task assumes its hypotheses only in the earlier cycle of its step, and
+its target only in the later one, so no property assumes itself in the cycle
+it is proved. The base case shows every target in the first cycle after
+reset. If every target holds in cycle ``t`` and the rules hold, each task's
+step shows its own target in cycle ``t + 1``, so by induction every target
+holds in every cycle whose hypotheses are themselves targets that pass. A
+hypothesis that is not the target of a passing task leaves its tasks
+unproved, and the note names those below. Assuming fewer rules than the
+harness states, or none, and cutting a net to a free input only add
+behaviour, so a pass still covers the design under all of the rules.
+
+Input buffer
+~~~~~~~~~~~~
+
+``dv/formal/ibuf/ibuf_capacity.step`` runs the harness of the bounded tasks
+with the policy registers and the grant decisions of each VC (first and
+second grant, top-up) cut to free inputs. That over-approximates the policy:
+the properties hold for any grant decision, but the shared pool bound and the
+reserve rules are not covered (task ``pool`` keeps them as a bounded run).
+The ``holds`` bits of the harness are:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bit
+     - Property
+     - Task
+     - Hypotheses
+     - Rules assumed
+     - Result
+   * - 11
+     - free count (signed, with the debt) + held + credits + out of use =
+       ``ibuf_cells`` modulo 64, in the module's own registers
+     - ``sum``
+     - 11
+     - restore alone
+     - proved
+   * - 2
+     - the module's occupancy equals the checker's held cells
+     - ``held``
+     - 2
+     - VC ranges
+     - proved
+   * - 14
+     - cells out of use and link state agree with the checker, credits are
+       void while the link is down, a grant held back after a debt
+     - ``links``
+     - 12, 14
+     - none
+     - proved
+   * - 12
+     - a picked grant carries 1 to 16 credits
+     - ``pick``
+     - 12
+     - none
+     - proved
+   * - 7
+     - no grant is shown two cycles after a debt
+     - ``debt_hold``
+     - 7, 14
+     - none
+     - proved
+   * - 5
+     - a grant carries 1 to 16 credits of a valid VC while the link is up
+     - ``grant``
+     - 12, 14
+     - none
+     - proved
+   * - 1
+     - the module's credit count equals the credits at the sender
+     - ``credits``
+     - 1, 12, 14
+     - VC ranges
+     - no result in 150 s, ``make formal-long``
+   * - 0
+     - the checker's sum: free + held + upstream credits + out of use =
+       capacity + debt, modulo 64
+     - ``capacity``
+     - 0, 1, 2, 11, 12, 14
+     - VC ranges
+     - no result in 150 s, ``make formal-long``
+
+The checker's sum (bit 0) follows in each cycle from bits 1, 2, 11 and 14 of
+the same cycle, but only bit 1 is left to prove for it: with the credit count
+equal to the credits at the sender, the module's own sum, its occupancy and
+its cells out of use give the checker's sum term by term. The per-VC helpers
+of the module (its used and shared copies against their parts, and its
+credit total against the per-VC counts) are not needed for the sum, and
+they remain assertions of the module in simulation only. No RTL was changed.
+
+Output buffer
+~~~~~~~~~~~~~
+
+``gr_obuf_capacity_check`` keeps its own counts from the events between the
+accounting and the free list of ``gr_obuf``:
+
+- free cells, which fall by every cell taken and every lost free list entry
+  and rise by the cell returned in the cycle after a read or walker step;
+- per VC, the cells in reassembly (a stored arrival adds one, a splice
+  moves its cells to the VC queue or the drop queue), queued (a read of a
+  stored cell takes one) and on the drop queue (a walker step takes one, a
+  walker error takes the cells left of its packet);
+- the cell on its way back to the free list;
+- the cells out of use, which rise by a new fence (the VC's cells in
+  reassembly and queued after the cycle's events), by the linked drop queue
+  cells lost to a packet RAM error (its cells less those in the front, in
+  the walker and in a splice of the cycle), by a walker error, by a cell
+  taken without a store and by a lost free list entry.
+
+All counts clear at a reinitialization. It asserts that they sum to
+``obuf_cells`` (at 9 bits), that ``free_count`` and ``out_of_use`` equal its
+own counts, and that the free list's return register follows the reads and
+walker steps. It also asserts the neighbour rules: an arrival finds a free
+cell, a cell taken without a store fences its VC, a splice carries cells
+that arrived, a read or walker step finds a cell in its queue, and the
+front and walker hold no more drop queue cells than there are. The cells
+reserved for admitted packets that have not arrived are not in this sum.
+They are in the scheduler's admission count, which the scheduler note
+covers.
+
+``gr_obuf_capacity_formal`` runs ``gr_obuf_account`` and ``gr_obuf_free``
+with the checker and the glue of ``gr_obuf`` (take, store, the return
+register). The FIFO RAM's read data, error flags and status are cut to free
+inputs, which over-approximates the free list's contents: any entry may be
+returned or lost. Crossbar, egress, context and queue events are free in
+every cycle under the checker's rules, and an arrival comes only while the
+free list has a cell ready.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bit
+     - Property
+     - Task
+     - Hypotheses
+     - Rules assumed
+     - Result
+   * - 3
+     - the return register follows the reads and walker steps
+     - ``release``
+     - 3
+     - none
+     - proved
+   * - 1
+     - the free list's count equals the checker's free cells
+     - ``free``
+     - 1, 3
+     - none
+     - proved
+   * - 0
+     - free + stored + returning + out of use = ``obuf_cells``
+     - ``capacity``
+     - 0
+     - none
+     - no result in 200 s, ``make formal-long``
+   * - 4
+     - the accounting's per-VC counts equal the checker's
+     - ``counts``
+     - 4
+     - checker rules
+     - no result in 150 s, ``make formal-long``
+   * - 2
+     - the accounting's cells out of use equal the checker's
+     - ``fenced``
+     - 2, 4
+     - checker rules
+     - no result in 150 s, ``make formal-long``
+   * - 5
+     - the free count equals the list's bump pointer, FIFO and registers
+     - ``list``
+     - 0, 1, 3, 5
+     - arrival ready
+     - no result in 200 s, ``make formal-long`` (with only bit 5 as its
+       hypothesis a step fails, on a state we have not analysed)
+
+Planted faults
+~~~~~~~~~~~~~~
+
+``dv/formal/plant_fault.py`` copies a source, changes one line and runs one
+task against the copy. Each of these runs ends in a failed step or base case:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Task
+     - Fault
+     - Result
+   * - input buffer ``sum``
+     - credits given back left out of the free count update
+     - fails
+   * - input buffer ``held``
+     - fenced cells left out of the occupancy total
+     - fails
+   * - input buffer ``links``
+     - the debt left out of the pick's valid flag
+     - fails (``debt_hold`` alone passes, because it assumes ``links``)
+   * - output buffer ``free``
+     - the count left unchanged by a cell taken or lost alone
+     - fails
+
+In simulation, with the free list's count compared against its own count
+plus one in a copy of the checker, ``obuf_r8`` fails in its first cycles on
+the checker's free count assertion, so the checker is bound and checked.
 
 Checkers in simulation
 ----------------------
@@ -515,6 +754,9 @@ Checkers in simulation
    * - ``gr_ibuf_capacity_check``
      - ``gr_ibuf_credit``
      - every input buffer and credit unit test and every top-level test
+   * - ``gr_obuf_capacity_check``
+     - ``gr_obuf``
+     - every output buffer unit test and every top-level test
 
 With the egress and match checkers bound, we ran the egress tests
 ``egress_layout``, ``egress_full`` and ``egress_formal``, the scheduler tests
@@ -563,11 +805,17 @@ admit without a room check (a fence). The match checks go on.
 Not proved
 ----------
 
-- The input buffer sum is checked to a bound of 7 cycles and its bounds to
-  10, not proved (see Input buffer capacity). Its checker runs in
-  simulation. The link from the credit module's free count
+- Of the input buffer sum, the module's own sum, its occupancy, its links
+  to the checker and the grant rules are proved by step induction, but the
+  credit count against the credits at the sender, and with it the checker's
+  sum, is not (see Capacity sums by step induction). Its bounds (pool and
+  debt) are checked to 10 cycles. The link from the credit module's free count
   to the cells on the free list, in the bump region and in the holding
   register is checked only by the unit's own assertions in simulation.
+- Of the output buffer sum, the free list's count and the return register
+  are proved. The checker's sum, the accounting's counts and cells out of
+  use, and the free list's structure are not (see Output buffer). The
+  checker runs in simulation.
 - The scheduler admission checks against the dequeued packets are a BMC of
   depth 8 (see Admission). Only the free shared pool register is proved.
 - Of the scheduling bound, the VC pointer step, the link from the
@@ -641,6 +889,23 @@ load of about 33 with the proofs of that commit. The new scheduler proofs
 thus added about 2 min 40 s of CPU time, and on two idle cores we expect
 the target to take about 4 min 45 s, above the aim of about four minutes.
 That has not been measured. The wall times above are inflated by the load.
+
+``make formal`` (``JOBS=2``) on ``dac3a01``, with the step proofs, passed all
+42 proofs in 579 s by its own count and 10 min 36 s of wall time for the
+target, with 282 s of user and 14 s of system CPU time. The machine's load
+average fell from about 45 to 12 during the run, and a test run of two jobs
+shared it. The step proofs took:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Proof
+     - Wall time
+   * - Input buffer ``sum``, ``held``, ``links``, ``pick``, ``debt_hold``,
+       ``grant`` (``ibuf_capacity.step``)
+     - 18 s, 3 s, 33 s, 4 s, 4 s, 5 s
+   * - Output buffer ``free``, ``release`` (``obuf_capacity.step``)
+     - 5 s, 3 s
 
 Each proof was also run against a fault to show that it can fail: the
 codec with the decoder's range check changed from ``<=`` to ``<``, the
