@@ -797,6 +797,21 @@ runs. With the credits given back left out of the free count update in a
 copy of the credit module, ``ingress_credit_full`` fails on the checker's
 sum.
 
+With the output buffer's capacity checker added and all checkers bound,
+``make test JOBS=2`` on ``93559d7`` passed the 24 tests that match
+``^(ibuf|ingress_credit|obuf|top_smoke|top_random|top_disable|top_ecc)``:
+the input buffer tests ``ibuf_r8``, ``ibuf_full``, ``ibuf_formal``,
+``ibuf_no_address`` and ``ibuf_no_address_layout``, the credit tests
+``ingress_credit_full``, ``ingress_credit_layout``,
+``ingress_credit_lost_zero`` and ``ingress_credit_latency``, the output
+buffer tests ``obuf_r8``, ``obuf_full``, ``obuf_layout`` and
+``obuf_lost_context_r8``, and the top-level tests ``top_smoke``,
+``top_random``, ``top_disable``, ``top_disable_layout``, ``top_ecc_cells``,
+``top_ecc_cells_layout``, ``top_ecc_pointers``, ``top_ecc_free``,
+``top_ecc_fence``, ``top_ecc_fence_twice`` and ``top_ecc_fence_layout``.
+Neither capacity checker fired, nor did the output buffer checker's rules.
+The other top-level tests were not run with it.
+
 In simulation the checkers also assert the neighbour rules. After a fence
 or a flush the admission checks of the affected outputs stop, because the
 obufs then return cells that were never admitted by a dequeue (a flush) or
