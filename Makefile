@@ -16,9 +16,16 @@ export SIM_RUN SIM_TOP SIM_SEED SIM_RANDOM_START
 
 all: lint test elab
 
-# The mutants take their unmutated baseline from the test step's verdicts.
-ci: lint test elab coverage formal
+# The lint and synthesis lint tops share one pool of JOBS jobs, because the
+# radix-16 core alone takes about 5 minutes and would otherwise leave the
+# other jobs' cores idle. The mutants take their unmutated baseline from the
+# test step's verdicts.
+ci: checks test coverage formal
 	@$(MAKE) --no-print-directory mutants MUTANT_BASELINE=$(BUILD)/test/verdicts.txt
+
+.PHONY: checks
+checks:
+	@$(MAKE) --no-print-directory -j$(JOBS) --output-sync=target lint-verilator lint-slang elab
 
 # LINT
 # Verilator runs the whole layout build, the whole core at radix 16, and the full
@@ -72,14 +79,15 @@ targets:
 	  --seed $(SEED) --only '$(ONLY)'
 
 # SYNTHESIS LINT
-elab:
+# The full build goes first, as the larger job (4.1 GB).
+elab: $(addprefix elab-,$(LINT_BUILDS))
+
+elab-%:
 	@mkdir -p $(BUILD)/elab
-	@for top in $(LINT_BUILDS); do \
-	  echo "synthesis lint: $$top"; \
-	  $(ELAB_RUN) $(ELAB_TOP) $$top -f $(RTL_LIST) > $(BUILD)/elab/$$top.log 2>&1 \
-	    || { tail -40 $(BUILD)/elab/$$top.log; exit 1; }; \
-	  tail -3 $(BUILD)/elab/$$top.log; \
-	done
+	@echo "synthesis lint: $*"
+	@$(ELAB_RUN) $(ELAB_TOP) $* -f $(RTL_LIST) > $(BUILD)/elab/$*.log 2>&1 \
+	  || { tail -40 $(BUILD)/elab/$*.log; exit 1; }
+	@tail -3 $(BUILD)/elab/$*.log
 
 # SYNTHESIS
 # Every unit is synthesized once at full parameters and timed at the slow corner
