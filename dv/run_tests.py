@@ -214,6 +214,8 @@ def main():
     root = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
     matched = [test for test in parse_list(args.list) if re.search(args.only, test["name"])]
     tests = [test for test in matched if (test["status"] == "long") == args.long]
+    # Tests with the longest limits start first, so the short ones fill the end of the run.
+    tests.sort(key=lambda test: -test["timeout"])
     if not tests:
         other = "make test" if args.long else "make test-long"
         names = " ".join(test["name"] for test in matched)
