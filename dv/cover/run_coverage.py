@@ -7,6 +7,7 @@ import os
 import re
 import resource
 import shlex
+import shutil
 import signal
 import subprocess
 import sys
@@ -21,6 +22,8 @@ LIMIT = 90.0
 COVER_LABEL = re.compile(r"^\s*(c_\w+)\s*:\s*cover\s+property", re.M)
 BIND = re.compile(r"^\s*bind\s+(\w+)\s+(\w+)", re.M)
 POINT = re.compile(r"^C '(.*)' (\d+)\s*$")
+# Verilator's runtime objects of the first build done at each optimization level
+RUNTIME = {}
 
 
 def parse_runs(path):
@@ -99,11 +102,28 @@ def build(key, runs, build_root, jobs):
                "-j", str(jobs), "--output-groups", "0", "--Mdir", os.path.join(workdir, "obj"),
                "--top-module", top, "-f", files, os.path.join(HERE, "coverage.vlt"), "-o", "sim"]
     command += [f"-D{define}" for define in defines]
+    if optimize != "-O0":
+        command[command.index("-MAKEFLAGS") + 1] += f" -f {os.path.join(HERE, 'testbench.mk')}"
+    # The runtime is compiled with the same flags in every build of one optimization level, so
+    # a build copies the objects of one done before it. Make's -o keeps them, because they
+    # depend on the makefile that each verilation writes anew.
+    obj = os.path.join(workdir, "obj")
+    donor = RUNTIME.get(optimize)
+    if donor:
+        os.makedirs(obj, exist_ok=True)
+        runtime = [name for name in os.listdir(donor)
+                   if name.startswith("verilated") and name.endswith((".o", ".d"))]
+        for name in runtime:
+            shutil.copy(os.path.join(donor, name), obj)
+        keep = " ".join(f"-o {name}" for name in runtime if name.endswith(".o"))
+        command[command.index("-MAKEFLAGS") + 1] += " " + keep
     log_path = os.path.join(workdir, "build.log")
     open(log_path, "w").close()
     start = time.time()
     status, cpu = run_logged(command, log_path, max(run["timeout"] for run in runs), ROOT)
-    return key, status, time.time() - start, cpu, os.path.join(workdir, "obj", "sim"), log_path
+    if status == 0:
+        RUNTIME.setdefault(optimize, obj)
+    return key, status, time.time() - start, cpu, os.path.join(obj, "sim"), log_path
 
 
 def simulate(run, binary, build_root, seed):
