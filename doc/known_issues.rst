@@ -72,11 +72,6 @@ Targets not yet met
   failed one check under Verilator because of a fault in the bench. With
   the bench fixed, it built and passed alone with coverage (319 s of CPU)
   and is back in the run list, but no whole run with it has been judged.
-  The whole run took 874 s of wall time and 2,503 s of CPU on two jobs of
-  the shared machine, so with the bench about 2,820 s, about 24 minutes on
-  two free cores. The whole of ``make ci`` with coverage has not been timed
-  on two free cores, and the sum of the steps' estimates is about 52
-  minutes, inside the 60-minute limit and above the aim of 30.
 - Formal proofs of two of the three invariants are partial (``doc/arch/formal.rst``):
 
   - the input buffer sum of free, queued and reserved cells and upstream
@@ -158,16 +153,17 @@ Weaknesses found
   ``IRQ_STATUS`` bit, and an error meeting a write to ``ECC_COUNT``. The
   register file and error counter unit tests cover them.
 - A statistics count past 2^32 is tested in the statistics unit test only.
-- ``make ci`` with coverage passed on a fresh clone of ``a0f368a`` with an
-  empty ``HOME`` in 44 min 40 s on three cores of the shared machine, using
-  6,735 s of CPU, of which coverage took 2,845 s. On two free cores that is
-  at least 56 minutes, inside the 60-minute limit by a small margin and far
-  above the aim of 30. It has not been timed on a 2-core machine of its
-  own. The steps' CPU times and the ten slowest tests are in
-  ``doc/results.rst`` (CI run time). The wall-clock limits of
-  ``dv/tests.list`` hold only on a machine that is not shared: at load
-  averages near 60, ``top_isolation_rtt256`` and ``top_pacing`` each reached
-  their 900 s limit once and passed when run again.
+- ``make ci`` has not been run whole on two cores of a machine's own.
+  From the processor times of its steps on the shared machine
+  (``doc/results.rst``, CI run time), it takes at most about 57 minutes on
+  two cores, inside the 60-minute limit by a few minutes and far above the
+  aim of 30. The test step (about 26 of those minutes) and coverage (about
+  22) are most of it. Those processor times were taken at load averages of
+  35 to 78, where a warm ``top_smoke`` run took 2.3 times the processor
+  time measured earlier on a lightly loaded machine. At such loads the wall-clock limits of ``dv/tests.list``
+  and ``dv/cover/runs.list`` do not hold: ``top_pacing`` reached its 900 s
+  limit, and the top-level coverage build its 1,800 s limit, on
+  ``49e602c``.
 - Verilator 5.052 compiles a comparison with a state name of the input
   buffer's free list, read from the testbench through the hierarchy
   (``u_dut.u_free.FLUSH_SETTLE``), as a comparison with the value of the
@@ -175,11 +171,6 @@ Weaknesses found
   A small case with the enumeration in a module given a parameter
   override stopped Verilator with an internal fault, and the same case
   without the override compiled correctly.
-- The coverage runs have been timed only on the shared machine, at load
-  averages of 13 to 60 on its 8 cores, where their wall times are far
-  longer than on two free cores. Their CPU times are in the Coverage
-  section of ``doc/results.rst`` and are the figures to compare with the
-  CI budget.
 - Verilator copies the bus tasks of the top-level testbench into each of
   their callers, which makes the memory error test the largest function of
   the model. They stay module tasks, because Verilator commits a

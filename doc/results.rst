@@ -267,151 +267,98 @@ Checks
 CI run time
 -----------
 
-We timed each step of ``make ci`` with ``JOBS=2``, pinned to two cores with
-``taskset -c`` and with an empty ``HOME``. Other jobs kept the machine's 8
-cores at load averages of 12 to 61 through every run, so each of our jobs
-got a fifth to a half of a core. The processor time (user and system time of
-the step and every process it starts) changes little with that load, and
-the wall time grows with it. On two cores of its own, a step that keeps both
-cores busy needs about half its processor time, and a step that runs one job
-at a time needs all of it. The last column is that estimate.
+We ran each step of ``make ci`` from a fresh clone with an empty ``HOME``,
+pinned to two cores with ``taskset -c`` and with ``JOBS=2``, once on
+``49e602c`` (before) and for the changed steps on ``9b25d0e`` (after).
+Other jobs kept the machine's 8 cores at load averages of 35 to 78, so the
+wall times are several times what two cores of a machine's own would take.
+The processor time (user and system time of the step and of every process
+it waited for) is the figure to compare, but it grows with that load too.
+A warm ``top_smoke`` run took 12.6 s of processor time at a load of about
+60, where 5.0 to 5.5 s were measured earlier on a lightly loaded machine.
+The last column halves the processor time of the steps that keep both
+cores busy, so it is an upper bound.
 
 .. list-table::
    :header-rows: 1
 
    * - Step
      - Commit
+     - Result
      - Wall (s)
      - Processor (s)
-     - Load average, start and end
-     - Two free cores, estimate (s)
-   * - lint
-     - ``fc0cc9a``
-     - 500
-     - 429
-     - 12.7 and 25.3
-     - 429
-   * - test
-     - ``fc0cc9a``
-     - 3,198
-     - 2,431
-     - 25.3 and 30 to 61 during the run
-     - 1,216
-   * - elab
-     - ``fc0cc9a``
-     - 772
-     - 76
-     - 42.3 and 51.2
-     - 76
-   * - formal
-     - ``fc0cc9a``
-     - 735
-     - 242
-     - 51.2 and 39.5
-     - 121
-   * - mutants
-     - ``fc0cc9a``
-     - 816
-     - 437
-     - 30.5 and 50.0
-     - 219
-   * - lint
-     - ``4e2a91f``
-     - not run
-     - 429 (same jobs)
-     - not run
-     - 315
-   * - mutants
-     - ``4e2a91f``
-     - 578
-     - 167
-     - 38.0 and 46.2
-     - 84
-   * - mutants, register file watchdog shortened
-     - ``c77482a``
-     - not run whole
-     - 96
-     - 40 to 46
-     - 48
+     - Load, start and end
+     - Two cores, estimate (s)
+   * - ``make lint``
+     - ``49e602c``
+     - pass
+     - 342
+     - 455
+     - 0.0 and 34.9
+     - 327
+   * - ``make test``
+     - ``49e602c``
+     - 95 passed, ``top_pacing`` at its 900 s limit
+     - 5,377
+     - 3,307
+     - 34.9 and 56.7
+     - 1,654
+   * - ``make elab``
+     - ``49e602c``
+     - pass
+     - 711
+     - 74
+     - 68.3 and 50.3
+     - 74
+   * - ``make coverage``
+     - ``49e602c``
+     - top-level build stopped at its 1,800 s limit
+     - 2,026
+     - 1,503 without the top level
+     - 66.1 and 68.3
+     - about 1,500 with the top level's earlier 1,496 s
+   * - ``make formal``
+     - ``49e602c``
+     - 34 passed
+     - 1,347
+     - 385
+     - 50.3 and 78.1
+     - 193
+   * - ``make mutants``
+     - ``49e602c``
+     - 30 killed
+     - 311
+     - 83
+     - 56.7 and 53.7
+     - 42
+   * - ``make coverage``
+     - ``9b25d0e``
+     - pass, 98.9 % of lines, 97.1 % of branches, every cover point hit
+     - 2,146
+     - 2,613
+     - 67.3 and 41.8
+     - 1,307
 
-Notes on the rows:
+The other steps were not run again on ``9b25d0e``. ``make checks`` runs
+the jobs of ``make lint`` and ``make elab`` in one pool, so it is bounded by
+the radix-16 lint (327 s), beside 202 s of the other jobs. It was not
+timed, because the radix-16 lint (5.7 GB) and the full build's synthesis
+lint (4.1 GB) then run together and the machine had 7 GB free.
+``make test`` drops the eight ``top_corner_*`` rows, 161 s of the 3,307.
+``make formal`` and ``make mutants`` are unchanged. The sum of the
+estimates is about 63 minutes before and 57 after, so CI stays inside the
+60-minute limit only by a few minutes and far above the aim of 30.
 
-- The ``fc0cc9a`` test step failed only because ``top_isolation_rtt256``
-  reached its 900 s wall-clock limit at that load. Every other required
-  test passed.
-- On ``4e2a91f`` the lint tops run as jobs of their own. The radix-16 core
-  alone took 301 s of processor time and 314 s of wall time in the
-  ``fc0cc9a`` run, so it bounds the step on two free cores, and the other
-  two Verilator tops and slang (about 130 s together) fit beside it. Run
-  together, the jobs need about 7.5 GB, so the step was not timed again
-  on the shared machine, where that takes two memory slots.
-- Synthesis lint reads the full and layout builds one after the other.
-  Together they need 76 s of processor time, and the full build holds
-  4.1 GB.
-- The test step of ``4e2a91f`` differs from ``fc0cc9a`` only in the compile
-  cache. On seven top-level tests run at a load of about 45, once with the
-  cache and once without, it saved 11 of 121 s of processor time. The two
-  tests that started first compiled in both runs. Three of the five after
-  them reused the compile (3.3 to 5.3 s saved each), and two compiled
-  again. Of the 41 top-level tests in CI at radix 8 and in the layout
-  build, 38 can reuse a compile, which at 2.5 to 5 s each is roughly 100
-  to 200 s of processor time. The whole step on ``4e2a91f`` did not finish
-  in this round (at that load it ran at a tenth of a core a job).
-- The ``4e2a91f`` mutant run took its baseline from the verdicts of the
-  ``fc0cc9a`` test step, which ran the same RTL and tests. Of its 167 s,
-  the three register file mutants that keep the test from finishing took
-  124 s, because only the testbench watchdog kills them. ``c77482a`` sets
-  that watchdog for ``csr_full`` to 600,000, 2.3 times the 262,865 at
-  which the test ends, and the three then took 17 to 18 s each instead of
-  39 to 43. The last mutants row is the ``4e2a91f`` run with those three
-  times. The two waived survivors still run in full (12 s and 6 s).
-- Every other mutant now ends at its first failed check in 0 to 2 s. Before,
-  six of them ran until their errors filled the 64 MB log cap, and each
-  test named by a row ran once more unmutated.
-
-The ten slowest tests of the ``fc0cc9a`` run are below. Wall times grew
-through the run with the load, so their order is only rough. Every
-top-level test at radix 8 spends about 5 s of processor time compiling the
-bench (10.0 to 10.6 s for ``top_smoke`` without the compile cache, 5.0 to
-5.5 s with it, on a lightly loaded machine). The rest is simulated cycles.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Test
-     - Wall (s)
-     - Where the time goes
-   * - ``top_isolation_rtt256``
-     - 901, stopped at its limit
-     - 205,087 cycles in two windows with a 256-cycle credit round trip
-   * - ``top_credits``
-     - 531
-     - simulated traffic, 231,848 checks (the log gives no cycle count)
-   * - ``top_pacing``
-     - 467
-     - 740,145 simulated cycles
-   * - ``top_latency_full``
-     - 343
-     - compile and set-up of the radix-64 build, then four packets (235 s
-       of processor time and 3.8 GB on ``4e2a91f``)
-   * - ``top_throughput``
-     - 322
-     - 208,129 cycles, the 200,000-cycle target window after warm-up
-   * - ``top_isolation``
-     - 285
-     - 414,655 cycles, the target windows without and with the hotspot
-   * - ``top_disable``
-     - 252
-     - 13,382 cycles, 100,679 checks (slow cycles, not many)
-   * - ``top_converge``
-     - 212
-     - 41,206 cycles with a 256-cycle credit round trip
-   * - ``top_fairness_classes``
-     - 186
-     - 227,766 cycles, the target window
-   * - ``top_fairness_inputs``
-     - 155
-     - 215,071 cycles, the target window
+The coverage run on ``9b25d0e`` had every time limit of its run list raised
+fourfold for the load, and its top-level build took 1,664 s of wall time,
+inside the 1,800 s of the list. Each unit bench build after the first took
+about 20 s less processor time (``cov_csr`` 71 s against 97 s), and the
+main test process of the top-level bench took 20.9 s to compile at ``-O0``
+against 107.5 s at ``-O1`` (that file compiled alone from the build's
+makefile). The twelve top-level runs took 319 s. The slowest tests of
+``make test`` took 251 s (``top_latency_full``, limit 1,800 s) and 253 s
+(``top_pacing``, limit 900 s, run alone after its time-out), so the limits
+hold on two cores of a machine's own.
 
 Simulation speed
 ----------------
