@@ -143,36 +143,51 @@ module gr_ibuf_free #(
   logic [COUNT_W-1:0] list_count_q;
   logic [COUNT_W-1:0] count_up;
   logic [COUNT_W-1:0] count_down;
-  logic               list_head_valid_q;
-  logic [ ADDR_W-1:0] list_head;
   logic               list_push;
   logic [ ADDR_W-1:0] list_push_addr;
   logic               list_read;
+  logic [ ADDR_W-1:0] list_stage;  // entry in the RAM read stage
   logic [        1:0] list_err;
   logic [        1:0] list_scrub_err;
   logic               list_hold;
   logic               list_hold_q;
   logic               list_init_done;
-  logic               list_read_q;
-  logic               list_head_ok;
+  logic               list_read_q;  // read in flight
+  logic               list_arrive_q;  // read entry in the stage this cycle
+  logic               stage_held_q;  // good entry kept in the stage from an earlier cycle
+  logic               stage_ok;
+  logic               list_head_valid_q;
+  logic [ ADDR_W-1:0] list_head_q;
+  logic               take_head;
+  logic               take_stage;
+  logic [        1:0] list_ready;  // entries in the head, the stage and in flight
+  logic               list_room;
 
   function automatic logic [ADDR_W-1:0] next_addr(logic [ADDR_W-1:0] addr);
     return (addr == ADDR_W'(CFG.ibuf_cells - 1)) ? '0 : addr + 1'b1;
   endfunction
 
-  // The RAM output register doubles as the prefetched head. An entry that cannot be
-  // corrected is dropped and the next one read at once. It follows a take in the
-  // first cycle of a slot, so the next write finds the new head in time.
-  assign lost_free    = list_read_q && list_err[1];
-  assign list_head_ok = list_head_valid_q && !lost_free;
-  assign count_up     = list_count_q + 1'b1;
-  assign count_down   = list_count_q - 1'b1;
-  assign list_read    = (list_count_q != '0) && (!list_head_ok || take_list) && !list_hold_q;
+  // Two entries are kept ready in registers: the head and the RAM's read stage,
+  // which holds the decoded word two cycles after its read. A cell takes the
+  // head, or the stage while the head is empty, so the cell RAM enable and
+  // address start at flops and not at the list decode. An entry that cannot be
+  // corrected is dropped at the stage and another read. With a read for every
+  // take, one lost entry is replaced before the next write slot.
+  assign lost_free  = list_arrive_q && list_err[1];
+  assign stage_ok   = stage_held_q || (list_arrive_q && !list_err[1]);
+  assign take_head  = take_list && list_head_valid_q;
+  assign take_stage = take_list && !list_head_valid_q;
+  assign list_ready = 2'(list_head_valid_q) + 2'(stage_ok) + 2'(list_read_q);
+  assign list_room  = (list_ready - 2'(take_list)) < 2'd2;
+  assign count_up   = list_count_q + 1'b1;
+  assign count_down = list_count_q - 1'b1;
+  assign list_read  = (list_count_q != '0) && list_room && !list_hold_q;
 
   gr_ram_1r1w #(
-      .DEPTH(CFG.ibuf_cells),
-      .WIDTH(ADDR_W),
-      .SCRUB(1'b1)
+      .DEPTH     (CFG.ibuf_cells),
+      .WIDTH     (ADDR_W),
+      .SCRUB     (1'b1),
+      .READ_STAGE(1'b1)
   ) u_list_ram (
       .clk           (clk),
       .rst_n         (rst_n),
@@ -181,7 +196,7 @@ module gr_ibuf_free #(
       .wr_data       (list_push_addr),
       .rd_en         (list_read),
       .rd_addr       (list_rd_ptr_q),
-      .rd_data       (list_head),
+      .rd_data       (list_stage),
       .rd_err        (list_err),
       .scrub_en      (scrub_en),
       .scrub_interval(scrub_interval),
@@ -198,14 +213,21 @@ module gr_ibuf_free #(
       list_head_valid_q <= 1'b0;
       list_hold_q       <= 1'b0;
       list_read_q       <= 1'b0;
+      list_arrive_q     <= 1'b0;
+      stage_held_q      <= 1'b0;
     end else if (reinit) begin
       list_wr_ptr_q     <= '0;
       list_rd_ptr_q     <= '0;
       list_count_q      <= '0;
       list_head_valid_q <= 1'b0;
+      list_read_q       <= 1'b0;
+      list_arrive_q     <= 1'b0;
+      stage_held_q      <= 1'b0;
     end else begin
-      list_hold_q <= list_hold;
-      list_read_q <= list_read;
+      list_hold_q   <= list_hold;
+      list_read_q   <= list_read;
+      list_arrive_q <= list_read_q;
+      stage_held_q  <= stage_ok && list_head_valid_q && !take_head;
       if (list_push) begin
         list_wr_ptr_q <= next_addr(list_wr_ptr_q);
       end
@@ -213,19 +235,27 @@ module gr_ibuf_free #(
         list_rd_ptr_q <= next_addr(list_rd_ptr_q);
       end
       list_count_q <= (list_push == list_read) ? list_count_q : (list_push ? count_up : count_down);
-      if (list_read) begin
-        list_head_valid_q <= 1'b1;
-      end else if (take_list) begin
-        list_head_valid_q <= 1'b0;
-      end else if (lost_free) begin
-        list_head_valid_q <= 1'b0;
+      if (take_head || !list_head_valid_q) begin
+        if (stage_ok && !take_stage) begin
+          list_head_valid_q <= 1'b1;
+        end else begin
+          list_head_valid_q <= 1'b0;
+        end
       end
     end
   end
 
-  assign alloc_valid = bump_avail || list_head_ok;
-  assign alloc_addr  = bump_avail ? bump_q[ADDR_W-1:0] : list_head;
-  assign free_cells  = (CAPACITY - bump_q) + list_count_q + COUNT_W'(list_head_ok);
+  // The stage moves into an empty or taken head
+  always_ff @(posedge clk) begin
+    if (!list_head_valid_q || take_head) begin
+      list_head_q <= list_stage;
+    end
+  end
+
+  assign alloc_valid = bump_avail || list_head_valid_q || stage_ok;
+  assign alloc_addr  = bump_avail ? bump_q[ADDR_W-1:0] : (list_head_valid_q ? list_head_q : list_stage);
+  assign free_cells  = (CAPACITY - bump_q) + list_count_q + COUNT_W'(list_read_q)
+      + COUNT_W'(list_head_valid_q) + COUNT_W'(stage_ok);
 
   // ARRIVAL LOG
   // Every written cell address is logged in arrival order. A linked packet skips
@@ -496,6 +526,7 @@ module gr_ibuf_free #(
   flush_state_e                flush_state_q;
   logic         [  PORT_W-1:0] flush_port_q;
   logic         [VC_IDX_W-1:0] flush_vc_q;
+  logic         [   VOQ_W-1:0] flush_voq_q;  // VOQ of flush_vc_q, kept off the VOQ lookups
   logic         [SETTLE_W-1:0] settle_q;
   logic         [  ADDR_W-1:0] flush_tail_q;
   logic         [  ADDR_W-1:0] flush_cell_q;
@@ -526,7 +557,7 @@ module gr_ibuf_free #(
     return VOQ_W'(port) * VOQ_W'(VCS) + VOQ_W'(vc);
   endfunction
 
-  assign voq = voq_of(flush_port_q, flush_vc_q);
+  assign voq = flush_voq_q;
   assign voq_vc = flush_vc_q;
   assign at_tail = (flush_cell_q == flush_tail_q);
   assign last_vc = (flush_vc_q == VC_IDX_W'(VCS - 1));
@@ -568,6 +599,7 @@ module gr_ibuf_free #(
       flush_state_q <= FLUSH_IDLE;
       flush_port_q  <= '0;
       flush_vc_q    <= '0;
+      flush_voq_q   <= '0;
       settle_q      <= '0;
       reinit        <= 1'b0;
       flush_tail_q  <= '0;
@@ -587,6 +619,7 @@ module gr_ibuf_free #(
           if (cmd_valid) begin
             flush_port_q <= cmd_port;
             flush_vc_q   <= '0;
+            flush_voq_q  <= voq_of(cmd_port, '0);
             settle_q     <= '0;
             if (cmd_port == port_index) begin
               reinit        <= 1'b1;
@@ -613,6 +646,7 @@ module gr_ibuf_free #(
             flush_state_q <= FLUSH_TAIL;
           end else if (!voq_wait) begin
             flush_vc_q    <= flush_vc_q + 1'b1;
+            flush_voq_q   <= flush_voq_q + 1'b1;
             flush_state_q <= last_vc ? FLUSH_IDLE : FLUSH_QUERY;
           end
         end
@@ -655,6 +689,7 @@ module gr_ibuf_free #(
               first_held_q <= 1'b0;
             end else if (at_tail) begin
               flush_vc_q    <= flush_vc_q + 1'b1;
+              flush_voq_q   <= flush_voq_q + 1'b1;
               flush_state_q <= last_vc ? FLUSH_IDLE : FLUSH_QUERY;
             end else if (walk_uncorr) begin
               flush_state_q <= FLUSH_QUERY;
@@ -707,7 +742,11 @@ module gr_ibuf_free #(
   assign mask_port    = flushing ? flush_port_q : cmd_port;
 
   // ASSERTIONS
+  logic [VOQ_W-1:0] voq_expected;
   log_ptr_t log_oldest;
+
+  assign voq_expected = voq_of(flush_port_q, flush_vc_q);
+
   always_comb begin
     log_oldest = log_record_ptr_q;
     if (walk_active_q) begin
@@ -722,6 +761,14 @@ module gr_ibuf_free #(
   a_alloc_available :
   assert property (@(posedge clk) disable iff (!rst_n) alloc_take |-> alloc_valid)
   else $error("gr_ibuf_free: cell written with no free address");
+
+  a_stage_free :
+  assert property (@(posedge clk) disable iff (!rst_n) list_arrive_q |-> !stage_held_q)
+  else $error("gr_ibuf_free: free list entry read into a full stage");
+
+  a_list_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) list_ready <= 2'd2)
+  else $error("gr_ibuf_free: more than two free list entries ready or in flight");
 
   a_take_in_slot :
   assert property (@(posedge clk) disable iff (!rst_n) alloc_take |-> alloc_go)
@@ -763,6 +810,10 @@ module gr_ibuf_free #(
   a_flush_head_phase :
   assert property (@(posedge clk) disable iff (!rst_n) head_rd_en |-> !slot_start)
   else $error("gr_ibuf_free: flush head read outside the second cycle of a slot");
+
+  a_flush_voq :
+  assert property (@(posedge clk) disable iff (!rst_n) busy |-> (voq == voq_expected))
+  else $error("gr_ibuf_free: flush VOQ register disagrees with its port and VC");
 
   a_one_command :
   assert property (@(posedge clk) disable iff (!rst_n) cmd_valid |-> !busy)
