@@ -587,8 +587,9 @@ module gr_obuf #(
   end
 
   gr_ram_sp #(
-      .DEPTH(CELLS),
-      .WIDTH(CELL_W)
+      .DEPTH     (CELLS),
+      .WIDTH     (CELL_W),
+      .READ_STAGE(1'b1)
   ) u_cell_ram (
       .clk   (clk),
       .rst_n (rst_n),

@@ -207,6 +207,7 @@ module gr_obuf_queues #(
     logic         refill_done;
     logic         fetch_lost;
     logic         append;
+    logic         append_write;  // payload write, also under a clear
     desc_t        append_desc;
     front_count_t kept;
 
@@ -215,16 +216,19 @@ module gr_obuf_queues #(
     assign refill_done = refill_done_q[q];
     assign fetch_lost = info_err[1] || (next_err[1] && (rest_q[q] > count_t'(1)));
     assign refill_error[q] = refill_done && fetch_lost;
-    assign append = !clear[q] && ((refill_done && !fetch_lost) || (to_front[q] && !(landing[q] && pop[q])));
+    assign append_write = (refill_done && !fetch_lost) || (to_front[q] && !(landing[q] && pop[q]));
+    assign append = append_write && !clear[q];
     assign append_desc = refill_done ? fetched : splice_desc;
     assign kept = front_count_q[q] - front_count_t'(pop_front[q]);
 
-    // Front payload needs no reset, front_count_q qualifies it.
+    // Front payload needs no reset, front_count_q qualifies it. A clear empties
+    // the front by its count alone, so the fence that follows the context RAM
+    // decode stays off the payload's enables.
     always_ff @(posedge clk) begin
       if (pop_front[q]) begin
         front_q[q][0] <= front_q[q][1];
       end
-      if (append) begin
+      if (append_write) begin
         front_q[q][kept[0]] <= append_desc;
       end
     end
@@ -233,7 +237,6 @@ module gr_obuf_queues #(
       if (!rst_n) begin
         front_count_q[q] <= '0;
         rest_q[q]        <= '0;
-        fetch_pid_q[q]   <= '0;
         rest_tail_q[q]   <= '0;
         busy_q[q]        <= 1'b0;
       end else if (clear[q]) begin
@@ -256,17 +259,23 @@ module gr_obuf_queues #(
           busy_q[q] <= 1'b0;
         end
 
-        // The next-packet word is only meaningful while another packet was
-        // already queued behind the one just fetched.
-        if (refill_done && !refill_error[q] && (rest_q[q] > count_t'(1))) begin
-          fetch_pid_q[q] <= next_rdata;
-        end else if (to_rest[q] && ((rest_q[q] == '0) || refill_done)) begin
-          fetch_pid_q[q] <= splice_desc.pid;
-        end
-
         if (to_rest[q]) begin
           rest_tail_q[q] <= splice_desc.pid;
         end
+      end
+    end
+
+    // The next-packet word is only meaningful while another packet was already
+    // queued behind the one just fetched. The fetch pointer is read only while
+    // packets are linked behind the front, so a clear leaves it as it is. That
+    // keeps a fence, which waits for the context RAM decode, off its enable.
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        fetch_pid_q[q] <= '0;
+      end else if (refill_done && !refill_error[q] && (rest_q[q] > count_t'(1))) begin
+        fetch_pid_q[q] <= next_rdata;
+      end else if (to_rest[q] && ((rest_q[q] == '0) || refill_done)) begin
+        fetch_pid_q[q] <= splice_desc.pid;
       end
     end
 

@@ -40,7 +40,6 @@ module gr_obuf_read #(
   typedef logic [CELLS_W-1:0] cells_t;
   typedef logic [gr_pkg::GR_VC_W-1:0] vc_t;
   typedef logic [BEAT_W-1:0] data_t;
-  typedef logic [$bits(rd_beat.sb)-1:0] sb_bits_t;
 
   // EGRESS READ
   // A rd with nothing started on its VC starts the head packet. The next cell
@@ -134,10 +133,11 @@ module gr_obuf_read #(
   assign read_link_addr = read_link_addr_q;
 
   // READ DATA
-  // Beat 0 leaves from the RAM output two cycles after the read, beat 1 the
-  // cycle after. The RAM output holds because the next read is two cycles on.
-  // An uncorrectable cell word poisons both beats, and the ECN mark of a
-  // packet rides on its first cell.
+  // The cell RAM has a register after its decoder, so the whole cell word is in
+  // flops two cycles after the read and beat 0 leaves from it at once. The stage
+  // holds for beat 1, because the next read is two cycles on and lands in the
+  // stage a cycle after beat 1. The uncorrectable flag comes with beat 0 only
+  // and is kept for beat 1. The ECN mark of a packet rides on its first cell.
   var type (rd_beat.sb) fill_sb;
   var type (rd_beat.sb) cell_sb;
   logic                 fill_q;
@@ -150,14 +150,11 @@ module gr_obuf_read #(
   logic                 beat1_due_q;
   logic                 out_valid_q;
   logic                 out_beat_q;
-  data_t                out_data_q;
-  sb_bits_t             out_sb_q;
+  logic                 out_fill_q;
+  var type (rd_beat.sb) out_fill_sb_q;
   logic                 out_mark_q;
-
-  always_comb begin
-    cell_sb        = cell_rdata.sb;
-    cell_sb.poison = cell_sb.poison | cell_error;
-  end
+  logic                 out_error_q;  // uncorrectable cell word, for beat 1
+  data_t                cell_data;
 
   always_comb begin
     fill_sb        = '0;
@@ -174,6 +171,8 @@ module gr_obuf_read #(
       beat1_due_q <= 1'b0;
       out_valid_q <= 1'b0;
       out_beat_q  <= 1'b0;
+      out_fill_q  <= 1'b0;
+      out_error_q <= 1'b0;
     end else begin
       fill_q      <= rd.valid && read_fill;
       fill_due_q  <= fill_q;
@@ -181,6 +180,12 @@ module gr_obuf_read #(
       beat1_due_q <= beat0_due_q;
       out_valid_q <= beat0_due_q || beat1_due_q;
       out_beat_q  <= beat1_due_q;
+      if (beat0_due_q) begin
+        out_fill_q <= fill_due_q;
+      end
+      if (out_valid_q && !out_beat_q) begin
+        out_error_q <= cell_error;
+      end
     end
   end
 
@@ -192,33 +197,25 @@ module gr_obuf_read #(
     end
     mark_due_q <= mark_q;
     if (beat0_due_q) begin
-      out_mark_q <= mark_due_q;
-      out_data_q <= cell_rdata.beat0;
-      out_sb_q   <= fill_due_q ? fill_sb : cell_sb;
-    end else if (beat1_due_q) begin
-      out_data_q <= cell_rdata.beat1;
+      out_mark_q    <= mark_due_q;
+      out_fill_sb_q <= fill_sb;
     end
   end
 
-  // Filler data is zeroed after the register, on both beats, which keeps the
-  // select off the cell RAM decode. Beat 1 of a filler used to carry whatever
-  // the RAM output held.
-  logic out_fill_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      out_fill_q <= 1'b0;
-    end else if (beat0_due_q) begin
-      out_fill_q <= fill_due_q;
-    end
+  // Filler data is zeroed and its sideband chosen after the registers, so the
+  // filler select is not behind the cell RAM decode.
+  always_comb begin
+    cell_sb        = cell_rdata.sb;
+    cell_sb.poison = cell_sb.poison | (out_beat_q ? out_error_q : cell_error);
+    cell_data      = out_beat_q ? cell_rdata.beat1 : cell_rdata.beat0;
   end
 
   always_comb begin
     rd_beat         = '0;
     rd_beat.valid   = out_valid_q;
     rd_beat.beat    = out_beat_q;
-    rd_beat.data    = out_fill_q ? '0 : out_data_q;
-    rd_beat.sb      = out_sb_q;
+    rd_beat.data    = out_fill_q ? '0 : cell_data;
+    rd_beat.sb      = out_fill_q ? out_fill_sb_q : cell_sb;
     rd_beat.sb.mark = out_mark_q;
   end
 
