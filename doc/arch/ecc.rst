@@ -156,8 +156,10 @@ slice paths that still fail before repair (the link RAM reads of both
 buffers). With ``READ_STAGE`` set, the corrected word and ``rd_err`` are
 registered after the decoder and appear two cycles after the read. The
 register holds the word until the next read, so the wrapper keeps no other
-hold. No owner sets it yet, because each must move its use of the read data
-one cycle later.
+hold. An owner must move its use of the read data one cycle later. The input
+buffer's free list RAM (with the scrubber) and the output buffer's cell RAM
+set it, and the input buffer and output buffer notes describe how each
+absorbs the cycle.
 
 Wrapper ports
 -------------

@@ -227,7 +227,7 @@ those of the pipelines below (D for dequeue, K for link, A for announce).
        the scan
      - read for dequeue (D1), write by dequeue (D3)
 
-The free list is also read in any cycle to refill its prefetched head. The
+The free list is also read in any cycle to refill its two ready entries. The
 scan of fenced VOQs holds the record intake for the phase 0 of its read, so
 that no link reads or updates the count word beside it.
 
@@ -241,8 +241,27 @@ and from the free list after that. Within a packet, each cell is linked
 behind the previous one as it is written. Every written address is also
 pushed into the arrival log.
 
-A cell that finds no free address in its phase 0 (the free list's head not
-valid) is not written. Its credit was used, so it stays in the occupancy of
+The free list keeps two entries ready in registers, so the cell RAM's enable
+and address come from flops and not from the list RAM's SECDED decode:
+
+- The list RAM wrapper has a register after its decoder (``READ_STAGE``), so
+  a read entry and its error flags are in that stage two cycles after the
+  read. A good entry stays there until it moves on.
+- The head register takes the stage's entry when it is empty or taken.
+- A cell takes the head, or the stage's entry while the head is empty.
+- A read is issued in any cycle in which fewer than two entries would be
+  ready or in flight after the cycle's take, and the RAM holds one.
+
+An uncorrectable entry is dropped at the stage and a new read is issued in
+the same cycle. At one cell per slot, each take starts a read that lands in
+time for the next write slot. One lost entry is therefore replaced before
+the head is needed again, and a cell is written from the stage while the
+head refills. When the list was empty, a returned cell can be taken three
+cycles after its push. A cell paid for by that free cell comes much later,
+because its credit must first reach the sender.
+
+A cell that finds no free address in its phase 0 (neither the head nor the
+stage valid) is not written. Its credit was used, so it stays in the occupancy of
 its arrival VC, and the packet is marked lost. No later cell of a lost packet
 is written either, because it would be linked behind a cell that has no
 address. This can happen in two ways:
@@ -250,8 +269,8 @@ address. This can happen in two ways:
 - a free list entry was lost while every free cell was promised, and the
   sender then used every credit before a cell was freed (see Credits and
   accounting);
-- two or more entries in a row were lost, so the refill of the head is not
-  done by the next phase 0.
+- two or more entries in a row were lost, so neither the head nor the stage
+  is refilled by the next phase 0.
 
 The assembly registers count the written and the skipped cells apart. The
 skipped cells are not logged, so the arrival log still holds exactly the
@@ -501,7 +520,7 @@ effect of an uncorrectable word depends on where it was read:
      - link into a non-empty VOQ (K0)
      - fence and filler, the link word is not written
    * - free list
-     - refill of the prefetched head
+     - refill of the ready entries, at the read stage
      - the entry is dropped and the next one read, the cell goes out of use
    * - arrival log
      - drop walk
@@ -708,8 +727,9 @@ These hold in every cycle and are concurrent assertions in the RTL:
 - Free + queued + in assembly + stranded + out of use + outstanding credits +
   discarded = ``ibuf_cells`` + debt, and in the credit module free + held +
   owed + outstanding + out of use = ``ibuf_cells`` + debt.
-- The cells in the bump region, the free list and its prefetched head, plus
-  a free list entry lost in the last two cycles, plus the debt, equal free
+- The cells in the bump region, the free list, its read in flight and its
+  two ready entries, plus a free list entry lost in the last two cycles,
+  plus the debt, equal free
   plus outstanding credits plus a cell in the holding register plus the
   unwritten cells plus discarded.
 - The cell RAM is written only at a valid free address, a cell is linked
@@ -799,6 +819,20 @@ Timing notes
   the input slice. It holds the announce pick as a whole in its cycle rather
   than masking its port, so it only gates the pick's valid. Only the link and
   announce stages compare its port.
+- The cell RAM's enable and address, and the arrival log's write data, come
+  from the free list's head and read stage registers and the bump pointer.
+  With the list entry's decode in front of the enable, one net drove every
+  cell RAM macro, and the input slice failed static timing before repair by
+  233.5 ps there (``make synth``, ``750b140``). On ``e7747be`` no failing
+  path starts at the free list RAM. The flush walk keeps its VOQ number in a
+  register beside its VC, so the VOQ lookups that answer its query do not
+  follow a multiply.
+- ``make synth`` gave ``in_slice`` -197.7 ps before repair on 163 endpoints
+  and +1.3 ps in the layout estimate on ``e7747be``, the same in two runs.
+  The worst groups before repair are the credit module's used count into its
+  free count and credits, the flush port into the announce fence flag, and
+  the record queue head into the announce state. The worst path of the
+  estimate runs from the link RAM's decode into the announce fence flag.
 - Every read by a signal index whose range passes the end of its array (a VC
   index of 4 bits into 12 flags, a VOQ index of 10 bits into 768 entries) is
   written as a compare against each constant index, so an index past the end

@@ -210,12 +210,13 @@ Read pipeline
      - cell RAM read, link RAM read for the next cell of the packet, cell
        returned to the free list and reported on ``ob_free``
    * - t+2
-     - RAM outputs valid, read pointer updated
+     - link RAM output valid, read pointer updated, the cell word decoded into
+       the cell RAM's read stage
    * - t+3
-     - beat 0 on ``rd_beat``
+     - beat 0 on ``rd_beat`` from the read stage
    * - t+4
-     - beat 1 on ``rd_beat`` (the RAM output holds, because the next read is in
-       t+3 at the earliest and lands at the end of it)
+     - beat 1 on ``rd_beat`` (the read stage holds, because the next read is
+       in t+3 at the earliest and lands in the stage at the end of t+4)
 
 The link is read a cycle after ``rd`` so that the link RAM is never read on two
 cycles in a row (see below). An ``rd`` in t+2 on the same VC takes the address
@@ -510,9 +511,14 @@ formed ahead and they only select at the registers:
 - A queue pops from its own VC's started flag and ``rd`` select, with no
   select of the started count across VCs.
 
-Filler data is zeroed after the read data register, on both beats, by a flag
-registered with beat 0, so the filler select is not behind the cell RAM
-decode.
+The cell RAM wrapper has a register after its decoder (``READ_STAGE``), which
+holds the whole cell word, both beats and the sideband. ``rd_beat`` is driven
+from that stage through the beat select, so the SECDED decode of the
+1,064-bit word has a cycle of its own and the read costs no extra cycle. The
+uncorrectable flag comes from the stage with beat 0 and is kept in a flop for
+beat 1. Filler data is zeroed and the filler sideband chosen after the
+registers, by a flag registered with beat 0, so the filler select is not
+behind the cell RAM decode either.
 
 The RAM wrappers decode the array word alone. A word returned by the
 write-first bypass was just written as a whole code word, so it needs no
@@ -522,7 +528,9 @@ the error flags, which start the filler and fence paths above.
 The splice stage keeps the VC queue a packet joins (one-hot) and its drop flag
 in registers of their own. A queue cleared by a fence can still win a refill,
 whose fetch is then dropped, so the clear stays off the packet RAM read
-address. The flush walk's cell count decode has 5 data bits and settles before
+address. A queue's fetch pointer is read only while packets are linked behind
+its front, so a clear leaves it as it is, and a fence, which follows the
+context RAM decode, does not reach its enable. The flush walk's cell count decode has 5 data bits and settles before
 the context word's error flag, which still only selects the fence and the
 splice total.
 
@@ -530,10 +538,24 @@ On the commit this work started from (``89181a0``), ``make synth`` gave
 ``out_slice`` -11.9 ps before repair and +0.4 ps in the layout estimate. One
 of its failing paths ran from the link RAM decode into the queued counts, and
 the withheld counts failed next (by up to 47 ps) as the other paths were
-shortened. The figures of the present design are in the Synthesis section of
-the results. Its worst path in the layout estimate runs from the cell RAM's
-read hold through the SECDED decode of the cell word into the read data
-register.
+shortened. On ``49e602c`` the unit gave 1.4 ps before repair, from the
+context RAM decode through a fence and the queue clear into a fetch pointer,
+and 8.0 ps in the estimate, from the cell RAM's read hold through the SECDED
+decode of the cell word into the read data register, as on ``12437e8``.
+
+With the read stage and the clear taken off the fetch pointer and the front
+payload, ``make synth`` gave ``out_slice`` +57.5 ps before repair and +7.1 ps
+in the layout estimate on ``1b89931``, the same in two runs, with no failing
+endpoint, 58,518 cells and 12,166 flops (56,021 and 11,645 on ``49e602c``).
+The worst path before repair now runs from the packet info RAM into a queue
+front. The worst path of the estimate is the decode itself, from the cell
+RAM's read hold into the read stage, which takes the whole cycle. Only a
+register on the array output in front of the decoder would shorten it, and
+that would add a cycle to ``GR_OBUF_RD_LAT``. We also tried dropping the
+storage array's read hold behind the stage, as the two-port wrapper does. On
+``1b89931`` with that change the unit had 1,077 fewer flops and +2.5 ps in
+the estimate, with the row select of the two macro rows at the head of the
+same path, so it was not kept.
 
 Contract decisions
 ------------------
