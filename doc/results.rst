@@ -333,8 +333,9 @@ is the current RTL.
 ``sched`` contains ``sched_row``, ``sched_out`` and ``sched_glue``, and
 ``xbar`` contains ``xbar_out``. On ``29d0514`` (**older RTL**) the core came
 to 34.4 M cells, 3.38 M flops, 7,876 macros and 11.2 mm² of cell and macro
-area. The two largest units need 6 GB (``xbar``) and 10 GB (``sched``) of
-memory.
+area. The whole scheduler took 555 s and 10,167 MB of memory on
+``7c8a6b4`` and the whole crossbar 338 s and 5,870 MB on ``a8ae0b3``, and
+every other unit took 13 to 171 s on ``29d0514``.
 
 Layout
 ------
