@@ -95,12 +95,14 @@ The contract between units, with its fixed latencies, is in
 Flops
 -----
 
-The first estimate put the core at 1.3 M flops. The full build holds about
-3.38 M, with the statistics banks on macros (3.48 M before). The large groups
-are below, per copy. The whole-unit counts are from ``make synth`` (see
-Synthesis in :doc:`results`), and the split of the slices is our count of the
+The first estimate put the core at 1.3 M flops. The full build held about
+3.38 M on ``29d0514``, with the statistics banks on macros. The count of the
+whole build on the current RTL has not been measured. The large groups are
+below, per copy. The whole-unit counts are from ``make synth`` (see
+Synthesis in :doc:`results`), the split of the slices is our count of the
 register names in the netlists of ``make synth ONLY='^(in_slice|out_slice)$'``
-on commit ``66d5fda``.
+on commit ``66d5fda``, and the commit of any other figure is given in its
+row.
 
 .. list-table::
    :header-rows: 1
@@ -115,21 +117,21 @@ on commit ``66d5fda``.
      - every crosspoint reads and updates its counts in every cycle, 4,096
        crosspoints at once, where a RAM gives one word per port and cycle
    * - rest of the crosspoints (request registers, VC pointers, registered
-       accepts, claim positions)
+       accepts, folds, claim positions)
      - 1
-     - 0.32 M
-     - the same
+     - 0.39 M
+     - the same (scheduler note, Request state, on ``eff05ca``)
    * - input slice, VOQ state of the announce unit
      - 64
      - 4,093
      - the pending, announced, fence and filler fields of all 768 VOQs, which
        the announce round robin and the scan read in every cycle
-   * - input slice, route tables
+   * - input slice, route unit
      - 64
-     - 4,502
-     - most of it is the switch and endpoint tables, 128 words of 17 bits
-       each, which are under the 4,096-bit macro limit, so the wrapper keeps
-       them in flops
+     - 330
+     - lookup and walk registers. The switch and endpoint tables share one
+       RAM, so every route table maps to macros (route note, Synthesis, on
+       ``7766dfd``)
    * - input slice, read hold of the cell RAM
      - 64
      - 1,042
@@ -167,8 +169,9 @@ on commit ``66d5fda``.
      - 16,110
      - registers that drive configuration, and small control state
 
-The slices come to 2.07 M and the scheduler to 1.14 M. The scheduler's request
-state alone is over half the estimate.
+On ``29d0514`` the slices held 2.09 M and the scheduler 1.17 M. The
+route tables on macros take about 290 K flops off the full build. The
+scheduler's request state alone is over half the estimate.
 
 Wires between units
 -------------------
