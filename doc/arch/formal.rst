@@ -1260,6 +1260,16 @@ time and 7 min 7 s of CPU time at a load of about 50. Earlier forms of
 eligibility, at depth 6, had no result from yices after 7 minutes and took
 about 5.5 minutes with bitwuzla, so the task assumes them for earlier
 cycles.
+
+``make formal`` (``JOBS=2``) on ``dac3a01``, with the step proofs, passed all
+42 proofs in 579 s by its own count and 10 min 36 s of wall time for the
+target, with 282 s of user and 14 s of system CPU time. The machine's load
+average fell from about 45 to 12 during the run, and a test run of two jobs
+shared it. The step proofs took:
+
+.. list-table::
+   :header-rows: 1
+
    * - Proof
      - Wall time
    * - Input buffer ``sum``, ``held``, ``links``, ``pick``, ``debt_hold``,
