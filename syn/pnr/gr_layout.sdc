@@ -8,10 +8,15 @@ create_clock -name clk -period $period [get_ports clk]
 # tree (80 ps, the low end of the units' trees at the slow corner). Against the
 # clock's own source, the minimum input delays would meet every clock tree
 # latency as a hold miss that no neighbour has.
+# Before the tree is built, clk carries the same 80 ps as ideal latency, so
+# that both ends of a port path see one edge. Without it, synthesis charges
+# the 80 ps to every input path and gives it to every output path. The
+# propagated clock replaces this latency from the clock tree on.
 # The neighbours get a fifth of the period on either side, and the minimum
 # delays stand for a flop next to the port.
 create_clock -name clk_io -period $period
 set_clock_latency -source 80 [get_clocks clk_io]
+set_clock_latency 80 [get_clocks clk]
 set port_max [expr {0.2 * $period}]
 set port_min 20
 set inputs [all_inputs -no_clocks]
