@@ -64,9 +64,18 @@ Targets not yet met
   ports are timed against a virtual clock with 80 ps of source latency,
   while the final reports give launch latencies of 97 to 256 ps at the slow
   corner for their worst skew pairs. Only the flat synthesis of the layout
-  build for the netlist runs times these paths, before layout, and its
-  layout estimate for the whole netlist misses the clock by 140 ps on
-  ``12437e8`` (``doc/results.rst``).
+  build for the netlist runs times these paths, before layout. Its layout
+  estimate for the whole netlist meets the clock with 91 ps to spare on
+  ``11014f0`` (``make pnr-netlist``), against a miss of 62 ps on
+  ``6cd4e8f``, where the constraints charged the port clock's 80 ps of
+  latency to every input, and 140 ps on ``12437e8`` (``doc/results.rst``).
+  Before repair, the paths across unit boundaries that fail on ``11014f0``
+  are the scheduler's from an output's match and grant flops to a row's
+  crosspoint counts and issue register (409 endpoints, -199.5 ps at worst),
+  from a row's accept register to an output's grant flops (16 endpoints,
+  -87.8 ps), and the crossbar's output valid flop into the output buffer's
+  context RAM read register (2 endpoints, -11.0 ps). The units have not been
+  laid out again since the change to the constraints.
 - ``make coverage`` runs in ``make ci``, but its figures come from a run on
   the RTL of ``750b140`` without the input buffer unit bench, which then
   failed one check under Verilator because of a fault in the bench. With
