@@ -10,8 +10,8 @@ create_clock -name clk -period $period [get_ports clk]
 # latency as a hold miss that no neighbour has.
 # Before the tree is built, clk carries the same 80 ps as ideal latency, so
 # that both ends of a port path see one edge. Without it, synthesis charges
-# the 80 ps to every input path and gives it to every output path. The
-# propagated clock replaces this latency from the clock tree on.
+# the 80 ps to every input path and gives it to every output path. The hook
+# syn/pnr/cts.tcl takes this latency back before the clock tree is built.
 # The neighbours get a fifth of the period on either side, and the minimum
 # delays stand for a flop next to the port.
 create_clock -name clk_io -period $period
