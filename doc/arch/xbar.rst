@@ -87,6 +87,14 @@ repair and in the layout estimate, and the figures are in the Synthesis
 section of the results. Placement and the wires across the array are not in
 those figures.
 
+The output register has no register behind it in the output buffer, which
+forms the context index from the beat in its arrival cycle. The flat
+synthesis of the layout build (``make pnr-netlist`` on ``11014f0``) is the
+only run that times this wire. There the path from an output's valid flop
+to the context RAM's read register misses the clock by 11.0 ps before
+repair, on 2 endpoints, and the layout estimate of the whole netlist meets
+the clock.
+
 Assertions
 ----------
 
