@@ -74,8 +74,9 @@ Targets not yet met
   crosspoint counts and issue register (409 endpoints, -199.5 ps at worst),
   from a row's accept register to an output's grant flops (16 endpoints,
   -87.8 ps), and the crossbar's output valid flop into the output buffer's
-  context RAM read register (2 endpoints, -11.0 ps). The units have not been
-  laid out again since the change to the constraints.
+  context RAM read register (2 endpoints, -11.0 ps). Since the change to
+  the constraints only ``ecc`` and ``xbar`` have been laid out again
+  (``make pnr-units`` on ``8b7406c``), and both passed at both corners.
 - ``make coverage`` runs in ``make ci``, but its figures come from a run on
   the RTL of ``750b140`` without the input buffer unit bench, which then
   failed one check under Verilator because of a fault in the bench. With
