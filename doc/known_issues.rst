@@ -36,11 +36,27 @@ Targets not yet met
 - ``make pnr`` has not been run as one call with every unit, so its run time
   in the README is the sum of single-unit calls and of the netlist steps on
   a shared machine.
-- Paths between units are not timed after layout, because each unit is
-  synthesized and laid out alone with a fifth of the period on its ports.
-  The flat synthesis of the layout build for the netlist runs times them
-  before layout only, and its estimate misses the clock by 140 ps on
-  ``12437e8``.
+- Paths between units are not timed. Each unit is synthesized alone with a
+  fifth of the period on its ports, because a flat or hierarchical run of the
+  whole core does not fit the machine's memory. The layout build is laid
+  out unit by unit, so the scheduler's glue and the core's top level are not
+  laid out and no path between two units is timed after layout. The units'
+  ports are timed against a virtual clock with 80 ps of source latency,
+  while the final reports give launch latencies of 97 to 256 ps at the slow
+  corner for their worst skew pairs. Only the flat synthesis of the layout
+  build for the netlist runs times these paths, before layout. Its layout
+  estimate for the whole netlist meets the clock with 91 ps to spare on
+  ``11014f0`` (``make pnr-netlist``), against a miss of 62 ps on
+  ``6cd4e8f``, where the constraints charged the port clock's 80 ps of
+  latency to every input, and 140 ps on ``12437e8`` (``doc/results.rst``).
+  Before repair, the paths across unit boundaries that fail on ``11014f0``
+  are the scheduler's from an output's match and grant flops to a row's
+  crosspoint counts and issue register (409 endpoints, -199.5 ps at worst),
+  from a row's accept register to an output's grant flops (16 endpoints,
+  -87.8 ps), and the crossbar's output valid flop into the output buffer's
+  context RAM read register (2 endpoints, -11.0 ps). Since the change to
+  the constraints only ``ecc`` and ``xbar`` have been laid out again
+  (``make pnr-units`` on ``8b7406c``), and both passed at both corners.
 - Formal proofs of two of the three invariants and of the scheduling bound
   are partial (``doc/arch/formal.rst``):
 
