@@ -566,6 +566,53 @@ applied, and the count of VC 3 read 15 in the cycle after the command
 where 16 was expected. With the registered accepts and free records
 (``f3f034b``) all of them pass at seed 1, and the R8 ones also at seeds 2
 and 3.
+On ``6cd4e8f`` ``make test ONLY='^sched'`` (seed 1) passed all 16
+required scheduler tests.
+
+To show that each of these checks can fail, we planted one fault at a time
+in a copy of the RTL of ``6cd4e8f`` and ran the tests on the copy with
+``make test`` (seed 1). The product was not changed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 26 40
+
+   * - Fault
+     - Test
+     - Result
+   * - The grant leaves ``gr_sched_out`` without the mask of the engine's
+       output match flop.
+     - ``sched_few_outputs_i2``, ``sched_few_outputs_i3``
+     - Both fail 4 of 11 checks: outputs taken twice in a slot, 932 and
+       1,350 selects out of place, outputs matched to two inputs. The
+       stimulus check still passes. ``sched_r8`` and
+       ``sched_r8_heavy_i2`` and ``_i3`` fail as well, and
+       ``sched_r8_heavy_i1`` passes, because one iteration has no later
+       iteration that could meet its own match.
+   * - The select delay line of ``gr_sched`` has ``GR_DEQ_LAT`` stages.
+     - ``sched_select_r8``, ``sched_select_full``
+     - Both fail the select monitor and the model ibuf's select check at
+       1, 2 and 3 iterations (6 of 30 checks). ``sched_few_outputs_i2``
+       fails the same two checks.
+   * - The flush leaves the registered free record loaded.
+     - ``sched_flush_free_after``
+     - The record is taken from a cleared count, which wraps to 1,023.
+       The zero, balance, capacity, progress and drain checks fail (5 of
+       16). ``_before`` and ``_same`` pass, as they should.
+   * - The clear of the counts gives way to a registered free record.
+     - ``sched_flush_free_same``
+     - The record in the cycle of the command is applied instead of the
+       clear, and a count of the output is still 2 two cycles after the
+       command (2 of 16 checks fail). ``_before`` and ``_after`` pass.
+   * - ``ob_free`` passes a second register at the scheduler's input.
+     - ``sched_flush_free_before``
+     - The record from the cycle before the command arrives after the
+       clear and is dropped, so VC 3 reads 16 in the cycle after the
+       command where 15 is expected (1 of 16 checks fails).
+       ``sched_flush_free_after`` fails as for the fault above. In
+       ``sched_flush_free_same`` the record is dropped as before, and
+       only ``gr_sched_link_check`` fails, on counts that differ from its
+       folded packets.
 
 Target measurements
 -------------------
