@@ -432,3 +432,99 @@ its own figure or rule could not hold and was changed.
      - The Drops section names FLUSH for a packet that a disable of its port
        ends. The scoreboard expects FLUSH for it.
      - ``top_disable_layout``, ``top_disable``
+
+Review of the wires-between-units change
+----------------------------------------
+
+The wires between the scheduler's rows and columns, and between the
+scheduler and the buffers, were given a register at one end. Each row now
+registers its accepts and the output column applies them in the grant cycle
+of the next slot, the crosspoint registers the admission fold at the accept,
+each output registers the merge of the folds, and ``ob_free`` is registered
+at the scheduler's input. The table gives each failing case found in the
+review of this change, the fix taken into the design, and the tests and
+proofs that cover it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 30
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - Output ``o`` grants input ``i`` in engine ``E`` in cycle ``2s`` and
+       ``i`` accepts in ``2s + 1``. The accept reaches ``o`` registered, so
+       in ``2s + 2`` the match flop of ``o`` in ``E`` is still empty and a
+       later iteration of ``E`` grants input ``j``. If ``j`` accepts, ``E``
+       issues both inputs to ``o``, with two dequeues and one crossbar
+       select.
+     - high
+     - The grant leaves the output in the accept cycle masked by the
+       engine's output match flop, which has taken the accepts by then.
+       The masked grant is the one charged for room and the one that may
+       move a pointer.
+     - ``sched_few_outputs_i2`` and ``sched_few_outputs_i3`` (one-cell
+       VOQs from every input to two outputs at 2 and 3 iterations), and
+       the match pairing proof (``sched_match.sby`` task ``pairing``).
+       With the mask removed in a copy of the RTL both tests fail on
+       double takes and misplaced selects.
+   * - One iteration. The engine that issues in slot ``s`` restarts at the
+       slot boundary, and the column half of its match, the registered
+       accept, arrives in the grant cycle of ``s + 1`` into the restarted
+       engine. ``xb_sel`` stays idle for the dequeued cell, which is lost
+       at the crossbar, and the engine later holds a stale pair.
+     - high
+     - The column keeps the engine decodes of the slot before for one more
+       cycle and applies the arriving accepts under them, and never writes
+       them into a restarted engine. The last accept of an issuing engine
+       goes only into the select register, which loads in the grant cycle,
+       and the select delay line has ``GR_DEQ_LAT - 1`` stages, so
+       ``xb_sel`` still follows ``deq`` by ``GR_DEQ_LAT`` cycles.
+     - The agreement assertion of ``deq`` and ``xb_sel`` in ``gr_sched``
+       and the bench's two select checks at 1, 2 and 3 iterations
+       (``sched_select_r8``, ``sched_select_full``), and ``top_random``.
+       With one more stage in the delay line in a copy of the RTL,
+       ``sched_select_r8`` and ``sched_select_full`` fail at every
+       iteration count.
+   * - A register at the receiving end of every wire on the packet path
+       costs a slot at each one, because each unit works to the slot. The
+       idle-switch latency goes from 28 to 32 cycles, at the limit with no
+       margin.
+     - medium
+     - The announce, the crossbar beats and the depth broadcast already
+       start at a flop and keep no register at the receiving end. A
+       receiving-end register is added only where timing needs it, as for
+       ``ob_free`` at the scheduler.
+     - ``top_latency_full`` and the latency note (Idle-switch latency,
+       Timeline).
+   * - The registered accepts arrive in the grant cycle and pick the search
+       start and the class turn of the grant that is made in the same
+       cycle, so the accept still runs through the pointer update into the
+       64-input arbiters and the class pick.
+     - high
+     - Each class has a grant arbiter for each of the two candidate search
+       starts, both registered in the accept cycle before, and the class
+       pick is formed for every turn the arriving accepts can leave. The
+       arriving accepts only select among these results.
+     - Planned: ``make synth`` of the whole scheduler (``ONLY='^sched$'``)
+       has not been run on this change. The whole scheduler misses the
+       clock on an earlier commit (known issue).
+   * - With ``ob_free`` registered at the scheduler's input, a return
+       reaches the room a cycle later. The bound's condition, the unit
+       check and the proof still counted returns as held for one cycle too
+       few, so a wait was started on room the scheduler could not see, and
+       at one iteration a VOQ was counted one cell over ``N + 1``. A
+       record in the cycle after ``fl_cmd`` is still in the input register
+       when the counts clear, and it is taken from a count of zero.
+     - high
+     - The window of returns still counted as held is one cycle wider in
+       the specification (Scheduling bound), the unit bench and the proof.
+       The flush clears the input register, so a record in the cycle of
+       the command or the cycle after is dropped, and the output buffer
+       sends none later.
+     - ``sched_r8`` with its bound check, the bound's eligibility proof
+       (``sched_room.sby`` task ``eligible``), and
+       ``sched_flush_free_before``, ``sched_flush_free_same`` and
+       ``sched_flush_free_after``. Each of the three flush tests fails on
+       its own planted fault in a copy of the RTL.
