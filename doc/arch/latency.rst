@@ -140,7 +140,9 @@ after it arrives. The obuf drives ``rd_beat`` from the cell RAM's read stage, wh
 takes the place of its read data register, so ``GR_OBUF_RD_LAT`` stays 3.
 With both, ``make test`` measured 28 cycles at FULL (``top_latency_full``)
 and 30 cycles at LAYOUT (``top_latency_layout_i3``) on ``1b89931``, the
-figures of the table.
+figures of the table. The scheduler's registered accepts, folds and free
+records add no cycle. On ``6cd4e8f`` ``make test`` measured 28 cycles at
+FULL again (``top_latency_full``, seed 1).
 
 Short paths on an idle switch
 -----------------------------

@@ -791,7 +791,9 @@ for class 3), so the bound in accepts is reached and not passed. The longest
 waits in slots were 177 with quanta 1 and 402 with 4:3:2:1, well inside
 ``W``. These are seed 1 on ``7a18572`` (``make test ONLY='^sched'``), and
 the figures before the merge of the folds was registered were 162 and 401
-slots with the same accept figures. Seeds 1 to 7 gave the same
+slots with the same accept figures. The same run on ``6cd4e8f`` passed every
+required scheduler test with the check counts of the table above and gave
+the same shares and longest waits. Seeds 1 to 7 gave the same
 accept figures, and 142 to 200 and 275 to 408 slots, before the admission
 change. The admission test left 15 free shared cells after the fill at both
 iteration counts, below the 16 cells of a largest packet. With the pool check
