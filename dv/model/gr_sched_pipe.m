@@ -22,8 +22,9 @@ const
   ITER_CHANGES : 0;     -- writes of the iteration register per run
   WAIT_BOUND : 7;       -- slots a persistent request may wait, inside the scheduling bound (21 here)
   QUIET_OUT  : 1;       -- gets VC 0 from input 0 only
-  OFFERED    : 2;       -- packets each input offers in a run
-  FLUSHES    : 1;       -- flushes of output FLUSH_OUT per run
+  OFFERED    : 2;       -- packets input 0 offers in a run
+  OFFERED_OTHER : 2;    -- packets every other input offers in a run
+  FLUSHES    : 0;       -- flushes of output FLUSH_OUT per run, 1 in the flush run of the Makefile
   FLUSH_OUT  : 1;
   WATCH_IN   : 0;       -- the VOQ whose wait is counted
   WATCH_OUT  : 0;
@@ -392,7 +393,7 @@ end;
 ruleset i : port_t; o : port_t; v : vc_t; s : size_t do
   rule "packet announced"
     phase = GRANT_CYCLE & input_cells(i) + s <= IBUF & (o != QUIET_OUT | (i = 0 & v = 0)) &
-    offered[i] < OFFERED & (o != FLUSH_OUT | flush = FLUSH_IDLE)
+    offered[i] < (i = 0 ? OFFERED : OFFERED_OTHER) & (o != FLUSH_OUT | flush = FLUSH_IDLE)
   ==>
   begin
     offered[i] := offered[i] + 1;
