@@ -158,14 +158,15 @@ Weaknesses found
   VOQ, not three, at the size at which it completes in five minutes. The
   scheduler pipeline model has no classes, so it does not check the class
   terms of the scheduling bound.
-- The scheduler pipeline model with the registered accepts and free records
-  (commit ``a2735a6``) has 2,039,154 states and finds no error. It leaves out
-  the iteration change, which takes it past 10 M states, and starts at three
-  iterations only (``doc/protocol_models.rst``). Even so, ``make model`` with
-  two threads stopped it at its five-minute limit on the shared machine at a
-  load average near 60 and failed. The same model took 559 s on two threads
-  there, and a variant with the same state space (``WAIT_BOUND`` = 6) took
-  185 s on one thread.
+- The scheduler pipeline model (registered accepts and free records) has
+  2,039,154 states with the full traffic and a flush (commit ``a2735a6``),
+  and does not finish within the five minutes of ``make model`` on the
+  shared machine. ``make model`` therefore checks it as two runs, the
+  full traffic without the flush and the flush with one packet from input 1,
+  which never sends to the flushed output. Neither run has the iteration
+  change, which takes the model past 10 M states, and both start at three
+  iterations only (``doc/protocol_models.rst``). The message model used 239 s
+  and 299 s of its five minutes in two runs on ``6cd4e8f``.
 - At the pipeline model's size a later iteration can grant only a
   continuation, and with the grant mask of the output match flop removed
   (``MATCH_MASK`` = 0) no stale grant is accepted, so the model cannot fail

@@ -110,13 +110,13 @@ an accept cycle. The model holds:
 - per output, the free record at the scheduler's input in the current cycle and the register it
   is taken into, so a return reaches the admission counter at the end of the cycle after it
   arrives;
-- one flush of output 1, with its command cycle and its busy cycle.
+- in the flush run only, one flush of output 1, with its command cycle and its busy cycle.
 
 Each input offers two packets of one or two cells, at any slot, into any VOQ that keeps its input
-buffer within two cells. Input 0 sends to both outputs and input 1 only to output 0, so requests
-collide at output 0 and at input 0. Output 0 has a reserve of two cells (one largest packet) per
-VC and a shared pool of one cell, with alpha = 2. The egress frees a cell of a whole packet at any
-time, or never.
+buffer within two cells, and in the flush run input 1 offers one packet. Input 0 sends to both
+outputs and input 1 only to output 0, so requests collide at output 0 and at input 0. Output 0
+has a reserve of two cells (one largest packet) per VC and a shared pool of one cell, with
+alpha = 2. The egress frees a cell of a whole packet at any time, or never.
 
 A grant cycle works as follows. Each crosspoint picks a candidate VC from the VC pointer. Each
 output arbiter picks an input by its grant pointer, searching from ``k * 2 / 3`` ports past it in
@@ -184,7 +184,14 @@ Left out of the pipeline model:
   register at any slot, but the model then does not finish within five minutes (Results);
 - one iteration, where no engine has a later iteration that could meet its own match, and which
   ``RESET_ITERS`` = 1 adds;
-- traffic beyond two packets per input and a second write of the iteration register.
+- traffic beyond two packets per input and a second write of the iteration register;
+- the flush with the full traffic. ``make model`` checks the pipeline with the full traffic and no
+  flush (``gr_sched_pipe``), and then a flush run (``gr_sched_pipe_flush``), which the Makefile
+  makes from the same source with ``FLUSHES`` = 1 and ``OFFERED_OTHER`` = 1. Input 1 never sends
+  to output 1, so the flush run leaves out only a second packet of input 1 competing at output 0
+  and at the accept arbiters while output 1 drains and is flushed. The flush with the full
+  traffic has four times the states of the run without it and does not finish within five
+  minutes on the shared machine.
 
 The bounded wait is checked for one VOQ only. It is the VOQ that the VC pointer passes over
 first, and it competes with the other input at its output and with the other output at its
@@ -193,7 +200,7 @@ input.
 Rule variants
 -------------
 
-Two constants at the top of ``gr_sched_pipe.m`` select the rules from the plan review. The
+The constants at the top of ``gr_sched_pipe.m`` select the rules from the reviews. The
 default (1) is the fixed rule. Setting a constant to 0 brings back the naive rule and its
 counterexample.
 
@@ -227,18 +234,60 @@ Results
 -------
 
 Both models are compiled with ``cc -O2 -mcx16``, and the times are wall-clock times of the
-checker alone. The message model rows come from an earlier run of the model Makefile with eight
-threads, and the message model was then run a second time on its own. The pipeline model rows
-are runs of the model of commit ``a2735a6`` (registered accepts and free records), made with the
-model Makefile's commands and one or two threads on the shared machine at load averages of 40
-to 60, so their times are far longer than on an idle machine. A variant row is the same model
-with one constant changed. The rows marked "before the search offset" were run on the same
-model without the rank offset of the grant and accept searches, which left the state count of
-the default unchanged. ``make model THREADS=2`` on ``a2735a6`` stopped the pipeline model at its
-five-minute limit at a load average near 60 and failed, so the default row comes from the same
-commands run without the limit.
+checker alone, on the shared machine at load averages of 40 to 60 unless noted, so they are far
+longer than on an idle machine. A variant row is the same model with one constant changed.
 
-.. list-table:: Runs
+``make model THREADS=2`` on ``6cd4e8f``, with the pipeline model split as above, passed in
+9 min 8 s, compiles included, at a load average of about 45. The first three rows come from
+it, and the flush run's variant was run with the Makefile's commands on one thread. The message
+model used 239 s of its five minutes, and 299 s in an earlier run on the same commit at a load
+near 55, so at a higher load it can reach the limit.
+
+.. list-table:: Runs of ``make model``
+   :header-rows: 1
+
+   * - model
+     - setting
+     - states
+     - rules fired
+     - time
+     - result
+   * - gr_sched_pipe
+     - default (three iterations, ``WAIT_BOUND`` = 7, full traffic, no flush)
+     - 587,174
+     - 919,375
+     - 79 s, two threads
+     - no error
+   * - gr_sched_pipe_flush
+     - one flush of output 1, one packet from input 1
+     - 227,424
+     - 374,130
+     - 22 s, two threads
+     - no error
+   * - gr_msg
+     - default (three packets, one fault)
+     - 1,353,721
+     - 6,883,999
+     - 239 s, two threads
+     - no error, liveness proved
+   * - gr_sched_pipe_flush
+     - ``FLUSH_CLEAR`` = 0
+     - 27,382
+     - 38,137
+     - 3 s, one thread
+     - admission count invariant fails
+
+Before the flush run was split off, the pipeline model checked the flush with the full
+traffic. On ``6cd4e8f`` ``make model THREADS=2`` stopped that model at its five-minute limit
+after more than 1,200,000 states without an error, at a load average near 55. The rows below are runs of
+that setting on the model of commit ``a2735a6`` (registered accepts and free records). The
+message model row comes from an earlier run of the model Makefile with eight threads, and the
+message model was then run a second time on its own. The rows marked "before the search offset"
+were run on the same model without the rank offset of the grant and accept searches, which
+left the state count of the full setting unchanged. The full setting's row comes from the
+Makefile's commands run without the limit.
+
+.. list-table:: Earlier runs
    :header-rows: 1
 
    * - model
@@ -254,7 +303,7 @@ commands run without the limit.
      - 93 s, 62 s alone
      - no error, liveness proved
    * - gr_sched_pipe
-     - default (three iterations, ``WAIT_BOUND`` = 7, one flush)
+     - full traffic and one flush (three iterations, ``WAIT_BOUND`` = 7)
      - 2,039,154
      - 3,610,021
      - 559 s, two threads
@@ -313,14 +362,15 @@ On the model before the registered accepts, with the iteration change, the longe
 persistent request was seven slots. It was made of the first slot, in which the request
 registers are still empty, two slots lost to empty matches after the iteration count drops from
 three to one, and the slots in which the other VC and the other input win the output. Without
-the iteration change the default holds the wait to six slots (``WAIT_BOUND`` = 6 finds no error),
-and the default keeps the bound of seven. The figures hold for this size only. The formal bound
-at radix 4 is stated in the specification.
+the iteration change the full setting holds the wait to six slots (``WAIT_BOUND`` = 6 finds no
+error), and the default keeps the bound of seven. The figures hold for this size only. The
+formal bound at radix 4 is stated in the specification.
 
-With the iteration change the model has more than five times the states of the default and did
-not finish in 15 minutes on the shared machine, so the default leaves it out, and it starts at
-three iterations only. The iteration change is checked in simulation (``sched_r8``, iteration
-change under load). The start at two iterations has twice the states of the default.
+With the iteration change the model has more than five times the states of the full setting and
+did not finish in 15 minutes on the shared machine, so every run of ``make model`` leaves it
+out, and starts at three iterations only. The iteration change is checked in simulation
+(``sched_r8``, iteration change under load). The start at two iterations has twice the states of
+the full setting.
 
 At this size ``MATCH_MASK`` = 0 finds no error. A later iteration can grant only a
 continuation, because room at rank 2 needs two largest packets and an output VC holds its
