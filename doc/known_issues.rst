@@ -166,7 +166,7 @@ Weaknesses found
   which never sends to the flushed output. Neither run has the iteration
   change, which takes the model past 10 M states, and both start at three
   iterations only (``doc/protocol_models.rst``). The message model used 239 s
-  and 299 s of its five minutes in two runs on ``6cd4e8f``.
+  and 299 s of its five minutes in two runs (``6ba460e`` and ``6cd4e8f``).
 - At the pipeline model's size a later iteration can grant only a
   continuation, and with the grant mask of the output match flop removed
   (``MATCH_MASK`` = 0) no stale grant is accepted, so the model cannot fail

@@ -237,11 +237,11 @@ Both models are compiled with ``cc -O2 -mcx16``, and the times are wall-clock ti
 checker alone, on the shared machine at load averages of 40 to 60 unless noted, so they are far
 longer than on an idle machine. A variant row is the same model with one constant changed.
 
-``make model THREADS=2`` on ``6cd4e8f``, with the pipeline model split as above, passed in
+``make model THREADS=2`` on ``6ba460e``, which splits the pipeline model as above, passed in
 9 min 8 s, compiles included, at a load average of about 45. The first three rows come from
 it, and the flush run's variant was run with the Makefile's commands on one thread. The message
-model used 239 s of its five minutes, and 299 s in an earlier run on the same commit at a load
-near 55, so at a higher load it can reach the limit.
+model used 239 s of its five minutes, and 299 s in an earlier run on ``6cd4e8f`` at a load near
+55, so at a higher load it can reach the limit.
 
 .. list-table:: Runs of ``make model``
    :header-rows: 1
