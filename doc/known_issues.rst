@@ -35,7 +35,9 @@ Targets not yet met
   ``ob_free`` at the scheduler was tried and taken back, because the
   admission counts then lag the output buffers' held counts by a cycle,
   which the top-level agreement check refuses. See the Synthesis section of
-  ``doc/results.rst``.
+  ``doc/results.rst``. The whole scheduler has not been synthesized with the
+  registered accepts, folds and free records (``6cd4e8f``), so the design
+  review's cover of the grant loop with both search starts is planned.
 - The scheduler's output unit fails before repair on its own (-124 ps), on
   the grant arbiters over 64 inputs and on the free shared pool update, and
   meets the estimate by 22 ps. This is logic depth that the estimate expects
