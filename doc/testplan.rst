@@ -614,6 +614,13 @@ in a copy of the RTL of ``6cd4e8f`` and ran the tests on the copy with
        only ``gr_sched_link_check`` fails, on counts that differ from its
        folded packets.
 
+The window of the bound check was also cut back by one cycle in a copy of
+the bench (``ROOM_LAG`` of 3 in ``tb_sched.sv``, returns counted as held for
+three cycles instead of four). ``sched_formal`` then still passes at seeds 1
+to 6, and ``sched_r8`` and ``sched_r8_heavy_i1`` to ``_i3`` at seed 1, so no
+run of the suite needs the fourth cycle, and the bench's bound check cannot
+tell the two windows apart on these runs.
+
 Target measurements
 -------------------
 
