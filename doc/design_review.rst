@@ -527,4 +527,6 @@ proofs that cover it.
        (``sched_room.sby`` task ``eligible``), and
        ``sched_flush_free_before``, ``sched_flush_free_same`` and
        ``sched_flush_free_after``. Each of the three flush tests fails on
-       its own planted fault in a copy of the RTL.
+       its own planted fault in a copy of the RTL. The bench's bound check
+       also passes with the window a cycle narrower (test plan, Scheduler
+       unit tests).
