@@ -509,7 +509,10 @@ proofs that cover it.
        arriving accepts only select among these results.
      - Planned: ``make synth`` of the whole scheduler (``ONLY='^sched$'``)
        has not been run on this change. The whole scheduler misses the
-       clock on an earlier commit (known issue).
+       clock on an earlier commit (known issue). The output unit alone
+       meets the layout estimate by 17.2 ps on ``6cd4e8f`` (``make synth
+       ONLY='^sched_out'``), and its path from the arriving accept into
+       the grant register fails before repair by 32.4 ps on one endpoint.
    * - With ``ob_free`` registered at the scheduler's input, a return
        reaches the room a cycle later. The bound's condition, the unit
        check and the proof still counted returns as held for one cycle too

@@ -598,6 +598,13 @@ shared pool, and the room flops reach ``grant_q`` with 86.5 ps to spare.
 Synthesis merges the four copies of the room flops, and the netlist keeps 48
 of the 144. The whole scheduler has not been synthesized on this change.
 
+On ``6cd4e8f``, with the merge of the folds and ``ob_free`` also registered,
+``make synth ONLY='^sched_out'`` gave -59.9 ps before repair and +17.2 ps in
+the estimate, on 12 failing endpoints, with 25,606 cells and 1,301 flops. Its
+failing groups are the registered free record into the free shared pool
+(-59.9 ps), the ``req_vc_offset`` port into ``grant_q`` (-57.5 ps) and the
+``accept`` port into ``grant_q`` (-32.4 ps, one endpoint).
+
 None of this adds a cycle. Announce to ``deq`` is still 4 or 5 cycles in an
 idle switch, and the ports behave as before, except that an iteration change
 takes effect a slot later. The accept registers move the crossbar select
