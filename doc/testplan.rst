@@ -567,7 +567,8 @@ where 16 was expected. With the registered accepts and free records
 (``f3f034b``) all of them pass at seed 1, and the R8 ones also at seeds 2
 and 3.
 On ``6cd4e8f`` ``make test ONLY='^sched'`` (seed 1) passed all 16
-required scheduler tests.
+required scheduler tests, and the few-output and flush tests passed at seeds
+2 and 3 as well.
 
 To show that each of these checks can fail, we planted one fault at a time
 in a copy of the RTL of ``6cd4e8f`` and ran the tests on the copy with
