@@ -516,10 +516,10 @@ proofs that cover it.
    * - With ``ob_free`` registered at the scheduler's input, a return
        reaches the room a cycle later. The bound's condition, the unit
        check and the proof still counted returns as held for one cycle too
-       few, so a wait was started on room the scheduler could not see, and
-       at one iteration a VOQ was counted one cell over ``N + 1``. A
-       record in the cycle after ``fl_cmd`` is still in the input register
-       when the counts clear, and it is taken from a count of zero.
+       few, so a wait could start on room that the scheduler could not yet
+       see. A record in the cycle after ``fl_cmd`` is still in the input
+       register when the counts clear, and it is taken from a count of
+       zero.
      - high
      - The window of returns still counted as held is one cycle wider in
        the specification (Scheduling bound), the unit bench and the proof.
