@@ -134,17 +134,23 @@ Weaknesses found
 - The radix-64 target runs (``make targets``) run outside CI, because each
   load run took 3,174 to 4,290 s on ``12437e8`` and holds 4 to 6 GB.
 - The protocol message model reaches an announce depth of two packets per
-  VOQ, not three, because that is the size at which it completes in five
-  minutes. The scheduler pipeline model has no classes, so it does not
-  check the class terms of the scheduling bound.
-- The scheduler pipeline model on ``a2735a6`` starts at three iterations
-  and leaves out the iteration change, because with it the model passes 10 M
-  states. On a loaded machine ``make model`` stopped it at its five-minute
-  limit and failed, and the same model took 559 s on two threads there.
-- At the pipeline model's size no stale grant is accepted with the grant
-  mask of the output match flop removed, so the model cannot fail without
-  the mask. The mask is checked in simulation only (``sched_few_outputs_i2``,
-  ``sched_few_outputs_i3``).
+  VOQ, not three, at the size at which it completes in five minutes. The
+  scheduler pipeline model has no classes, so it does not check the class
+  terms of the scheduling bound.
+- The scheduler pipeline model (registered accepts and free records) has
+  2,039,154 states with the full traffic and a flush (commit ``a2735a6``),
+  and does not finish within the five minutes of ``make model`` on the
+  shared machine. ``make model`` therefore checks it as two runs, the
+  full traffic without the flush and the flush with one packet from input 1,
+  which never sends to the flushed output. Neither run has the iteration
+  change, which takes the model past 10 M states, and both start at three
+  iterations only (``doc/protocol_models.rst``). The message model used 239 s
+  and 299 s of its five minutes in two runs (``6ba460e`` and ``6cd4e8f``).
+- At the pipeline model's size a later iteration can grant only a
+  continuation, and with the grant mask of the output match flop removed
+  (``MATCH_MASK`` = 0) no stale grant is accepted, so the model cannot fail
+  without the mask. The mask is checked in simulation only
+  (``sched_few_outputs_i2``, ``sched_few_outputs_i3``).
 - Two register races cannot be lined up in one cycle from the ports, so they
   are tested only in the register file and error counter unit tests: a drop
   meeting a write of 1 to the same ``IRQ_STATUS`` bit, and an error meeting

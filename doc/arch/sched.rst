@@ -598,6 +598,13 @@ shared pool, and the room flops reach ``grant_q`` with 86.5 ps to spare.
 Synthesis merges the four copies of the room flops, and the netlist keeps 48
 of the 144. The whole scheduler has not been synthesized on this change.
 
+On ``6cd4e8f``, with the merge of the folds and ``ob_free`` also registered,
+``make synth ONLY='^sched_out'`` gave -59.9 ps before repair and +17.2 ps in
+the estimate, on 12 failing endpoints, with 25,606 cells and 1,301 flops. Its
+failing groups are the registered free record into the free shared pool
+(-59.9 ps), the ``req_vc_offset`` port into ``grant_q`` (-57.5 ps) and the
+``accept`` port into ``grant_q`` (-32.4 ps, one endpoint).
+
 None of this adds a cycle. Announce to ``deq`` is still 4 or 5 cycles in an
 idle switch, and the ports behave as before, except that an iteration change
 takes effect a slot later. The accept registers move the crossbar select
@@ -791,7 +798,9 @@ for class 3), so the bound in accepts is reached and not passed. The longest
 waits in slots were 177 with quanta 1 and 402 with 4:3:2:1, well inside
 ``W``. These are seed 1 on ``7a18572`` (``make test ONLY='^sched'``), and
 the figures before the merge of the folds was registered were 162 and 401
-slots with the same accept figures. Seeds 1 to 7 gave the same
+slots with the same accept figures. The same run on ``6cd4e8f`` passed every
+required scheduler test with the check counts of the table above and gave
+the same shares and longest waits. Seeds 1 to 7 gave the same
 accept figures, and 142 to 200 and 275 to 408 slots, before the admission
 change. The admission test left 15 free shared cells after the fill at both
 iteration counts, below the 16 cells of a largest packet. With the pool check
