@@ -390,14 +390,15 @@ A credit is one cell of buffer for one VC. The sender may send a cell on VC
 ``v`` only while it holds a credit for ``v``. Credit state on both directions
 of a port is valid only while ``link_up`` is high.
 
-- Input side. While ``link_up`` is high, the port is enabled and
-  initialization has ended, the core grants credits on ``rx_crd_*``. At each
-  rise of ``link_up`` every VC is granted its reserve less the cells it still
-  holds (``max(0, 16 - held)``). When
-  ``link_up`` falls, every outstanding credit is void and a packet in progress
-  is dropped (cause LINK). Beats offered while ``port_ready`` is high and
-  ``link_up`` is low are taken and discarded without a count, and the first
-  beat taken after ``link_up`` rises is beat 0 of a packet.
+- Input side. While ``link_up`` and ``port_ready`` are both high, the core
+  grants credits on ``rx_crd_*``. Each time both become high (a rise of
+  ``link_up``, or a rise of ``port_ready`` while ``link_up`` is already high),
+  every VC is granted its reserve less the cells it still holds
+  (``max(0, 16 - held)``). When either falls, every outstanding credit is void
+  and a packet in progress is dropped (cause LINK). Beats offered while
+  ``port_ready`` is high and ``link_up`` is low are taken and discarded
+  without a count, and the first beat taken after ``link_up`` rises is beat 0
+  of a packet.
 - Input buffer sharing. The input buffer has 16 reserved cells per VC and a
   shared pool of the rest (832 cells in the full build). For VC ``v`` let
   ``held`` be its cells in the buffer and ``out`` its outstanding credits.
@@ -414,9 +415,18 @@ of a port is valid only while ``link_up`` is high.
   merged per VC (count 1 to 16) and leave at most one per slot, taken in
   turn among the VCs that are owed credits, so a credit appears on
   ``rx_crd`` at most ``2 * V + 6`` cycles after its event, where ``V`` is
-  the number of VCs of a port (30 cycles with 12 VCs), and the reserves after a link rise within the same time. A VC can therefore run
-  at line rate over a long link while the others are idle, and an idle VC
-  holds only its reserve once its sender has released the rest.
+  the number of VCs of a port (30 cycles with 12 VCs), and the reserves
+  after a link rise within the same time. A VC can therefore run at line rate
+  over a long link while the others are idle, and an idle VC holds only its
+  reserve once its sender has released the rest.
+- Credits of cells dropped before the input buffer. A cell that used a
+  credit but is not passed to the input buffer (a cell of a packet whose
+  header failed its checks, a cell past the packet's length, or a later cell
+  of a packet that overran) never reaches the rules above. Its credit is
+  given back on ``rx_crd_*`` in a record of its own, merged per VC (count 1
+  to 16) and sent in a cycle without a grant record, lowest-numbered VC
+  first. Such records are not covered by the ``2 * V + 6`` figure, and with
+  them ``rx_crd_valid`` can be high in consecutive cycles.
 - Credit release from upstream. The sender may give back credits it holds
   and does not need on ``rx_rls_*``, one record per cycle, while ``link_up``
   is high. They stop being outstanding in the cycle after the record. A
@@ -438,8 +448,8 @@ of a port is valid only while ``link_up`` is high.
 - Credit release downstream. When a VC has had no packet waiting at the
   egress and has started none for ``RELEASE.idle`` cycles, and it holds more
   than ``RELEASE.keep`` credits, the core gives the excess back on
-  ``tx_rls_*`` (at most 16 per record, one record per cycle) and subtracts it
-  from its count. ``RELEASE.keep`` values below 16 act as 16, so a VC always
+  ``tx_rls_*`` (at most 16 per record and one record per slot) and subtracts
+  it from its count. ``RELEASE.keep`` values below 16 act as 16, so a VC always
   keeps credits for a largest packet. ``RELEASE.idle`` of 0 turns release
   off. Nothing is released while ``link_up`` is low.
 
@@ -794,7 +804,7 @@ before ``init_done`` is set. Every other register answers at once.
 has not enabled takes no beat after reset, however long its MAC offers one.
 Once ``port_ready`` is high, beats offered while ``link_up`` is low are
 taken and discarded without a count (see Credits and link state). No
-credits are granted until ``port_ready`` is high and ``link_up`` has risen.
+credits are granted until ``port_ready`` and ``link_up`` are both high.
 
 Registers
 ---------
