@@ -468,13 +468,21 @@ the count above 16, and the free shared space is the pool less the shared use
 of every VC. The scheduler keeps the free shared space as a count of its own,
 changed by the same admissions, frees and flushes as the VC counts.
 
-The output buffer reports the cells it frees to the scheduler, one record
-per cycle. The scheduler registers each record before it applies it, so a
-record reported in cycle ``t`` is in the counts from ``t + 2``. The
-reinitialization of output ``p`` at a flush clears its counts and its free
-shared space. A record of output ``p`` reported in the cycle of the flush
-command or in the cycle after it is dropped, because the output buffer's own
-count is cleared with it, and is never applied after the clear.
+A packet whose first cell is accepted in cycle ``t`` is in the counts from
+``t + 3``, because the input registers its accepts and the output registers
+their merge before the counts take them. The output buffer reports the cells
+it frees to the scheduler, one record per cycle. The scheduler registers each
+record before it applies it, so a record reported in cycle ``t`` is in the
+counts from ``t + 2``.
+
+The reinitialization of output ``p`` at a flush clears its counts and its
+free shared space, which hold their reset values from two cycles after the
+flush command. A record of output ``p`` reported in the cycle of the command
+or in the cycle after it is dropped, because the output buffer's own count is
+cleared with it, and is never applied after the clear. Packets for output
+``p`` accepted in the cycle before the command or in its cycle are dropped
+from the counts in the same way. A disable masks and drains the port before
+its flush, so none are expected there (see Port disable).
 
 A packet is admitted to ``v`` only while ``v`` has room for ``r`` largest
 packets: either they fit in what is left of ``v``'s reserve, or ``v``'s shared
