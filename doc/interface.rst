@@ -757,8 +757,8 @@ header class field.
      - packets dropped at the input (any cause decided there)
      - input port
    * - 5
-     - packets dropped at the output (FENCED, POISON, FLUSH, or ended with
-       ``tuser.err``)
+     - packets dropped at the output (LINK, FENCED, POISON or FLUSH), which
+       includes every packet the egress ended with ``tuser.err``
      - output port
    * - 6
      - packets marked CE
