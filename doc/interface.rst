@@ -788,10 +788,12 @@ leave the counters as they are.
 Reset and initialization
 ------------------------
 
-``rst_n`` resets the whole core, and there is no reset of a part of it. It
-is asserted asynchronously, and its deassertion reaches the logic through a
-two-flop synchronizer. While ``rst_n`` is low and until the synchronizer
-releases the logic, no port accepts a transfer. The outputs hold the values
+``rst_n`` resets the whole core, and there is no reset of a part of it (a
+port disable reinitializes one port's buffers, see Port disable). It is
+asserted asynchronously, and its deassertion reaches the logic through one
+two-flop synchronizer, so every unit leaves reset in the same cycle. While
+``rst_n`` is low and until the synchronizer releases the logic, no port
+accepts a transfer. The outputs hold the values
 in the last column of the port table, and every input is ignored, so credit
 and release records on ``tx_crd_*`` and ``rx_rls_*`` are lost. Data, keep,
 last, user, VC, count, read data and response outputs have no defined value
