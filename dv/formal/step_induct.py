@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Induction by a BDD check of one step of a proof harness.
+"""Induction by a BDD or SAT check of one step of a proof harness.
 
 A proof harness has the ports clk, free (the free inputs of a cycle), started,
 rules_met and holds (one bit per property). Yosys turns every flop of the
@@ -9,18 +9,30 @@ inputs, the second takes the first one's next state and its own free inputs.
 The miter fails when the second copy meets the rules and a target bit is low,
 while the first copy is either in reset (the base case) or started, meets the
 rules and holds every hypothesis bit (the step). ABC collapses the miter to a
-BDD, and the proof passes only if its one output is constant false.
+BDD, or proves it with its SAT sweeping (iprove), and the proof passes only if
+its one output is constant false.
+
+The BDD takes the miter inputs in a fixed order: first the fields that are
+only compared with constants or reduced (VC numbers, valid bits), then every
+other bit by its weight within its field, least significant first. With that
+order the BDD of a sum of counts stays linear in their width.
 
 A .step file holds lines of the form "key: value". The keys are sources (the
 files read by read_slang, relative to the repository), top, cut (nets made free
-in every cycle) and, once per task, "task NAME: TARGETS | HYPOTHESES", two
-lists of holds bits.
+in every cycle), define and, once per task,
+"task NAME: TARGETS | HYPOTHESES | RULES | OPTIONS", lists of holds bits and
+rules bits (all rules when the field is left out). The options are sat (ABC's
+iprove instead of the BDD), state (the targets read only state, so the rules
+are not assumed in the later cycle) and now (the targets follow from the
+hypotheses in the same cycle, checked on a free state).
 """
+import argparse
 import argparse
 import os
 import re
 import subprocess
 import sys
+import time
 
 ROOT = os.path.abspath(os.path.join(os.path.dirname(__file__), "..", ".."))
 
@@ -36,11 +48,14 @@ def parse(path):
             key = key.strip()
             if key.startswith("task "):
                 fields = value.split("|")
-                if len(fields) not in (2, 3):
-                    sys.exit(f"{path}:{number}: expected TARGETS | HYPOTHESES [| RULES]")
+                if len(fields) not in (2, 3, 4):
+                    sys.exit(f"{path}:{number}: expected TARGETS | HYPOTHESES [| RULES [| OPTIONS]]")
+                options = fields[3].split() if len(fields) == 4 else []
+                if set(options) - {"sat", "state", "now"}:
+                    sys.exit(f"{path}:{number}: unknown option in {fields[3].strip()}")
                 config["tasks"][key[5:].strip()] = tuple(
                     [int(bit) for bit in field.split()] if field.strip() != "all" else None
-                    for field in fields + ["all"] * (3 - len(fields)))
+                    for field in (fields[:3] + ["all"] * (3 - len(fields[:3])))) + (options,)
             elif key in ("sources", "top", "cut", "define"):
                 config[key] = value.split() if key != "top" else value.strip()
             else:
@@ -86,19 +101,59 @@ def plain(name):
     return re.sub(r"[^A-Za-z0-9_]", "_", name.lstrip("\\"))
 
 
-def miter(verilog, module, targets, hypotheses, rules):
+def width_of(width):
+    found = re.match(r"\[(\d+):(\d+)\]", width.strip())
+    return int(found.group(1)) - int(found.group(2)) + 1 if found else 1
+
+
+def weights(verilog, port, width):
+    """Weight of every bit of an input: -1 for a control bit, else its place in its field."""
+    if port is None:
+        return list(range(width))
+    name = r"(?<![\w.\\])" + re.escape(port) + r"\s*\[(\d+):(\d+)\]"
+    starts = {}
+    for high, low in re.findall(name, verilog):
+        for bit in range(int(low), int(high) + 1):
+            starts[bit] = max(starts.get(bit, 0), int(low))
+    control = set()
+    for high, low in (re.findall(name + r"\s*(?:==|!=|<|<=|>|>=)\s*\d+'", verilog) +
+                      re.findall(r"(?:[!|&]|~\|)\s*" + name, verilog)):
+        control.update(range(int(low), int(high) + 1))
+    if not starts:
+        starts = {bit: 0 for bit in range(width)}
+    return [-1 if bit in control or bit not in starts else bit - starts[bit]
+            for bit in range(width)]
+
+
+def order(verilog, words):
+    """Drive every free bit of the miter from one input, in the order of the BDD."""
+    keyed = []
+    for rank, (wire, width, port) in enumerate(words):
+        size = width_of(width)
+        for bit, weight in enumerate(weights(verilog, port, size)):
+            keyed.append((weight, rank, bit, f"{wire}[{bit}]" if width.strip() else wire))
+    keyed.sort()
+    lines = [f"  assign {wire} = order_in[{index}];"
+             for index, (_, _, _, wire) in enumerate(keyed)]
+    return len(keyed), lines
+
+
+def miter(verilog, module, targets, hypotheses, rules, options):
     """Two copies of the everted harness and the one output that must stay low."""
-    lines = ["module step_miter (", "    output bad", ");"]
+    lines = []
     connections = {"a": [], "b": []}
+    words = []
     for direction, width, name in ports(verilog, module):
         if direction == "input" and name.endswith(".q"):
             state = plain(name[:-2])
             lines.append(f"  wire {width} state_{state};")
+            words.append((f"state_{state}", width, None))
             connections["a"].append(f"      .{name} (state_{state})")
             connections["b"].append(f"      .{name} (a_{state}_d)")
         elif direction == "input":
             for copy in "ab":
                 lines.append(f"  wire {width} {copy}_in_{plain(name)};")
+                words.append((f"{copy}_in_{plain(name)}", width, name.strip()))
                 connections[copy].append(f"      .{name} ({copy}_in_{plain(name)})")
         else:
             for copy in "ab":
@@ -106,16 +161,26 @@ def miter(verilog, module, targets, hypotheses, rules):
                 connections[copy].append(f"      .{name} ({copy}_{plain(name)})")
     for copy in "ab":
         lines.append(f"  {module} u_{copy} (\n" + ",\n".join(connections[copy]) + "\n  );")
+    count, driven = order(verilog, words)
+    lines += driven
     hypothesis = " && ".join(f"a_holds[{bit}]" for bit in hypotheses) or "1'b1"
     target = " && ".join(f"b_holds[{bit}]" for bit in targets)
     for copy in "ab":
         met = (f"{copy}_rules_met" if rules is None else
                " && ".join([f"{copy}_rules[{bit}]" for bit in rules]) or "1'b1")
+        if copy == "b" and "state" in options:
+            met = "1'b1"
         lines.append(f"  wire {copy}_assumed = {met};")
-    lines.append(f"  assign bad = b_started && b_assumed && !({target}) &&")
-    lines.append(f"      (!a_started || (a_assumed && {hypothesis}));")
+    if "now" in options:
+        # Every state is free in the first copy, so it covers every cycle after reset.
+        target = target.replace("b_holds", "a_holds")
+        lines.append(f"  assign bad = a_started && a_assumed && !({target}) && {hypothesis};")
+    else:
+        lines.append(f"  assign bad = b_started && b_assumed && !({target}) &&")
+        lines.append(f"      (!a_started || (a_assumed && {hypothesis}));")
     lines.append("endmodule")
-    return "\n".join(lines) + "\n"
+    header = ["module step_miter (", f"    input [{count - 1}:0] order_in,", "    output bad", ");"]
+    return "\n".join(header + lines) + "\n"
 
 
 def run(command, log, timeout):
@@ -131,7 +196,7 @@ def prove(path, task, work, timeout, override=None):
     config = parse(path)
     if task not in config["tasks"]:
         sys.exit(f"step: no task {task} in {path}")
-    targets, hypotheses, rules = config["tasks"][task]
+    targets, hypotheses, rules, options = config["tasks"][task]
     os.makedirs(work, exist_ok=True)
     top = config["top"]
     sources = [override.get(source, source) if override else source
@@ -154,20 +219,33 @@ def prove(path, task, work, timeout, override=None):
         handle.write(text)
     step = os.path.join(work, "miter.v")
     with open(step, "w") as handle:
-        handle.write(miter(text, top, targets, hypotheses, rules))
+        handle.write(miter(text, top, targets, hypotheses, rules, options))
     aig = os.path.join(work, "miter.aig")
     status = run(["yosys", "-q", "-p", f"read_verilog {everted} {step}; hierarchy -top step_miter; "
-                  "proc; flatten; setundef -undriven -anyseq; opt; techmap; opt; aigmap; "
+                  "proc; flatten; opt; techmap; opt; aigmap; "
                   f"write_aiger -zinit {aig}"], os.path.join(work, "miter.log"), timeout)
     if status != 0:
         return "ERROR" if status is not None else "TIMEOUT"
     log = os.path.join(work, "abc.log")
-    status = run(["yosys-abc", "-c", f"read_aiger {aig}; print_stats; strash; collapse -r; "
-                  "strash; print_stats; sat"], log, timeout)
+    # collapse -r keeps the order above, because dynamic reordering is on by default
+    engine = "iprove" if "sat" in options else "collapse -r; strash; print_stats; sat"
+    begin = time.time()
+    status = run(["yosys-abc", "-c", f"read_aiger {aig}; print_stats; strash; {engine}"], log,
+                 timeout)
     if status is None:
         return "TIMEOUT"
     with open(log) as handle:
         text = handle.read()
+    # A BDD that is not constant may be too large to turn back into an AIG. SAT sweeping
+    # then looks for the failing step on the miter itself.
+    if "Strashing has failed" in text:
+        left = max(1, int(timeout - (time.time() - begin)))
+        status = run(["yosys-abc", "-c", f"read_aiger {aig}; print_stats; strash; iprove"], log,
+                     left)
+        if status is None:
+            return "TIMEOUT"
+        with open(log) as handle:
+            text = handle.read()
     outputs = re.search(r"i/o\s*=\s*\d+/\s*(\d+)\s+lat\s*=\s*(\d+)", text)
     if not outputs or outputs.group(1) != "1" or outputs.group(2) != "0":
         return "ERROR"
