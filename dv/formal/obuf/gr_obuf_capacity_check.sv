@@ -41,7 +41,7 @@ module gr_obuf_capacity_check #(
     output logic  [   WIDE-1:0]           free,
     output logic  [   WIDE-1:0]           fenced,
     output logic                          rules_met,
-    output logic  [        3:0]           holds
+    output logic  [        4:0]           holds
 );
 
   localparam logic [WIDE-1:0] CAPACITY = WIDE'(CFG.obuf_cells);
@@ -157,11 +157,13 @@ module gr_obuf_capacity_check #(
   assign rules_met = arrival_ok && splice_ok && release_ok && refill_ok;
 
   // PROPERTIES
-  wide_t stored;
   logic  capacity_ok;
   logic  free_ok;
   logic  fenced_ok;
   logic  release_seen_ok;
+  logic  enough_ok;  // the free list takes and loses only cells it has
+
+  wide_t stored;
 
   always_comb begin
     stored = '0;
@@ -174,9 +176,10 @@ module gr_obuf_capacity_check #(
   assign free_ok = free_count == COUNT_W'(free_q);
   assign fenced_ok = out_of_use == COUNT_W'(fenced_q);
   assign release_seen_ok = release_valid == releasing_q;
+  assign enough_ok = free_q >= wide_t'(take) + wide_t'(free_lost);
 
   // The proof reads these bits, because its front end takes no implication.
-  assign holds = {release_seen_ok, fenced_ok, free_ok, capacity_ok};
+  assign holds = {enough_ok, release_seen_ok, fenced_ok, free_ok, capacity_ok};
 
   // ASSERTIONS
   a_rules :
@@ -197,6 +200,10 @@ module gr_obuf_capacity_check #(
   a_fenced :
   assert property (@(posedge clk) !rst_n || fenced_ok)
   else $error("gr_obuf_capacity_check: cells out of use differ from the cells that left use");
+
+  a_enough :
+  assert property (@(posedge clk) !rst_n || reinit || enough_ok)
+  else $error("gr_obuf_capacity_check: more cells taken or lost than are free");
 
   a_release :
   assert property (@(posedge clk) !rst_n || release_seen_ok)

@@ -6,8 +6,8 @@ module gr_obuf_capacity_formal (
     input  logic [1023:0] free,       // a free value in every cycle
     output logic          started,
     output logic          rules_met,
-    output logic [   1:0] rules,
-    output logic [   5:0] holds
+    output logic [   2:0] rules,
+    output logic [   6:0] holds
 );
 
   localparam gr_pkg::gr_cfg_t CFG = gr_pkg::GR_CFG_FORMAL;
@@ -236,7 +236,7 @@ module gr_obuf_capacity_formal (
   logic [WIDE-1:0]           free_cells;
   logic [WIDE-1:0]           fenced;
   logic                      check_rules;
-  logic [     3:0]           check_holds;
+  logic [     4:0]           check_holds;
 
   gr_obuf_capacity_check #(
       .CFG   (CFG),
@@ -278,8 +278,11 @@ module gr_obuf_capacity_formal (
   );
 
   // RULES
-  // The scheduler admits a cell only into a free cell that the list has ready.
-  assign rules     = {!take || alloc_valid, reinit || check_rules};
+  // The scheduler admits a cell only into a free cell that the list has ready, and no
+  // cell comes back to a full list.
+  assign rules = {
+    !release_valid_q || (free_count < COUNT_W'(CELLS)), !take || alloc_valid, reinit || check_rules
+  };
   assign rules_met = &rules;
 
   // HELPERS
@@ -298,13 +301,15 @@ module gr_obuf_capacity_formal (
     end
   end
 
+  // A FIFO read is issued only with a register free for it, so no fetch finds both full.
   assign list_agrees = ((COUNT_W + 1)'(u_free.free_count_q) == (COUNT_W + 1)'(CELLS) -
       (COUNT_W + 1)'(u_free.bump_q) + (COUNT_W + 1)'(u_free.fifo_count_q) +
       (COUNT_W + 1)'(u_free.alloc_valid_q) + (COUNT_W + 1)'(u_free.spare_valid_q) +
       (COUNT_W + 1)'(u_free.fetch_q)) && (!u_free.spare_valid_q || u_free.alloc_valid_q) &&
+      (!u_free.fetch_q || !u_free.spare_valid_q) &&
       (u_free.bump_q <= COUNT_W'(CELLS)) && (u_free.fifo_count_q <= COUNT_W'(CELLS));
 
   assign started = started_q;
-  assign holds = {list_agrees, counts_agree, check_holds};
+  assign holds = {check_holds[4], list_agrees, counts_agree, check_holds[3:0]};
 
 endmodule
