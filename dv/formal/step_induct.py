@@ -183,10 +183,10 @@ def miter(verilog, module, targets, hypotheses, rules, options):
     return "\n".join(header + lines) + "\n"
 
 
-def run(command, log, timeout):
+def run(command, log, timeout, cwd=ROOT):
     with open(log, "w") as handle:
         try:
-            return subprocess.run(command, cwd=ROOT, stdout=handle, stderr=subprocess.STDOUT,
+            return subprocess.run(command, cwd=cwd, stdout=handle, stderr=subprocess.STDOUT,
                                   timeout=timeout).returncode
         except subprocess.TimeoutExpired:
             return None
@@ -230,8 +230,9 @@ def prove(path, task, work, timeout, override=None):
     # collapse -r keeps the order above, because dynamic reordering is on by default
     engine = "iprove" if "sat" in options else "collapse -r; strash; print_stats; sat"
     begin = time.time()
+    # iprove writes its miter to the current folder, so ABC runs in the work folder
     status = run(["yosys-abc", "-c", f"read_aiger {aig}; print_stats; strash; {engine}"], log,
-                 timeout)
+                 timeout, work)
     if status is None:
         return "TIMEOUT"
     with open(log) as handle:
@@ -241,7 +242,7 @@ def prove(path, task, work, timeout, override=None):
     if "Strashing has failed" in text:
         left = max(1, int(timeout - (time.time() - begin)))
         status = run(["yosys-abc", "-c", f"read_aiger {aig}; print_stats; strash; iprove"], log,
-                     left)
+                     left, work)
         if status is None:
             return "TIMEOUT"
         with open(log) as handle:
