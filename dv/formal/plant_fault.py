@@ -6,7 +6,7 @@ the product is never changed. Every run is expected to fail: the script exits
 with 0 only when every proof fails, and with 1 when one passes or cannot run.
 One fault is given on the command line, or --list names a file of faults, one
 a line: step file, task, source, the text of one line and its faulty form,
-separated by tabs.
+separated by tabs. The miter of the task is decided by SAT sweeping.
 """
 import argparse
 import os
@@ -27,8 +27,9 @@ def plant(step, task, source, old, new, build, timeout):
     with open(copy, "w") as handle:
         handle.write(text.replace(old, new))
     begin = time.time()
+    # A failing step makes the BDD large, while SAT sweeping finds it at once on the same miter.
     result = step_induct.prove(os.path.join(step_induct.ROOT, step), task,
-                               os.path.join(work, "proof"), timeout, {source: copy})
+                               os.path.join(work, "proof"), timeout, {source: copy}, ["sat"])
     print(f"{result:8} {time.time() - begin:5.0f} s  {step} {task}, fault in {source}", flush=True)
     return result == "FAIL"
 

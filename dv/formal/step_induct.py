@@ -192,11 +192,12 @@ def run(command, log, timeout, cwd=ROOT):
             return None
 
 
-def prove(path, task, work, timeout, override=None):
+def prove(path, task, work, timeout, override=None, extra=()):
     config = parse(path)
     if task not in config["tasks"]:
         sys.exit(f"step: no task {task} in {path}")
     targets, hypotheses, rules, options = config["tasks"][task]
+    options = list(options) + list(extra)
     os.makedirs(work, exist_ok=True)
     top = config["top"]
     sources = [override.get(source, source) if override else source
