@@ -157,13 +157,12 @@ module gr_obuf_capacity_check #(
   assign rules_met = arrival_ok && splice_ok && release_ok && refill_ok;
 
   // PROPERTIES
+  wide_t stored;
   logic  capacity_ok;
   logic  free_ok;
   logic  fenced_ok;
   logic  release_seen_ok;
   logic  enough_ok;  // the free list takes and loses only cells it has
-
-  wide_t stored;
 
   always_comb begin
     stored = '0;
