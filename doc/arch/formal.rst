@@ -5,7 +5,7 @@ Formal proofs
 the egress credit invariant, the pairing of the scheduler match, the rule
 that a dequeue names a VOQ with a cell, the scheduler admission, and the
 steps of the scheduling bound with the link from its conditions to the
-first iteration, and checks the input buffer capacity sum to a bound, at
+first iteration, and the capacity sums of the input and output buffers, at
 the FORMAL build (radix 4, two classes of one VC, 32-cell buffers, packets
 of up to 4 cells).
 Each property is computed by a checker module. The proof harness places the
@@ -753,39 +753,70 @@ decisions cut, had no 1-induction result after 2 minutes with yices,
 bitwuzla or ``abc pdr``, nor after 90 s with yices under ``--unroll`` or
 ``--stbv``. A model of just four counters with the same updates (free,
 held, credits, out of use) had none after 5 minutes with yices and 2 minutes
-with ``abc pdr``. With the free count at 6 bits instead of 7 and the link
-enable and restore fixed, yices proved it in 54 s of CPU time and bitwuzla
-had no result after 2 minutes. The one-step miter of that model, collapsed
-to a BDD by ABC, is proved at once, because the BDD of a sum of a few narrow
-counts stays small.
+with ``abc pdr``. The one-step miter of that model, collapsed to a BDD by
+ABC, is proved at once, because the BDD of a sum of a few narrow counts
+stays small.
 
 ``dv/formal/step_induct.py`` therefore proves these properties by induction
-with a BDD check of one step. Yosys flattens the harness, makes the cut nets
+with a check of one step. Yosys flattens the harness, makes the cut nets
 inputs and turns every flop into an input (its value) and an output (its next
 value). A miter joins two copies of this step. The first copy takes a free
 state and free inputs, and the second takes the first copy's next state. The
 miter output is high when the second copy meets the rules and a target bit is
 low, while the first copy is either in reset (the base case, in which every
 flop reads its reset value) or started, meets the rules and holds every
-hypothesis bit (the step). ABC collapses the miter to a BDD, and the task
-passes only if ABC's ``sat`` then finds the output unsatisfiable. A task is
-a line of a ``.step`` file that names its target bits, its hypothesis bits
-and the rule bits it assumes (all of the harness's rules by default).
+hypothesis bit (the step). A task passes only if ABC's ``sat`` finds the
+output unsatisfiable. A task is a line of a ``.step`` file that names its
+target bits, its hypothesis bits, the rule bits it assumes (all of the
+harness's rules by default) and its options.
+
+By default ABC collapses the miter to a BDD in a fixed variable order. The
+fields that the harness only compares with constants or reduces (VC numbers,
+valid and error bits) come first, and every other bit follows by its weight
+within its field, least significant first, so that the bits of equal weight
+of all counts are neighbours. In that order the BDD of a sum of counts stays
+linear in their width. With the inputs in the order of the harness ports, as
+before, the input buffer credit count had no result in 150 s, and it is now
+proved in 9 s. On the output buffer sum, ABC's dynamic reordering had no
+result after 4 minutes, and the weight order with the control fields among
+the low bits grew past 480 MB in 3 minutes. The order is taken from the
+slices of the everted netlist, so a field that is only ever read bit by bit
+counts as a control field. A BDD that is not constant can be too large for
+ABC to turn back into an AIG, and the step then looks for the failing step
+by SAT sweeping (``iprove``) on the miter itself.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Option
+     - Effect
+   * - ``sat``
+     - ABC's ``iprove`` (SAT sweeping) instead of the BDD, for a target that
+       the unit and the checker compute with the same structure
+   * - ``state``
+     - the rules are not assumed in the later cycle, for a target that reads
+       state only
+   * - ``now``
+     - the targets must follow from the hypotheses in the same cycle, on a
+       free state of the first copy
 
 Soundness
 ~~~~~~~~~
 
 The tasks of one ``.step`` file form one simultaneous induction over time.
-Every task assumes its hypotheses only in the earlier cycle of its step, and
-its target only in the later one, so no property assumes itself in the cycle
-it is proved. The base case shows every target in the first cycle after
-reset. If every target holds in cycle ``t`` and the rules hold, each task's
-step shows its own target in cycle ``t + 1``, so by induction every target
-holds in every cycle whose hypotheses are themselves targets that pass. A
-hypothesis that is not the target of a passing task leaves its tasks
-unproved, and the note names those below. Assuming fewer rules than the
-harness states, or none, and cutting a net to a free input only add
-behaviour, so a pass still covers the design under all of the rules.
+Every step task assumes its hypotheses only in the earlier cycle of its step,
+and its target only in the later one, so no property assumes itself in the
+cycle it is proved. The base case shows every target in the first cycle
+after reset. If every target holds in cycle ``t`` and the rules hold, each
+task's step shows its own target in cycle ``t + 1``, so by induction every
+target holds in every cycle whose hypotheses are themselves targets that
+pass. A ``now`` task shows that its target follows from its hypotheses in
+any state, so it holds in every cycle in which they hold, including the
+first after reset. A hypothesis that is not the target of a passing task
+leaves its tasks unproved, and the note names those below. Assuming fewer
+rules than the harness states, or none, dropping the rules of the later
+cycle, and cutting a net to a free input only add behaviour, so a pass still
+covers the design under all of the rules.
 
 Input buffer
 ~~~~~~~~~~~~
@@ -849,22 +880,27 @@ The ``holds`` bits of the harness are:
      - ``credits``
      - 1, 12, 14
      - VC ranges
-     - no result in 150 s, ``make formal-long``
+     - proved
    * - 0
      - the checker's sum: free + held + upstream credits + out of use =
        capacity + debt, modulo 64
      - ``capacity``
-     - 0, 1, 2, 11, 12, 14
+     - 1, 2, 11, 14 in the same cycle (``now``)
      - VC ranges
-     - no result in 150 s, ``make formal-long``
+     - proved
 
 The checker's sum (bit 0) follows in each cycle from bits 1, 2, 11 and 14 of
-the same cycle, but only bit 1 is left to prove for it: with the credit count
-equal to the credits at the sender, the module's own sum, its occupancy and
-its cells out of use give the checker's sum term by term. The per-VC helpers
-of the module (its used and shared copies against their parts, and its
-credit total against the per-VC counts) are not needed for the sum, and
-they remain assertions of the module in simulation only. No RTL was changed.
+the same cycle: with the credit count equal to the credits at the sender, the
+module's own sum, its occupancy and its cells out of use give the checker's
+sum term by term. The ``capacity`` task shows exactly that implication on a
+free state, so it needs no step of its own. The per-VC helpers of the module
+(its used and shared copies against their parts, and its credit total
+against the per-VC counts) are not needed for the sum, and they remain
+assertions of the module in simulation only. No RTL was changed.
+
+The sum is proved for any grant decision. The policy's own bounds (the
+shared pool, the debt against the lost cells) are still the bounded ``pool``
+task only.
 
 Output buffer
 ~~~~~~~~~~~~~
@@ -887,22 +923,28 @@ accounting and the free list of ``gr_obuf``:
 
 All counts clear at a reinitialization. It asserts that they sum to
 ``obuf_cells`` (at 9 bits), that ``free_count`` and ``out_of_use`` equal its
-own counts, and that the free list's return register follows the reads and
-walker steps. It also asserts the neighbour rules: an arrival finds a free
-cell, a cell taken without a store fences its VC, a splice carries cells
-that arrived, a read or walker step finds a cell in its queue, and the
-front and walker hold no more drop queue cells than there are. The cells
-reserved for admitted packets that have not arrived are not in this sum.
-They are in the scheduler's admission count, which the scheduler note
-covers.
+own counts, that the free list's return register follows the reads and
+walker steps, and that a cell taken and a lost entry in one cycle never
+exceed its free cells. It also asserts the neighbour rules: an arrival finds
+a free cell, a cell taken without a store fences its VC, a splice carries
+cells that arrived, a read or walker step finds a cell in its queue, and the
+front and walker hold no more drop queue cells than there are.
+
+The cells reserved for admitted packets that have not arrived are not in
+this sum. The output buffer learns a packet's cell count only with its first
+cell, and the count that reserves the cells is the scheduler's, which also
+holds the packets still in the crossbar. The term needs a model of that
+count in the harness (``held_count`` plus the packets in flight, with the
+scheduler's room rule), and we have not written it.
 
 ``gr_obuf_capacity_formal`` runs ``gr_obuf_account`` and ``gr_obuf_free``
 with the checker and the glue of ``gr_obuf`` (take, store, the return
 register). The FIFO RAM's read data, error flags and status are cut to free
 inputs, which over-approximates the free list's contents: any entry may be
 returned or lost. Crossbar, egress, context and queue events are free in
-every cycle under the checker's rules, and an arrival comes only while the
-free list has a cell ready.
+every cycle under the checker's rules (rule 0). Rule 1 lets a cell arrive
+only while the free list has a cell ready, and rule 2 returns a cell only to
+a free list below ``obuf_cells``.
 
 .. list-table::
    :header-rows: 1
@@ -926,55 +968,117 @@ free list has a cell ready.
      - none
      - proved
    * - 0
-     - free + stored + returning + out of use = ``obuf_cells``
+     - free + stored + returning + out of use = ``obuf_cells``, modulo 512
      - ``capacity``
      - 0
-     - none
-     - no result in 200 s, ``make formal-long``
+     - all, in the earlier cycle only (``state``)
+     - proved
    * - 4
      - the accounting's per-VC counts equal the checker's
      - ``counts``
      - 4
-     - checker rules
-     - no result in 150 s, ``make formal-long``
+     - none
+     - proved (``sat``)
    * - 2
      - the accounting's cells out of use equal the checker's
      - ``fenced``
      - 2, 4
-     - checker rules
-     - no result in 150 s, ``make formal-long``
+     - none
+     - proved
    * - 5
-     - the free count equals the list's bump pointer, FIFO and registers
+     - the free count equals the list's bump pointer, FIFO and registers, a
+       spare address only behind an allocation address, no FIFO read in
+       flight while the spare register is full
      - ``list``
-     - 0, 1, 3, 5
-     - arrival ready
-     - no result in 200 s, ``make formal-long`` (with only bit 5 as its
-       hypothesis a step fails, on a state we have not analysed)
+     - 5, 1, 3
+     - 1, 2
+     - proved under rule 2
+   * - 6
+     - a take and a loss in one cycle find as many free cells
+     - ``enough``
+     - 1, 5 in the same cycle (``now``)
+     - 1
+     - proved under rule 2
+
+In the earlier form of this harness the ``capacity`` task assumed no rules,
+because its rule field was left empty, so its target was false (a read and a
+walker step in one cycle break it). SAT sweeping finds that step at once.
+With the rules its step is proved.
+
+The ``list`` step first failed on a FIFO read in flight while both address
+registers were full, which the unit never issues. The helper now states
+that. Rule 2 is the free list's own assertion ``a_no_overflow`` and is not
+proved here. It follows from the capacity sum only if the sum holds as
+integers, with no count below zero or above the buffer, and bit 0 holds only
+modulo 512. We tried two forms of the exact sum. Every count at most
+``obuf_cells``, as its own task with the sum and the list as hypotheses, had
+no result after 400 s, and the sum taken at 13 bits, wide enough that no
+count can wrap into it, had none after 8 minutes at 1 GB. A likely cause is
+that the BDD must then follow the borrow of every count at once, which the
+weight order does not share. Without rule 2 the ``list`` step fails. In simulation the unit's
+own assertion checks the rule in every test.
 
 Planted faults
 ~~~~~~~~~~~~~~
 
 ``dv/formal/plant_fault.py`` copies a source, changes one line and runs one
-task against the copy. Each of these runs ends in a failed step or base case:
+task against the copy. ``dv/formal/step_faults.list`` holds one fault for
+every step task, and ``plant_fault.py --list`` passes only if every one of
+them fails. The faulty miter is decided by SAT sweeping, because a BDD of a
+step that fails is large and SAT finds the failing step at once. Each of
+these runs ended in a failed step or base case:
 
 .. list-table::
    :header-rows: 1
 
    * - Task
      - Fault
-     - Result
+     - Source
    * - input buffer ``sum``
      - credits given back left out of the free count update
-     - fails
+     - ``gr_ibuf_credit.sv``
    * - input buffer ``held``
      - fenced cells left out of the occupancy total
-     - fails
+     - ``gr_ibuf_credit.sv``
    * - input buffer ``links``
      - the debt left out of the pick's valid flag
-     - fails (``debt_hold`` alone passes, because it assumes ``links``)
+     - ``gr_ibuf_credit.sv``
+   * - input buffer ``pick``
+     - the picked count not limited to 16
+     - ``gr_ibuf_credit.sv``
+   * - input buffer ``debt_hold``
+     - the grant shown from the pick alone, without the slot and link checks
+     - ``gr_ibuf_credit.sv``
+   * - input buffer ``grant``
+     - one credit added to every grant
+     - ``gr_ibuf_credit.sv``
+   * - input buffer ``credits``
+     - credits given back left out of the credit count
+     - ``gr_ibuf_credit.sv``
+   * - input buffer ``capacity``
+     - the owed credits left out of the free count output
+     - ``gr_ibuf_credit.sv``
+   * - output buffer ``capacity``
+     - a walker error's cells left out of the checker's cells out of use
+     - ``gr_obuf_capacity_check.sv``
+   * - output buffer ``enough``
+     - a FIFO entry lost without a read in flight
+     - ``gr_obuf_free.sv``
+   * - output buffer ``release``
+     - the return register set by reads only
+     - ``gr_obuf_capacity_formal.sv``
    * - output buffer ``free``
      - the count left unchanged by a cell taken or lost alone
-     - fails
+     - ``gr_obuf_free.sv``
+   * - output buffer ``counts``
+     - a stored arrival left out of the reassembly count
+     - ``gr_obuf_account.sv``
+   * - output buffer ``fenced``
+     - the lost drop queue cells left out of the cells out of use
+     - ``gr_obuf_account.sv``
+   * - output buffer ``list``
+     - a FIFO read issued while one is in flight
+     - ``gr_obuf_free.sv``
 
 In simulation, with the free list's count compared against its own count
 plus one in a copy of the checker, ``obuf_r8`` fails in its first cycles on
@@ -1080,6 +1184,9 @@ buffer tests ``obuf_r8``, ``obuf_full``, ``obuf_layout`` and
 ``top_ecc_fence``, ``top_ecc_fence_twice`` and ``top_ecc_fence_layout``.
 Neither capacity checker fired, nor did the output buffer checker's rules.
 The other top-level tests were not run with it.
+With the bound on a take and a loss added to the output buffer checker, the
+same 24 tests passed again (``make test JOBS=2`` on ``cf2ae62``, seed 1). We
+did not plant a fault in simulation for that bound.
 
 In simulation the checkers also assert the neighbour rules. After a fence
 or a flush the admission checks of the affected outputs stop, because the
@@ -1089,17 +1196,17 @@ admit without a room check (a fence). The match checks go on.
 Not proved
 ----------
 
-- Of the input buffer sum, the module's own sum, its occupancy, its links
-  to the checker and the grant rules are proved by step induction, but the
-  credit count against the credits at the sender, and with it the checker's
-  sum, is not (see Capacity sums by step induction). Its bounds (pool and
-  debt) are checked to 10 cycles. The link from the credit module's free count
+- The input buffer sum is proved by step induction for any grant decision
+  (see Capacity sums by step induction). The policy's bounds (pool and debt)
+  are checked to 10 cycles only. The link from the credit module's free count
   to the cells on the free list, in the bump region and in the holding
   register is checked only by the unit's own assertions in simulation.
-- Of the output buffer sum, the free list's count and the return register
-  are proved. The checker's sum, the accounting's counts and cells out of
-  use, and the free list's structure are not (see Output buffer). The
-  checker runs in simulation.
+- Of the output buffer sum, the checker's sum (modulo 512), the free list's
+  count, the return register and the accounting's counts and cells out of
+  use are proved. The free list's structure and the bound on a take and a
+  loss in one cycle are proved under the rule that no cell comes back to a
+  full free list, which is not proved (see Output buffer). The cells reserved
+  for admitted packets not yet arrived are not in the checker's sum.
 - The scheduling bound's VC pointer step holds with ``2 * K - 1`` accepts of
   the pair, not ``K`` (see VC pointer), and is proved at ``K = 2`` only, so
   ``N`` is proved only at one VC per class. The slot form ``W`` is not
@@ -1260,13 +1367,38 @@ time and 7 min 7 s of CPU time at a load of about 50. Earlier forms of
 eligibility, at depth 6, had no result from yices after 7 minutes and took
 about 5.5 minutes with bitwuzla, so the task assumes them for earlier
 cycles.
-   * - Proof
+
+``make formal`` (``JOBS=2``) on ``73d4882``, with all 15 step tasks of the
+capacity sums required, passed all 54 proofs. The whole target took 10 min
+30 s of wall time and 10 min 10 s of CPU time (user and system), while two
+of our simulations ran beside it and the load average of the shared machine
+fell from about 36 to 27. The step tasks took:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Tasks
+     - Engine
      - Wall time
-   * - Input buffer ``sum``, ``held``, ``links``, ``pick``, ``debt_hold``,
-       ``grant`` (``ibuf_capacity.step``)
-     - 18 s, 3 s, 33 s, 4 s, 4 s, 5 s
-   * - Output buffer ``free``, ``release`` (``obuf_capacity.step``)
-     - 5 s, 3 s
+   * - output buffer ``capacity``
+     - BDD
+     - 225 s
+   * - output buffer ``fenced``
+     - BDD
+     - 51 s
+   * - output buffer ``counts``
+     - ``iprove``
+     - 4 s
+   * - output buffer ``free``, ``release``, ``list``, ``enough``
+     - BDD
+     - 2 to 3 s each
+   * - input buffer ``sum``, ``links``, ``credits``, ``held``, ``pick``,
+       ``debt_hold``, ``grant``, ``capacity``
+     - BDD
+     - 2 to 5 s each
+
+The planted faults (``python3 dv/formal/plant_fault.py --list
+dv/formal/step_faults.list`` on ``7682250``) all failed, in 2 to 12 s each.
 
 Each proof was also run against a fault to show that it can fail: the
 codec with the decoder's range check changed from ``<=`` to ``<``, the
