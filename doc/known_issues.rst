@@ -74,23 +74,22 @@ Targets not yet met
   and is back in the run list, but no whole run with it has been judged.
 - Formal proofs of two of the three invariants are partial (``doc/arch/formal.rst``):
 
-  - of the input buffer sum, the credit module's own sum, its occupancy,
-    its links to the checker and the grant rules are proved by step
-    induction with a BDD check, but the credit count against the credits
-    at the sender is not (no result in 150 s), and neither is the checker's
-    sum of free, held and out of use cells and upstream credits, which
-    rests on it. The pool and debt bounds are bounded
-    runs of 10 cycles, which reach neither a full pool nor a debt, and no
-    cover statements show their depth. The checker runs in the input
-    buffer, credit and top-level tests;
-  - of the output buffer sum, the free list's count and its return
-    register are proved by step induction. The checker's own sum of free,
-    stored, returning and out of use cells, the accounting's counts per VC
-    and its cells out of use, and the free list's count against its bump
-    pointer, FIFO and registers had no result in 150 to 200 s and run in
-    ``make formal-long``. The cells reserved for admitted packets not yet
-    arrived are not in the checker's sum. The checker runs in the output
-    buffer and top-level tests;
+  - the input buffer sum (free, held and out of use cells and upstream
+    credits against the buffer and the debt) is proved by step induction
+    for any grant decision. The pool and debt bounds of the credit policy
+    are bounded runs of 10 cycles, which reach neither a full pool nor a
+    debt, and no cover statements show their depth. The checker runs in the
+    input buffer, credit and top-level tests;
+  - of the output buffer sum, the checker's sum of free, stored, returning
+    and out of use cells is proved only modulo 512, and the free list's
+    structure rests on the rule that no cell comes back to a full free list,
+    which is the unit's own assertion in simulation and is not proved. The
+    exact form of the sum, with every count within the buffer, had no
+    result in 400 s as a bound on every count and in 8 minutes as a 13-bit
+    sum. The cells reserved for admitted packets not yet arrived are not in
+    the checker's sum, because that needs a model of the scheduler's
+    admission count in the harness, which has not been written. The checker
+    runs in the output buffer and top-level tests;
   - the scheduler admission is proved in parts on single units, and its
     checks against the dequeued packets follow from those parts by an
     argument, not from one proof. The scheduler proofs have no fence and no
