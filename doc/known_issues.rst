@@ -60,15 +60,22 @@ Targets not yet met
 - Formal proofs of two of the three invariants and of the scheduling bound
   are partial (``doc/arch/formal.rst``):
 
-  - of the input buffer sum, the credit count against the credits at the
-    sender and the checker's sum that rests on it have no induction proof
-    (no result in 150 s). The pool and debt bounds are bounded runs of 10
-    cycles, which reach neither a full pool nor a debt;
-  - of the output buffer sum, only the free list's count and its return
-    register are proved. The checker's sum, the accounting's counts and the
-    free list's structure had no result in 150 to 200 s and run in
-    ``make formal-long``, and the cells reserved for admitted packets not
-    yet arrived are not in the checker's sum;
+  - the input buffer sum (free, held and out of use cells and upstream
+    credits against the buffer and the debt) is proved by step induction
+    for any grant decision. The pool and debt bounds of the credit policy
+    are bounded runs of 10 cycles, which reach neither a full pool nor a
+    debt, and no cover statements show their depth. The checker runs in the
+    input buffer, credit and top-level tests;
+  - of the output buffer sum, the checker's sum of free, stored, returning
+    and out of use cells is proved only modulo 512, and the free list's
+    structure rests on the rule that no cell comes back to a full free list,
+    which is the unit's own assertion in simulation and is not proved. The
+    exact form of the sum, with every count within the buffer, had no
+    result in 400 s as a bound on every count and in 8 minutes as a 13-bit
+    sum. The cells reserved for admitted packets not yet arrived are not in
+    the checker's sum, because that needs a model of the scheduler's
+    admission count in the harness, which has not been written. The checker
+    runs in the output buffer and top-level tests;
   - the scheduler admission is proved in parts on single units, and its
     checks against the dequeued packets follow from those parts by an
     argument. The scheduler proofs have no fence and no flush;
