@@ -59,6 +59,7 @@ module gr_ibuf_credit #(
   logic [     VCS-1:0][COUNT_W-1:0] over_q;  // used_q less the reserve, modulo
   logic [   COUNT_W:0]              free_q;  // below zero while lost cells are owed
   logic [ COUNT_W-1:0]              credit_q;  // outstanding plus owed, all VCs
+  logic [ COUNT_W-1:0]              owed_total_q;
   logic [ COUNT_W-1:0]              occupied_total_q;
   logic                             enable_seen_q;
   logic [VC_IDX_W-1:0]              rr_pointer_q;
@@ -373,6 +374,19 @@ module gr_ibuf_credit #(
     end
   end
 
+  // The credits earned in a cycle are registered in earned_q and added to the totals a
+  // cycle later, which keeps the sum over the VCs off the total adders. Each total is
+  // the register plus or minus earned_q, so free_q, credit_q and owed_total_q keep the
+  // values and timing of plain counters.
+  logic [COUNT_W-1:0] earned_q;
+  logic [  COUNT_W:0] free_part_q;
+  logic [COUNT_W-1:0] credit_part_q;
+  logic [COUNT_W-1:0] owed_part_q;
+
+  assign free_q       = free_part_q - (COUNT_W + 1)'(earned_q);
+  assign credit_q     = credit_part_q + earned_q;
+  assign owed_total_q = owed_part_q + earned_q;
+
   // Cells out of use are neither free nor held. They shrink the shared pool, so the VCs
   // they left keep their reserves.
   logic [COUNT_W-1:0] out_of_use_q;
@@ -390,18 +404,21 @@ module gr_ibuf_credit #(
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      free_q           <= (COUNT_W + 1)'(CFG.ibuf_cells);
-      credit_q         <= '0;
+      earned_q         <= '0;
+      free_part_q      <= (COUNT_W + 1)'(CFG.ibuf_cells);
+      credit_part_q    <= '0;
       occupied_total_q <= '0;
       out_of_use_q     <= '0;
       pool_q           <= POOL;
       shared_open_q    <= 1'b1;
       limit_q          <= '0;
     end else begin
-      free_q <= free_q + (COUNT_W + 1)'(departed_cells) + (COUNT_W + 1)'(voided_cells) +
+      earned_q <= earned_cells;
+      free_part_q <= free_part_q + (COUNT_W + 1)'(departed_cells) + (COUNT_W + 1)'(voided_cells) +
           (COUNT_W + 1)'(returned_cells) + (COUNT_W + 1)'(restored_cells) -
-          (COUNT_W + 1)'(earned_cells) - (COUNT_W + 1)'(lost_free);
-      credit_q <= crd_enable ? credit_q - COUNT_W'(take_valid) - returned_cells + earned_cells : '0;
+          (COUNT_W + 1)'(earned_q) - (COUNT_W + 1)'(lost_free);
+      credit_part_q <= crd_enable ? credit_part_q - COUNT_W'(take_valid) - returned_cells + earned_q :
+          '0;
       occupied_total_q <= occupied_total_q + COUNT_W'(take_valid) - departed_cells - fenced_cells;
       if (restore) begin
         out_of_use_q <= '0;
@@ -441,25 +458,25 @@ module gr_ibuf_credit #(
   assign reserve_open = !overdrawn_q && (shrink_recent_q == '0);
 
   // Owed credits are reported as free cells, because the sender does not hold them yet.
-  logic [COUNT_W-1:0] owed_total_q;
-
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      owed_total_q <= '0;
+      owed_part_q <= '0;
     end else begin
-      owed_total_q <= crd_enable ? owed_total_q + earned_cells - (grant_go ? grant_count : '0) : '0;
+      owed_part_q <= crd_enable ? owed_part_q + earned_q - (grant_go ? grant_count : '0) : '0;
     end
   end
 
-  // The free count is shown as zero while in debt, and the debt beside it.
+  // The free count is shown as zero while in debt, and the debt beside it. earned_q
+  // cancels in the sums of free and owed cells and of credits less owed ones, so the
+  // outputs add the registers alone.
   logic [COUNT_W-1:0] free_plain;
   logic [COUNT_W-1:0] debt_plain;
 
   assign free_plain     = in_debt ? '0 : free_q[COUNT_W-1:0];
   assign debt_plain     = in_debt ? '0 - free_q[COUNT_W-1:0] : '0;
-  assign free_count     = free_plain + owed_total_q;
+  assign free_count     = in_debt ? owed_total_q : free_part_q[COUNT_W-1:0] + owed_part_q;
   assign debt_count     = debt_plain;
-  assign credit_count   = credit_q - owed_total_q;
+  assign credit_count   = credit_part_q - owed_part_q;
   assign occupied_count = occupied_total_q;
 
   // ASSERTIONS
