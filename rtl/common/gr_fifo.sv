@@ -2,6 +2,7 @@
 module gr_fifo #(
     parameter type T = logic [7:0],
     parameter int unsigned DEPTH = 4,
+    parameter bit HEAD_REGISTER = 1'b0,  // pop_data from a flop
     localparam int unsigned PTR_W = (DEPTH <= 1) ? 1 : $clog2(DEPTH),
     localparam int unsigned COUNT_W = $clog2(DEPTH + 1)
 ) (
@@ -48,15 +49,44 @@ module gr_fifo #(
     end
   end
 
+  // HEAD READ
   // A DEPTH that is not a power of two leaves pointer codes past the array, so the read
   // selects by constant compares and never indexes beyond it.
-  always_comb begin
-    pop_data = slots_q[0];
+  function automatic T slot_at(logic [PTR_W-1:0] ptr);
+    T data;
+    data = slots_q[0];
     for (int slot = 1; slot < DEPTH; slot++) begin
-      if (head_q == PTR_W'(slot)) begin
-        pop_data = slots_q[slot];
+      if (ptr == PTR_W'(slot)) begin
+        data = slots_q[slot];
       end
     end
+    return data;
+  endfunction
+
+  // With HEAD_REGISTER the head entry is kept in a register of its own, loaded with
+  // the entry after the head on a pop, or with push_data where that entry is being
+  // written. The pointer select then runs ahead of pop, which only picks the result.
+  if (HEAD_REGISTER) begin : g_head_register
+    T                 head_data_q;
+    T                 after_pop;
+    T                 after_stay;
+    logic [PTR_W-1:0] head_next;
+
+    assign head_next  = next_ptr(head_q);
+    assign after_pop  = (push && (tail_q == head_next)) ? push_data : slot_at(head_next);
+    assign after_stay = (push && (tail_q == head_q)) ? push_data : head_data_q;
+
+    always_ff @(posedge clk) begin
+      head_data_q <= pop ? after_pop : after_stay;
+    end
+
+    assign pop_data = head_data_q;
+
+    a_head_copy :
+    assert property (@(posedge clk) disable iff (!rst_n) !empty |-> (head_data_q == slot_at(head_q)))
+    else $error("gr_fifo: head register differs from the head slot");
+  end else begin : g_head_select
+    assign pop_data = slot_at(head_q);
   end
 
   assign empty = (count == '0);

@@ -252,8 +252,9 @@ module gr_ibuf_enq #(
   closed_t rec_target;
 
   gr_fifo #(
-      .T    (ib_pkt_t),
-      .DEPTH(REC_DEPTH)
+      .T            (ib_pkt_t),
+      .DEPTH        (REC_DEPTH),
+      .HEAD_REGISTER(1'b1)
   ) u_rec_fifo (
       .clk      (clk),
       .rst_n    (rst_n),
