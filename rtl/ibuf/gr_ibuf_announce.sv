@@ -696,7 +696,39 @@ module gr_ibuf_announce #(
   end
 
   // The scrubber finds a lost word again on every pass, so only a flag that was clear
-  // counts as a new fence.
+  // counts as a new fence. Each source looks its flag up by its own index, which is
+  // known early, so the late error flags only select among the lookups and do not run
+  // into a reduction over every VOQ.
+  function automatic logic raises(logic [PORT_W-1:0] port, logic [VC_IDX_W-1:0] vc);
+    raises = 1'b0;
+    for (int index = 0; index < VCS; index++) begin
+      if (vc == VC_IDX_W'(index)) begin
+        raises = !fence_q[port][index] && !(clear_valid && (clear_port == port) && (clear_vc == vc));
+      end
+    end
+  endfunction
+
+  logic raised;
+  logic raised_by_read;
+  logic raised_by_link;
+
+  assign raised_by_read = raises(stage2_q.port, stage2_q.vc);
+  assign raised_by_link = raises(stage3_port_q, stage3_vc_q);
+
+  always_comb begin
+    raised = 1'b0;
+    if (!reinit) begin
+      raised = (head_lost && raises(head_lost_index[HEAD_W-1:VC_IDX_W],
+                                    head_lost_index[VC_IDX_W-1:0]))
+          || (deq_link_lost && raises(deq_link_lost_index[HEAD_W-1:VC_IDX_W],
+                                      deq_link_lost_index[VC_IDX_W-1:0]))
+          || (link_tail_lost && raises(link_tail_lost_index[HEAD_W-1:VC_IDX_W],
+                                       link_tail_lost_index[VC_IDX_W-1:0]))
+          || ((stage3_valid_q && stage3_next_q && link_uncorr) ? raised_by_link
+                                                               : (read_lost && raised_by_read));
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       fence_q        <= '0;
@@ -707,7 +739,7 @@ module gr_ibuf_announce #(
       fence_q        <= fence_next;
       filler_q       <= filler_next;
       fenced_any_q   <= |fence_q;
-      fence_raised_q <= (fence_next & ~fence_q) != '0;
+      fence_raised_q <= raised;
     end
   end
 
@@ -807,6 +839,10 @@ module gr_ibuf_announce #(
   assign remain = !remain_last || remain_any_q;
 
   // ASSERTIONS
+  a_fence_raised :
+  assert property (@(posedge clk) disable iff (!rst_n) raised == ((fence_next & ~fence_q) != '0))
+  else $error("gr_ibuf_announce: new fence missed or reported twice");
+
   a_link_phase :
   assert property (@(posedge clk) disable iff (!rst_n) link_valid |-> !slot_start)
   else $error("gr_ibuf_announce: link outside the second cycle of a slot");
