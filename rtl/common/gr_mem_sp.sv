@@ -2,6 +2,9 @@
 module gr_mem_sp #(
     parameter  int unsigned DEPTH  = 64,
     parameter  int unsigned WIDTH  = 32,
+    /* verilator lint_off UNUSEDPARAM */
+    parameter  bit          HOLD   = 1'b1,
+    /* verilator lint_on UNUSEDPARAM */
     localparam int unsigned ADDR_W = (DEPTH <= 1) ? 1 : $clog2(DEPTH)
 ) (
     input  logic              clk,
@@ -30,9 +33,7 @@ module gr_mem_sp #(
     logic [COLUMNS*TILE_WIDTH-1:0] tile_wdata;
     logic [COLUMNS*TILE_WIDTH-1:0] tile_rdata [ROWS];
     logic [             WIDTH-1:0] read_word;
-    logic                          read_q;
     logic [              ROWS-1:0] row_hot_q;
-    logic [             WIDTH-1:0] hold_q;
 
     // Address split
     always_comb begin
@@ -70,18 +71,12 @@ module gr_mem_sp #(
       end
     end
 
-    // Read hold
-    // The macro output is only good in the cycle after a read, so the last
-    // word read is held here, as the flop array holds it. read_q has no reset
-    // because rdata is undefined until the first read in both forms.
     always_ff @(posedge clk) begin
-      read_q <= enable && !write;
       if (enable && !write) begin
         for (int r = 0; r < ROWS; r++) begin
           row_hot_q[r] <= (row == ROW_W'(r));
         end
       end
-      hold_q <= rdata;
     end
 
     // The row is kept one-hot, so the select needs no decode after the
@@ -93,7 +88,24 @@ module gr_mem_sp #(
       end
     end
 
-    assign rdata = read_q ? read_word : hold_q;
+    // Read hold
+    // The macro output is only good in the cycle after a read, so with HOLD
+    // the last word read is held here, as the flop array holds it. read_q has
+    // no reset because rdata is undefined until the first read in both forms.
+    // Without HOLD the word is good only in the cycle after the read.
+    if (HOLD) begin : g_hold
+      logic             read_q;
+      logic [WIDTH-1:0] hold_q;
+
+      always_ff @(posedge clk) begin
+        read_q <= enable && !write;
+        hold_q <= rdata;
+      end
+
+      assign rdata = read_q ? read_word : hold_q;
+    end else begin : g_no_hold
+      assign rdata = read_word;
+    end
   end else begin : g_flops
     logic [WIDTH-1:0] mem[DEPTH];
 

@@ -1,9 +1,10 @@
 // Single-port RAM wrapper with SECDED and one-cycle read latency.
 module gr_ram_sp #(
-    parameter  int unsigned DEPTH      = 64,
-    parameter  int unsigned WIDTH      = 32,
-    parameter  bit          ECC        = 1'b1,
-    parameter  bit          READ_STAGE = 1'b0,
+    parameter  int unsigned DEPTH       = 64,
+    parameter  int unsigned WIDTH       = 32,
+    parameter  bit          ECC         = 1'b1,
+    parameter  bit          READ_STAGE  = 1'b0,
+    parameter  bit          ARRAY_STAGE = 1'b0,
     localparam int unsigned ADDR_W     = (DEPTH <= 1) ? 1 : $clog2(DEPTH)
 ) (
     input  logic              clk,
@@ -18,6 +19,7 @@ module gr_ram_sp #(
 
   localparam int unsigned HAMMING_W = gr_secded_pkg::hamming_bits(WIDTH);
   localparam int unsigned WORD_W = ECC ? WIDTH + HAMMING_W + 1 : WIDTH;
+  localparam bit WRAPPER_HOLD = READ_STAGE || ARRAY_STAGE;
 
   // ENCODE
   logic [WORD_W-1:0] mem_wdata;
@@ -39,8 +41,14 @@ module gr_ram_sp #(
   end
 
   // STORAGE
+  // A wrapper with a stage of its own holds the word there, so its storage
+  // keeps no copy. HOLD acts only on the macros and is passed only to them,
+  // which leaves the storage stand-ins of the SECDED proof without it.
   gr_mem_sp #(
       .DEPTH(DEPTH),
+`ifdef GR_ASAP7_MACROS
+      .HOLD (!WRAPPER_HOLD),
+`endif
       .WIDTH(WORD_W)
   ) u_mem (
       .clk   (clk),
@@ -51,12 +59,13 @@ module gr_ram_sp #(
       .rdata (mem_rdata)
   );
 
-  // DECODE
-  // rd_err pulses only in the cycle after a read, so one bad read is reported
-  // once while rdata holds.
-  logic             read_q;
-  logic [WIDTH-1:0] corrected;
-  logic [      1:0] errors;  // {uncorrectable, corrected}
+  // ARRAY STAGE
+  // ARRAY_STAGE registers the array word ahead of the decoder, so the decode
+  // starts at flops and the data and rd_err come two cycles after the read.
+  // It suits an owner that takes the word a cycle after it leaves the array.
+  logic              read_q;
+  logic              decode_valid;
+  logic [WORD_W-1:0] decode_word;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -65,6 +74,37 @@ module gr_ram_sp #(
       read_q <= enable && !write;
     end
   end
+
+  if (ARRAY_STAGE) begin : g_array_stage
+    logic              array_valid_q;
+    logic [WORD_W-1:0] array_q;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        array_valid_q <= 1'b0;
+      end else begin
+        array_valid_q <= read_q;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (read_q) begin
+        array_q <= mem_rdata;
+      end
+    end
+
+    assign decode_valid = array_valid_q;
+    assign decode_word  = array_q;
+  end else begin : g_array_direct
+    assign decode_valid = read_q;
+    assign decode_word  = mem_rdata;
+  end
+
+  // DECODE
+  // rd_err pulses only in the cycle after the word is decoded, so one bad read
+  // is reported once while rdata holds.
+  logic [WIDTH-1:0] corrected;
+  logic [      1:0] errors;  // {uncorrectable, corrected}
 
   if (ECC) begin : g_decode
     logic [1:0] decode_err;
@@ -76,15 +116,15 @@ module gr_ram_sp #(
     gr_secded_dec #(
         .WIDTH(WIDTH)
     ) u_decode (
-        .word(mem_rdata),
+        .word(decode_word),
         .data(corrected),
         .flip(flip),
         .err (decode_err)
     );
 
-    assign errors = read_q ? decode_err : 2'b00;
+    assign errors = decode_valid ? decode_err : 2'b00;
   end else begin : g_plain_read
-    assign corrected = mem_rdata;
+    assign corrected = decode_word;
     assign errors    = 2'b00;
   end
 
@@ -117,6 +157,10 @@ module gr_ram_sp #(
   end
 
   // ASSERTIONS
+  if (READ_STAGE && ARRAY_STAGE) begin : g_stage_check
+    $error("gr_ram_sp: READ_STAGE and ARRAY_STAGE together");
+  end
+
   a_addr_range :
   assert property (@(posedge clk) disable iff (!rst_n) enable |-> (32'(addr) < DEPTH))
   else $error("gr_ram_sp: address out of range");

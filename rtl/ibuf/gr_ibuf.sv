@@ -379,8 +379,9 @@ module gr_ibuf #(
   // The dequeue reads the link RAM in the second cycle of a slot at a fixed latency,
   // so its scrubber runs only in the first.
   gr_ram_sp #(
-      .DEPTH(CFG.ibuf_cells),
-      .WIDTH(CELL_BITS)
+      .DEPTH      (CFG.ibuf_cells),
+      .WIDTH      (CELL_BITS),
+      .ARRAY_STAGE(1'b1)
   ) u_cell_ram (
       .clk   (clk),
       .rst_n (rst_n),
@@ -635,12 +636,18 @@ module gr_ibuf #(
   );
 
   // MEMORY ERRORS
+  // A dequeue's cell word and descriptor are decoded in the same cycle, so the
+  // descriptor's flags are counted a cycle later, where no cell word is decoded.
+  logic [1:0] desc_err_q;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ecc <= '0;
+      ecc        <= '0;
+      desc_err_q <= '0;
     end else begin
-      ecc.corr[GR_MEM_CELL] <= cell_err[0] || desc_err[0];
-      ecc.uncorr[GR_MEM_CELL] <= cell_err[1] || desc_err[1];
+      desc_err_q <= desc_err;
+      ecc.corr[GR_MEM_CELL] <= cell_err[0] || desc_err_q[0];
+      ecc.uncorr[GR_MEM_CELL] <= cell_err[1] || desc_err_q[1];
       ecc.corr[GR_MEM_PTR] <= head_err[0] || head_scrub_err[0] || tail_err[0] || tail_scrub_err[0]
           || link_err[0] || link_scrub_err[0] || ann_ptr_corr || (|free_mem_corr) || count_err[0];
       ecc.uncorr[GR_MEM_PTR] <= head_err[1] || head_scrub_err[1] || tail_err[1]

@@ -201,7 +201,6 @@ module gr_ibuf_deq #(
   deq_stage_t deq3_q;
   head_t      deq3_head_q;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic       deq3_poison_q;
   logic       deq3_link_lost_q;
   logic       deq1_filler;
   logic       deq_first;
@@ -231,7 +230,6 @@ module gr_ibuf_deq #(
       deq3_q           <= '0;
       deq2_head_q      <= '0;
       deq3_head_q      <= '0;
-      deq3_poison_q    <= 1'b0;
       deq3_link_lost_q <= 1'b0;
     end else begin
       deq1_q.valid <= deq.valid;
@@ -241,7 +239,6 @@ module gr_ibuf_deq #(
       deq2_q <= deq1_q;
       deq2_q.filler <= deq1_filler;
       deq3_q <= deq2_q;
-      deq3_poison_q <= cell_lost;
       deq3_link_lost_q <= link_lost;
       if (deq1_q.valid) begin
         deq2_head_q <= head_rd_data;
@@ -405,7 +402,7 @@ module gr_ibuf_deq #(
       out_q.data   <= cell_rd_data;
       out_q.first  <= deq3_q.filler ? filler_first : (deq3_head_q.addr == deq3_head_q.first);
       out_q.last   <= deq3_q.filler ? filler_last : deq3_head_q.last;
-      out_q.poison <= deq3_q.filler || deq3_poison_q || desc_lost;
+      out_q.poison <= deq3_q.filler || cell_lost || desc_lost;
       out_q.desc   <= desc_rd_data;
       out_q.vc     <= deq3_q.vc;
       if (deq3_q.filler) begin
@@ -457,7 +454,7 @@ module gr_ibuf_deq #(
   assign deq2_in_vc      = deq2_head_q.in_vc;
   assign deq3_voq        = deq3_q.voq;
   assign link_lost       = deq2_q.valid && !deq2_q.filler && remain && link_uncorr;
-  assign cell_lost       = deq2_q.valid && !deq2_q.filler && cell_uncorr;
+  assign cell_lost       = deq3_q.valid && !deq3_q.filler && cell_uncorr;
   assign desc_lost       = deq3_q.valid && !deq3_q.filler && desc_uncorr;
 
   // New head, unless the VOQ is now empty or its next cell was lost
