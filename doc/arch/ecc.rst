@@ -136,6 +136,10 @@ therefore still held in flops:
      - Where the word is held
    * - ``gr_ram_sp``
      - in ``gr_mem_sp``, before the decoder
+   * - ``gr_ram_sp`` with ``READ_STAGE``
+     - in the wrapper, after the decoder (``HOLD`` of ``gr_mem_sp`` is 0)
+   * - ``gr_ram_sp`` with ``ARRAY_STAGE``
+     - in the wrapper, before the decoder (``HOLD`` of ``gr_mem_sp`` is 0)
    * - ``gr_ram_1r1w`` without the scrubber
      - in ``gr_mem_1r1w``, before the decoder
    * - ``gr_ram_1r1w`` with the scrubber
@@ -161,6 +165,18 @@ buffer's free list RAM (with the scrubber) and the output buffer's cell RAM
 set it, and the input buffer and output buffer notes describe how each
 absorbs the cycle.
 
+``ARRAY_STAGE`` of ``gr_ram_sp`` registers the array word ahead of the
+decoder instead. The data and ``rd_err`` also come two cycles after the
+read, but the decode starts at flops and ends at the owner's logic. It suits
+an owner that takes the word a cycle after it leaves the array anyway, as
+the input buffer's dequeue does with its cell RAM. There the register takes
+the place of the storage's read hold, and the flop count stays the same.
+
+On the macros, the storage module of a wrapper with either stage keeps no
+hold (``HOLD`` 0). ``gr_ram_sp`` passes ``HOLD`` only in the macro-mapped
+build, because the storage stand-ins of the SECDED proof have no such
+parameter and the flop array holds its word anyway.
+
 Wrapper ports
 -------------
 
@@ -185,6 +201,10 @@ Both wrappers keep their earlier ports and behaviour. The new ones are:
      - both
      - register after the decoder, read data and ``rd_err`` two cycles after
        the read
+   * - ``ARRAY_STAGE`` (parameter, 0)
+     - sp
+     - register ahead of the decoder, read data and ``rd_err`` two cycles
+       after the read. Not with ``READ_STAGE``.
    * - ``rd_err[1:0]``
      - both
      - ``{uncorrectable, corrected}`` of the read, with the read data

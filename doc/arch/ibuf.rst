@@ -401,8 +401,10 @@ Dequeue
   empty. The descriptor of the cell's packet is read at the first cell address
   from the head word, and the cell is freed. When any cell is freed, the
   cell count word with the freed cells taken off is registered.
-- D3 (phase 1): the cell, its flags from the head word and its descriptor
-  are staged, and the cell count word is written.
+- D3 (phase 1): the cell word is decoded from the register that the cell RAM
+  keeps ahead of its decoder (``ARRAY_STAGE``). The cell, its flags from the
+  head word and its descriptor are staged, and the cell count word is
+  written.
 - D4 (phase 0): beat 0 is loaded into the output register.
 - D5 (phase 1): beat 0 at ``xb_out``.
 - D6 (phase 0): beat 1 at ``xb_out``.
@@ -489,8 +491,11 @@ Memory errors
 Every RAM wrapper corrects a single-bit error and reports it, and reports a
 double-bit error as uncorrectable, in the cycle its read data arrives. We OR
 the reports into ``ecc`` by kind. The cell and descriptor RAMs are of the cell
-kind, the others (the VOQ cell count RAM included) of the pointer kind. The
-effect of an uncorrectable word depends on where it was read:
+kind, the others (the VOQ cell count RAM included) of the pointer kind. A
+dequeue's cell word and descriptor are both decoded in D3, so the
+descriptor's report is counted a cycle later, and two errors of one dequeue
+are counted twice. The effect of an uncorrectable word depends on where it
+was read:
 
 .. list-table::
    :header-rows: 1
