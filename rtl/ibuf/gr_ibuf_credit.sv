@@ -79,12 +79,16 @@ module gr_ibuf_credit #(
   // A free cell lost while every free cell is promised takes the free count below zero, and
   // freed cells pay that debt before any of them earns a credit. A loss can also take the
   // cell of an event judged in the next cycle, so nothing is earned in that cycle either.
+  // Credits never exceed the free cells (a_free_cover), so the count goes below zero only
+  // in the cycle after a loss and stays there only from a debt of the cycle before.
+  // debt_recent_q therefore already covers in_debt, and the grants take it alone, which
+  // keeps the free count's subtraction of earned_q off them (a_debt_recent).
   logic in_debt;
   logic debt_recent_q;
   logic debt_hold;
 
   assign in_debt   = free_q[COUNT_W];
-  assign debt_hold = in_debt || debt_recent_q;
+  assign debt_hold = debt_recent_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -347,6 +351,7 @@ module gr_ibuf_credit #(
   // TOTALS
   logic [COUNT_W-1:0] departed_cells;
   logic [COUNT_W-1:0] voided_cells;
+  logic [  COUNT_W:0] free_adjust;
   logic [COUNT_W-1:0] returned_cells;
   logic [COUNT_W-1:0] earned_cells;
   logic [COUNT_W-1:0] fenced_cells;
@@ -400,6 +405,11 @@ module gr_ibuf_credit #(
   assign shared_free    = (shared_used > pool_q) ? '0 : pool_q - shared_used;
   assign departed_cells = COUNT_W'(release_valid) + COUNT_W'(recycle_valid);
   assign voided_cells   = crd_enable ? '0 : credit_q - COUNT_W'(take_valid);
+
+  // The voided credits are credit_part_q and earned_q less a take, and the free count takes
+  // earned_q off, so earned_q cancels while crd_enable is low.
+  assign free_adjust = crd_enable ? (COUNT_W + 1)'(0) - (COUNT_W + 1)'(earned_q)
+      : (COUNT_W + 1)'(credit_part_q) - (COUNT_W + 1)'(take_valid);
   assign restored_cells = restore ? out_of_use_q : '0;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -414,9 +424,8 @@ module gr_ibuf_credit #(
       limit_q          <= '0;
     end else begin
       earned_q <= earned_cells;
-      free_part_q <= free_part_q + (COUNT_W + 1)'(departed_cells) + (COUNT_W + 1)'(voided_cells) +
-          (COUNT_W + 1)'(returned_cells) + (COUNT_W + 1)'(restored_cells) -
-          (COUNT_W + 1)'(earned_q) - (COUNT_W + 1)'(lost_free);
+      free_part_q <= free_part_q + (COUNT_W + 1)'(departed_cells) + (COUNT_W + 1)'(returned_cells) +
+          (COUNT_W + 1)'(restored_cells) + free_adjust - (COUNT_W + 1)'(lost_free);
       credit_part_q <= crd_enable ? credit_part_q - COUNT_W'(take_valid) - returned_cells + earned_q :
           '0;
       occupied_total_q <= occupied_total_q + COUNT_W'(take_valid) - departed_cells - fenced_cells;
@@ -547,6 +556,10 @@ module gr_ibuf_credit #(
   a_debt_no_credit :
   assert property (@(posedge clk) disable iff (!rst_n) debt_hold |-> (earned_cells == '0))
   else $error("gr_ibuf_credit: credit earned while a lost cell is owed");
+
+  a_debt_recent :
+  assert property (@(posedge clk) disable iff (!rst_n) in_debt |-> debt_recent_q)
+  else $error("gr_ibuf_credit: debt without a loss or a debt in the cycle before");
 
   a_debt_lost :
   assert property (@(posedge clk) disable iff (!rst_n) debt_plain <= out_of_use_q)
