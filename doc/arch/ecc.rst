@@ -137,7 +137,7 @@ therefore still held in flops:
    * - ``gr_ram_sp``
      - in ``gr_mem_sp``, before the decoder
    * - ``gr_ram_sp`` with ``READ_STAGE``
-     - in the wrapper, after the decoder (``HOLD`` of ``gr_mem_sp`` is 0)
+     - in ``gr_mem_sp``, before the decoder, and in the wrapper after it
    * - ``gr_ram_sp`` with ``ARRAY_STAGE``
      - in the wrapper, before the decoder (``HOLD`` of ``gr_mem_sp`` is 0)
    * - ``gr_ram_1r1w`` without the scrubber
@@ -159,11 +159,11 @@ owner's logic in the cycle after the read, and it takes about 600 ps of the
 slice paths that still fail before repair (the link RAM reads of both
 buffers). With ``READ_STAGE`` set, the corrected word and ``rd_err`` are
 registered after the decoder and appear two cycles after the read. The
-register holds the word until the next read, so the wrapper keeps no other
-hold. An owner must move its use of the read data one cycle later. The input
-buffer's free list RAM (with the scrubber) and the output buffer's cell RAM
-set it, and the input buffer and output buffer notes describe how each
-absorbs the cycle.
+register holds the word until the next read, and in the two-port wrapper it
+is the only hold. An owner must move its use of the read data one cycle
+later. The input buffer's free list RAM (with the scrubber) and the output
+buffer's cell RAM set it, and the input buffer and output buffer notes
+describe how each absorbs the cycle.
 
 ``ARRAY_STAGE`` of ``gr_ram_sp`` registers the array word ahead of the
 decoder instead. The data and ``rd_err`` also come two cycles after the
@@ -172,10 +172,13 @@ an owner that takes the word a cycle after it leaves the array anyway, as
 the input buffer's dequeue does with its cell RAM. There the register takes
 the place of the storage's read hold, and the flop count stays the same.
 
-On the macros, the storage module of a wrapper with either stage keeps no
-hold (``HOLD`` 0). ``gr_ram_sp`` passes ``HOLD`` only in the macro-mapped
-build, because the storage stand-ins of the SECDED proof have no such
-parameter and the flop array holds its word anyway.
+On the macros, the storage module behind an array stage keeps no hold
+(``HOLD`` 0). ``gr_ram_sp`` passes ``HOLD`` only in the macro-mapped build,
+because the storage stand-ins of the SECDED proof have no such parameter and
+the flop array holds its word anyway. Behind ``READ_STAGE`` the storage keeps
+its hold. Without it the output slice had 1,077 fewer flops but +2.5 ps
+instead of +7.1 ps in the layout estimate, with the macro row select at the
+head of the decode path (the output buffer note gives the run).
 
 Wrapper ports
 -------------

@@ -19,7 +19,6 @@ module gr_ram_sp #(
 
   localparam int unsigned HAMMING_W = gr_secded_pkg::hamming_bits(WIDTH);
   localparam int unsigned WORD_W = ECC ? WIDTH + HAMMING_W + 1 : WIDTH;
-  localparam bit WRAPPER_HOLD = READ_STAGE || ARRAY_STAGE;
 
   // ENCODE
   logic [WORD_W-1:0] mem_wdata;
@@ -41,13 +40,15 @@ module gr_ram_sp #(
   end
 
   // STORAGE
-  // A wrapper with a stage of its own holds the word there, so its storage
-  // keeps no copy. HOLD acts only on the macros and is passed only to them,
-  // which leaves the storage stand-ins of the SECDED proof without it.
+  // The array stage holds the word, so its storage keeps no copy. HOLD acts
+  // only on the macros and is passed only to them, which leaves the storage
+  // stand-ins of the SECDED proof without it. With READ_STAGE the storage
+  // keeps its hold, because dropping it put the macro row select at the head
+  // of the output buffer's decode path and cost it margin.
   gr_mem_sp #(
       .DEPTH(DEPTH),
 `ifdef GR_ASAP7_MACROS
-      .HOLD (!WRAPPER_HOLD),
+      .HOLD (!ARRAY_STAGE),
 `endif
       .WIDTH(WORD_W)
   ) u_mem (
