@@ -838,6 +838,27 @@ Timing notes
   free count and credits, the flush port into the announce fence flag, and
   the record queue head into the announce state. The worst path of the
   estimate runs from the link RAM's decode into the announce fence flag.
+- The credit module adds the credits earned in a cycle to its free, credit
+  and owed totals a cycle later, from a register (``earned_q``). Each total
+  is read as its register plus or minus ``earned_q``, so the counts are
+  those of plain counters. The grants take the debt hold from a flop
+  (``debt_recent_q``), which covers the sign of the free count because
+  credits never exceed the free cells, and an assertion checks that. Neither
+  the sum over the 12 VCs nor the subtraction of ``earned_q`` then runs into
+  the grant decisions and the free count in the same cycle.
+- The record queue keeps its head entry in a register (``HEAD_REGISTER`` of
+  ``gr_fifo``), so the K0 lookups by the record's port and VC start at a flop
+  and not at the queue's pointer select.
+- A new fence (``fence_raised``) is found per source. Each source looks its
+  VOQ's fence flag up by its own index, which is known early, and the late
+  error flags only select among the lookups. It used to be a reduction over
+  every VOQ's next fence flag, behind the link RAM decode.
+- The cell RAM registers its word ahead of the decoder (``ARRAY_STAGE``).
+  The dequeue takes the word in D3, a cycle after it leaves the array, so the
+  register costs no cycle, and it takes the place of the storage's read
+  hold. The decode then starts at flops. Before, the timing ran from the
+  macro row select through the hold's select and the decode into the output
+  stage, although the word is only taken from the hold.
 - Every read by a signal index whose range passes the end of its array (a VC
   index of 4 bits into 12 flags, a VOQ index of 10 bits into 768 entries) is
   written as a compare against each constant index, so an index past the end
