@@ -96,11 +96,12 @@ Flops
 -----
 
 The first estimate put the core at 1.3 M flops. The full build holds about
-3.38 M, with the statistics banks on macros (3.48 M before). The large groups
-are below, per copy. The whole-unit counts are from ``make synth`` (see
-Synthesis in :doc:`results`), and the split of the slices is our count of the
-register names in the netlists of ``make synth ONLY='^(in_slice|out_slice)$'``
-on commit ``66d5fda``.
+3.12 M, with the statistics banks and the route tables on macros. The large
+groups are below, per copy. The whole-unit counts are from ``make synth``
+(see Synthesis in :doc:`results`). The slice rows are our count of the flops
+under each instance in the netlists of
+``make synth ONLY='^(in_slice|out_slice)'`` on commit ``f43e588``, and the
+other rows are from the earlier count on ``66d5fda``.
 
 .. list-table::
    :header-rows: 1
@@ -119,25 +120,28 @@ on commit ``66d5fda``.
      - 1
      - 0.32 M
      - the same
-   * - input slice, VOQ state of the announce unit
+   * - input slice, announce unit
      - 64
-     - 4,093
-     - the pending, announced, fence and filler fields of all 768 VOQs, which
-       the announce round robin and the scan read in every cycle
-   * - input slice, route tables
+     - 4,247
+     - 3,840 of them are the pending, announced, fence and filler fields of
+       all 768 VOQs, which the announce round robin and the scan read in
+       every cycle
+   * - input slice, route unit
      - 64
-     - 4,502
-     - most of it is the switch and endpoint tables, 128 words of 17 bits
-       each, which are under the 4,096-bit macro limit, so the wrapper keeps
-       them in flops
-   * - input slice, read hold of the cell RAM
+     - 331
+     - the lookup pipeline and the table copy. The tables share RAMs that map
+       to register file macros (4,502 flops when the switch and endpoint
+       tables were apart and in flops)
+   * - input slice, array stage of the cell RAM
      - 64
      - 1,042
      - the macros drive their output only in the cycle after a read, and the
-       owner reads the word later, so the wrapper holds it
-   * - input slice, free list, enqueue, dequeue, accounting and ingress
+       dequeue decodes the word a cycle later, so the wrapper registers it
+       ahead of the decoder
+   * - input slice, free list, enqueue, dequeue, accounting, ingress and the
+       rest
      - 64
-     - 10,178
+     - 11,171
      - pipeline registers, counters and per-VC state of the stages, not
        broken down further here
    * - output slice, egress output FIFO
@@ -146,16 +150,17 @@ on commit ``66d5fda``.
      - seven beats, under the macro limit, read and written in the same cycle
    * - output slice, queue fronts
      - 64
-     - 1,345
+     - 1,334
      - the first two packets of each of the 13 queues, so a queue head can
        move in the cycle after the first read of a packet
-   * - output slice, read hold of the cell RAM
+   * - output slice, read hold and read stage of the cell RAM
      - 64
-     - 1,080
-     - as in the input slice
+     - 2,120
+     - the storage holds the word read, and the stage after the decoder feeds
+       both beats, so the SECDED decode has a cycle of its own
    * - output slice, the rest
      - 64
-     - 5,076
+     - 4,629
      - pipeline registers, counters and per-VC state, not broken down further
    * - crossbar stages
      - 1
@@ -167,8 +172,9 @@ on commit ``66d5fda``.
      - 16,110
      - registers that drive configuration, and small control state
 
-The slices come to 2.07 M and the scheduler to 1.14 M. The scheduler's request
-state alone is over half the estimate.
+The slices come to 1.85 M (16,791 and 12,166 flops per input and output
+slice) and the scheduler to 1.14 M. The scheduler's request state alone is
+over half the estimate.
 
 Wires between units
 -------------------
