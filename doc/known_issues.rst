@@ -42,16 +42,20 @@ Targets not yet met
   gate sizing to absorb, not fan-out. A synthesis run at high effort gave a
   worse figure (-143 ps).
 - The input slice fails static timing before repair and meets synthesis's
-  layout estimate. On ``750b140`` it gives -233.5 ps on 123 endpoints before
-  repair and +23.9 ps in the estimate (``make synth``), against -144 ps on
-  590 endpoints and +3.4 ps on ``29d0514``. The worst group runs from the
-  free list macro through its error decode into the enable of the cell RAM
-  macros, whose one unbuffered net drives 25 macros. The next is the record
-  queue read into the announce stage's VOQ flags, which had 447 ps of slack
-  with pin loads only on ``4d240b6``, so the shortfall is wire load on
-  cells sized for area. Two runs of the same group differed by 90 ps. At
-  the layout build's size repair closes the slice (``make pnr``), but the
-  full-size slice has not been laid out.
+  layout estimate by a few picoseconds. On ``f43e588`` it gives -423.5 ps
+  on 620 endpoints before repair and +4.2 ps in the estimate
+  (``make synth``), against -256.9 ps on 59 endpoints and +4.6 ps on
+  ``6cd4e8f``, and the same figures in a second synthesis of each. Most failing
+  endpoints hang on the slot phase flop's path into the free list read,
+  where one inverter drives 26 loads (114 fF) and takes 758 ps alone, and on
+  other nets into macro pins. Those are fan-out, which repair buffers. Three
+  groups in the credit module are logic depth (36 to 38 cells, no net over
+  16 loads): the used counts into ``earned_q`` (-100.9 ps) and into the owed
+  counts (-27.5 ps), and the arrival log's read word into the used counts
+  (-117.1 ps). The estimate's worst paths are in the announce unit, from the
+  announce pointer RAM decode into the link RAM scrub gap (+4.2 ps) and
+  through the pick (+4.9 ps). At the layout build's size repair closes the
+  slice (``make pnr``), but the full-size slice has not been laid out.
 - ``make pnr`` was run one unit per call (``make pnr PNR_UNITS=UNIT``)
   and its netlist steps alone (``make pnr-netlist``), at most two calls at
   once, and not as one call with every unit. Its run time in the README is
@@ -140,14 +144,17 @@ Weaknesses found
 
 - The output buffer's drop walker waits while the egress streams multi-cell
   packets at full rate.
-- The full build holds about 3.38 M flops (2.09 M of them in the port
-  slices, 1.17 M in the scheduler and 5,038 in the statistics unit on commit
-  ``29d0514``), against the architecture's estimate of 1.3 M. The
-  architecture note lists the large groups and why each is in flops.
+- The full build holds about 3.1 M flops (1.85 M of them in the port slices
+  on commit ``f43e588``, 1.17 M in the scheduler and 5,038 in the statistics
+  unit on commit ``29d0514``), against the architecture's estimate of 1.3 M.
+  The architecture note lists the large groups and why each is in flops.
 - The macro-mapped build (``GR_ASAP7_MACROS``) runs only in the memory test
-  (``mem_macros``) and the statistics unit test (``stats_macros``). The other
-  unit and top-level testbenches flip bits in the behavioral arrays by
-  hierarchical path, so they compile without macros.
+  (``mem_macros``), the route unit test (``route_macros``) and the
+  statistics unit test (``stats_macros``). The other unit and top-level
+  testbenches flip bits in the behavioral arrays by hierarchical path, so
+  they compile without macros. The storage of a single-port RAM without its
+  read hold (``HOLD`` 0 of ``gr_mem_sp``, behind the input buffer's cell RAM
+  array stage) is therefore built only by synthesis and not simulated.
 - Verilator lints the full-size scheduler only outside CI
   (``make lint-sched-full``). CI lints it at radix 16 inside the whole core.
 - Verilator cannot build the full-size top-level testbench in 24 GB of
