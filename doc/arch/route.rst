@@ -467,7 +467,9 @@ Synthesis
 
 ``make synth ONLY='^in_slice$'`` synthesizes the input slice at full parameters
 on the slow corner at 2,083 ps. We ran it on ``49e602c``, with the switch and
-endpoint tables in flops, and on ``7766dfd``.
+endpoint tables in flops, and on ``7766dfd``. Later runs of
+``make synth ONLY='^(in_slice|out_slice)'`` on ``6cd4e8f`` and ``f43e588``
+have the same route RTL as ``7766dfd`` and a changed input buffer.
 
 .. list-table::
    :header-rows: 1
@@ -496,12 +498,33 @@ endpoint tables in flops, and on ``7766dfd``.
      - 16,722
      - 84
      - 88,293.9
+   * - ``6cd4e8f``
+     - -256.9
+     - 4.6
+     - 59
+     - 116,293
+     - 16,746
+     - 84
+     - 88,322.5
+   * - ``f43e588``
+     - -423.5
+     - 4.2
+     - 620
+     - 119,467
+     - 16,791
+     - 84
+     - 88,679.6
 
 Counted by register and macro names under ``u_route`` in the two netlists, the
 route unit drops from 4,859 flops to 330 and goes from 12 macros to 14, so the
 full build loses about 290 K flops and gains 128 macros. On ``49e602c`` one
 route path failed before repair, ``rt_swap`` into the read of the switch and
 endpoint flop arrays (-31.3 ps). On ``7766dfd`` no route endpoint fails.
+On ``6cd4e8f`` the route unit has 330 flops and one route group fails
+before repair, the LFSR's draw byte into the draw index (-45.4 ps on 4
+endpoints). On ``f43e588`` it has 331 flops and no route endpoint fails.
+The route RTL is the same in these commits, so both differences come from
+the netlist around the unit.
 
 Every other failing group is in the input buffer, but for an ingress group of
 -3.6 ps on ``49e602c``. The input buffer's RTL is the same in the two commits.
