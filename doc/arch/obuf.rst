@@ -555,7 +555,11 @@ that would add a cycle to ``GR_OBUF_RD_LAT``. We also tried dropping the
 storage array's read hold behind the stage, as the two-port wrapper does. On
 ``1b89931`` with that change the unit had 1,077 fewer flops and +2.5 ps in
 the estimate, with the row select of the two macro rows at the head of the
-same path, so it was not kept.
+same path, so it was not kept. The same change on ``ece2e07`` gave +27.5 ps
+before repair, +2.5 ps in the estimate and 11,089 flops, and was taken back
+as well. On ``f43e588``, where the output slice differs from ``1b89931``
+only by wrapper and FIFO options that it does not use, ``make synth`` gave
+the figures above again in two runs.
 
 Contract decisions
 ------------------
