@@ -838,6 +838,29 @@ Timing notes
   free count and credits, the flush port into the announce fence flag, and
   the record queue head into the announce state. The worst path of the
   estimate runs from the link RAM's decode into the announce fence flag.
+- On ``6cd4e8f`` (with the shared route RAMs) ``make synth`` gave
+  ``in_slice`` -256.9 ps before repair on 59 endpoints and +4.6 ps in the
+  estimate. The estimate's four worst paths were the credit module's used
+  counts into its free count (+4.6 ps), the link RAM decode into
+  ``fence_raised`` (+4.8 ps), the record queue head into the VOQ state of K0
+  (+6.0 ps) and the cell RAM's row select through the decode into the
+  dequeue's output stage (+12.4 ps). The four changes above take those
+  paths out of the estimate's worst four.
+- On ``f43e588`` ``make synth`` gave ``in_slice`` -423.5 ps before repair on
+  620 endpoints and +4.2 ps in the estimate, the same in two runs. The
+  estimate's worst paths are now in the announce unit: the announce pointer
+  RAM decode into the link RAM scrub gap (+4.2 ps) and into ``pending``
+  (+8.0 ps), and the pick from the in-flight VC into the pointer (+4.9 ps).
+  Before repair, 10 of the 26 failing groups (down to -423.5 ps) start at the
+  slot phase flop and run into the free list read, through one inverter
+  that drives 26 loads (114 fF) and takes 758 ps. The cell RAM write data
+  (-241.7 ps, a weak cell on 4 macro pins) and the RAM reads into the head
+  RAM and the cell RAM address also hang on heavy nets, as do the flush
+  walk's VOQ decode and the dequeue stage into the credit module. Repair
+  buffers those. The credit module's used counts into ``earned_q``
+  (-100.9 ps) and into the owed counts (-27.5 ps), and the arrival log's
+  read word into the used counts (-117.1 ps), are logic depth of 36 to 38
+  cells with no net over 16 loads, and the estimate closes them by sizing.
 - The credit module adds the credits earned in a cycle to its free, credit
   and owed totals a cycle later, from a register (``earned_q``). Each total
   is read as its register plus or minus ``earned_q``, so the counts are
