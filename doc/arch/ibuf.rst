@@ -844,7 +844,7 @@ Timing notes
   counts into its free count (+4.6 ps), the link RAM decode into
   ``fence_raised`` (+4.8 ps), the record queue head into the VOQ state of K0
   (+6.0 ps) and the cell RAM's row select through the decode into the
-  dequeue's output stage (+12.4 ps). The four changes above take those
+  dequeue's output stage (+12.4 ps). The four changes below take those
   paths out of the estimate's worst four.
 - On ``f43e588`` ``make synth`` gave ``in_slice`` -423.5 ps before repair on
   620 endpoints and +4.2 ps in the estimate, the same in two runs. The
