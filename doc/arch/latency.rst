@@ -134,13 +134,19 @@ first cycle of a slot, a record that came one cycle sooner would still be
 taken in cycle 7. Only a cut of two cycles ahead of K0 shortens the path.
 
 The free list of the ibuf and the cell RAM of the obuf have a register after
-their SECDED decoders, and neither adds a cycle. The free list keeps two
-addresses ready in registers, so a cell is still written in the phase 0
-after it arrives. The obuf drives ``rd_beat`` from the cell RAM's read stage, which
-takes the place of its read data register, so ``GR_OBUF_RD_LAT`` stays 3.
-With both, ``make test`` measured 28 cycles at FULL (``top_latency_full``)
-and 30 cycles at LAYOUT (``top_latency_layout_i3``) on ``1b89931``, the
-figures of the table.
+their SECDED decoders, and the ibuf's cell RAM has one ahead of its decoder.
+None of them adds a cycle. The free list keeps two addresses ready in
+registers, so a cell is still written in the phase 0 after it arrives. The
+obuf drives ``rd_beat`` from the cell RAM's read stage, which takes the
+place of its read data register, so ``GR_OBUF_RD_LAT`` stays 3. The ibuf's
+dequeue decodes the cell word in D3 from the register that replaced the
+storage's read hold, as it took the word from that hold before, so
+``GR_DEQ_LAT`` stays 5. ``make test`` measured 28 cycles at FULL
+(``top_latency_full``) on ``6cd4e8f``, with the first two registers, and on
+``f43e588``, with all three, and 30 cycles at LAYOUT
+(``top_latency_layout_i3``) on ``f43e588``. ``make test-long`` measured 28
+cycles at FULL with three iterations (``top_latency_full_i3``) on
+``f43e588``. These are the figures of the table.
 
 Short paths on an idle switch
 -----------------------------
