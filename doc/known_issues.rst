@@ -28,11 +28,21 @@ Targets not yet met
   by 64.8 ps on ``2078d02``, from the ``grant_room`` port through the claim
   check and accept arbiters, and meets the estimate by 50.7 ps. With the
   registered fold alone it met both on ``eff05ca``.
-- The input slice fails static timing before repair (-197.7 ps on
-  ``e7747be``, -372.1 ps on ``7766dfd``) and meets the layout estimate. On
-  ``4d240b6`` every failing group had 216 to 565 ps of slack with pin loads
-  only, so the shortfall there was wire load on cells sized for area. The
-  full-size slice has not been laid out to confirm it.
+- The input slice fails static timing before repair and meets synthesis's
+  layout estimate by a few picoseconds. On ``f43e588`` it gives -423.5 ps
+  on 620 endpoints before repair and +4.2 ps in the estimate
+  (``make synth``), against -256.9 ps on 59 endpoints and +4.6 ps on
+  ``6cd4e8f``, and the same figures in a second synthesis of each. Most failing
+  endpoints hang on the slot phase flop's path into the free list read,
+  where one inverter drives 26 loads (114 fF) and takes 758 ps alone, and on
+  other nets into macro pins. Those are fan-out, which repair buffers. Three
+  groups in the credit module are logic depth (36 to 38 cells, no net over
+  16 loads): the used counts into ``earned_q`` (-100.9 ps) and into the owed
+  counts (-27.5 ps), and the arrival log's read word into the used counts
+  (-117.1 ps). The estimate's worst paths are in the announce unit, from the
+  announce pointer RAM decode into the link RAM scrub gap (+4.2 ps) and
+  through the pick (+4.9 ps). At the layout build's size repair closes the
+  slice (``make pnr``), but the full-size slice has not been laid out.
 - ``make pnr`` has not been run as one call with every unit, so its run time
   in the README is the sum of single-unit calls and of the netlist steps on
   a shared machine.
@@ -122,17 +132,21 @@ Weaknesses found
 
 - The output buffer's drop walker waits while the egress streams multi-cell
   packets at full rate.
-- The full build held about 3.38 M flops on ``29d0514`` against the
-  architecture's estimate of 1.3 M, because the scheduler's request state
-  must be read and updated by every crosspoint in every cycle (architecture
-  note, Flops).
+- The full build holds about 3.1 M flops (1.85 M of them in the port slices
+  on commit ``f43e588``, 1.17 M in the scheduler and 5,038 in the statistics
+  unit on commit ``29d0514``), against the architecture's estimate of 1.3 M.
+  The architecture note lists the large groups and why each is in flops.
 - The output slice meets the layout estimate by only 7.1 ps on
-  ``1b89931``, on the SECDED decode of the cell word from the read hold into
+  ``f43e588``, on the SECDED decode of the cell word from the read hold into
   the read stage. A register in front of the decoder would shorten it but
   add a cycle to ``GR_OBUF_RD_LAT``.
-- The macro-mapped build (``GR_ASAP7_MACROS``) runs only in ``mem_macros``,
-  ``route_macros`` and ``stats_macros``, because the other testbenches flip
-  bits in the behavioral arrays by hierarchical path.
+- The macro-mapped build (``GR_ASAP7_MACROS``) runs only in the memory test
+  (``mem_macros``), the route unit test (``route_macros``) and the
+  statistics unit test (``stats_macros``). The other unit and top-level
+  testbenches flip bits in the behavioral arrays by hierarchical path, so
+  they compile without macros. The storage of a single-port RAM without its
+  read hold (``HOLD`` 0 of ``gr_mem_sp``, behind the input buffer's cell RAM
+  array stage) is therefore built only by synthesis and not simulated.
 - Verilator lints the full-size scheduler only outside CI
   (``make lint-sched-full``), because it needs about 5 GB and 15 minutes.
   CI lints it at radix 16 inside the whole core.

@@ -401,8 +401,10 @@ Dequeue
   empty. The descriptor of the cell's packet is read at the first cell address
   from the head word, and the cell is freed. When any cell is freed, the
   cell count word with the freed cells taken off is registered.
-- D3 (phase 1): the cell, its flags from the head word and its descriptor
-  are staged, and the cell count word is written.
+- D3 (phase 1): the cell word is decoded from the register that the cell RAM
+  keeps ahead of its decoder (``ARRAY_STAGE``). The cell, its flags from the
+  head word and its descriptor are staged, and the cell count word is
+  written.
 - D4 (phase 0): beat 0 is loaded into the output register.
 - D5 (phase 1): beat 0 at ``xb_out``.
 - D6 (phase 0): beat 1 at ``xb_out``.
@@ -489,8 +491,11 @@ Memory errors
 Every RAM wrapper corrects a single-bit error and reports it, and reports a
 double-bit error as uncorrectable, in the cycle its read data arrives. We OR
 the reports into ``ecc`` by kind. The cell and descriptor RAMs are of the cell
-kind, the others (the VOQ cell count RAM included) of the pointer kind. The
-effect of an uncorrectable word depends on where it was read:
+kind, the others (the VOQ cell count RAM included) of the pointer kind. A
+dequeue's cell word and descriptor are both decoded in D3, so the
+descriptor's report is counted a cycle later, and two errors of one dequeue
+are counted twice. The effect of an uncorrectable word depends on where it
+was read:
 
 .. list-table::
    :header-rows: 1
@@ -833,6 +838,50 @@ Timing notes
   free count and credits, the flush port into the announce fence flag, and
   the record queue head into the announce state. The worst path of the
   estimate runs from the link RAM's decode into the announce fence flag.
+- On ``6cd4e8f`` (with the shared route RAMs) ``make synth`` gave
+  ``in_slice`` -256.9 ps before repair on 59 endpoints and +4.6 ps in the
+  estimate. The estimate's four worst paths were the credit module's used
+  counts into its free count (+4.6 ps), the link RAM decode into
+  ``fence_raised`` (+4.8 ps), the record queue head into the VOQ state of K0
+  (+6.0 ps) and the cell RAM's row select through the decode into the
+  dequeue's output stage (+12.4 ps). The four changes below take those
+  paths out of the estimate's worst four.
+- On ``f43e588`` ``make synth`` gave ``in_slice`` -423.5 ps before repair on
+  620 endpoints and +4.2 ps in the estimate, the same in two runs. The
+  estimate's worst paths are now in the announce unit: the announce pointer
+  RAM decode into the link RAM scrub gap (+4.2 ps) and into ``pending``
+  (+8.0 ps), and the pick from the in-flight VC into the pointer (+4.9 ps).
+  Before repair, 10 of the 26 failing groups (down to -423.5 ps) start at the
+  slot phase flop and run into the free list read, through one inverter
+  that drives 26 loads (114 fF) and takes 758 ps. The cell RAM write data
+  (-241.7 ps, a weak cell on 4 macro pins) and the RAM reads into the head
+  RAM and the cell RAM address also hang on heavy nets, as do the flush
+  walk's VOQ decode and the dequeue stage into the credit module. Repair
+  buffers those. The credit module's used counts into ``earned_q``
+  (-100.9 ps) and into the owed counts (-27.5 ps), and the arrival log's
+  read word into the used counts (-117.1 ps), are logic depth of 36 to 38
+  cells with no net over 16 loads, and the estimate closes them by sizing.
+- The credit module adds the credits earned in a cycle to its free, credit
+  and owed totals a cycle later, from a register (``earned_q``). Each total
+  is read as its register plus or minus ``earned_q``, so the counts are
+  those of plain counters. The grants take the debt hold from a flop
+  (``debt_recent_q``), which covers the sign of the free count because
+  credits never exceed the free cells, and an assertion checks that. Neither
+  the sum over the 12 VCs nor the subtraction of ``earned_q`` then runs into
+  the grant decisions and the free count in the same cycle.
+- The record queue keeps its head entry in a register (``HEAD_REGISTER`` of
+  ``gr_fifo``), so the K0 lookups by the record's port and VC start at a flop
+  and not at the queue's pointer select.
+- A new fence (``fence_raised``) is found per source. Each source looks its
+  VOQ's fence flag up by its own index, which is known early, and the late
+  error flags only select among the lookups. It used to be a reduction over
+  every VOQ's next fence flag, behind the link RAM decode.
+- The cell RAM registers its word ahead of the decoder (``ARRAY_STAGE``).
+  The dequeue takes the word in D3, a cycle after it leaves the array, so the
+  register costs no cycle, and it takes the place of the storage's read
+  hold. The decode then starts at flops. Before, the timing ran from the
+  macro row select through the hold's select and the decode into the output
+  stage, although the word is only taken from the hold.
 - Every read by a signal index whose range passes the end of its array (a VC
   index of 4 bits into 12 flags, a VOQ index of 10 bits into 768 entries) is
   written as a compare against each constant index, so an index past the end

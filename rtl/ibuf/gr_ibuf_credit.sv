@@ -59,6 +59,7 @@ module gr_ibuf_credit #(
   logic [     VCS-1:0][COUNT_W-1:0] over_q;  // used_q less the reserve, modulo
   logic [   COUNT_W:0]              free_q;  // below zero while lost cells are owed
   logic [ COUNT_W-1:0]              credit_q;  // outstanding plus owed, all VCs
+  logic [ COUNT_W-1:0]              owed_total_q;
   logic [ COUNT_W-1:0]              occupied_total_q;
   logic                             enable_seen_q;
   logic [VC_IDX_W-1:0]              rr_pointer_q;
@@ -78,12 +79,16 @@ module gr_ibuf_credit #(
   // A free cell lost while every free cell is promised takes the free count below zero, and
   // freed cells pay that debt before any of them earns a credit. A loss can also take the
   // cell of an event judged in the next cycle, so nothing is earned in that cycle either.
+  // Credits never exceed the free cells (a_free_cover), so the count goes below zero only
+  // in the cycle after a loss and stays there only from a debt of the cycle before.
+  // debt_recent_q therefore already covers in_debt, and the grants take it alone, which
+  // keeps the free count's subtraction of earned_q off them (a_debt_recent).
   logic in_debt;
   logic debt_recent_q;
   logic debt_hold;
 
   assign in_debt   = free_q[COUNT_W];
-  assign debt_hold = in_debt || debt_recent_q;
+  assign debt_hold = debt_recent_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -346,6 +351,7 @@ module gr_ibuf_credit #(
   // TOTALS
   logic [COUNT_W-1:0] departed_cells;
   logic [COUNT_W-1:0] voided_cells;
+  logic [  COUNT_W:0] free_adjust;
   logic [COUNT_W-1:0] returned_cells;
   logic [COUNT_W-1:0] earned_cells;
   logic [COUNT_W-1:0] fenced_cells;
@@ -373,6 +379,19 @@ module gr_ibuf_credit #(
     end
   end
 
+  // The credits earned in a cycle are registered in earned_q and added to the totals a
+  // cycle later, which keeps the sum over the VCs off the total adders. Each total is
+  // the register plus or minus earned_q, so free_q, credit_q and owed_total_q keep the
+  // values and timing of plain counters.
+  logic [COUNT_W-1:0] earned_q;
+  logic [  COUNT_W:0] free_part_q;
+  logic [COUNT_W-1:0] credit_part_q;
+  logic [COUNT_W-1:0] owed_part_q;
+
+  assign free_q       = free_part_q - (COUNT_W + 1)'(earned_q);
+  assign credit_q     = credit_part_q + earned_q;
+  assign owed_total_q = owed_part_q + earned_q;
+
   // Cells out of use are neither free nor held. They shrink the shared pool, so the VCs
   // they left keep their reserves.
   logic [COUNT_W-1:0] out_of_use_q;
@@ -386,22 +405,29 @@ module gr_ibuf_credit #(
   assign shared_free    = (shared_used > pool_q) ? '0 : pool_q - shared_used;
   assign departed_cells = COUNT_W'(release_valid) + COUNT_W'(recycle_valid);
   assign voided_cells   = crd_enable ? '0 : credit_q - COUNT_W'(take_valid);
+
+  // The voided credits are credit_part_q and earned_q less a take, and the free count takes
+  // earned_q off, so earned_q cancels while crd_enable is low.
+  assign free_adjust = crd_enable ? (COUNT_W + 1)'(0) - (COUNT_W + 1)'(earned_q)
+      : (COUNT_W + 1)'(credit_part_q) - (COUNT_W + 1)'(take_valid);
   assign restored_cells = restore ? out_of_use_q : '0;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      free_q           <= (COUNT_W + 1)'(CFG.ibuf_cells);
-      credit_q         <= '0;
+      earned_q         <= '0;
+      free_part_q      <= (COUNT_W + 1)'(CFG.ibuf_cells);
+      credit_part_q    <= '0;
       occupied_total_q <= '0;
       out_of_use_q     <= '0;
       pool_q           <= POOL;
       shared_open_q    <= 1'b1;
       limit_q          <= '0;
     end else begin
-      free_q <= free_q + (COUNT_W + 1)'(departed_cells) + (COUNT_W + 1)'(voided_cells) +
-          (COUNT_W + 1)'(returned_cells) + (COUNT_W + 1)'(restored_cells) -
-          (COUNT_W + 1)'(earned_cells) - (COUNT_W + 1)'(lost_free);
-      credit_q <= crd_enable ? credit_q - COUNT_W'(take_valid) - returned_cells + earned_cells : '0;
+      earned_q <= earned_cells;
+      free_part_q <= free_part_q + (COUNT_W + 1)'(departed_cells) + (COUNT_W + 1)'(returned_cells) +
+          (COUNT_W + 1)'(restored_cells) + free_adjust - (COUNT_W + 1)'(lost_free);
+      credit_part_q <= crd_enable ? credit_part_q - COUNT_W'(take_valid) - returned_cells + earned_q :
+          '0;
       occupied_total_q <= occupied_total_q + COUNT_W'(take_valid) - departed_cells - fenced_cells;
       if (restore) begin
         out_of_use_q <= '0;
@@ -441,25 +467,25 @@ module gr_ibuf_credit #(
   assign reserve_open = !overdrawn_q && (shrink_recent_q == '0);
 
   // Owed credits are reported as free cells, because the sender does not hold them yet.
-  logic [COUNT_W-1:0] owed_total_q;
-
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      owed_total_q <= '0;
+      owed_part_q <= '0;
     end else begin
-      owed_total_q <= crd_enable ? owed_total_q + earned_cells - (grant_go ? grant_count : '0) : '0;
+      owed_part_q <= crd_enable ? owed_part_q + earned_q - (grant_go ? grant_count : '0) : '0;
     end
   end
 
-  // The free count is shown as zero while in debt, and the debt beside it.
+  // The free count is shown as zero while in debt, and the debt beside it. earned_q
+  // cancels in the sums of free and owed cells and of credits less owed ones, so the
+  // outputs add the registers alone.
   logic [COUNT_W-1:0] free_plain;
   logic [COUNT_W-1:0] debt_plain;
 
   assign free_plain     = in_debt ? '0 : free_q[COUNT_W-1:0];
   assign debt_plain     = in_debt ? '0 - free_q[COUNT_W-1:0] : '0;
-  assign free_count     = free_plain + owed_total_q;
+  assign free_count     = in_debt ? owed_total_q : free_part_q[COUNT_W-1:0] + owed_part_q;
   assign debt_count     = debt_plain;
-  assign credit_count   = credit_q - owed_total_q;
+  assign credit_count   = credit_part_q - owed_part_q;
   assign occupied_count = occupied_total_q;
 
   // ASSERTIONS
@@ -530,6 +556,10 @@ module gr_ibuf_credit #(
   a_debt_no_credit :
   assert property (@(posedge clk) disable iff (!rst_n) debt_hold |-> (earned_cells == '0))
   else $error("gr_ibuf_credit: credit earned while a lost cell is owed");
+
+  a_debt_recent :
+  assert property (@(posedge clk) disable iff (!rst_n) in_debt |-> debt_recent_q)
+  else $error("gr_ibuf_credit: debt without a loss or a debt in the cycle before");
 
   a_debt_lost :
   assert property (@(posedge clk) disable iff (!rst_n) debt_plain <= out_of_use_q)
