@@ -47,22 +47,28 @@ module gr_sched_admit #(
 
   // FREE RECORD
   // The record is registered at the scheduler's input, so the wire from the obuf ends at a
-  // flop, and the counts see it a cycle later. The flush clears the register with the
-  // counts, so a record of the cycle after the command is dropped and never applied after
-  // the clear.
+  // flop, and the counts see it a cycle later. Its VC is also registered decoded, so the
+  // pool update starts from one bit per VC. The flush clears the register with the counts,
+  // so a record of the cycle after the command is dropped and never applied after the
+  // clear.
   logic           free_valid_q;
   logic [VIW-1:0] free_vc_q;
   logic [ CW-1:0] free_cells_q;
+  logic [  V-1:0] free_hot_q;  // VC of a valid record, one-hot
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       free_valid_q <= 1'b0;
       free_vc_q    <= '0;
       free_cells_q <= '0;
+      free_hot_q   <= '0;
     end else begin
       free_valid_q <= free_valid && !clear;
       free_vc_q    <= free_vc;
       free_cells_q <= free_cells;
+      for (int v = 0; v < V; v++) begin
+        free_hot_q[v] <= free_valid && !clear && (free_vc == VIW'(v));
+      end
     end
   end
 
@@ -70,34 +76,26 @@ module gr_sched_admit #(
   // The merge of the folds over the inputs is registered here, so the wires from the rows
   // end at the merge and the counts and the free shared pool start from flops. The
   // reserves reach the counts a cycle later, at the end of the accept cycle, so the room
-  // that loads then charges them by their cells. The flush drops them as it drops a free.
-  // Their cells are also summed here, for the room of the next cycle.
+  // that loads then charges them by their cells, summed from this register. The cells of
+  // an engine without a reserve are registered as zero, and the flush drops the reserves
+  // as it drops a free.
   localparam int unsigned PENDING_W = CW + $clog2(NE + 1);
 
-  logic [       NE-1:0]          reserve_valid_q;
-  logic [       NE-1:0][VIW-1:0] reserve_vc_q;
-  logic [       NE-1:0][ CW-1:0] reserve_cells_q;
-  logic [PENDING_W-1:0]          pending_d;
-  logic [PENDING_W-1:0]          pending;  // cells of the registered reserves
-
-  always_comb begin
-    pending_d = '0;
-    for (int e = 0; e < NE; e++) begin
-      pending_d = pending_d + (reserve_valid[e] ? PENDING_W'(reserve_cells[e]) : '0);
-    end
-  end
+  logic [NE-1:0]          reserve_valid_q;
+  logic [NE-1:0][VIW-1:0] reserve_vc_q;
+  logic [NE-1:0][ CW-1:0] reserve_cells_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       reserve_valid_q <= '0;
       reserve_vc_q    <= '0;
       reserve_cells_q <= '0;
-      pending         <= '0;
     end else begin
       reserve_valid_q <= clear ? '0 : reserve_valid;
       reserve_vc_q    <= reserve_vc;
-      reserve_cells_q <= reserve_cells;
-      pending         <= clear ? '0 : pending_d;
+      for (int e = 0; e < NE; e++) begin
+        reserve_cells_q[e] <= (reserve_valid[e] && !clear) ? reserve_cells[e] : '0;
+      end
     end
   end
 
@@ -120,13 +118,13 @@ module gr_sched_admit #(
       logic [ NE-1:0][SUM_W-1:0] term;
       logic [SUM_W:0]            low;
       base = count_q[v];
-      if (free_valid_q && (free_vc_q == VIW'(v))) begin
+      if (free_hot_q[v]) begin
         base = base - OCW'(free_cells_q);
       end
       base_up = base + (OCW'(1) << SUM_W);
       for (int e = 0; e < NE; e++) begin
         term[e] = '0;
-        if (reserve_valid_q[e] && (reserve_vc_q[e] == VIW'(v))) begin
+        if (reserve_vc_q[e] == VIW'(v)) begin
           term[e] = SUM_W'(reserve_cells_q[e]);
         end
       end
@@ -200,7 +198,7 @@ module gr_sched_admit #(
   end
 
   // Every VC forms its reserve left and returned shared cells as if the free were its own,
-  // and the free's VC only selects, so the free passes no wide select before the sums.
+  // and the decoded free only selects, so the free passes no wide select before the sums.
   logic [SMALL_W-1:0] freed;  // shared cells the free returns
   logic [V-1:0][SMALL_W-1:0] gap_after_free;  // reserve left of every VC after the free
 
@@ -212,8 +210,8 @@ module gr_sched_admit #(
       logic [SMALL_W-1:0] freed_here;
       freed_here = (free_here <= shared_small[v]) ? free_here : shared_small[v];
       gap_after_free[v] = gap[v];
-      if (free_valid_q && (free_vc_q == VIW'(v))) begin
-        freed             = freed_here;
+      if (free_hot_q[v]) begin
+        freed             = freed | freed_here;
         gap_after_free[v] = gap[v] + free_here - freed_here;
       end
     end
@@ -234,11 +232,11 @@ module gr_sched_admit #(
       end
       prior = '0;
       for (int f = 0; f < e; f++) begin
-        if (reserve_valid_q[f] && (reserve_vc_q[f] == reserve_vc_q[e])) begin
+        if (reserve_vc_q[f] == reserve_vc_q[e]) begin
           prior = prior + TERM_W'(reserve_cells_q[f]);
         end
       end
-      cells = reserve_valid_q[e] ? TERM_W'(reserve_cells_q[e]) : '0;
+      cells = TERM_W'(reserve_cells_q[e]);
       if (prior >= TERM_W'(gap_here)) begin
         spill[e] = cells;
       end else if (cells + prior > TERM_W'(gap_here)) begin
@@ -291,25 +289,40 @@ module gr_sched_admit #(
   //
   // The cells of the registered reserves are not in the counts yet. They are taken as held
   // by every VC and as gone from the pool, which never admits more than the exact update
-  // would. They are added to the constant of each rank, shared by all VCs, so the count
-  // still passes a single add before the compares.
+  // would. Their sum is formed here from the merge register, beside the count and pool
+  // flops, and only enters terms shared by all VCs. The need limit and the zero test are
+  // moved to the shared side of their compares, so each VC passes one constant add and one
+  // compare per rank.
   localparam int unsigned LIMIT_W = FREE_W + 8;
 
-  logic signed [LIMIT_W-1:0] pool_seen;  // F less the pending cells
-  logic signed [LIMIT_W-1:0] scaled_pool[C];  // pool_seen << code per class
-  logic signed [LIMIT_W-1:0] rank_offset[RANKS];  // r * M - R plus the pending cells
-  logic [V-1:0][RANKS-1:0] room_d;
+  logic        [PENDING_W-1:0] pending;  // cells of the registered reserves
+  logic signed [  LIMIT_W-1:0] pool_seen;  // F less the pending cells
+  logic signed [  LIMIT_W-1:0] pool_twice;  // F less twice the pending cells
+  logic signed [  LIMIT_W-1:0] pending_less;  // less the pending cells
+  logic signed [  LIMIT_W-1:0] scaled_pool[C];  // pool_seen << code per class
+  logic signed [  LIMIT_W-1:0] rank_offset[RANKS];  // r * M - R plus the pending cells
+  logic        [    RANKS-1:0] rank_covered;  // r * M within pool_seen
+  logic        [V-1:0][RANKS-1:0] room_d;
 
   always_comb begin
-    pool_seen = LIMIT_W'(free_pool_q) - LIMIT_W'(pending);
+    pending = '0;
+    for (int e = 0; e < NE; e++) begin
+      pending = pending + PENDING_W'(reserve_cells_q[e]);
+    end
+    pool_seen    = LIMIT_W'(free_pool_q) - LIMIT_W'(pending);
+    pool_twice   = LIMIT_W'(free_pool_q) - (LIMIT_W'(pending) <<< 1);
+    pending_less = -LIMIT_W'(pending);
     for (int c = 0; c < C; c++) begin
       scaled_pool[c] = pool_seen <<< alpha[c];
     end
     for (int r = 1; r <= RANKS; r++) begin
-      rank_offset[r-1] = LIMIT_W'(r * MAX_PKT) - LIMIT_W'(RESERVE) + LIMIT_W'(pending);
+      rank_offset[r-1]  = LIMIT_W'(r * MAX_PKT) - LIMIT_W'(RESERVE) + LIMIT_W'(pending);
+      rank_covered[r-1] = LIMIT_W'(r * MAX_PKT) <= pool_seen;
     end
   end
 
+  // With base = u + r * M - R and excess = base + pending, the tests below are those of
+  // need = min(excess, r * M) against 0, pool_seen and the threshold.
   always_comb begin
     for (int v = 0; v < V; v++) begin
       logic signed [LIMIT_W-1:0] pool;
@@ -320,15 +333,15 @@ module gr_sched_admit #(
         end
       end
       for (int r = 1; r <= RANKS; r++) begin
-        logic                      need_zero;
+        logic signed [LIMIT_W-1:0] base;
         logic signed [LIMIT_W-1:0] excess;  // s + need
-        logic signed [LIMIT_W-1:0] need;
+        logic                      need_zero;
         logic                      pool_ok;
         logic                      threshold_ok;
-        excess = LIMIT_W'(count_q[v]) + rank_offset[r-1];
-        need_zero = excess <= 0;
-        need = (excess >= LIMIT_W'(r * MAX_PKT)) ? LIMIT_W'(r * MAX_PKT) : excess;
-        pool_ok = need <= pool_seen;
+        base         = LIMIT_W'(count_q[v]) + (LIMIT_W'(r * MAX_PKT) - LIMIT_W'(RESERVE));
+        excess       = LIMIT_W'(count_q[v]) + rank_offset[r-1];
+        need_zero    = base <= pending_less;
+        pool_ok      = (base <= pool_twice) || rank_covered[r-1];
         threshold_ok = (excess <<< 3) <= pool;
         room_d[v][r-1] = fence[v] || need_zero || (pool_ok && threshold_ok);
       end
@@ -413,18 +426,6 @@ module gr_sched_admit #(
         (reserved && room_first[v] && !fence[v]) ##2 !room_first[v]);
   end
 
-  logic [PENDING_W-1:0] pending_sum;
-
-  always_comb begin
-    pending_sum = '0;
-    for (int e = 0; e < NE; e++) begin
-      pending_sum = pending_sum + (reserve_valid_q[e] ? PENDING_W'(reserve_cells_q[e]) : '0);
-    end
-  end
-
-  assert property (@(posedge clk) disable iff (!rst_n) pending == pending_sum)
-  else $error("pending cells differ from the registered reserves");
-
   logic [V-1:0] parts_agree;
 
   always_comb begin
@@ -436,6 +437,10 @@ module gr_sched_admit #(
 
   assert property (@(posedge clk) disable iff (!rst_n) parts_agree == '1)
   else $error("registered reserve left or shared part differs from the count");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      free_hot_q == (free_valid_q ? V'(1) << free_vc_q : '0))
+  else $error("decoded free record differs from the record");
 
   for (genvar v = 0; v < V; v++) begin : g_assert_free
     assert property (@(posedge clk) disable iff (!rst_n)

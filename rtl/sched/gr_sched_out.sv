@@ -156,6 +156,8 @@ module gr_sched_out #(
   logic   [NE-1:0][  P-1:0]         grant_room_q;
 
   // ADMISSION
+  // A row sets the first flag of a fold only with its accept, so the merge reads the flag
+  // alone and leaves the cells of an engine without a reserve at zero.
   logic   [NE-1:0]                  reserve_valid;
   logic   [NE-1:0][VIW-1:0]         reserve_vc;
   logic   [NE-1:0][ CW-1:0]         reserve_cells;
@@ -166,7 +168,7 @@ module gr_sched_out #(
       reserve_vc[e]    = '0;
       reserve_cells[e] = '0;
       for (int in = 0; in < P; in++) begin
-        if (fold_valid[in][e] && fold_first[in][e]) begin
+        if (fold_first[in][e]) begin
           reserve_valid[e] = 1'b1;
           reserve_vc[e]    = reserve_vc[e] | fold_vc[in][e];
           reserve_cells[e] = reserve_cells[e] | fold_cells[in][e];
@@ -634,6 +636,11 @@ module gr_sched_out #(
 
     assert property (@(posedge clk) disable iff (!rst_n) $onehot0(fold_column))
     else $error("two inputs folded for one engine at one output");
+
+    for (genvar in = 0; in < P; in++) begin : g_input
+      assert property (@(posedge clk) disable iff (!rst_n) fold_first[in][e] |-> fold_valid[in][e])
+      else $error("first-cell fold without its accept");
+    end
   end
 
   assert property (@(posedge clk) disable iff (!rst_n) accept_cycle == accept_phase)
