@@ -438,14 +438,15 @@ module gr_sched_out #(
 
     assign picked_grant = first_iteration_accept ? moved_grant[pick_class] : kept_grant[pick_class];
 
-    // The match flop misses the accept arriving in this cycle, so a grant from an output
-    // matched in the slot before can still be made here. It is masked as it leaves, when
-    // the flop is current. An engine that issued in the slot before has restarted, and its
-    // old match is ignored.
+    // The match flop misses the accept arriving in this cycle, so the arbiters can still
+    // grant from an output matched in the slot before. The arriving accept drops that grant
+    // before the grant register, so the grants leave the output from flops. An engine that
+    // issued in the slot before has restarted, and its old match and last accept are
+    // ignored.
     assign out_matched[e] = match_q[e].valid && !engine_issue_last[e];
 
     assign grant_valid = !accept_cycle && out_enable_q && engine_active[e] && !out_matched[e] &&
-        pick_valid && arb_valid[pick_class];
+        !(accepted[e] && !engine_issue_last[e]) && pick_valid && arb_valid[pick_class];
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
@@ -463,7 +464,7 @@ module gr_sched_out #(
       end
     end
 
-    assign grant_sent[e] = match_q[e].valid ? '0 : grant_q[e];
+    assign grant_sent[e] = grant_q[e];
   end
 
   // Each input gets its own class bits with the grant, so the class is not sent to every row.
@@ -607,6 +608,9 @@ module gr_sched_out #(
 
     assert property (@(posedge clk) disable iff (!rst_n) (grant_q[e] != '0) |=> (grant_q[e] == '0))
     else $error("grant held past its accept cycle");
+
+    assert property (@(posedge clk) disable iff (!rst_n) (grant_q[e] != '0) |-> !match_q[e].valid)
+    else $error("grant sent from an output already matched in this engine");
 
     assert property (@(posedge clk) disable iff (!rst_n) $onehot0(accept[e]))
     else $error("output accepted twice in one engine");
