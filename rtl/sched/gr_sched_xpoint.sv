@@ -228,28 +228,11 @@ module gr_sched_xpoint #(
   // REQUEST FORMATION
   // A VC is a candidate only if its next cell continues a packet or its output VC has room,
   // so a full output VC never hides another VC of the class.
-  //
-  // The request loads at the end of the accept cycle, a cycle before the accepts move the
-  // VC pointer. Each class therefore forms its candidate from the pointer kept and from the
-  // pointer one past the requested VC, where an accept of the class will leave it, and the
-  // accepts only select. Otherwise a VC just accepted would be requested again while
-  // another VC of its class waits. Whether a class has a candidate does not depend on the
-  // pointer.
-  typedef struct packed {
-    logic             first;
-    logic             ending;
-    logic [  VPW-1:0] vc_offset;
-    logic [CNT_W-1:0] count;
-  } cand_t;
-
-  logic [C-1:0]          cand_valid;
-  logic [C-1:0]          cand_first;
-  logic [C-1:0]          cand_ending;
-  logic [C-1:0][VPW-1:0] cand_vc_offset;
-  logic [C-1:0]          cand_spent;
-  logic [C-1:0][1:0][VPW-1:0] cand_pointer;  // [class][kept, moved]
-  cand_t [C-1:0][1:0]    cand_option;
-  logic [C-1:0]          class_accepted;
+  logic [C-1:0]            cand_valid;
+  logic [C-1:0]            cand_first;
+  logic [C-1:0]            cand_ending;
+  logic [C-1:0][  VPW-1:0] cand_vc_offset;
+  logic [C-1:0][CNT_W-1:0] cand_count;
   logic [V-1:0][CNT_W-1:0] voq_count;
 
   // Unscheduled cells per VOQ, saturated at every step
@@ -273,64 +256,56 @@ module gr_sched_xpoint #(
   always_comb begin
     for (int c = 0; c < C; c++) begin
       cand_valid[c] = 1'b0;
-      for (int j = 0; j < VPC; j++) begin
-        if (port_ok && (voq_q[c*VPC+j].cells[0] != '0) &&
-            (voq_q[c*VPC+j].started || room_first[c*VPC+j])) begin
-          cand_valid[c] = 1'b1;
+      cand_first[c] = 1'b0;
+      cand_ending[c] = 1'b0;
+      cand_vc_offset[c] = '0;
+      cand_count[c] = '0;
+      // The rotated VC is matched against constants, so no read passes the arrays.
+      for (int step = VPC - 1; step >= 0; step--) begin
+        logic [VPW:0] rotated;
+        rotated = (VPW + 1)'(vc_pointer_q[c]) + (VPW + 1)'(step);
+        if (rotated >= (VPW + 1)'(VPC)) begin
+          rotated = rotated - (VPW + 1)'(VPC);
         end
-      end
-    end
-  end
-
-  // STALE REQUEST MASK
-  // The request register misses the accepts of the cycle that loads it, which are folded
-  // in the next one. A request whose whole count those accepts take is dropped as it
-  // loads, and no output grants a VOQ it knows to be empty. Every accept of a class takes
-  // from its requested VC, so only a candidate that comes back to that VC past the moved
-  // pointer can be spent, and the accepts are only counted against its saturated count.
-  // The mask is applied before the register, so the request wire to the column starts at
-  // a flop.
-  always_comb begin
-    for (int c = 0; c < C; c++) begin
-      logic [TAKE_W:0] hits;  // accepts of the class
-      logic            again;  // the moved candidate is the VC just requested
-      hits = '0;
-      for (int e = 0; e < NE; e++) begin
-        hits = hits + (TAKE_W + 1)'(accept[e] && grant[e][c]);
-      end
-      class_accepted[c] = hits != '0;
-      cand_pointer[c][0] = vc_pointer_q[c];
-      cand_pointer[c][1] = (req_vc_offset_q[c] == VPW'(VPC - 1)) ? '0 : req_vc_offset_q[c] + 1'b1;
-      for (int k = 0; k < 2; k++) begin
-        cand_option[c][k] = '0;
-        // The rotated VC is matched against constants, so no read passes the arrays.
-        for (int step = VPC - 1; step >= 0; step--) begin
-          logic [VPW:0] rotated;
-          rotated = (VPW + 1)'(cand_pointer[c][k]) + (VPW + 1)'(step);
-          if (rotated >= (VPW + 1)'(VPC)) begin
-            rotated = rotated - (VPW + 1)'(VPC);
-          end
-          for (int j = 0; j < VPC; j++) begin
-            if ((rotated == (VPW + 1)'(j)) && port_ok && (voq_q[c*VPC+j].cells[0] != '0) &&
-                (voq_q[c*VPC+j].started || room_first[c*VPC+j])) begin
-              cand_option[c][k].first     = !voq_q[c*VPC+j].started;
-              cand_option[c][k].ending    = voq_q[c*VPC+j].cells[0] <= CW'(NE);
-              cand_option[c][k].vc_offset = VPW'(j);
-              cand_option[c][k].count     = voq_count[c*VPC+j];
-            end
+        for (int j = 0; j < VPC; j++) begin
+          if ((rotated == (VPW + 1)'(j)) && port_ok && (voq_q[c*VPC+j].cells[0] != '0) &&
+              (voq_q[c*VPC+j].started || room_first[c*VPC+j])) begin
+            cand_valid[c] = 1'b1;
+            cand_first[c] = !voq_q[c*VPC+j].started;
+            cand_ending[c] = voq_q[c*VPC+j].cells[0] <= CW'(NE);
+            cand_vc_offset[c] = VPW'(j);
+            cand_count[c] = voq_count[c*VPC+j];
           end
         end
       end
-      again = cand_option[c][1].vc_offset == req_vc_offset_q[c];
-      cand_first[c]     = cand_option[c][class_accepted[c]].first;
-      cand_ending[c]    = cand_option[c][class_accepted[c]].ending;
-      cand_vc_offset[c] = cand_option[c][class_accepted[c]].vc_offset;
-      cand_spent[c]     = again && (cand_option[c][1].count != CNT_SAT) &&
-          ((TAKE_W + 1)'(cand_option[c][1].count) <= hits);
     end
   end
 
   assign req_next = cand_valid;
+
+  // STALE REQUEST MASK
+  // The request register misses the accepts of the cycle that loads it, which are folded
+  // in the next one. A request whose whole count those accepts take is dropped as it
+  // loads, and no output grants a VOQ it knows to be empty. The VC compare is made before
+  // the accepts arrive, and the accepts are only counted against the saturated count. The
+  // mask is applied before the register, so the request wire to the column starts at a
+  // flop.
+  logic [C-1:0] cand_spent;
+
+  always_comb begin
+    for (int c = 0; c < C; c++) begin
+      logic [ VIW-1:0] vc;
+      logic [  NE-1:0] hit;
+      logic [TAKE_W:0] hits;
+      vc   = VIW'(c * VPC) + VIW'(cand_vc_offset[c]);
+      hits = '0;
+      for (int e = 0; e < NE; e++) begin
+        hit[e] = accept[e] && (claim_vc[e] == vc);
+        hits   = hits + (TAKE_W + 1)'(hit[e]);
+      end
+      cand_spent[c] = (cand_count[c] != CNT_SAT) && ((TAKE_W + 1)'(cand_count[c]) <= hits);
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
