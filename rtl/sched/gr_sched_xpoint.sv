@@ -86,6 +86,7 @@ module gr_sched_xpoint #(
   logic [C-1:0]          req_first_q;
   logic [C-1:0]          req_ending_q;
   logic [C-1:0][VPW-1:0] req_vc_offset_q;
+  logic [C-1:0]          req_spent_q;
 
   // The flush command is registered in every crosspoint, so each clear flop drives one
   // crosspoint instead of a whole row and column.
@@ -285,11 +286,9 @@ module gr_sched_xpoint #(
 
   // STALE REQUEST MASK
   // The request register misses the accepts of the cycle that loads it, which are folded
-  // in the next one. A request whose whole count those accepts take is dropped as it
+  // in the next one. A request whose whole count those accepts take is marked spent as it
   // loads, and no output grants a VOQ it knows to be empty. The VC compare is made before
-  // the accepts arrive, and the accepts are only counted against the saturated count. The
-  // mask is applied before the register, so the request wire to the column starts at a
-  // flop.
+  // the accepts arrive, and the accepts are only counted against the saturated count.
   logic [C-1:0] cand_spent;
 
   always_comb begin
@@ -313,11 +312,13 @@ module gr_sched_xpoint #(
       req_first_q     <= '0;
       req_ending_q    <= '0;
       req_vc_offset_q <= '0;
+      req_spent_q     <= '0;
     end else if (accept_phase) begin
-      req_q           <= cand_valid & ~cand_spent;
+      req_q           <= cand_valid;
       req_first_q     <= cand_first;
       req_ending_q    <= cand_ending;
       req_vc_offset_q <= cand_vc_offset;
+      req_spent_q     <= cand_spent;
     end
   end
 
@@ -337,7 +338,7 @@ module gr_sched_xpoint #(
     end
   end
 
-  assign req           = req_q;
+  assign req           = req_q & ~req_spent_q;
 
   assign req_first     = req_first_q;
   assign req_ending    = req_ending_q;
