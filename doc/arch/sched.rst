@@ -255,16 +255,17 @@ the accepts of slot ``s`` in the grant cycle of slot ``s + 1``:
   engine that issued in slot ``s`` has restarted by then, so its last accept
   goes only into the crossbar select, and its old match is ignored by the new
   grant;
-- the grant of slot ``s + 1`` is made in the same cycle, from a match flop
-  that misses these accepts. It is masked by the match flop as it leaves the
-  output in the accept cycle, when the flop is current, so no later iteration
-  grants from an output already matched. The masked grant is also the one
-  charged for room and the one that may move a pointer;
+- the grant of slot ``s + 1`` is made in the same cycle, by arbiters that
+  read a match flop missing these accepts. An arriving accept of the engine
+  clears the engine's grant before the grant register, so no later iteration
+  grants from an output already matched, and the grants leave the output
+  from flops. The registered grant is also the one charged for room and the
+  one that may move a pointer;
 - the select register loads in the grant cycle instead of the accept cycle,
   and the select delay line of ``gr_sched`` has ``GR_DEQ_LAT - 1`` stages, so
   ``xb_sel`` still follows ``deq`` by exactly ``GR_DEQ_LAT`` cycles.
 
-Without the mask, output ``o`` granting input ``i`` in engine ``E`` in cycle
+Without that clear, output ``o`` granting input ``i`` in engine ``E`` in cycle
 ``2s`` would, after ``i`` accepts in ``2s + 1``, still find its match flop
 empty in ``2s + 2`` and could grant input ``j``. ``E`` would then issue both
 inputs to ``o``, with two dequeues and one crossbar select.
@@ -528,10 +529,16 @@ have a cycle of their own, outside the grant and accept loop. Within them:
   shared part of each VC are registered beside its count, from the next
   count, so the free's shared part and the spills of the reserves into the
   pool start at flops.
-- The cells of the reserves are summed beside the merge register and
-  registered with it. In the accept cycle the sum is added to the constant
-  of each rank and taken from ``F``, so each count still passes one add
-  before the room compares.
+- The cells of the reserves are summed in the accept cycle from the merge
+  register, beside the counts and ``F``, and the sum enters only terms that
+  all VCs share (``F`` less the sum, ``F`` less twice the sum, the constant of
+  each rank plus the sum). The need limit and the zero test are moved to the
+  shared side of their compares, so each count passes a constant add and one
+  compare per test. An earlier version summed the cells as they were merged,
+  and that path from the crosspoint flops through the merge and the adder
+  was the worst of the whole scheduler in the layout estimate.
+- The free record's VC is registered decoded beside the record, so the pool
+  update selects by one bit per VC.
 - The state after every take count is formed from the registered state, and
   the accepted VCs only select one.
 - The single-request flags and the summaries are reduced as trees.
@@ -561,9 +568,17 @@ more than one unit. With the copies the whole scheduler misses the estimate by
 
 One of those paths ran from the accept arbiters of a row across the die into
 the pointers and search starts of every output. The accepts are now
-registered at the rows, so that path ends in the row. The units were
-synthesized again on ``2078d02`` (``make synth ONLY='^sched_row$'`` and
-``ONLY='^sched_out$'``). The output unit was run twice with the same result.
+registered at the rows, so that path ends in the row.
+
+The next worst path in the estimate ran from the fold flops of a crosspoint
+through the merge at the output and the adder of the pending reserves. The
+adder now works from the merge register in the accept cycle, the free
+record's VC is registered decoded, and a grant of an output that the
+arriving accept matches is dropped before the grant register. These are the
+figures of ``make synth ONLY='^sched' SYNTH_THREADS=4``. The row unit was
+not changed by these steps, and its figures were measured on ``6cd4e8f``.
+The output and glue units were measured on ``80bcc89``, and the whole
+scheduler on ``5daf248``, whose scheduler RTL is that of ``80bcc89``.
 
 .. list-table::
    :header-rows: 1
@@ -581,22 +596,42 @@ synthesized again on ``2078d02`` (``make synth ONLY='^sched_row$'`` and
      - 315,316
      - 17,525
    * - ``sched_out``
-     - -61.0
-     - 12.4
-     - 13
-     - 24,027
-     - 1,122
+     - -32.8
+     - 20.8
+     - 12
+     - 25,963
+     - 1,298
+   * - ``sched_glue``
+     - 1,116.1
+     - 268.2
+     - 0
+     - 3,999
+     - 1,838
+   * - ``sched``
+     - -213.3
+     - -26.4
+     - 15,521
+     - 20,029,981
+     - 1,280,238
 
-Before the change the row unit had +125.8 ps and +70.8 ps, and the output
-unit -123.6 ps and +21.5 ps. The row's failing paths now run from the
-``grant_room`` port through the claim check and accept arbiters into
-``issue_q``, ``match_q``, ``req_spent_q`` and ``accept_pointer_q``, all
-inside the row. The output's failing groups are the fold into the free
-shared pool (-61.0 ps) and the ``req_vc_offset`` port into ``grant_q``
-(-54.0 ps). Its latest path in the estimate is ``ob_free`` into the free
-shared pool, and the room flops reach ``grant_q`` with 86.5 ps to spare.
-Synthesis merges the four copies of the room flops, and the netlist keeps 48
-of the 144. The whole scheduler has not been synthesized on this change.
+On ``6cd4e8f`` the whole scheduler had -291.8 ps, -28.8 ps and 29,568
+failing endpoints, and the output unit -61.0 ps and +12.4 ps. The estimate
+of the whole scheduler now fails on these paths:
+
+- the fold flops of a crosspoint to the row's fold ports (-26.4 ps). The
+  flop and the inverter that drives the port take 152 ps of the 126 ps that
+  the estimate leaves on the row side of the wire to the merge register;
+- the claim check and accept arbiters of a row into ``issue_q``
+  (-11.7 ps);
+- the ``grant_room`` wire from an output to a row (-5.2 ps), and the AND of
+  a grant with its class bits at the output's ports (-4.0 ps).
+
+Before repair the worst groups are the registered reserves into the room
+flops (-213.3 ps, which meets the estimate with 25.2 ps to spare), the
+registered free record into the free shared pool (-185.9 ps), the room flops
+into the grant registers (-141.6 ps), and the grant class flops and the
+lone flags through the claim check and accept arbiters into the request
+registers (-137.1 ps and -129.0 ps).
 
 None of this adds a cycle. Announce to ``deq`` is still 4 or 5 cycles in an
 idle switch, and the ports behave as before, except that an iteration change
@@ -877,16 +912,30 @@ Known issues
   throughput test passes on the present design.
 * The stale-request mask before the grant arbiters only saves grants. No test
   fails when it is removed.
-* The whole scheduler (``sched``) still misses the clock, by 241 ps before
-  repair and 35 ps in the estimate (measured results, Synthesis). The room
-  arithmetic, the rank select, the phase broadcast and the configuration
-  broadcast are gone from its failing paths. The fold of an accept into the
-  free shared pool and counts, the free records into the pool, the engine
-  room into the grant arbiters and the accept cycle from the rows into the
-  outputs' pointers remained on that commit. The fold now leaves the
-  crosspoints from flops and ``ob_free`` is registered at the scheduler's
-  input, the merge of the folds is registered at each output, and the whole
-  scheduler has not been synthesized again since.
+* The whole scheduler (``sched``) still misses the clock on ``5daf248``, by
+  213.3 ps before repair and 26.4 ps in the estimate (see Timing). Its worst
+  estimate path is the row side of the fold wire, a flop with an
+  asynchronous reset, which the cell library has only at its smallest
+  drive, and the inverter to the port. The fold's cells and VC are data
+  qualified by the fold's flags and could use flops without a reset, which
+  come in stronger drives. That was not tried. The request bit still leaves the crosspoint
+  through the AND of the stale-request mask, and the grant leaves the output
+  through the AND with its class bits, so these two wires carry a gate of
+  the sending end. Moving the mask before the request register put it
+  behind the accepts, and the row unit fell to -139.3 ps before repair and
+  +4.2 ps in the estimate (``make synth ONLY='^sched_row'`` on
+  ``350dcfc``), so the mask stays after the register.
+* The request loads a cycle before the accepts of its accept cycle move the
+  VC pointer, so a VC can be requested and accepted in two slots in a row
+  while another VC of its class waits. A version that formed the candidate
+  of each class for both pointers, with the accepts selecting, passed the
+  12 of the 16 scheduler unit tests that were run on it (``fea150f``,
+  ``sched_r8`` among them), but its select follows the accepts into the
+  request registers. On a working copy of ``fea150f`` without its request mask the
+  row unit measured -93.0 ps before repair and +40.5 ps in the estimate,
+  with the request registers its worst groups, against -64.8 ps and
+  +50.7 ps without the change (``make synth ONLY='^sched_row'``). It was not
+  kept.
 * Synthesis trades the spare time of the 64-input arbiters for area, and then
   builds them as chains of gates. The output unit fails before repair by
   124 ps that way, and meets the estimate by 22 ps. On ``446702a`` (``make
