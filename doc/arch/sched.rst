@@ -916,9 +916,13 @@ Known issues
   213.3 ps before repair and 26.4 ps in the estimate (see Timing). Its worst
   estimate path is the row side of the fold wire, a flop with an
   asynchronous reset, which the cell library has only at its smallest
-  drive, and the inverter to the port. The fold's cells and VC are data
-  qualified by the fold's flags and could use flops without a reset, which
-  come in stronger drives. That was not tried. The request bit still leaves the crosspoint
+  drive, and the inverter to the port. The estimate leaves that side 126 ps
+  of the path from the fold flops to the merge register. A working copy of
+  ``3826efc`` with the fold's cells and VC in flops without a reset (they
+  are read only beside the fold's flags) got a faster flop there, 138 ps to
+  the port, but the estimate then left the row side 112 ps, and the path
+  still failed by 25.9 ps (``make synth ONLY='^sched(?!_)'``), so that change
+  was not kept. The request bit still leaves the crosspoint
   through the AND of the stale-request mask, and the grant leaves the output
   through the AND with its class bits, so these two wires carry a gate of
   the sending end. Moving the mask before the request register put it
