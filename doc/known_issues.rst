@@ -15,19 +15,27 @@ that were tested apart and has not been run through ``make test`` as a whole.
 Targets not yet met
 -------------------
 
-- The whole scheduler misses 480 MHz at radix 64 (-241.2 ps before repair,
-  -34.6 ps in the layout estimate on ``7c8a6b4``), on paths that cross the
-  die between its units. The accepts, the admission fold and its merge, and
-  ``ob_free`` are now registered between the units, and the whole scheduler
-  has not been synthesized since.
-- The scheduler's output unit fails static timing before repair and meets
-  the layout estimate: by 162 ps on ``446702a`` on its 64-input grant
-  arbiters, which synthesis builds as chains to trade their spare time for
-  area, and by 61.0 ps on ``2078d02`` on the fold into the free shared pool.
-- The scheduler's row unit with the registered accepts fails before repair
-  by 64.8 ps on ``2078d02``, from the ``grant_room`` port through the claim
-  check and accept arbiters, and meets the estimate by 50.7 ps. With the
-  registered fold alone it met both on ``eff05ca``.
+- The whole scheduler misses 480 MHz at radix 64 after two rounds of the
+  wire rule's changes. Its best figures are -26.4 ps in synthesis's layout
+  estimate and -213.3 ps before repair, on 15,521 endpoints (``5daf248``,
+  ``make synth ONLY='^sched'``), against -28.8 ps and -291.8 ps on
+  ``6cd4e8f``. The worst estimate path is the row side of the fold wire: the
+  fold flop and the inverter that drives the port take 152 ps of the 126 ps
+  that the estimate leaves on the row side, because the only flop with an
+  asynchronous reset in the cell library is its weakest. Flops without a
+  reset for the fold's cells and VC were tried and gave -25.9 ps. The next
+  estimate paths are the row's claim check into ``issue_q`` (-11.7 ps), the
+  ``grant_room`` wire (-5.2 ps) and the AND of a grant with its class bits at
+  the output's ports (-4.0 ps). Before repair, the registered reserves into
+  the room flops (-213.3 ps) meet the estimate with 25.2 ps to spare, so that
+  group is fan-out. The free record into the free shared pool (-185.9 ps) and
+  the room flops into the grant registers (-141.6 ps) follow.
+- The scheduler's output unit fails static timing before repair by 32.8 ps
+  and meets the layout estimate by 20.8 ps on ``80bcc89``, on its request
+  VC offset and accept ports into its grant registers. The row unit fails
+  before repair by 64.8 ps on ``6cd4e8f``, from the ``grant_room`` port
+  through the claim check and accept arbiters, and meets the estimate by
+  50.7 ps.
 - The input slice fails static timing before repair and meets synthesis's
   layout estimate by a few picoseconds. On ``f43e588`` it gives -423.5 ps
   on 620 endpoints before repair and +4.2 ps in the estimate
