@@ -5,6 +5,7 @@ Usage:
     python3 dv/mutants/draw.py --seed 1                  # 30 over the units present
     python3 dv/mutants/draw.py --units csr --count 4 --test csr=csr_regs
     python3 dv/mutants/draw.py --seed 1 --dry-run        # print, write nothing
+    python3 dv/mutants/draw.py --update-lines            # after the RTL has changed
 
 A candidate is a code line of a unit's *.sv files with at least one operator
 from FAULTS outside brackets, strings and comments. These are skipped:
@@ -41,6 +42,14 @@ found on it, at its leftmost place.
 
 Rows are only appended. A line whose file and text are already in the table
 is not drawn again, and new rows take the next free ids.
+
+With --update-lines nothing new is drawn except replacements. Each row's
+line number moves to the occurrence of its old text nearest the recorded
+line, the one that run_mutants.py mutates. A row whose old text is no longer
+in its file gets status gone, and one line of the same unit and class is
+drawn for it with the same seed rules, taking the row's test and the status
+active. Run it on the commit the mutants will run on and commit the table
+before the run.
 """
 import argparse
 import csv
@@ -488,6 +497,59 @@ def read_table(path):
         return [dict(zip(COLUMNS, row)) for row in reader if row]
 
 
+def write_table(path, rows):
+    with open(path, "w", newline="") as handle:
+        handle.write("\t".join(COLUMNS) + "\n")
+        for row in rows:
+            handle.write("\t".join(row[column] for column in COLUMNS) + "\n")
+
+
+def update_lines(root, table, seed, dry_run):
+    rows = read_table(table)
+    taken = {(row["file"], row["old"]) for row in rows}
+    next_id = 1 + max([int(row["id"].lstrip("M")) for row in rows] or [0])
+    added = []
+    with tempfile.TemporaryDirectory() as scratch:
+        for row in rows:
+            if row["status"] == "gone":
+                continue
+            with open(os.path.join(root, row["file"]), errors="replace") as handle:
+                texts = [text.strip() for text in handle.read().splitlines()]
+            matches = [number for number, text in enumerate(texts, 1) if text == row["old"].strip()]
+            recorded = int(row["line"])
+            if matches:
+                number = min(matches, key=lambda candidate: (abs(candidate - recorded), candidate))
+                if number != recorded:
+                    print(f"{row['id']}: {row['file']} line {recorded} to {number}", file=sys.stderr)
+                    row["line"] = str(number)
+                continue
+
+            # LINE GONE
+            row["status"], row["reason"] = "gone", "line gone"
+            pool = candidates(root, row["unit"], os.path.dirname(row["file"]))[row["class"]]
+            fresh = [other for other in shuffled(pool, seed, row["unit"], row["class"], scratch)
+                     if (other["file"], other["old"]) not in taken]
+            if not fresh:
+                print(f"{row['id']}: line gone, no {row['class']} line of {row['unit']} left",
+                      file=sys.stderr)
+                continue
+            pick = fresh[0]
+            taken.add((pick["file"], pick["old"]))
+            added.append(dict(id=f"M{next_id:03d}", unit=row["unit"], file=pick["file"],
+                              line=str(pick["line"]), old=pick["old"], new=pick["new"],
+                              test=row["test"], status="active", reason="",
+                              **{"class": row["class"]}))
+            print(f"{row['id']}: line gone, drew {added[-1]['id']} at {pick['file']}:"
+                  f"{pick['line']}", file=sys.stderr)
+            next_id += 1
+    if dry_run:
+        for row in rows + added:
+            print("\t".join(row[column] for column in COLUMNS))
+    else:
+        write_table(table, rows + added)
+    return 0
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__.split("\n\n")[0])
     parser.add_argument("--root", default=os.path.dirname(os.path.dirname(
@@ -503,10 +565,15 @@ def main():
                         help="test expected to catch the unit's mutants (else TBD)")
     parser.add_argument("--status", default="pending", choices=("pending", "active"))
     parser.add_argument("--dry-run", action="store_true")
+    parser.add_argument("--update-lines", action="store_true",
+                        help="move each row to the line of its old text, and replace rows "
+                        "whose text is gone")
     args = parser.parse_args()
 
     root = os.path.abspath(args.root)
     table = os.path.join(root, args.table)
+    if args.update_lines:
+        return update_lines(root, table, args.seed, args.dry_run)
     tests = dict(item.split("=", 1) for item in args.test)
     existing = read_table(table)
     taken = {(row["file"], row["old"]) for row in existing}

@@ -31,7 +31,8 @@ Rows with status pending are not run. Rows with status waived run and are
 reported but not counted; at most two may be waived, each with a reason.
 Rows with status equivalent were proved equivalent to the design; their
 reason names the proof (dv/mutants/equiv/run_equiv.py) and they are listed,
-not run.
+not run. Rows with status gone lost their line to an RTL change and were
+replaced by draw.py --update-lines; they are listed, not run.
 The last line is "N passed, M failed", where passed counts killed mutants
 and failed counts every other active row. The exit code is 1 when an
 active mutant is not killed or the table breaks a rule.
@@ -48,7 +49,7 @@ import subprocess
 import sys
 
 COLUMNS = ["id", "unit", "file", "line", "class", "old", "new", "test", "status", "reason"]
-STATUSES = ("active", "pending", "waived", "equivalent")
+STATUSES = ("active", "pending", "waived", "equivalent", "gone")
 MAX_WAIVED = 2
 COPIED = ["rtl", "dv", "tools", "Makefile"]
 # Compiler-style diagnostics: FILE:LINE[:COLUMN]: error, and PROGRAM: warning and the like.
@@ -281,6 +282,8 @@ def main():
     for row in rows:
         if row["status"] == "equivalent":
             print(f"{row['id']:6} proved equivalent  {row['file']}:{row['line']}  {row['reason']}")
+        elif row["status"] == "gone":
+            print(f"{row['id']:6} line gone          {row['file']}:{row['line']}")
 
     runner = load_runner(root)
     tests = {test["name"]: test
