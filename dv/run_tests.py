@@ -3,7 +3,9 @@
 
 Each test must exit 0 and print a line "N passed, M failed" with N > 0 and
 M == 0. Tests marked known-issue run and are reported, but do not fail the
-run. Tests marked long run only with --long (make test-long), outside CI. The
+run. Tests marked long run only with --long (make test-long), outside CI.
+Tests marked coverage run with --long too, and in CI only as the runs of the
+same bench and plusargs in dv/cover/runs.list, which make coverage checks. The
 simulator command comes from the environment (SIM_RUN, SIM_TOP, SIM_SEED),
 which the Makefile sets from the tool include.
 
@@ -40,7 +42,7 @@ def parse_list(path):
             name, simulator, filelist, top, defines, plusargs, timeout, status = fields
             if simulator not in ("sim", "verilator"):
                 sys.exit(f"{path}:{number}: unknown simulator {simulator}")
-            if status not in ("required", "long", "known-issue"):
+            if status not in ("required", "long", "coverage", "known-issue"):
                 sys.exit(f"{path}:{number}: unknown status {status}")
             tests.append(dict(name=name, simulator=simulator, filelist=filelist, top=top,
                               defines=defines.split(), plusargs=plusargs.split(),
@@ -213,7 +215,7 @@ def main():
 
     root = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
     matched = [test for test in parse_list(args.list) if re.search(args.only, test["name"])]
-    tests = [test for test in matched if (test["status"] == "long") == args.long]
+    tests = [test for test in matched if (test["status"] in ("long", "coverage")) == args.long]
     # Tests with the longest limits start first, so the short ones fill the end of the run.
     tests.sort(key=lambda test: -test["timeout"])
     if not tests:

@@ -14,7 +14,7 @@ import sys
 import time
 
 sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), ".."))
-from run_tests import RESULT, flatten_list  # noqa: E402
+from run_tests import RESULT, flatten_list, parse_list  # noqa: E402
 
 HERE = os.path.dirname(os.path.abspath(__file__))
 ROOT = os.path.dirname(os.path.dirname(HERE))
@@ -233,6 +233,16 @@ def main():
     os.makedirs(build_root, exist_ok=True)
     runs = parse_runs(args.runs)
     exclusions = parse_exclusions(args.exclusions)
+
+    # TESTS THAT CI RUNS HERE ONLY
+    failures = []
+    for test in parse_list(os.path.join(ROOT, "dv", "tests.list")):
+        if test["status"] != "coverage":
+            continue
+        if not any(test["filelist"] in run["filelist"].split() and test["top"] == run["top"]
+                   and set(test["defines"]) <= set(run["defines"])
+                   and test["plusargs"] == run["plusargs"] for run in runs):
+            failures.append(f"test {test['name']} runs in CI only here, and no run matches it")
     groups = collections.OrderedDict()
     for run in runs:
         groups.setdefault((run["filelist"], run["top"], tuple(run["defines"]), run["optimize"]),
@@ -240,7 +250,6 @@ def main():
 
     # BUILDS AND RUNS
     # The largest build goes first, and each run starts as soon as its build is done.
-    failures = []
     failed_runs = []
     datas = []
     order = sorted(groups, key=lambda key: -max(run["timeout"] for run in groups[key]))
