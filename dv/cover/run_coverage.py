@@ -37,8 +37,8 @@ def parse_runs(path):
             if len(fields) != 7:
                 sys.exit(f"{path}:{number}: expected 7 fields, got {len(fields)}")
             name, filelist, top, defines, plusargs, optimize, timeout = fields
-            if not re.fullmatch(r"-O[0-3s]", optimize):
-                sys.exit(f"{path}:{number}: C++ optimization must be -O0 to -O3 or -Os")
+            if not re.fullmatch(r"-O[0-3sg]", optimize):
+                sys.exit(f"{path}:{number}: C++ optimization must be -O0 to -O3, -Os or -Og")
             runs.append(dict(name=name, filelist=filelist, top=top, defines=defines.split(),
                              plusargs=plusargs.split(), optimize=optimize, timeout=int(timeout)))
     return runs
