@@ -1260,6 +1260,14 @@ time and 7 min 7 s of CPU time at a load of about 50. Earlier forms of
 eligibility, at depth 6, had no result from yices after 7 minutes and took
 about 5.5 minutes with bitwuzla, so the task assumes them for earlier
 cycles.
+
+``make formal`` (``JOBS=2``, pinned to two cores with ``taskset`` and run
+with an empty ``HOME``) on commit ``a8fffc4``, with the buffer capacity
+proofs, passed all 47 proofs in 18 min 54 s of wall time and 6 min 58 s of
+CPU time (user and system). The load average of the shared machine was
+about 50 to 55 throughout, so the wall time is several times that of two
+free cores. The longest tasks were ``sched_match.sby queues`` (330 s),
+``sched_admit.sby pool`` (255 s) and ``sched_room.sby column`` (197 s).
    * - Proof
      - Wall time
    * - Input buffer ``sum``, ``held``, ``links``, ``pick``, ``debt_hold``,
