@@ -6,6 +6,10 @@ Usage (make mutants sets the simulator command in the environment):
     python3 dv/mutants/run_mutants.py --table dv/mutants/mutants.tsv --build build/mutants \\
         --jobs 8 [--ids M003 M010] [--rst build/mutants/table.rst]
 
+After an RTL change, and before the run, python3 dv/mutants/draw.py
+--update-lines moves each row to the current line of its old text and
+replaces the rows whose text is gone, and the table is committed.
+
 Each mutant gets rtl/, dv/, tools/ and the Makefile copied to BUILD/<id>/. The
 line is found there by its old text (the occurrence nearest the recorded line
 number), replaced by the new text with the original indentation, and the
