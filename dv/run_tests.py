@@ -18,11 +18,22 @@ import collections
 import concurrent.futures
 import os
 import re
+import resource
 import shlex
+import signal
 import subprocess
 import sys
 import threading
 import time
+
+# The limit of the test list is on processor time, because a shared machine can
+# stretch the wall time of a run several times over. The wall-clock limit is
+# WALL_FACTOR times as long and only catches a run that has stopped working.
+WALL_FACTOR = 4
+
+
+class ProcessorTimeout(Exception):
+    pass
 
 RESULT = re.compile(r"^(?:\w+:\s*)?(\d+) passed, (\d+) failed")
 # The testbenches print a failed check on a line that starts with FAIL or ERROR.
@@ -112,7 +123,7 @@ LOG_CAP = 64 << 20
 TAIL_LINES = 400
 
 
-def run_capped(command, workdir, log, timeout, first_failure=False):
+def run_capped(command, workdir, log, timeout, processor, first_failure=False):
     """Run a command, copying its output to the log up to LOG_CAP bytes.
 
     A run that prints past the cap is stopped: only a flood of error messages
@@ -121,6 +132,12 @@ def run_capped(command, workdir, log, timeout, first_failure=False):
     """
     process = subprocess.Popen(command, cwd=workdir, stdout=subprocess.PIPE,
                                stderr=subprocess.STDOUT, env=dict(os.environ, HOME=workdir))
+    # The limit is set from here rather than in the child, which a thread pool makes unsafe.
+    limit = max(1, int(processor))
+    try:
+        resource.prlimit(process.pid, resource.RLIMIT_CPU, (limit, limit + 10))
+    except ProcessLookupError:
+        pass
     deadline = time.time() + timeout
     written = 0
     tail = collections.deque(maxlen=TAIL_LINES)
@@ -148,9 +165,12 @@ def run_capped(command, workdir, log, timeout, first_failure=False):
     if tail:
         log.write("... log cut ...\n")
         log.writelines(tail)
+    seconds = usage.ru_utime + usage.ru_stime
     if time.time() >= deadline and not (flooded or stopped):
         raise subprocess.TimeoutExpired(command, timeout)
-    return process.returncode, flooded, stopped, usage.ru_utime + usage.ru_stime
+    if (process.returncode == -signal.SIGXCPU or seconds >= processor) and not (flooded or stopped):
+        raise ProcessorTimeout(seconds)
+    return process.returncode, flooded, stopped, seconds
 
 
 def run_one(test, root, build_root, seed, first_failure):
@@ -166,11 +186,13 @@ def run_one(test, root, build_root, seed, first_failure):
             for command in command_for(test, root, workdir, seed):
                 log.write("$ " + " ".join(shlex.quote(word) for word in command) + "\n")
                 log.flush()
-                remaining = test["timeout"] - (time.time() - start)
+                remaining = WALL_FACTOR * test["timeout"] - (time.time() - start)
                 if remaining <= 0:
                     raise subprocess.TimeoutExpired(command, test["timeout"])
-                returncode, flooded, stopped, seconds = run_capped(command, workdir, log,
-                                                                   remaining, first_failure)
+                if cpu >= test["timeout"]:
+                    raise ProcessorTimeout(0.0)
+                returncode, flooded, stopped, seconds = run_capped(
+                    command, workdir, log, remaining, test["timeout"] - cpu, first_failure)
                 cpu += seconds
                 if flooded:
                     reason = f"error flood, log cut at {LOG_CAP >> 20} MB"
@@ -184,7 +206,10 @@ def run_one(test, root, build_root, seed, first_failure):
             else:
                 reason = "no result line"
         except subprocess.TimeoutExpired:
-            reason = f"wall-clock time-out after {test['timeout']} s"
+            reason = f"wall-clock time-out after {WALL_FACTOR * test['timeout']} s"
+        except ProcessorTimeout as error:
+            cpu += error.args[0]
+            reason = f"processor time-out after {test['timeout']} s"
         except OSError as error:
             reason = f"cannot run: {error}"
     passed = failed = None

@@ -27,7 +27,7 @@ Results:
                   or the testbench watchdog)
     survived      the test passed
     build error   the mutated design did not compile or elaborate
-    time-out      the wall-clock limit of the test list ran out
+    time-out      the limit of the test list ran out
     line gone     the old text is no longer in the file
     no test       the row names no test, or one missing from the test list
 
@@ -162,7 +162,7 @@ def run_test(copy, test, timeout, mutated=None):
         command.append("--first-failure")
     try:
         done = subprocess.run(command, cwd=copy, capture_output=True, text=True,
-                              timeout=timeout + 120)
+                              timeout=load_runner(copy).WALL_FACTOR * timeout + 120)
     except subprocess.TimeoutExpired:
         return "time-out", "the test runner did not return", ""
     output = done.stdout + done.stderr
@@ -177,7 +177,7 @@ def run_test(copy, test, timeout, mutated=None):
         return "runner error", tail[0], ""
     if verdict == "PASS":
         return "survived", f"{reason} ({times})", log_path
-    if reason.startswith("wall-clock time-out"):
+    if reason.startswith(("wall-clock time-out", "processor time-out")):
         return "time-out", reason, log_path
     if reason.startswith("cannot run"):
         return "runner error", reason, log_path
