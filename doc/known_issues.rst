@@ -67,11 +67,10 @@ Targets not yet met
   build for the netlist runs times these paths, before layout, and its
   layout estimate for the whole netlist misses the clock by 140 ps on
   ``12437e8`` (``doc/results.rst``).
-- ``make coverage`` runs in ``make ci``, but its figures come from a run on
-  the RTL of ``750b140`` without the input buffer unit bench, which then
-  failed one check under Verilator because of a fault in the bench. With
-  the bench fixed, it built and passed alone with coverage (319 s of CPU)
-  and is back in the run list, but no whole run with it has been judged.
+- The coverage figures of ``doc/results.rst`` come from a run on the RTL of
+  ``750b140`` without the input buffer unit bench. The whole run with that
+  bench passed on ``a8fffc4`` (``make coverage``): 98.7 % of lines and
+  96.9 % of branches over ``rtl/``, with every cover point hit.
 - Formal proofs of two of the three invariants are partial (``doc/arch/formal.rst``):
 
   - of the input buffer sum, the credit module's own sum, its occupancy,
@@ -202,12 +201,12 @@ Weaknesses found
 - Verilator counts a coverage point per parameter specialization, so a
   branch on a parameter is counted unhit wherever the parameter is constant.
   These points are kept in the figures rather than excluded.
-- ``make formal`` took 4 min 25 s of wall time and 4 min 19 s of CPU time
-  on two jobs while the load of the shared machine fell from about 26 to 13
-  (commit ``9f0b8ff``). At a load of about 70 an earlier form of the queue
-  proof, which also held the admission count, ran past the limit of 480 s
-  a proof, so the count is now a task of its own. The target has not been
-  timed on an idle machine.
+- ``make formal`` took 18 min 54 s of wall time and 6 min 58 s of CPU time
+  on two pinned cores at a load of about 50 to 55 (commit ``a8fffc4``,
+  ``doc/arch/formal.rst``). At a load of about 70 an earlier form of the
+  queue proof, which also held the admission count, ran past the limit of
+  480 s a proof, so the count is now a task of its own. The target has not
+  been timed on an idle machine.
 - The SECDED proof through the RAM wrappers runs at 11 data bits only, and
   outside CI (``make formal-long``), because its two tasks take four to
   seven minutes each. The codec itself is proved at every ECC width by ``make formal``
