@@ -175,17 +175,30 @@ Weaknesses found
   ``IRQ_STATUS`` bit, and an error meeting a write to ``ECC_COUNT``. The
   register file and error counter unit tests cover them.
 - A statistics count past 2^32 is tested in the statistics unit test only.
-- ``make ci`` has not been run whole on two cores of a machine's own.
-  From the processor times of its steps on the shared machine
-  (``doc/results.rst``, CI run time), it takes at most about 57 minutes on
-  two cores, inside the 60-minute limit by a few minutes and far above the
-  aim of 30. The test step (about 26 of those minutes) and coverage (about
-  22) are most of it. Those processor times were taken at load averages of
-  35 to 78, where a warm ``top_smoke`` run took 2.3 times the processor
-  time measured earlier on a lightly loaded machine. At such loads the wall-clock limits of ``dv/tests.list``
-  and ``dv/cover/runs.list`` do not hold: ``top_pacing`` reached its 900 s
-  limit, and the top-level coverage build its 1,800 s limit, on
-  ``49e602c``.
+- ``make ci`` has not been run whole on two cores of a machine's own. Each
+  step was run alone, pinned to two cores with ``taskset`` and ``JOBS=2``
+  and with an empty ``HOME``, on the shared machine at load averages of 30
+  to 65 (commits ``6cd4e8f`` to ``12acc93``, with the same RTL and tests).
+  The processor times add up to
+  about 56 minutes of two busy cores: ``make test`` 3,165 s, ``make
+  coverage`` 2,647 s (about 2,460 s with the top-level build and runs at
+  ``-Og``, measured alone),
+  ``make formal`` 418 s, ``make mutants`` about 86 s without its baseline
+  runs, and the lint and synthesis lint jobs 556 s, of which the radix-16
+  lint alone takes 320 s and bounds ``make checks``. That is inside the
+  60-minute limit only by a few minutes and far above the aim of 30. The
+  processor time grows with the load too. A warm ``top_smoke`` took 19.1 s
+  at a load of 48 and 11.0 s at a load of 33, against 5.0 to 5.5 s measured
+  earlier on a lightly loaded machine, so two free cores should take a half
+  to a quarter of these figures. The top-level tests are about 80 % of the
+  test step, led by the traffic tests over windows of 100,000 to 200,000
+  cycles (``doc/testplan.rst``), and the top-level build and the output and
+  input buffer bench builds are 63 % of coverage.
+- At such loads the wall-clock limits did not hold. ``top_pacing`` and, in
+  another run, ``top_throughput`` stopped at their 900 s limit, so the limit
+  of ``dv/tests.list`` is now on processor time, with a wall-clock limit
+  four times as long. The limits of ``dv/cover/runs.list`` are still on wall
+  time, and the top-level coverage build took 1,362 s of its 1,800 s.
 - Verilator 5.052 compiles a comparison with a state name of the input
   buffer's free list, read from the testbench through the hierarchy
   (``u_dut.u_free.FLUSH_SETTLE``), as a comparison with the value of the
