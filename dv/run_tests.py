@@ -35,6 +35,7 @@ WALL_FACTOR = 4
 class ProcessorTimeout(Exception):
     pass
 
+
 RESULT = re.compile(r"^(?:\w+:\s*)?(\d+) passed, (\d+) failed")
 # The testbenches print a failed check on a line that starts with FAIL or ERROR.
 FAILURE = re.compile(r"^(FAIL|ERROR)\b")
