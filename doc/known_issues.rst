@@ -75,6 +75,10 @@ Targets not yet met
   context RAM read register (2 endpoints, -11.0 ps). Since the change to
   the constraints only ``ecc`` and ``xbar`` have been laid out again
   (``make pnr-units`` on ``8b7406c``), and both passed at both corners.
+- The coverage figures of ``doc/results.rst`` come from a run on the RTL of
+  ``750b140`` without the input buffer unit bench. The whole run with that
+  bench passed on ``a8fffc4`` (``make coverage``): 98.7 % of lines and
+  96.9 % of branches over ``rtl/``, with every cover point hit.
 - Formal proofs of two of the three invariants and of the scheduling bound
   are partial (``doc/arch/formal.rst``):
 
@@ -180,22 +184,42 @@ Weaknesses found
   (``MATCH_MASK`` = 0) no stale grant is accepted, so the model cannot fail
   without the mask. The mask is checked in simulation only
   (``sched_few_outputs_i2``, ``sched_few_outputs_i3``).
-- Two register races cannot be lined up in one cycle from the ports, so they
-  are tested only in the register file and error counter unit tests: a drop
-  meeting a write of 1 to the same ``IRQ_STATUS`` bit, and an error meeting
-  a write to ``ECC_COUNT``.
-- A statistics count past 2^32 is tested in the statistics unit test only,
-  because the top level would need 2^32 events to reach it.
-- ``make ci`` has not been run whole on two cores of a machine's own. From
-  the processor times of its steps at load averages of 35 to 78 it takes at
-  most about 57 minutes on two cores (``doc/results.rst``, CI run time),
-  inside the 60-minute limit and far above the aim of 30. At such loads the
-  wall-clock limits of ``dv/tests.list`` and ``dv/cover/runs.list`` do not
-  hold (``top_pacing`` reached its 900 s limit on ``49e602c``).
-- Verilator 5.052 compiles a comparison with a state name of a submodule,
-  read through the hierarchy (``u_dut.u_free.FLUSH_SETTLE``), as a
-  comparison with the first name of the enumeration, so no bench reads a
-  state name that way.
+- Two register races cannot be lined up in one cycle from the ports and are
+  not tested at the top level: a drop meeting a write of 1 to the same
+  ``IRQ_STATUS`` bit, and an error meeting a write to ``ECC_COUNT``. The
+  register file and error counter unit tests cover them.
+- A statistics count past 2^32 is tested in the statistics unit test only.
+- ``make ci`` has not been run whole on two cores of a machine's own. Each
+  step was run alone, pinned to two cores with ``taskset`` and ``JOBS=2``
+  and with an empty ``HOME``, on the shared machine at load averages of 30
+  to 65 (commits ``6cd4e8f`` to ``12acc93``, with the same RTL and tests).
+  The processor times add up to
+  about 56 minutes of two busy cores: ``make test`` 3,165 s, ``make
+  coverage`` 2,647 s (about 2,460 s with the top-level build and runs at
+  ``-Og``, measured alone),
+  ``make formal`` 418 s, ``make mutants`` about 86 s without its baseline
+  runs, and the lint and synthesis lint jobs 556 s, of which the radix-16
+  lint alone takes 320 s and bounds ``make checks``. That is inside the
+  60-minute limit only by a few minutes and far above the aim of 30. The
+  processor time grows with the load too. A warm ``top_smoke`` took 19.1 s
+  at a load of 48 and 11.0 s at a load of 33, against 5.0 to 5.5 s measured
+  earlier on a lightly loaded machine, so two free cores should take a half
+  to a quarter of these figures. The top-level tests are about 80 % of the
+  test step, led by the traffic tests over windows of 100,000 to 200,000
+  cycles (``doc/testplan.rst``), and the top-level build and the output and
+  input buffer bench builds are 63 % of coverage.
+- At such loads the wall-clock limits did not hold. ``top_pacing`` and, in
+  another run, ``top_throughput`` stopped at their 900 s limit, so the limit
+  of ``dv/tests.list`` is now on processor time, with a wall-clock limit
+  four times as long. The limits of ``dv/cover/runs.list`` are still on wall
+  time, and the top-level coverage build took 1,362 s of its 1,800 s.
+- Verilator 5.052 compiles a comparison with a state name of the input
+  buffer's free list, read from the testbench through the hierarchy
+  (``u_dut.u_free.FLUSH_SETTLE``), as a comparison with the value of the
+  first name (``FLUSH_IDLE``). No bench reads a state name that way now.
+  A small case with the enumeration in a module given a parameter
+  override stopped Verilator with an internal fault, and the same case
+  without the override compiled correctly.
 - Verilator copies the bus tasks of the top-level testbench into each of
   their callers, which makes the memory error test the largest function of
   the model. They stay module tasks, because Verilator commits a
@@ -204,10 +228,13 @@ Weaknesses found
 - Verilator counts a coverage point per parameter specialization, so a
   branch on a parameter is counted unhit wherever the parameter is constant.
   These points are kept in the figures rather than excluded.
-- ``make formal`` has not been timed on an idle machine. At a load of about
-  70 an earlier queue proof that also held the admission count ran past its
-  480 s limit, so the count is now a task of its own.
-- The SECDED proof through the RAM wrappers runs at 11 data bits only and
+- ``make formal`` took 18 min 54 s of wall time and 6 min 58 s of CPU time
+  on two pinned cores at a load of about 50 to 55 (commit ``a8fffc4``,
+  ``doc/arch/formal.rst``). At a load of about 70 an earlier form of the
+  queue proof, which also held the admission count, ran past the limit of
+  480 s a proof, so the count is now a task of its own. The target has not
+  been timed on an idle machine.
+- The SECDED proof through the RAM wrappers runs at 11 data bits only, and
   outside CI (``make formal-long``), because its two tasks take four to
   seven minutes each. The codec itself is proved at every ECC width by
   ``make formal``.

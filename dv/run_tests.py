@@ -3,7 +3,9 @@
 
 Each test must exit 0 and print a line "N passed, M failed" with N > 0 and
 M == 0. Tests marked known-issue run and are reported, but do not fail the
-run. Tests marked long run only with --long (make test-long), outside CI. The
+run. Tests marked long run only with --long (make test-long), outside CI.
+Tests marked coverage run with --long too, and in CI only as the runs of the
+same bench and plusargs in dv/cover/runs.list, which make coverage checks. The
 simulator command comes from the environment (SIM_RUN, SIM_TOP, SIM_SEED),
 which the Makefile sets from the tool include.
 
@@ -16,11 +18,23 @@ import collections
 import concurrent.futures
 import os
 import re
+import resource
 import shlex
+import signal
 import subprocess
 import sys
 import threading
 import time
+
+# The limit of the test list is on processor time, because a shared machine can
+# stretch the wall time of a run several times over. The wall-clock limit is
+# WALL_FACTOR times as long and only catches a run that has stopped working.
+WALL_FACTOR = 4
+
+
+class ProcessorTimeout(Exception):
+    pass
+
 
 RESULT = re.compile(r"^(?:\w+:\s*)?(\d+) passed, (\d+) failed")
 # The testbenches print a failed check on a line that starts with FAIL or ERROR.
@@ -40,7 +54,7 @@ def parse_list(path):
             name, simulator, filelist, top, defines, plusargs, timeout, status = fields
             if simulator not in ("sim", "verilator"):
                 sys.exit(f"{path}:{number}: unknown simulator {simulator}")
-            if status not in ("required", "long", "known-issue"):
+            if status not in ("required", "long", "coverage", "known-issue"):
                 sys.exit(f"{path}:{number}: unknown status {status}")
             tests.append(dict(name=name, simulator=simulator, filelist=filelist, top=top,
                               defines=defines.split(), plusargs=plusargs.split(),
@@ -110,7 +124,7 @@ LOG_CAP = 64 << 20
 TAIL_LINES = 400
 
 
-def run_capped(command, workdir, log, timeout, first_failure=False):
+def run_capped(command, workdir, log, timeout, processor, first_failure=False):
     """Run a command, copying its output to the log up to LOG_CAP bytes.
 
     A run that prints past the cap is stopped: only a flood of error messages
@@ -119,6 +133,12 @@ def run_capped(command, workdir, log, timeout, first_failure=False):
     """
     process = subprocess.Popen(command, cwd=workdir, stdout=subprocess.PIPE,
                                stderr=subprocess.STDOUT, env=dict(os.environ, HOME=workdir))
+    # The limit is set from here rather than in the child, which a thread pool makes unsafe.
+    limit = max(1, int(processor))
+    try:
+        resource.prlimit(process.pid, resource.RLIMIT_CPU, (limit, limit + 10))
+    except ProcessLookupError:
+        pass
     deadline = time.time() + timeout
     written = 0
     tail = collections.deque(maxlen=TAIL_LINES)
@@ -146,9 +166,12 @@ def run_capped(command, workdir, log, timeout, first_failure=False):
     if tail:
         log.write("... log cut ...\n")
         log.writelines(tail)
+    seconds = usage.ru_utime + usage.ru_stime
     if time.time() >= deadline and not (flooded or stopped):
         raise subprocess.TimeoutExpired(command, timeout)
-    return process.returncode, flooded, stopped, usage.ru_utime + usage.ru_stime
+    if (process.returncode == -signal.SIGXCPU or seconds >= processor) and not (flooded or stopped):
+        raise ProcessorTimeout(seconds)
+    return process.returncode, flooded, stopped, seconds
 
 
 def run_one(test, root, build_root, seed, first_failure):
@@ -164,11 +187,13 @@ def run_one(test, root, build_root, seed, first_failure):
             for command in command_for(test, root, workdir, seed):
                 log.write("$ " + " ".join(shlex.quote(word) for word in command) + "\n")
                 log.flush()
-                remaining = test["timeout"] - (time.time() - start)
+                remaining = WALL_FACTOR * test["timeout"] - (time.time() - start)
                 if remaining <= 0:
                     raise subprocess.TimeoutExpired(command, test["timeout"])
-                returncode, flooded, stopped, seconds = run_capped(command, workdir, log,
-                                                                   remaining, first_failure)
+                if cpu >= test["timeout"]:
+                    raise ProcessorTimeout(0.0)
+                returncode, flooded, stopped, seconds = run_capped(
+                    command, workdir, log, remaining, test["timeout"] - cpu, first_failure)
                 cpu += seconds
                 if flooded:
                     reason = f"error flood, log cut at {LOG_CAP >> 20} MB"
@@ -182,7 +207,10 @@ def run_one(test, root, build_root, seed, first_failure):
             else:
                 reason = "no result line"
         except subprocess.TimeoutExpired:
-            reason = f"wall-clock time-out after {test['timeout']} s"
+            reason = f"wall-clock time-out after {WALL_FACTOR * test['timeout']} s"
+        except ProcessorTimeout as error:
+            cpu += error.args[0]
+            reason = f"processor time-out after {test['timeout']} s"
         except OSError as error:
             reason = f"cannot run: {error}"
     passed = failed = None
@@ -213,7 +241,7 @@ def main():
 
     root = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
     matched = [test for test in parse_list(args.list) if re.search(args.only, test["name"])]
-    tests = [test for test in matched if (test["status"] == "long") == args.long]
+    tests = [test for test in matched if (test["status"] in ("long", "coverage")) == args.long]
     # Tests with the longest limits start first, so the short ones fill the end of the run.
     tests.sort(key=lambda test: -test["timeout"])
     if not tests:

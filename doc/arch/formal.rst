@@ -1368,6 +1368,14 @@ eligibility, at depth 6, had no result from yices after 7 minutes and took
 about 5.5 minutes with bitwuzla, so the task assumes them for earlier
 cycles.
 
+``make formal`` (``JOBS=2``, pinned to two cores with ``taskset`` and run
+with an empty ``HOME``) on commit ``a8fffc4``, with the buffer capacity
+proofs, passed all 47 proofs in 18 min 54 s of wall time and 6 min 58 s of
+CPU time (user and system). The load average of the shared machine was
+about 50 to 55 throughout, so the wall time is several times that of two
+free cores. The longest tasks were ``sched_match.sby queues`` (330 s),
+``sched_admit.sby pool`` (255 s) and ``sched_room.sby column`` (197 s).
+
 ``make formal`` (``JOBS=2``) on ``73d4882``, with all 15 step tasks of the
 capacity sums required, passed all 54 proofs. The whole target took 10 min
 30 s of wall time and 10 min 10 s of CPU time (user and system), while two

@@ -6,6 +6,10 @@ Usage (make mutants sets the simulator command in the environment):
     python3 dv/mutants/run_mutants.py --table dv/mutants/mutants.tsv --build build/mutants \\
         --jobs 8 [--ids M003 M010] [--rst build/mutants/table.rst]
 
+After an RTL change, and before the run, python3 dv/mutants/draw.py
+--update-lines moves each row to the current line of its old text and
+replaces the rows whose text is gone, and the table is committed.
+
 Each mutant gets rtl/, dv/, tools/ and the Makefile copied to BUILD/<id>/. The
 line is found there by its old text (the occurrence nearest the recorded line
 number), replaced by the new text with the original indentation, and the
@@ -23,7 +27,7 @@ Results:
                   or the testbench watchdog)
     survived      the test passed
     build error   the mutated design did not compile or elaborate
-    time-out      the wall-clock limit of the test list ran out
+    time-out      the limit of the test list ran out
     line gone     the old text is no longer in the file
     no test       the row names no test, or one missing from the test list
 
@@ -31,7 +35,8 @@ Rows with status pending are not run. Rows with status waived run and are
 reported but not counted; at most two may be waived, each with a reason.
 Rows with status equivalent were proved equivalent to the design; their
 reason names the proof (dv/mutants/equiv/run_equiv.py) and they are listed,
-not run.
+not run. Rows with status gone lost their line to an RTL change and were
+replaced by draw.py --update-lines; they are listed, not run.
 The last line is "N passed, M failed", where passed counts killed mutants
 and failed counts every other active row. The exit code is 1 when an
 active mutant is not killed or the table breaks a rule.
@@ -48,7 +53,7 @@ import subprocess
 import sys
 
 COLUMNS = ["id", "unit", "file", "line", "class", "old", "new", "test", "status", "reason"]
-STATUSES = ("active", "pending", "waived", "equivalent")
+STATUSES = ("active", "pending", "waived", "equivalent", "gone")
 MAX_WAIVED = 2
 COPIED = ["rtl", "dv", "tools", "Makefile"]
 # Compiler-style diagnostics: FILE:LINE[:COLUMN]: error, and PROGRAM: warning and the like.
@@ -157,7 +162,7 @@ def run_test(copy, test, timeout, mutated=None):
         command.append("--first-failure")
     try:
         done = subprocess.run(command, cwd=copy, capture_output=True, text=True,
-                              timeout=timeout + 120)
+                              timeout=load_runner(copy).WALL_FACTOR * timeout + 120)
     except subprocess.TimeoutExpired:
         return "time-out", "the test runner did not return", ""
     output = done.stdout + done.stderr
@@ -172,7 +177,7 @@ def run_test(copy, test, timeout, mutated=None):
         return "runner error", tail[0], ""
     if verdict == "PASS":
         return "survived", f"{reason} ({times})", log_path
-    if reason.startswith("wall-clock time-out"):
+    if reason.startswith(("wall-clock time-out", "processor time-out")):
         return "time-out", reason, log_path
     if reason.startswith("cannot run"):
         return "runner error", reason, log_path
@@ -281,6 +286,8 @@ def main():
     for row in rows:
         if row["status"] == "equivalent":
             print(f"{row['id']:6} proved equivalent  {row['file']}:{row['line']}  {row['reason']}")
+        elif row["status"] == "gone":
+            print(f"{row['id']:6} line gone          {row['file']}:{row['line']}")
 
     runner = load_runner(root)
     tests = {test["name"]: test
