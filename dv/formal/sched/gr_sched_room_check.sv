@@ -186,8 +186,20 @@ module gr_sched_room_check #(
     end
   end
 
+  // The free rule is taken a cycle late, so the counts of a cycle rest only on the frees of
+  // earlier cycles. The admission task proves the rule from those counts.
+  logic free_met_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      free_met_q <= 1'b1;
+    end else begin
+      free_met_q <= free_met;
+    end
+  end
+
   // The proof reads these bits, because its front end takes no implication.
-  assign rules_met = row_met && engine_met && free_met;
+  assign rules_met = row_met && engine_met && free_met_q;
   assign holds[0]  = fenced_q || (fence != '0) || flush || (shared_total <= SUM_W'(POOL));
   assign holds[1]  = free_pool == FREE_W'(POOL) - FREE_W'(shared_total);
 
