@@ -3,6 +3,9 @@ bmc
 pairing
 queues
 admitted
+admission
+admission_step
+link
 
 [options]
 bmc: mode bmc
@@ -13,12 +16,21 @@ queues: mode prove
 queues: depth 1
 admitted: mode prove
 admitted: depth 1
+admission: mode prove
+admission_step: mode prove
+admission: depth 1
+admission_step: depth 1
+link: mode prove
+link: depth 1
 
 [engines]
 bmc: smtbmc yices
 pairing: smtbmc yices
 queues: smtbmc bitwuzla
 admitted: smtbmc bitwuzla
+admission: smtbmc bitwuzla
+admission_step: smtbmc bitwuzla
+link: smtbmc bitwuzla
 
 [script]
 bmc: read_slang --ignore-assertions -I rtl/pkg rtl/pkg/gr_pkg.sv rtl/common/gr_rr_arb.sv rtl/common/gr_delay.sv rtl/sched/gr_sched_xpoint.sv rtl/sched/gr_sched_row.sv rtl/sched/gr_sched_admit.sv rtl/sched/gr_sched_class_pick.sv rtl/sched/gr_sched_out.sv rtl/sched/gr_sched.sv gr_sched_match_check.sv gr_sched_formal.sv --top gr_sched_formal
@@ -37,6 +49,18 @@ admitted: read_slang --ignore-assertions -I rtl/pkg rtl/pkg/gr_pkg.sv rtl/common
 admitted: read_verilog -formal gr_sched_pend_prove.v
 admitted: prep -top gr_sched_pend_prove
 admitted: cutpoint gr_sched_queue_formal/w:u_row.g_xpoint*.u_xpoint.req gr_sched_queue_formal/w:u_row.g_xpoint*.u_xpoint.req_next gr_sched_queue_formal/w:u_row.g_xpoint*.u_xpoint.req_first gr_sched_queue_formal/w:u_row.g_xpoint*.u_xpoint.req_ending
+admission: read_slang --ignore-assertions -I rtl/pkg rtl/pkg/gr_pkg.sv rtl/common/gr_rr_arb.sv rtl/common/gr_delay.sv rtl/sched/gr_sched_xpoint.sv rtl/sched/gr_sched_row.sv rtl/sched/gr_sched_admit.sv rtl/sched/gr_sched_class_pick.sv rtl/sched/gr_sched_out.sv rtl/sched/gr_sched.sv gr_sched_match_check.sv gr_sched_formal.sv gr_sched_link_check.sv gr_sched_room_check.sv gr_sched_start_check.sv gr_sched_total_check.sv gr_sched_total_formal.sv --top gr_sched_total_formal
+admission_step: read_slang --ignore-assertions -I rtl/pkg rtl/pkg/gr_pkg.sv rtl/common/gr_rr_arb.sv rtl/common/gr_delay.sv rtl/sched/gr_sched_xpoint.sv rtl/sched/gr_sched_row.sv rtl/sched/gr_sched_admit.sv rtl/sched/gr_sched_class_pick.sv rtl/sched/gr_sched_out.sv rtl/sched/gr_sched.sv gr_sched_match_check.sv gr_sched_formal.sv gr_sched_link_check.sv gr_sched_room_check.sv gr_sched_start_check.sv gr_sched_total_check.sv gr_sched_total_formal.sv --top gr_sched_total_formal
+admission: read_verilog -formal gr_sched_total_prove.v
+admission_step: read_verilog -formal gr_sched_total_step_prove.v
+admission: prep -top gr_sched_total_prove
+admission_step: prep -top gr_sched_total_step_prove
+admission: cutpoint gr_sched_total_formal/w:u_base.u_sched.g_row*.u_row.g_xpoint*.u_xpoint.fold_valid gr_sched_total_formal/w:u_base.u_sched.g_row*.u_row.g_xpoint*.u_xpoint.fold_first gr_sched_total_formal/w:u_base.u_sched.g_row*.u_row.g_xpoint*.u_xpoint.fold_cells gr_sched_total_formal/w:u_base.u_sched.g_row*.u_row.g_xpoint*.u_xpoint.fold_vc gr_sched_total_formal/w:u_base.u_sched.deq_valid gr_sched_total_formal/w:u_base.u_sched.deq_port gr_sched_total_formal/w:u_base.u_sched.deq_vc gr_sched_total_formal/w:u_base.u_sched.col_req gr_sched_total_formal/w:u_base.u_sched.col_req_first gr_sched_total_formal/w:u_base.u_sched.col_req_ending gr_sched_total_formal/w:u_base.u_sched.col_req_vc_offset gr_sched_total_formal/w:u_base.u_sched.col_accept gr_sched_total_formal/w:u_base.u_sched.col_accept_start gr_sched_total_formal/w:u_base.u_sched.g_col*.u_out.grant_sent_q gr_sched_total_formal/w:u_base.u_sched.g_col*.u_out.grant_class_q gr_sched_total_formal/w:u_base.u_sched.g_col*.u_out.grant_room_q
+admission_step: cutpoint gr_sched_total_formal/w:u_base.u_sched.g_row*.u_row.g_xpoint*.u_xpoint.fold_valid gr_sched_total_formal/w:u_base.u_sched.g_row*.u_row.g_xpoint*.u_xpoint.fold_first gr_sched_total_formal/w:u_base.u_sched.g_row*.u_row.g_xpoint*.u_xpoint.fold_cells gr_sched_total_formal/w:u_base.u_sched.g_row*.u_row.g_xpoint*.u_xpoint.fold_vc gr_sched_total_formal/w:u_base.u_sched.deq_valid gr_sched_total_formal/w:u_base.u_sched.deq_port gr_sched_total_formal/w:u_base.u_sched.deq_vc gr_sched_total_formal/w:u_base.u_sched.col_req gr_sched_total_formal/w:u_base.u_sched.col_req_first gr_sched_total_formal/w:u_base.u_sched.col_req_ending gr_sched_total_formal/w:u_base.u_sched.col_req_vc_offset gr_sched_total_formal/w:u_base.u_sched.col_accept gr_sched_total_formal/w:u_base.u_sched.col_accept_start gr_sched_total_formal/w:u_base.u_sched.g_col*.u_out.grant_sent_q gr_sched_total_formal/w:u_base.u_sched.g_col*.u_out.grant_class_q gr_sched_total_formal/w:u_base.u_sched.g_col*.u_out.grant_room_q
+link: read_slang --ignore-assertions -I rtl/pkg rtl/pkg/gr_pkg.sv rtl/common/gr_rr_arb.sv rtl/common/gr_delay.sv rtl/sched/gr_sched_xpoint.sv rtl/sched/gr_sched_row.sv rtl/sched/gr_sched_admit.sv rtl/sched/gr_sched_class_pick.sv rtl/sched/gr_sched_out.sv rtl/sched/gr_sched.sv gr_sched_match_check.sv gr_sched_formal.sv gr_sched_link_check.sv gr_sched_room_check.sv gr_sched_start_check.sv gr_sched_total_check.sv gr_sched_total_formal.sv --top gr_sched_total_formal
+link: read_verilog -formal gr_sched_link_total_prove.v
+link: prep -top gr_sched_link_total_prove
+link: cutpoint gr_sched_total_formal/w:u_base.u_sched.g_row*.u_row.g_xpoint*.u_xpoint.fold_valid gr_sched_total_formal/w:u_base.u_sched.g_row*.u_row.g_xpoint*.u_xpoint.fold_first gr_sched_total_formal/w:u_base.u_sched.g_row*.u_row.g_xpoint*.u_xpoint.fold_cells gr_sched_total_formal/w:u_base.u_sched.g_row*.u_row.g_xpoint*.u_xpoint.fold_vc gr_sched_total_formal/w:u_base.u_sched.g_row*.u_row.g_xpoint*.u_xpoint.claim_ok gr_sched_total_formal/w:u_base.u_sched.g_row*.u_row.g_xpoint*.u_xpoint.claim_first gr_sched_total_formal/w:u_base.u_sched.g_row*.u_row.g_xpoint*.u_xpoint.claim_vc gr_sched_total_formal/w:u_base.u_sched.g_row*.u_row.g_xpoint*.u_xpoint.accept gr_sched_total_formal/w:u_base.u_sched.g_col*.u_out.room_engine gr_sched_total_formal/w:u_base.u_sched.g_col*.u_out.room_first gr_sched_total_formal/w:u_base.u_sched.in_matched gr_sched_total_formal/w:g_out*.u_link.room_spec_q
 async2sync
 
 [files]
@@ -57,3 +81,11 @@ gr_sched_pairing_prove.v
 gr_sched_queue_formal.sv
 gr_sched_queue_prove.v
 gr_sched_pend_prove.v
+gr_sched_link_check.sv
+gr_sched_total_formal.sv
+gr_sched_total_prove.v
+gr_sched_start_check.sv
+gr_sched_link_total_prove.v
+gr_sched_room_check.sv
+gr_sched_total_check.sv
+gr_sched_total_step_prove.v

@@ -1,0 +1,36 @@
+module gr_sched_link_total_prove;
+
+  (* gclk *) reg clk;
+  (* anyseq *) reg [1023:0] free;
+  wire       started;
+  wire       rules_met;
+  wire       units_met;
+  wire [3:0] holds;
+  wire       helpers_met;
+  wire       quiet_met;
+  wire       link_units_met;
+  wire       link_holds;
+
+  gr_sched_total_formal u_harness (
+      .clk           (clk),
+      .free          (free),
+      .started       (started),
+      .rules_met     (rules_met),
+      .units_met     (units_met),
+      .holds         (holds),
+      .helpers_met   (helpers_met),
+      .quiet_met     (quiet_met),
+      .link_units_met(link_units_met),
+      .link_holds    (link_holds)
+  );
+
+  always @* begin
+    if (started) begin
+      assume (rules_met);
+      assume (link_units_met);
+      assert (link_holds);
+      assert (quiet_met);
+    end
+  end
+
+endmodule
