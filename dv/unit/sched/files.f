@@ -24,3 +24,5 @@ dv/formal/sched/gr_sched_room_bind.sv
 dv/formal/sched/gr_sched_start_check.sv
 dv/formal/sched/gr_sched_vc_check.sv
 dv/formal/sched/gr_sched_start_bind.sv
+dv/formal/sched/gr_sched_total_check.sv
+dv/formal/sched/gr_sched_total_bind.sv
