@@ -53,7 +53,7 @@ module gr_sched_total_check #(
 
     output logic       pending_met,  // pending cells within the announced ones
     output logic       head_met,     // a VOQ that holds a cell has it at the head or in flight
-    output logic [3:0] holds
+    output logic [5:0] holds
 );
 
   localparam int unsigned VPC = CFG.vcs_per_class;
@@ -80,11 +80,31 @@ module gr_sched_total_check #(
           end
         end
       end
-      for (int v = 0; v < V; v++) begin
-        if (deq[in].valid && (deq[in].vc == 4'(v)) && (packets[in][deq[in].port][v] != '0) &&
-            (taken[in][deq[in].port][v] == '0)) begin
-          pend_d[in][deq[in].port][v] = pend_d[in][deq[in].port][v] -
-              PEND_W'(cells[in][deq[in].port][v][0]);
+      // The dequeue is decoded as the match checker decodes it.
+      for (int out = 0; out < P; out++) begin
+        for (int v = 0; v < V && deq[in].valid && (deq[in].port == PW'(out)); v++) begin
+          if ((deq[in].vc == 4'(v)) && (packets[in][out][v] != '0) &&
+              (taken[in][out][v] == '0)) begin
+            pend_d[in][out][v] = pend_d[in][out][v] - PEND_W'(cells[in][out][v][0]);
+          end
+        end
+      end
+    end
+  end
+
+  // The booked cells take the folds at full width, so their sum never wraps.
+  logic [P-1:0][V-1:0][WIDE-1:0] booked_folds;
+
+  always_comb begin
+    booked_folds = '0;
+    for (int in = 0; in < P; in++) begin
+      for (int out = 0; out < P; out++) begin
+        for (int v = 0; v < V; v++) begin
+          for (int e = 0; e < NE; e++) begin
+            if (fold_first[in][out][e] && (fold_vc[in][out][e] == VIW'(v))) begin
+              booked_folds[out][v] = booked_folds[out][v] + WIDE'(fold_cells[in][out][e]);
+            end
+          end
         end
       end
     end
@@ -93,6 +113,7 @@ module gr_sched_total_check #(
   // FOLDS AND RETURNS OF THE LAST CYCLE
   logic [P-1:0][V-1:0][OCW-1:0] folded_q;
   logic [P-1:0][V-1:0][OCW-1:0] returned_q;
+  logic [P-1:0][V-1:0][WIDE-1:0] booked_q;  // cells of first-cell folds less the returns
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -100,6 +121,7 @@ module gr_sched_total_check #(
       pend_late  <= '0;
       folded_q   <= '0;
       returned_q <= '0;
+      booked_q   <= '0;
     end else begin
       pend_q     <= pend_d;
       pend_late  <= pend_q;
@@ -119,6 +141,10 @@ module gr_sched_total_check #(
           folded_q[out][v] <= folds;
           if (ob_free[out].valid && (ob_free[out].vc == 4'(v))) begin
             returned_q[out][v] <= OCW'(ob_free[out].count);
+            booked_q[out][v]   <= booked_q[out][v] + booked_folds[out][v] -
+                WIDE'(ob_free[out].count);
+          end else begin
+            booked_q[out][v] <= booked_q[out][v] + booked_folds[out][v];
           end
         end
       end
@@ -126,13 +152,16 @@ module gr_sched_total_check #(
   end
 
   // COUNTS AGAINST THE DEQUEUED PACKETS
-  // Exactly and without wrap, per output VC: the count is the cells admitted at the
-  // dequeues up to the cycle before plus the pending ones of the cycle before, and the
-  // admitted and pending cells with the last return equal the count with the last folds.
-  // The count therefore covers the admitted cells, and it covers the cells admitted in
-  // the cycle before it. A return taken by the counts is within its VC's count.
+  // Exactly and without wrap, per output VC: the booked cells are the admitted ones plus
+  // the pending ones, the booked cells with the last return are the count with the last
+  // folds, and so the count is the cells admitted at the dequeues up to the cycle before
+  // plus the pending ones of the cycle before. The count therefore covers the admitted
+  // cells, and it covers the cells admitted in the cycle before it. A return taken by the
+  // counts is within its VC's count.
   logic [P-1:0] count_exact;
   logic [P-1:0] count_step;
+  logic [P-1:0] count_booked;
+  logic [P-1:0] booked_sum;
   logic [P-1:0] free_within;
 
   always_comb begin
@@ -147,8 +176,10 @@ module gr_sched_total_check #(
       end
     end
     for (int out = 0; out < P; out++) begin
-      count_exact[out] = 1'b1;
-      count_step[out]  = 1'b1;
+      count_exact[out]  = 1'b1;
+      count_step[out]   = 1'b1;
+      count_booked[out] = 1'b1;
+      booked_sum[out]   = 1'b1;
       for (int v = 0; v < V; v++) begin
         logic [WIDE-1:0] pending;
         logic [WIDE-1:0] pending_late;
@@ -164,6 +195,13 @@ module gr_sched_total_check #(
         if (WIDE'(admitted[out][v]) + pending + WIDE'(returned_q[out][v]) !=
             WIDE'(count[out][v]) + WIDE'(folded_q[out][v])) begin
           count_step[out] = 1'b0;
+        end
+        if (booked_q[out][v] + WIDE'(returned_q[out][v]) !=
+            WIDE'(count[out][v]) + WIDE'(folded_q[out][v])) begin
+          count_booked[out] = 1'b0;
+        end
+        if (booked_q[out][v] != WIDE'(admitted[out][v]) + pending) begin
+          booked_sum[out] = 1'b0;
         end
       end
       free_within[out] = !applied_valid[out] ||
@@ -231,8 +269,8 @@ module gr_sched_total_check #(
   end
 
   // The proof reads these bits, because its front end takes no implication.
-  assign holds = {&served, &(unchecked | free_within), &(unchecked | count_step),
-                  &(unchecked | count_exact)};
+  assign holds = {&(unchecked | booked_sum), &(unchecked | count_booked), &served,
+                  &(unchecked | free_within), &(unchecked | count_step), &(unchecked | count_exact)};
 
   // ASSERTIONS
   a_pending_within :
@@ -251,6 +289,14 @@ module gr_sched_total_check #(
     a_count_step :
     assert property (@(posedge clk) disable iff (!rst_n) unchecked[out] || count_step[out])
     else $error("gr_sched_total_check: output %0d counts differ from the next dequeues", out);
+
+    a_count_booked :
+    assert property (@(posedge clk) disable iff (!rst_n) unchecked[out] || count_booked[out])
+    else $error("gr_sched_total_check: output %0d counts differ from the booked cells", out);
+
+    a_booked_sum :
+    assert property (@(posedge clk) disable iff (!rst_n) unchecked[out] || booked_sum[out])
+    else $error("gr_sched_total_check: output %0d booked cells differ from the admitted", out);
 
     a_free_within :
     assert property (@(posedge clk) disable iff (!rst_n) unchecked[out] || free_within[out])

@@ -12,6 +12,9 @@ module gr_sched_total_formal #(
     output logic [   3:0] holds,
     output logic          helpers_met,
     output logic          quiet_met,       // nothing fenced or flushed
+    output logic          sum_met,         // booked cells against the admitted and pending
+    output logic          booked_met,      // booked cells within the counts and a cycle of folds
+    output logic          pending_met,     // per-crosspoint counts within the announced cells
     output logic          link_units_met,  // properties proved on the units, for the link
     output logic          link_holds
 );
@@ -255,9 +258,8 @@ module gr_sched_total_formal #(
   end
 
   // CHECKER
-  logic       pending_met;
   logic       head_met;
-  logic [3:0] total_holds;
+  logic [5:0] total_holds;
 
   gr_sched_total_check #(
       .CFG      (CFG),
@@ -293,7 +295,7 @@ module gr_sched_total_formal #(
       .in_enabled   (in_enabled),
       .out_enabled  (out_enabled),
       .bound_rules  (link_rules),
-      .pending_met  (pending_met),
+      .pending_met  (),
       .head_met     (head_met),
       .holds        (total_holds)
   );
@@ -316,7 +318,8 @@ module gr_sched_total_formal #(
   end
 
   always_comb begin
-    units_met = 1'b1;
+    units_met   = 1'b1;
+    pending_met = 1'b1;
     for (int out = 0; out < P; out++) begin
       if (watched[out] && (!counts_match[out] || !u_base.u_check.counted_fits[out] ||
                            !row_rules[out] || !grants_single[out])) begin
@@ -325,11 +328,12 @@ module gr_sched_total_formal #(
       for (int in = 0; in < P; in++) begin
         for (int v = 0; v < V; v++) begin
           if (watched[out] && (u_check.pend_q[in][out][v] > PEND_W'(D * MAX_PKT))) begin
-            units_met = 1'b0;
+            pending_met = 1'b0;
           end
         end
       end
     end
+    units_met = units_met && pending_met;
   end
 
   // The queues task proves that in the accept cycle the checker's cells of a VOQ are the
@@ -358,9 +362,9 @@ module gr_sched_total_formal #(
   end
 
   // HELPERS
-  // Nothing is fenced or flushed, the admitted and pending cells with the last return
-  // equal the count with the last folds, and the checker's copies of the last folds and
-  // returns equal the link checker's.
+  // Nothing is fenced or flushed, the booked cells with the last return equal the count
+  // with the last folds, and the checker's copies of the last folds and returns equal the
+  // link checker's. Apart from them, the booked cells equal the admitted and pending ones.
   always_comb begin
     quiet_met   = 1'b1;
     helpers_met = 1'b1;
@@ -373,13 +377,31 @@ module gr_sched_total_formal #(
           quiet_met = 1'b0;
         end
       end
-      if (watched[out] && (!u_check.count_step[out] ||
+      if (watched[out] && (!u_check.count_booked[out] ||
                            (u_check.folded_q[out] != link_folded[out]) ||
                            (u_check.returned_q[out] != link_returned[out]))) begin
         helpers_met = 1'b0;
       end
     end
     helpers_met = helpers_met && quiet_met;
+  end
+
+  assign sum_met = &(~watched | u_check.booked_sum);
+
+  // The step relation and the column bound give at most the reserve and the pool plus one
+  // largest packet per engine.
+  localparam int unsigned BOOKED_MAX = CFG.obuf_cells - (V - 1) * CFG.vc_reserve +
+      NE * MAX_PKT;
+
+  always_comb begin
+    booked_met = 1'b1;
+    for (int out = 0; out < P; out++) begin
+      for (int v = 0; v < V; v++) begin
+        if (watched[out] && (32'(u_check.booked_q[out][v]) > 32'(BOOKED_MAX))) begin
+          booked_met = 1'b0;
+        end
+      end
+    end
   end
 
   // PROPERTIES

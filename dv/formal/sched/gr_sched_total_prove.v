@@ -8,6 +8,9 @@ module gr_sched_total_prove;
   wire [3:0] holds;
   wire       helpers_met;
   wire       quiet_met;
+  wire       sum_met;
+  wire       booked_met;
+  wire       pending_met;
   wire       link_units_met;
   wire       link_holds;
 
@@ -20,18 +23,21 @@ module gr_sched_total_prove;
       .holds      (holds),
       .helpers_met(helpers_met),
       .quiet_met(quiet_met),
+      .sum_met(sum_met),
+      .booked_met(booked_met),
+      .pending_met(pending_met),
       .link_units_met(link_units_met),
       .link_holds(link_holds)
   );
 
-  // The step relation of the counts is proved by the admission_step tasks, and is assumed
-  // here for the cycle before the one checked.
+  // The step relation of the counts and the booked sum are proved by the admission_step
+  // and admission_sum tasks, and are assumed here for the cycle before the one checked.
   reg earlier_started = 1'b0;
   reg earlier_met;
 
   always @(posedge clk) begin
     earlier_started <= started;
-    earlier_met     <= helpers_met;
+    earlier_met     <= helpers_met && sum_met;
   end
 
   always @* begin

@@ -8,6 +8,9 @@ module gr_sched_total_step_prove;
   wire [3:0] holds;
   wire       helpers_met;
   wire       quiet_met;
+  wire       sum_met;
+  wire       booked_met;
+  wire       pending_met;
   wire       link_units_met;
   wire       link_holds;
 
@@ -20,6 +23,9 @@ module gr_sched_total_step_prove;
       .holds      (holds),
       .helpers_met(helpers_met),
       .quiet_met(quiet_met),
+      .sum_met(sum_met),
+      .booked_met(booked_met),
+      .pending_met(pending_met),
       .link_units_met(link_units_met),
       .link_holds(link_holds)
   );
@@ -29,6 +35,7 @@ module gr_sched_total_step_prove;
       assume (rules_met);
       assume (units_met);
       assert (helpers_met);
+      assert (booked_met);
     end
   end
 
