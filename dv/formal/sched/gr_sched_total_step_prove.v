@@ -35,7 +35,6 @@ module gr_sched_total_step_prove;
       assume (rules_met);
       assume (units_met);
       assert (helpers_met);
-      assert (booked_met);
     end
   end
 

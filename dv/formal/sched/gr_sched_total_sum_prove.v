@@ -30,16 +30,16 @@ module gr_sched_total_sum_prove;
       .link_holds(link_holds)
   );
 
-  // The admission_step task, which does not assume this one, proves that nothing is
-  // fenced or flushed and bounds the booked cells. The other unit properties are not
-  // needed here, which keeps the outputs out of this proof.
+  // The admission_step task, which does not assume this one, proves the step relation of
+  // the counts and that nothing is fenced or flushed. With the count bounds of the unit
+  // properties it bounds the booked cells, which the sum needs to rule out a wrap.
   always @* begin
     if (started) begin
       assume (rules_met);
-      assume (pending_met);
-      assume (booked_met);
-      assume (quiet_met);
+      assume (units_met);
+      assume (helpers_met);
       assert (sum_met);
+      assert (booked_met);
     end
   end
 
