@@ -91,19 +91,31 @@ Targets not yet met
     ``make formal-long``. The cells reserved for admitted packets not yet
     arrived are not in the checker's sum. The checker runs in the output
     buffer and top-level tests;
-  - the scheduler admission is proved in parts on single units, and its
-    checks against the dequeued packets follow from those parts by an
-    argument, not from one proof. The scheduler proofs have no fence and no
-    flush;
+  - the scheduler admission against the dequeued packets is proved by
+    induction on the whole scheduler with the properties of the unit proofs
+    assumed, at the FORMAL build only, except one lemma: the booked cells
+    equal the admitted cells plus the per-crosspoint counts
+    (``sched_match.sby`` task ``admission_sum``). Bitwuzla and yices had no
+    result after 2 to 5 minutes on three forms of it, run alone with
+    ``sby``. The task is listed for ``make formal-long``, which has not been
+    run with it, and the scheduler unit tests assert the lemma. The
+    scheduler proofs have no fence and no flush;
   - the scheduling bound's VC pointer step holds with ``2 * K - 1``
     accepts of the pair, not the specification's ``K``. A request loads
     before the VC pointer moves past the VC just accepted, so one VC can be
     accepted in two slots in a row while another VC of its class waits
     (``sched_room.sby`` task ``vc_spec`` fails at step 7 from reset, in
     ``make formal-long``). The ``vc`` task proves ``2 * K - 1`` at
-    ``K = 2``, so ``N`` is proved only at one VC per class. The slot form
-    ``W`` is not proved. ``sched_r8`` and ``top_lone`` check the whole
-    bound in simulation.
+    ``K = 2``, so ``N`` is proved only at one VC per class, which is the
+    FORMAL build. The link from the bound's conditions to a first-iteration
+    request is proved there at one VC per class;
+  - the slot form ``W`` of the scheduling bound is not proved. A
+    k-induction of a slot counter on the whole scheduler (``sched_slot.sby``
+    task ``kind``) fails its induction step on a state the design cannot
+    reach, and ABC's ``pdr`` on the same harness (task ``pdr``) had no
+    result in 420 s, both run alone with ``sby``. Both are listed for
+    ``make formal-long``, which has not been run with them. ``sched_r8`` and
+    ``top_lone`` check the whole bound in simulation.
 
 Weaknesses found
 ----------------
@@ -202,12 +214,12 @@ Weaknesses found
 - Verilator counts a coverage point per parameter specialization, so a
   branch on a parameter is counted unhit wherever the parameter is constant.
   These points are kept in the figures rather than excluded.
-- ``make formal`` took 4 min 25 s of wall time and 4 min 19 s of CPU time
-  on two jobs while the load of the shared machine fell from about 26 to 13
-  (commit ``9f0b8ff``). At a load of about 70 an earlier form of the queue
-  proof, which also held the admission count, ran past the limit of 480 s
-  a proof, so the count is now a task of its own. The target has not been
-  timed on an idle machine.
+- ``make formal`` took 10 min 26 s of wall time and 12 min 17 s of CPU time
+  on two jobs at a load average of about 35 on the shared machine (commit
+  ``0094c71`` with ``admission_sum`` outside CI), at the limit of about 10
+  minutes. The three whole-scheduler tasks take 2 to 3 minutes each, about
+  a minute of it reading the scheduler. The target has not been timed on an
+  idle machine.
 - The SECDED proof through the RAM wrappers runs at 11 data bits only, and
   outside CI (``make formal-long``), because its two tasks take four to
   seven minutes each. The codec itself is proved at every ECC width by ``make formal``

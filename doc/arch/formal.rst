@@ -3,11 +3,12 @@ Formal proofs
 
 ``make formal`` proves the SECDED codec at every ECC RAM width of every build,
 the egress credit invariant, the pairing of the scheduler match, the rule
-that a dequeue names a VOQ with a cell, the scheduler admission, and the
-steps of the scheduling bound with the link from its conditions to the
-first iteration, and checks the input buffer capacity sum to a bound, at
-the FORMAL build (radix 4, two classes of one VC, 32-cell buffers, packets
-of up to 4 cells).
+that a dequeue names a VOQ with a cell, the scheduler admission against the
+dequeued packets, and the steps of the scheduling bound with the link from
+its conditions to a first-iteration request, and checks the input buffer
+capacity sum to a bound, at the FORMAL build (radix 4, two classes of one
+VC, 32-cell buffers, packets of up to 4 cells). The slot form of the bound
+is not proved.
 Each property is computed by a checker module. The proof harness places the
 checker beside the unit, and the unit and top-level simulations bind the same
 checker into the unit, where concurrent assertions on the same bits run.
@@ -131,6 +132,16 @@ Admission below prove the other two:
      - per crosspoint, the cells admitted at the fold cover those admitted
        at the dequeue
      - k-induction, depth 1, on one row
+   * - ``admission_step``, ``admission_sum``, ``admission``
+     - the admission counts cover the cells admitted by the dequeues, and
+       the admitted shared parts fit the pool
+     - k-induction, depth 1, on the whole scheduler with the unit
+       properties assumed (Admission against the dequeued packets);
+       ``admission_sum`` has no result and is listed for ``make formal-long``
+   * - ``link``
+     - a waiting VOQ is eligible for the first iteration (Scheduling bound)
+     - k-induction, depth 1, on the whole scheduler with the unit
+       properties assumed
    * - ``bmc``
      - all of them, to 8 cycles from reset
      - BMC, outside CI (``make formal-long``), because the proofs cover it
@@ -274,6 +285,13 @@ proves for them.
      - per crosspoint, the cells admitted at the fold cover those the match
        checker admits at the dequeue (see VOQ holds a cell)
      - k-induction, depth 1, bitwuzla
+   * - ``sched_match.sby`` ``admission_step``, ``admission_sum`` and
+       ``admission``
+     - ``gr_sched``
+     - the counts against the cells admitted and freed at the dequeues, and
+       the free rule that ``column`` and ``counts`` assume, with one lemma
+       (``admission_sum``) unproved
+     - k-induction, depth 1, bitwuzla
 
 The ``pool`` task runs ``gr_sched_admit`` alone. Besides the pool equality it
 proves that the registered reserve left and shared part of every VC are
@@ -304,7 +322,9 @@ rules that ``gr_sched_room_check`` states:
 - a request names a VC of its class;
 - the engines of the next slot have distinct ranks;
 - a free returns no more cells than its VC counts when the counts take it,
-  a cycle after it arrives, and nothing is fenced or flushed.
+  a cycle after it arrives, and nothing is fenced or flushed. The checker
+  registers this rule, so a task assumes it only for the cycles before the
+  one it checks.
 
 The second to fourth are crosspoint rules, which the ``start`` task proves
 for one ``gr_sched_xpoint`` (``gr_sched_start_check``), and the engine rule
@@ -331,29 +351,96 @@ the return of the cycle before. The helpers are that the reserves held at
 the admission are those folds, and that the return it holds is that of the
 last cycle.
 
-The properties of ``gr_sched_match_check`` follow for output ``o`` and VC
-``v``. The scheduler's count in cycle ``t`` is the folded packets less the
-returns up to cycle ``t - 2`` (``counts``), and the checker holds it against
-its admitted count of the cycle before, the packets admitted at a dequeue
-less the same returns up to ``t - 2``. Their difference is the sum over the
-inputs of the per-crosspoint count of the ``admitted`` task, which is never
-negative, so the count covers the admitted cells. The folds that reach output ``o`` are
-those of the crosspoints of column ``o`` (the transposition in
-``gr_sched``), and the ``admitted`` task watches one output chosen as a free
-constant, with its row standing for every row. The shared part of a VC
-grows with its count, so the admitted shared parts fit the pool whenever the
-counted ones do (``column``).
+Admission against the dequeued packets
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The assumptions form no cycle. The rules that a task assumes are proved by
-tasks that do not assume its property: the crosspoint rules by ``start``, the
-engine ranks by ``pairing``, and the rule that a free returns no more than
-the count from the obuf's rule (no more than was admitted) and the count
-covering the admitted cells, which rests on earlier cycles only. The bound's
-``eligible`` task (below) assumes the ``column`` and ``counts`` properties,
-and the ``admitted`` task the ``queues`` helpers, but only for the cycle
-before the one each checks. Every property at cycle
-``t`` therefore rests on proved properties at cycles before ``t`` and on rules
-proved on other units.
+The admission checks of ``gr_sched_match_check`` are proved on the whole
+scheduler by ``gr_sched_total_formal``. It places ``gr_sched_formal`` (the
+scheduler and the match checker), the link and room checkers on every
+output, the first-cell checker on every crosspoint and
+``gr_sched_total_check``. That checker keeps these counts:
+
+- per crosspoint, the count of the ``admitted`` task: the cells of the
+  packets whose first cell the row folded, less the cells the match checker
+  admits at the dequeue of a first cell;
+- per output VC, the booked cells: the cells of every first-cell fold, less
+  every return;
+- per output VC, the first-cell folds and the return of the last cycle.
+
+The folds are taken at the rows and the counts at the outputs, so the
+transposition in ``gr_sched`` is part of the proof. In every cycle the
+harness assumes what the unit tasks prove for every output and crosspoint:
+the count equality (``counts``), the shared parts within the pool and a
+one-hot grant sent (``column``), the row rules (``start`` and ``accept``),
+and a per-crosspoint count of at most 12 cells (``admitted``, whose count
+equals the cells of at most three announced packets). The fold and dequeue
+outputs of the rows, the requests and accepts that reach the outputs and
+the outputs' grant registers are cut to free inputs, so the rows enter only
+through these properties. Cutting a net only adds behaviour.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Task
+     - Proved
+     - Assumes
+   * - ``admission_step``
+     - booked cells + last return = count + last folds, modulo the width of
+       the booked cells, nothing fenced or flushed, and the checker's copies
+       of the last folds and returns equal to the link checker's
+     - the unit properties
+   * - ``admission_sum``
+     - not proved (below): booked cells = admitted cells + the
+       per-crosspoint counts, exactly, and the booked cells at most 40 (the
+       reserve, the pool and a largest packet per engine)
+     - the unit properties and ``admission_step``
+   * - ``admission``
+     - the count equals the cells admitted up to the cycle before plus the
+       per-crosspoint counts of the cycle before, so it covers the admitted
+       cells; the admitted shared parts fit the pool; a return that the
+       counts take is within its VC's count
+     - the unit properties, and ``admission_step`` and ``admission_sum``
+       for the cycle before
+
+The admitted cells of a cycle are within the counts of the next one, so
+``admission`` checks their shared parts a cycle late. The shared parts of
+the counts within the pool (``a_counted_fits``) are the ``column`` property.
+The return rule is the one that ``column`` and ``counts`` assume.
+
+``admission_step`` and ``admission`` are proved. ``admission_sum`` is not,
+so the admission against the dequeued packets rests on one unproved lemma,
+which ``gr_sched_total_check`` asserts in the scheduler unit tests
+(``a_booked_sum``). Its induction step must show that the dequeues add to
+the match checker's admitted cells exactly what they take from the
+per-crosspoint counts, through two chains of adders, the kind of linear
+identity on which every solver also stalls in the input buffer sum (Capacity
+sums by step induction). We tried:
+
+- all of the admission in one task with both exact relations as hypotheses,
+  for all four outputs and for one: no result from bitwuzla after 4 to 5
+  minutes;
+- ``admission_sum`` with the other unit properties assumed: no result from
+  bitwuzla after 5 minutes or from yices after 4 minutes;
+- ``admission_sum`` with only the per-crosspoint bound, the booked bound and
+  the quiet state assumed, which takes the outputs out of the proof, and the
+  dequeue decoded as the match checker decodes it: no result from bitwuzla
+  after 2 minutes for all outputs. A run for output 0 alone had no result
+  after 2 minutes when a full disk stopped it, and was not repeated. The
+  booked bound cannot be proved apart from the sum, because only the sum
+  keeps a return within the booked cells, so the task now asserts both.
+
+The task is listed for ``make formal-long``, which has not been run with
+it. A proof by the BDD step check of ``dv/formal/step_induct.py`` was
+not tried, because the harness holds the match checker's whole shadow of
+the VOQs.
+
+The assumptions form no cycle. ``column`` and ``counts`` assume the return
+rule only for the cycles before the one they check, and ``admission`` proves
+it in each cycle from the unit properties of that cycle and the relations of
+the cycle before. The crosspoint rules are proved by ``start``, the engine
+ranks by ``pairing``, and the ``admitted`` task assumes the ``queues``
+helpers for the cycle before. The bound's ``eligible`` task (below) assumes
+the ``column`` and ``counts`` properties for the cycle before as well.
 
 We planted one fault per task in a copy of the RTL of ``9f0b8ff``, never in
 the product:
@@ -388,6 +475,34 @@ the product:
      - the VC pointer held on an accept in ``gr_sched_xpoint.sv``
      - a BMC fails at step 6 on the VC limit or its helpers
 
+For the whole-scheduler tasks we planted faults in copies of the RTL and
+the checker of ``5cd78aa`` (``dv/formal/sched/sched_fault.py``, each run as
+a BMC of 6 steps):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Task
+     - Fault
+     - Result
+   * - ``admission_step``
+     - the fold cells transposed on their way from the rows to the outputs
+       in ``gr_sched.sv``
+     - fails at step 2 on the step relation
+   * - ``admission``
+     - the count held against the admitted cells of its own cycle instead of
+       the cycle before, in ``gr_sched_total_check.sv``
+     - fails at step 3 on the count relation
+   * - ``link``
+     - the requests transposed on their way from the rows to the outputs in
+       ``gr_sched.sv``
+     - fails at step 3 on a waiting VOQ that is not eligible
+
+``admission`` follows from the unit properties and the two relations, so
+no fault in the RTL alone can fail it while they hold, and its fault is
+planted in the checker. ``admission_sum`` holds only checker state once the
+rows are cut, and has no planted fault.
+
 In simulation, with the pool
 check left out of the room rule in a copy of ``gr_sched_admit.sv``,
 ``sched_admit_alpha8`` fails at both iteration counts, and
@@ -398,10 +513,11 @@ Scheduling bound
 ----------------
 
 The specification derives ``N = K * P * (1 + S_c)`` from arbiter steps
-(Class arbitration and pacing, Scheduling bound). The steps and the link
-from the bound's conditions to the requests they start from are proved by
-k-induction, each on its own unit with its neighbours as free inputs. The VC
-pointer step holds only with a higher limit than the specification's:
+(Class arbitration and pacing, Scheduling bound). The steps are proved by
+k-induction, each on its own unit with its neighbours as free inputs, and
+the link from the bound's conditions to a first-iteration request is proved
+on the whole scheduler from the unit properties. The VC pointer step holds
+only with a higher limit than the specification's:
 
 .. list-table::
    :header-rows: 1
@@ -424,6 +540,14 @@ pointer step holds only with a higher limit than the specification's:
        present request with both ports enabled and, for a first cell, room
        for ``2 * I + 1`` largest packets on its VC is eligible for the
        first-iteration engine
+   * - conditions to a first-iteration request
+     - ``sched_match.sby`` ``link``
+     - ``gr_sched``
+     - a VOQ that holds a cell, with both ports enabled and room for
+       ``2 * I + 1`` largest packets on its VC from the cycle before the
+       accept cycle, is eligible for the first-iteration engine of its
+       output in the next grant cycle, unless a cell of it is in flight or
+       was accepted in that accept cycle (at one VC per class)
    * - VC pointer
      - ``sched_room.sby`` ``vc``
      - ``gr_sched_xpoint`` at two VCs per class
@@ -449,7 +573,13 @@ pointer step holds only with a higher limit than the specification's:
        other inputs before one goes to ``i``
 
 With the limit of either pointer step lowered by one, its proof fails at
-step 9 of the base case, so both limits are reached.
+step 9 of the base case, so both limits are reached. The class input
+pointer checker takes the accepts a cycle after their grant, as the rows
+register them. With the pointer held on a first-iteration accept (a copy of
+``gr_sched_out.sv`` that keeps ``grant_pointer_q``), a BMC of its property
+alone, without the helpers, fails at step 14, and with the checker's limit
+lowered by one a BMC fails at step 10, so on the new timing the check still
+counts accepts and reaches its limit.
 
 Class turns
 ~~~~~~~~~~~
@@ -552,10 +682,44 @@ packets accepted in the slot before the last, at most ``I`` largest ones,
 are counted with their cells, so it checks no more than the ``2 * I + 1``
 packets of the condition, on counts no higher than the checker's.
 
-The ``start`` task covers the request itself at one VC per class. A VOQ that
-holds a cell but has no unscheduled cell in its crosspoint has its cells in
-flight in the row's matches and issue register (``queues``), so one of them
-was accepted.
+Conditions to a first-iteration request
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The ``link`` task joins the request of the ``start`` task and the
+eligibility of the ``eligible`` task on the whole scheduler, in the harness
+of the admission tasks (``gr_sched_total_formal``). ``gr_sched_total_check``
+records in each accept cycle which VOQs wait: the match checker's VOQ holds a
+cell, the crosspoint's port enables are up, the link checker's room for
+``2 * I + 1`` largest packets holds on the VC (judged in the cycle before),
+no cell of the VOQ is in the row's matches or issue register, and no accept
+of that cycle took the VC. In the next grant cycle, with the output's
+enables up, the room still there and a first-iteration engine active, every
+waiting VOQ must be eligible for that engine in its class. The harness
+assumes, for every output and crosspoint:
+
+- the request of a waiting VC and a request VC within its class
+  (``start``);
+- the eligibility of a present request and the rank-1 room given by room
+  for ``2 * I + 1`` packets, with the bound's engine rules of the
+  ``eligible`` task, at most ``I`` engines active and none of the
+  first-iteration engine's inputs matched, which are conditions of the bound
+  (``eligible``);
+- in the accept cycle, a VOQ whose checker holds a cell has a cell at the
+  head of its crosspoint or in flight (``queues``, whose helpers equate the
+  checker's cells with the crosspoint's plus those in flight and pack the
+  crosspoint's from the head);
+- the slot phase copies (``pairing``).
+
+The claims, accepts and folds of the crosspoints, the outputs' room
+registers and the glue's matched inputs are cut to free inputs. What the
+task adds to the unit proofs is the wiring between the rows and the outputs
+(requests, room and phase) and the timing between the accept cycle that
+loads the request and the grant cycle that judges it. Nothing is fenced or
+flushed. The check runs at one VC per class, as the request check of
+``start``, because with more VCs the request may name another VC of the
+class. With the requests transposed in a copy of ``gr_sched.sv``
+(``col_req[out][in]`` taken from ``row_req[out][in]``), a BMC fails at step
+3.
 
 VC pointer
 ~~~~~~~~~~
@@ -588,9 +752,9 @@ What the steps give
 
 Take input ``i``, output ``o`` and class ``c`` with no strict class, at
 FORMAL, where ``K`` is 1. While the bound's conditions hold, the VOQ either
-has a cell in flight, which was accepted, or its crosspoint requests it in
-every grant cycle (``start``), and the request is eligible for the
-first-iteration engine (``eligible``). The class input pointer step then lets
+has a cell in flight or just accepted, or it is eligible for the
+first-iteration engine of ``o`` in every grant cycle (``link``). The class
+input pointer step then lets
 fewer than ``P`` first-iteration accepts of class ``c`` at ``o`` go to other
 inputs before one goes to ``i``, and the class step puts at most ``S_c``
 first-iteration accepts of other classes before each of them. That is at
@@ -611,7 +775,22 @@ These parts are not proved:
   only;
 - the slot form ``W``. It needs the row and the output together over many
   slots, and it assumes that no request appears at ``o`` ahead of the
-  granted input, which no unit proof can state. We did not attempt it.
+  granted input, which no unit proof can state. Two attempts are in
+  ``sched_slot.sby`` (``make formal-long``), on the whole scheduler in the
+  harness of the ``link`` task with its unit properties and the ``link``
+  property assumed, every quantum 1, one iteration and no strict class,
+  run alone with ``sby``
+  (``W`` = 67 slots at FORMAL). ``gr_sched_slot_formal`` counts the slots
+  while a VOQ, chosen by free constants, holds a cell with room on its VC
+  and is not dequeued, and assumes that the request set of its output
+  gains no request meanwhile. k-induction of depth 4 with yices (task
+  ``kind``) fails its step on a state with 66 slots counted that the
+  design cannot reach, because nothing ties the count to the arbiter
+  state. ABC's ``pdr`` (task ``pdr``) had no result in 420 s. A proof needs
+  the slot count stated against the step counters of the class, accept
+  pointer and class input pointer checkers, and a step that bounds the
+  slots between two first-iteration accepts at ``o``, which we have not
+  written.
 
 The whole bound is checked in simulation by ``sched_r8`` and ``top_lone``.
 
@@ -1013,6 +1192,9 @@ Checkers in simulation
    * - ``gr_sched_start_check``, ``gr_sched_vc_check``
      - ``gr_sched_xpoint``
      - every scheduler unit test
+   * - ``gr_sched_total_check``
+     - ``gr_sched`` (``gr_sched_total_tap``)
+     - every scheduler unit test up to radix 16
    * - ``gr_obuf_capacity_check``
      - ``gr_obuf``
      - every output buffer unit test and every top-level test
@@ -1081,6 +1263,24 @@ buffer tests ``obuf_r8``, ``obuf_full``, ``obuf_layout`` and
 Neither capacity checker fired, nor did the output buffer checker's rules.
 The other top-level tests were not run with it.
 
+``gr_sched_total_check`` is bound through ``gr_sched_total_tap``, which reads
+the rows, outputs and the other bound checkers of the scheduler upward by
+name and leaves the checker out above radix 16, where its counts per
+crosspoint would slow the full-size tests past their limits. It asserts the
+exact count relations of the admission tasks, the return rule, the
+per-crosspoint count bound, the head-or-flight rule and, at one VC per
+class, the first-iteration link. With the fold cells transposed in a copy
+of ``gr_sched.sv``, ``sched_formal`` fails on its count relations (and on the
+room and match checkers), and with the requests transposed it fails on its
+link assertion alone (``dv/formal/sched/sched_sim_fault.py``).
+
+With it bound, ``make test ONLY='^sched' JOBS=2`` passed all 16 scheduler
+tests (seed 1, 8 min 32 s of wall time). The checker's file changed while
+that run went on (the booked cells took the folds at full width and the
+dequeue decode of the match checker), so ``sched_formal``, ``sched_r8``,
+``sched_r8_heavy_i1`` to ``_i3`` and ``sched_admit_alpha8`` were run again
+on ``5cd78aa`` and passed. The top-level tests do not bind it.
+
 In simulation the checkers also assert the neighbour rules. After a fence
 or a flush the admission checks of the affected outputs stop, because the
 obufs then return cells that were never admitted by a dequeue (a flush) or
@@ -1103,11 +1303,15 @@ Not proved
 - The scheduling bound's VC pointer step holds with ``2 * K - 1`` accepts of
   the pair, not ``K`` (see VC pointer), and is proved at ``K = 2`` only, so
   ``N`` is proved only at one VC per class. The slot form ``W`` is not
-  proved. The whole bound is checked in simulation by ``sched_r8`` and
-  ``top_lone``.
-- The scheduler proofs have no fence and no flush. The admission checks of
-  ``gr_sched_match_check`` follow from the admission tasks by the argument
-  in Admission, not from one proof.
+  proved (see What the steps give). The whole bound is checked in
+  simulation by ``sched_r8`` and ``top_lone``.
+- The scheduler proofs have no fence and no flush. The admission against
+  the dequeued packets and the link to the first iteration are proved on
+  the whole scheduler with the unit properties assumed, and each unit
+  property is proved on its unit under rules proved elsewhere. One lemma of
+  the admission, that the booked cells equal the admitted cells plus the
+  per-crosspoint counts (``admission_sum``), has no result and is asserted
+  in simulation only.
 
 Results
 -------
@@ -1250,6 +1454,49 @@ took:
      - k-induction, 4 steps
      - proved
      - 2 s
+
+``make formal BUILD=/work/build/fsched JOBS=2`` on ``0094c71``, with
+``admission_sum`` already moved to ``make formal-long`` as in ``5cd78aa``,
+passed 49 proofs and failed one (``admission_step``, whose form of that
+commit also asserted the booked bound, see Admission against the dequeued
+packets) in 10 min 26 s of wall time and 12 min 17 s of CPU time (user and
+system), at a load average of about 35 on the shared 8-core machine. The
+whole-scheduler tasks took:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Task
+     - Engine
+     - Depth
+     - Result
+     - Wall time
+   * - ``sched_match.sby admission_step``
+     - ``smtbmc`` with bitwuzla
+     - k-induction, 1 step
+     - failed (form of ``0094c71``)
+     - 184 s
+   * - ``sched_match.sby admission``
+     - ``smtbmc`` with bitwuzla
+     - k-induction, 1 step
+     - proved
+     - 149 s
+   * - ``sched_match.sby link``
+     - ``smtbmc`` with bitwuzla
+     - k-induction, 1 step
+     - proved
+     - 121 s
+
+``admission_step`` in the form of ``5cd78aa`` was proved alone afterwards,
+in 97 s of wall time at a similar load (``sby`` on ``sched_match.sby``,
+task ``admission_step``). The other scheduler tasks took 153 s
+(``queues``), 79 s (``pairing``),
+69 s (``pool``), 68 s (``column``), 47 s (``admitted``) and 5 to 13 s
+(``counts``, ``eligible``, ``start``, ``vc``, ``accept``, ``grant``,
+``kind``). Each whole-scheduler task spends about a minute of its time
+reading and flattening the scheduler. Most of the target's time is now in
+the scheduler tasks, and on two idle cores we expect it to take about half
+its CPU time, which has not been measured.
 
 The ``bmc`` task is no longer in the target. Run alone on ``9f0b8ff``, it
 found no failure in 8 cycles in 47 s, and ``vc_spec`` failed at step 7 as
