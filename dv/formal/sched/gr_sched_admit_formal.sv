@@ -115,6 +115,16 @@ module gr_sched_admit_formal (
           (u_admit.shared_small[v] == u_admit.shared_small_of(count[v]));
     end
     holds = holds && (u_admit.free_pool_q == FREE_W'(SHARED) - shared_total);
+
+    // The decoded VC of the free record and the cells of the registered reserves agree
+    // with the record and the valid flags.
+    for (int v = 0; v < V; v++) begin
+      holds = holds && (u_admit.free_hot_q[v] ==
+                        (u_admit.free_valid_q && (u_admit.free_vc_q == VIW'(v))));
+    end
+    for (int e = 0; e < NE; e++) begin
+      holds = holds && (u_admit.reserve_valid_q[e] || (u_admit.reserve_cells_q[e] == '0));
+    end
   end
 
   assign started = started_q;

@@ -242,6 +242,15 @@ module gr_sched_room_formal (
       if (!u_out.accept_cycle && u_out.u_admit.reserve_valid_q[e]) begin
         helpers_met = 1'b0;
       end
+      if (!u_out.u_admit.reserve_valid_q[e] && (u_out.u_admit.reserve_cells_q[e] != '0)) begin
+        helpers_met = 1'b0;
+      end
+    end
+    for (int v = 0; v < V; v++) begin
+      if (u_out.u_admit.free_hot_q[v] !=
+          (u_out.u_admit.free_valid_q && (u_out.u_admit.free_vc_q == VIW'(v)))) begin
+        helpers_met = 1'b0;
+      end
     end
   end
 
