@@ -1498,6 +1498,15 @@ reading and flattening the scheduler. Most of the target's time is now in
 the scheduler tasks, and on two idle cores we expect it to take about half
 its CPU time, which has not been measured.
 
+With the scheduler RTL of the designer's branch merged (``b57b424``), the
+``counts`` and ``pool`` tasks failed their induction step, because the
+admission now registers the free record's VC decoded and zeroes the cells
+of an engine without a reserve. With those two register relations added as
+helpers (``22e9de8``), ``make formal ONLY='sched' JOBS=2`` passed all 15
+scheduler proofs in 429 s of wall time and 8 min 12 s of CPU time on the
+loaded machine, and ``sched_formal``, ``sched_r8``, ``sched_r8_heavy_i1``
+to ``_i3`` and ``sched_admit_alpha8`` passed with the checkers bound.
+
 The ``bmc`` task is no longer in the target. Run alone on ``9f0b8ff``, it
 found no failure in 8 cycles in 47 s, and ``vc_spec`` failed at step 7 as
 described in VC pointer. Both run in ``make formal-long``. On
