@@ -1504,8 +1504,9 @@ admission now registers the free record's VC decoded and zeroes the cells
 of an engine without a reserve. With those two register relations added as
 helpers (``22e9de8``), ``make formal ONLY='sched' JOBS=2`` passed all 15
 scheduler proofs in 429 s of wall time and 8 min 12 s of CPU time on the
-loaded machine, and ``sched_formal``, ``sched_r8``, ``sched_r8_heavy_i1``
-to ``_i3`` and ``sched_admit_alpha8`` passed with the checkers bound.
+loaded machine, and all 16 scheduler tests passed with the checkers bound
+(``make test ONLY='^sched'``, run in two parts with ``JOBS=1``, seed 1).
+``vc_spec`` still fails at step 7 there.
 
 The ``bmc`` task is no longer in the target. Run alone on ``9f0b8ff``, it
 found no failure in 8 cycles in 47 s, and ``vc_spec`` failed at step 7 as
