@@ -98,14 +98,30 @@ Targets not yet met
     the checker's sum, because that needs a model of the scheduler's
     admission count in the harness, which has not been written. The checker
     runs in the output buffer and top-level tests;
-  - the scheduler admission is proved in parts on single units, and its
-    checks against the dequeued packets follow from those parts by an
-    argument. The scheduler proofs have no fence and no flush;
-  - the bound's VC pointer step holds with ``2 * K - 1`` accepts of the
-    pair, not the specification's ``K``, because a request loads before the
-    VC pointer moves past the VC just accepted (``sched_room.sby`` task
-    ``vc_spec`` fails at step 7 in ``make formal-long``). ``N`` is proved
-    only at one VC per class, and ``W`` is not proved. ``sched_r8`` and
+  - the scheduler admission against the dequeued packets is proved by
+    induction on the whole scheduler with the properties of the unit proofs
+    assumed, at the FORMAL build only, except one lemma: the booked cells
+    equal the admitted cells plus the per-crosspoint counts
+    (``sched_match.sby`` task ``admission_sum``). Bitwuzla and yices had no
+    result after 2 to 5 minutes on three forms of it, run alone with
+    ``sby``. The task is listed for ``make formal-long``, which has not been
+    run with it, and the scheduler unit tests assert the lemma. The
+    scheduler proofs have no fence and no flush;
+  - the scheduling bound's VC pointer step holds with ``2 * K - 1``
+    accepts of the pair, not the specification's ``K``. A request loads
+    before the VC pointer moves past the VC just accepted, so one VC can be
+    accepted in two slots in a row while another VC of its class waits
+    (``sched_room.sby`` task ``vc_spec`` fails at step 7 from reset, in
+    ``make formal-long``). The ``vc`` task proves ``2 * K - 1`` at
+    ``K = 2``, so ``N`` is proved only at one VC per class, which is the
+    FORMAL build. The link from the bound's conditions to a first-iteration
+    request is proved there at one VC per class;
+  - the slot form ``W`` of the scheduling bound is not proved. A
+    k-induction of a slot counter on the whole scheduler (``sched_slot.sby``
+    task ``kind``) fails its induction step on a state the design cannot
+    reach, and ABC's ``pdr`` on the same harness (task ``pdr``) had no
+    result in 420 s, both run alone with ``sby``. Both are listed for
+    ``make formal-long``, which has not been run with them. ``sched_r8`` and
     ``top_lone`` check the whole bound in simulation.
 
 - The unbounded input buffer capacity proof (``ibuf_capacity.sby`` task
@@ -228,12 +244,12 @@ Weaknesses found
 - Verilator counts a coverage point per parameter specialization, so a
   branch on a parameter is counted unhit wherever the parameter is constant.
   These points are kept in the figures rather than excluded.
-- ``make formal`` took 18 min 54 s of wall time and 6 min 58 s of CPU time
-  on two pinned cores at a load of about 50 to 55 (commit ``a8fffc4``,
-  ``doc/arch/formal.rst``). At a load of about 70 an earlier form of the
-  queue proof, which also held the admission count, ran past the limit of
-  480 s a proof, so the count is now a task of its own. The target has not
-  been timed on an idle machine.
+- ``make formal`` took 10 min 26 s of wall time and 12 min 17 s of CPU time
+  on two jobs at a load average of about 35 on the shared machine (commit
+  ``0094c71`` with ``admission_sum`` outside CI), at the limit of about 10
+  minutes. The three whole-scheduler tasks take 2 to 3 minutes each, about
+  a minute of it reading the scheduler. The target has not been timed on an
+  idle machine.
 - The SECDED proof through the RAM wrappers runs at 11 data bits only, and
   outside CI (``make formal-long``), because its two tasks take four to
   seven minutes each. The codec itself is proved at every ECC width by
