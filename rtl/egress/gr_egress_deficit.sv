@@ -27,20 +27,18 @@ module gr_egress_deficit #(
   typedef logic signed [DEFICIT_W-1:0] deficit_t;
 
   // QUANTA
+  // Taken straight from the active profile and not registered, so the refill of the slot that
+  // a swap starts already uses the new quanta. A zero quantum counts as one byte.
   deficit_t [CLASSES-1:0] quantum;
   deficit_t [CLASSES-1:0] double_quantum;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      quantum        <= '0;
-      double_quantum <= '0;
-    end else begin
-      for (int cls = 0; cls < CLASSES; cls++) begin
-        quantum[cls] <= (egress_quantum[cls] == '0) ? deficit_t'(1) :
-            deficit_t'({1'b0, egress_quantum[cls]});
-        double_quantum[cls] <= (egress_quantum[cls] == '0) ? deficit_t'(2) :
-            deficit_t'({1'b0, egress_quantum[cls], 1'b0});
-      end
+  always_comb begin
+    for (int cls = 0; cls < CLASSES; cls++) begin
+      logic [QUANTUM_W-1:0] bytes;
+      bytes = {egress_quantum[cls][QUANTUM_W-1:1],
+               egress_quantum[cls][0] | (egress_quantum[cls] == '0)};
+      quantum[cls]        = deficit_t'({1'b0, bytes});
+      double_quantum[cls] = deficit_t'({1'b0, bytes, 1'b0});
     end
   end
 

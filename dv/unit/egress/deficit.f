@@ -1,0 +1,4 @@
++incdir+rtl/pkg
+rtl/pkg/gr_pkg.sv
+rtl/egress/gr_egress_deficit.sv
+dv/unit/egress/tb_egress_deficit_swap.sv
