@@ -589,6 +589,8 @@ module gr_ingress #(
     end
   end
 
+  // A record is cut at the register with the present link and the next port_ready, because
+  // enable_q is a cycle late and the port must show no record once either has fallen.
   assign emit       = grant_fwd || (enable_q && return_any);
   assign emit_vc    = grant_fwd ? crd_grant.vc : return_vc;
   assign emit_count = grant_fwd ? crd_grant.count : return_count;
@@ -597,7 +599,7 @@ module gr_ingress #(
     if (!rst_n) begin
       rx_crd <= '0;
     end else begin
-      rx_crd.valid <= emit;
+      rx_crd.valid <= emit && link_up && cfg.port_en[port_index] && init_done;
       if (emit) begin
         rx_crd.vc    <= emit_vc;
         rx_crd.count <= emit_count;

@@ -322,12 +322,12 @@ module tb;
     end
   end
 
-  // Grants reach rx_crd one cycle after crd_grant.
+  // Grants reach rx_crd one cycle after crd_grant, unless port_ready has fallen by then.
   crd_t grant_q;
 
   always @(posedge clk) begin
     if (rst_n) begin
-      if (grant_q.valid && crd_enable) begin
+      if (grant_q.valid && crd_enable && port_ready) begin
         check(rx_crd.valid && rx_crd.vc == grant_q.vc && rx_crd.count == grant_q.count,
               "grant forwarded to rx_crd one cycle later");
       end
