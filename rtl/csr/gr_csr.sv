@@ -364,12 +364,26 @@ module gr_csr #(
 
   // READ PERFORM
   // A read waits for a write performed in the same cycle, so it returns the new value.
+  // PORT_STATUS waits two cycles more after a PORT_CTRL write, because the disable's busy bit
+  // reaches it through a register in the statistics unit and one at the status word.
+  logic [1:0] port_ctrl_written_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      port_ctrl_written_q <= '0;
+    end else begin
+      port_ctrl_written_q <= {port_ctrl_written_q[0], write_go && (aw_addr_q.sel == SEL_PORT_CTRL)};
+    end
+  end
+
   always_comb begin
     read_hold = write_go;
     if (is_table(ar_addr_q.sel)) begin
       read_hold = write_go || swap_busy || !init_done;
     end else if (is_unit(ar_addr_q.sel)) begin
       read_hold = write_go || write_unit_q;
+    end else if (ar_addr_q.sel == SEL_PORT_STATUS) begin
+      read_hold = write_go || (port_ctrl_written_q != '0);
     end
   end
 
