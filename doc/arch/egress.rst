@@ -37,8 +37,8 @@ The unit is split along its pipeline into five submodules under
      - credit counters and cover bits, the head counts registered at the pick,
        idle counters, the release pick and ``tx_rls``
    * - ``gr_egress_deficit`` (``u_deficit``)
-     - registered quanta, class deficits with the clear of idle classes, and
-       the ``deficit_ok_q`` and ``refill_ok_q`` flags
+     - quanta, class deficits with the clear of idle classes, and the
+       ``deficit_ok_q`` and ``refill_ok_q`` flags
    * - ``gr_egress_return`` (``u_return``)
      - read tag delay, beat classification, in-flight entries with their
        link-loss flags, header rewrite and CRC, the FIFO entry of each beat
@@ -167,8 +167,10 @@ decision reads of the deficits.
 The deficits change only in the second cycle of a slot. In the first cycle we
 register the refilled deficit and both the deficit and the refilled deficit
 plus one quantum, so the second cycle only subtracts the packet's length and
-compares. The quanta are registered from ``profile`` (0 becomes 1), and the
-deficit is 19 bits wide so that a deficit plus two quanta fits.
+compares. The quanta come from ``profile`` without a register of their own
+(0 becomes 1), because ``profile`` changes at the edge that starts the pulse
+cycle of a swap and a registered copy would let that slot refill with the old
+quanta. The deficit is 19 bits wide so that a deficit plus two quanta fits.
 
 ``gr_egress_arb`` registers ``class_idle`` every cycle from the head valid
 bits, so in the second cycle of a slot it tells which classes had no head in
@@ -179,8 +181,8 @@ picked in the decision cycle had a head then, so a clear and a charge never
 meet (``a_idle_no_charge``).
 
 Refills and charges leave strict classes untouched, and an idle strict class
-is cleared like any other. A swap changes the quanta from the next refill,
-and the deficits carry over. A quantum lowered under traffic can leave a
+is cleared like any other. A swap changes the quanta from the refill of the
+slot it starts, and the deficits carry over. A quantum lowered under traffic can leave a
 class that is refilled with the new quantum below zero by up to the old
 quantum, and its next packet takes it that much further than one packet
 below zero. The floor that the assertions check allows for this.
@@ -531,6 +533,13 @@ It runs these phases on one seed:
 * six port disables under traffic with random ``tready``;
 * a reset in mid-traffic followed by new traffic.
 
+A second testbench (``tb_egress_deficit_swap``, test ``egress_deficit_swap``)
+drives ``gr_egress_deficit`` alone. It refills every class in the slot whose
+first cycle brings new quanta, as a swap does, and charges class 0 a 600-byte
+packet in that slot. With quanta raised from 100 to 1,000 bytes the deficit of
+class 0 must be 400 and not negative, and every other class must hold 1,000.
+On the RTL that registered the quanta it fails 5 of its 7 checks.
+
 .. list-table::
    :header-rows: 1
 
@@ -613,9 +622,11 @@ starts at flops:
   and its load slowed the decode before the adders.
 - The release count of every VC is formed in parallel, and each VC's
   give-back is formed from its own select bit and idle flag.
-- The settings that feed counter updates (release idle and keep, pacing fill,
-  quanta) are registered in the unit, and the deficit sums are prepared in
-  the first cycle of the slot.
+- The settings that feed counter updates (release idle and keep, pacing fill)
+  are registered in the unit, and the deficit sums are prepared in the first
+  cycle of the slot. The quanta are the exception. They enter the deficit sums
+  straight from the ``profile`` port, which is driven from flops in the
+  register file, so that a swap takes effect in its own slot.
 
 The header CRC was a loop over every header bit, which synthesis left as a
 chain of about thirty XOR gates from the output buffer's read data register
