@@ -172,6 +172,13 @@ Credits
 -------
 
 Grants from the input buffer are registered onto ``rx_crd`` one cycle later.
+The register also takes ``link_up`` as it arrives and the next value of
+``port_ready``, so no record leaves once ``port_ready`` is low or after the
+cycle in which ``link_up`` fell. ``crd_enable`` alone would let a record
+through in each of those cycles, because it is registered a cycle after
+``port_ready``. A record launched at the edge that drops ``link_up`` cannot be
+withdrawn, because the output is a flop, and the partner voids it with the
+rest of its credits.
 The unit counts, per VC, the credits it has sent upstream minus the cells that
 arrived against them. A cell with no credit is an overrun. Every cell that had
 a credit but was not presented (a header failure, a framing overflow, or the rest
@@ -291,6 +298,15 @@ holds the link down for 100 cycles and then sends a two-cell packet on each of
 VC 0 and VC 1, both of which must arrive whole. After each phase the test waits
 for quiet and checks that the partner and the buffer agree on every VC's
 outstanding credits, and that no output is left over.
+
+The check of forwarded grants expects a grant a cycle later only while
+``port_ready`` is still high in that cycle. A second testbench
+(``tb_ingress_crd_fall``, test ``ingress_crd_fall``) offers a grant in every
+cycle that ``crd_enable`` allows and drops ``port_ready``, ``link_up``, both
+together, and ``link_up`` one cycle after the port enable. It fails on any
+record while ``port_ready`` is low or in a cycle after one with ``link_up``
+low, and on a run with no record at all while the port was live. On the RTL
+that gated the records with ``crd_enable`` only, it fails 8 of its checks.
 
 .. list-table::
    :header-rows: 1

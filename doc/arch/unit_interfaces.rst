@@ -60,7 +60,8 @@ Ingress to ibuf, packet end (``ib_pkt_t``)
 Ibuf to ingress, credits (``crd_t``, ``crd_enable``)
    The ibuf owns credit policy. It grants credits only while ``crd_enable``
    is high and sends at most one grant per cycle, with a count from 1 to 16.
-   The ingress forwards each grant to ``rx_crd`` one cycle later. When
+   The ingress forwards each grant to ``rx_crd`` one cycle later, except when
+   ``link_up`` is low or ``port_ready`` falls in between. When
    ``crd_enable`` falls (link down, port disabled, initialization not done),
    the ibuf voids every outstanding credit. The ingress keeps its own count of
    outstanding credits per VC for the overrun check, cleared the same way.
