@@ -86,6 +86,11 @@ A read waits one cycle behind a write performed in the same cycle. When AW,
 W and AR arrive together for one register, the write is performed first and
 the read returns the written value.
 
+A read of ``PORT_STATUS`` also waits in the two cycles after a ``PORT_CTRL``
+write is performed. A cleared enable sets ``disable_busy`` in the statistics
+unit a cycle after the write, and the status word registers it once more, so
+without the wait a read that met a disable write returned busy clear.
+
 Unit windows
 ------------
 
@@ -235,8 +240,10 @@ follows, and each has a unit check:
      - Handling
      - Unit check
    * - A write and a read ready in the same cycle
-     - The read waits one cycle behind the performed write.
-     - AW, W and AR in one cycle, 8 rounds
+     - The read waits one cycle behind the performed write, and a read of
+       ``PORT_STATUS`` two cycles more after a ``PORT_CTRL`` write.
+     - AW, W and AR in one cycle, 8 rounds, and a disable write with a
+       ``PORT_STATUS`` read offered 0 to 5 cycles after it
    * - A host write to ``DROP_COUNT`` while records are counted
      - ``DROP_COUNT`` has no write path. The write answers SLVERR.
      - a write to every ``DROP_COUNT`` under full load, then every count
@@ -360,6 +367,14 @@ register model written from the specification's map. It checks:
   forwarded exactly once with its address and data to the right unit, no AXI
   response before the unit answered, and a write and a read of the two units
   requested in the same cycle.
+
+A second testbench (``tb_csr_status_order``, test ``csr_status_order``) joins
+``gr_csr`` with ``gr_stats`` and a ``port_ready`` register as the ingress
+builds it. In six rounds it enables port 3, checks ready and not busy, clears
+the enable with a ``PORT_STATUS`` read offered 0 to 5 cycles after AW and W,
+and expects busy in that read. Each round ends when the sequence completes
+with flushed set and ready clear. Without the wait it fails the reads offered
+0, 1 and 2 cycles after the write.
 
 .. list-table::
    :header-rows: 1
