@@ -89,7 +89,10 @@ the read returns the written value.
 A read of ``PORT_STATUS`` also waits in the two cycles after a ``PORT_CTRL``
 write is performed. A cleared enable sets ``disable_busy`` in the statistics
 unit a cycle after the write, and the status word registers it once more, so
-without the wait a read that met a disable write returned busy clear.
+without the wait a read that met a disable write returned busy clear. A
+``PORT_STATUS`` read that has waited is then performed ahead of the next
+write. Without that rule a host writing ``PORT_CTRL`` every third cycle, the
+fastest the slave takes writes, would hold the read for good.
 
 Unit windows
 ------------
@@ -373,8 +376,12 @@ A second testbench (``tb_csr_status_order``, test ``csr_status_order``) joins
 builds it. In six rounds it enables port 3, checks ready and not busy, clears
 the enable with a ``PORT_STATUS`` read offered 0 to 5 cycles after AW and W,
 and expects busy in that read. Each round ends when the sequence completes
-with flushed set and ready clear. Without the wait it fails the reads offered
-0, 1 and 2 cycles after the write.
+with flushed set and ready clear. Then a ``PORT_CTRL`` write stream to another
+port runs as fast as the slave takes it, and a ``PORT_STATUS`` read offered
+during it must be answered within 8 cycles. Without the wait the test fails
+the reads offered 0, 1 and 2 cycles after the write. With the wait but
+without the read going first, the read under the stream is not answered
+within 200 cycles.
 
 .. list-table::
    :header-rows: 1

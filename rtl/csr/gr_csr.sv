@@ -262,6 +262,9 @@ module gr_csr #(
   logic                     ar_take;
   logic                     read_hold;
   logic                     read_go;
+  logic        [  1:0]      port_ctrl_written_q;  // PORT_CTRL write performed 1 and 2 cycles ago
+  logic                     status_waited_q;
+  logic                     status_pending;
   reg_rsp_t                 read_rsp;
 
   // REGISTERS
@@ -310,6 +313,9 @@ module gr_csr #(
       write_hold = swap_busy || (read_state_q == READ_TABLE);
     end else if (is_unit(aw_addr_q.sel)) begin
       write_hold = (read_state_q == READ_UNIT);
+    end
+    if (status_waited_q && status_pending) begin
+      write_hold = 1'b1;
     end
   end
 
@@ -365,14 +371,19 @@ module gr_csr #(
   // READ PERFORM
   // A read waits for a write performed in the same cycle, so it returns the new value.
   // PORT_STATUS waits two cycles more after a PORT_CTRL write, because the disable's busy bit
-  // reaches it through a register in the statistics unit and one at the status word.
-  logic [1:0] port_ctrl_written_q;
+  // reaches it through a register in the statistics unit and one at the status word. A read
+  // that has waited so then goes ahead of the next write, or writes every third cycle would
+  // hold it for good.
+  assign status_pending = ar_held_q && (read_state_q == READ_IDLE) &&
+      (ar_addr_q.sel == SEL_PORT_STATUS);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       port_ctrl_written_q <= '0;
+      status_waited_q     <= 1'b0;
     end else begin
       port_ctrl_written_q <= {port_ctrl_written_q[0], write_go && (aw_addr_q.sel == SEL_PORT_CTRL)};
+      status_waited_q     <= status_pending && !read_go;
     end
   end
 

@@ -214,6 +214,56 @@ module tb_csr_status_order;
                       status));
     end
 
+    // WRITE STREAM
+    // PORT_CTRL writes of another port as fast as the slave takes them must not hold a
+    // PORT_STATUS read for more than one write.
+    begin
+      bit  stream_on;
+      int  writes;
+      int  read_cycles;
+      stream_on = 1'b1;
+      writes    = 0;
+      fork
+        begin
+          axil_req.aw_addr <= ADDR_PORT_CTRL + 16'(4 * (PORT + 2));
+          axil_req.w_data  <= 32'h1;
+          axil_req.w_strb  <= 4'hF;
+          while (stream_on) begin
+            axil_req.aw_valid <= 1'b1;
+            axil_req.w_valid  <= 1'b1;
+            @(posedge clk);
+            while (!(axil_rsp.aw_ready && axil_rsp.w_ready)) @(posedge clk);
+            axil_req.aw_valid <= 1'b0;
+            axil_req.w_valid  <= 1'b0;
+            while (!axil_rsp.b_valid) @(posedge clk);
+            writes++;
+          end
+        end
+        begin
+          repeat (20) @(posedge clk);
+          read_cycles = 0;
+          axil_req.ar_valid <= 1'b1;
+          axil_req.ar_addr  <= ADDR_PORT_STATUS + 16'(4 * PORT);
+          do begin
+            @(posedge clk);
+            read_cycles++;
+          end while (!axil_rsp.ar_ready && read_cycles < 200);
+          axil_req.ar_valid <= 1'b0;
+          while (!axil_rsp.r_valid && read_cycles < 200) begin
+            @(posedge clk);
+            read_cycles++;
+          end
+          check(read_cycles <= 8,
+                $sformatf("PORT_STATUS read under a PORT_CTRL write stream took %0d cycles",
+                          read_cycles));
+          repeat (10) @(posedge clk);
+          stream_on = 1'b0;
+        end
+      join
+      check(writes > 10, $sformatf("only %0d PORT_CTRL writes in the stream", writes));
+      repeat (10) @(posedge clk);
+    end
+
     $display("tb_csr_status_order: %0d passed, %0d failed", pass_count, fail_count);
     if (fail_count != 0) $fatal(1, "tb_csr_status_order: %0d checks failed", fail_count);
     $finish;
