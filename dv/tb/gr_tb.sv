@@ -323,6 +323,12 @@ module gr_tb #(
         rx_crd_valid[p] |-> !$isunknown({rx_crd_vc[p], rx_crd_count[p]}))
     else gr_tb_log::fail($sformatf("port %0d credit grant fields unknown", p));
 
+    // A record launched at the edge that drops link_up is allowed, because rx_crd is registered.
+    a_credit_live :
+    assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+        rx_crd_valid[p] |-> port_ready[p] && (link_up[p] || $past(link_up[p])))
+    else gr_tb_log::fail($sformatf("port %0d credit record while port_ready or link_up is low", p));
+
     a_release_known :
     assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
         !$isunknown(tx_rls_valid[p]) && (!tx_rls_valid[p] || !$isunknown({tx_rls_vc[p], tx_rls_count[p]})))

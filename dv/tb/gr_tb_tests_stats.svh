@@ -156,8 +156,14 @@ task automatic test_disable();
     uniform_load(200, port);
     wait_cycles(2500 + 500 * round);
     mark_vanishing(port);
-    write_port(port, 1'b0, PORT_ENDPOINT);
     if (round == 0) begin
+      // A read of PORT_STATUS that meets the disable write sees the write performed first.
+      fork
+        write_port(port, 1'b0, PORT_ENDPOINT);
+        axil_read(REG_PORT_STATUS + 4 * port, status);
+      join
+      gr_tb_log::check(status[1] === 1'b1,
+                       $sformatf("PORT_STATUS %h read with the disable write, busy clear", status));
       wait_port_status(port, 32'h4, 32'h7, "after the disable");
       axil_read(REG_IRQ_STATUS, status);
       gr_tb_log::check(status[19] === 1'b1, $sformatf("IRQ_STATUS %h without bit 19 after a disable", status));
@@ -166,6 +172,7 @@ task automatic test_disable();
       write_port(port, 1'b1, PORT_ENDPOINT);
     end else begin
       // enabled again while the sequence runs
+      write_port(port, 1'b0, PORT_ENDPOINT);
       wait_cycles(4);
       write_port(port, 1'b1, PORT_ENDPOINT);
     end
