@@ -130,6 +130,9 @@ The environment has these parts, all in ``dv/tb``:
 - The credit bound. Every cycle, the credits the core counts as
   outstanding on each input (granted less cells sent and released) must
   fit the input buffer with every VC at least at its reserve.
+- The credit record check. No ``rx_crd`` record may appear while
+  ``port_ready`` is low or after the cycle in which ``link_up`` fell. A
+  record in that cycle itself is allowed, because ``rx_crd`` is registered.
 - The scoreboard. Each packet carries a unique tag in header bytes 7 to 10.
   Every delivery must match one sent packet, once, on a legal port with the
   header of one table version, with payload and reserved bytes intact, and
@@ -297,8 +300,10 @@ Tests
        packets, so every port is still busy. Port 3 is disabled
        with its packets in reassembly at other outputs, then enabled after
        the sequence ends, and in a second round enabled again while it
-       runs. Then largest packets to and from port 3.
-     - ``PORT_STATUS`` flushed then clear, ``IRQ_STATUS`` bit 19. Other
+       runs. Then largest packets to and from port 3. The first disable
+       write is issued with a ``PORT_STATUS[3]`` read in the same cycle.
+     - That read shows busy. ``PORT_STATUS`` flushed then clear,
+       ``IRQ_STATUS`` bit 19. Other
        ports delivered intact and in order. Every port clean and every
        partner VC at exactly its reserve afterwards, and the last burst
        through port 3 delivered.
