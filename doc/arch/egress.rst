@@ -649,6 +649,16 @@ the layout estimate, where the RTL just before them gave +51.0 and +4.5 ps.
 In both runs the worst path runs from the output buffer's context RAM read
 register into its queue registers, and that RTL did not change.
 
+With the quanta taken from ``profile`` without a register,
+``make synth ONLY='^out_slice'`` on ``8ad541b`` gave +38.7 ps before repair
+and +5.7 ps in the layout estimate, with no failing endpoint and 64 fewer
+flops. The same command on ``d2ec781``, the RTL just before, gave +57.5 and
++7.1 ps. None of the worst paths listed in either run passes through the
+deficit unit. Before repair the worst path on ``8ad541b`` runs from the
+output buffer's link RAM into its withheld-cell register, and in the estimate
+from its pending register into the cell RAM. The deficit unit's own slack is
+not in the reports.
+
 Decisions on the contract
 -------------------------
 
