@@ -453,3 +453,8 @@ the held read address to the shadow registers in ``gr_csr_regs``. Before the
 split the same path had 543 ps of slack with 27,445 cells, and we have not
 traced the difference. These figures were measured before ``ready`` took
 ``port_ready``, which changes only the input of 64 existing flops.
+
+With the ``PORT_STATUS`` wait and its write hold, ``make synth ONLY='^csr'``
+on ``8ad541b`` gave +476.9 ps before repair and +437.1 ps in the layout
+estimate, with 27,253 cells and 6,327 flops. The worst path is the same one,
+from the held read address to the shadow registers.
