@@ -486,6 +486,17 @@ left are taken off each candidate count before the grant selects one. The
 run on ``4d240b6`` still has these counts 68 to 195 ps short before repair,
 with 275 to 354 ps of slack on pin loads only (``doc/results.rst``).
 
+With the credit record cut by ``link_up`` and the next ``port_ready``,
+``make synth ONLY='^in_slice'`` on ``8ad541b`` gave -494.0 ps before repair
+with 448 failing endpoints, and +3.1 ps in the layout estimate. The same
+command on ``d2ec781`` gave -256.9 ps with 59 failing endpoints, and +4.6 ps
+in the estimate. In both runs the worst path is in the input buffer, from
+its record FIFO head into the announce registers, RTL that did not change.
+The later run also has 56 failing endpoints in the ingress, the outstanding
+counters from ``rls_q`` at up to 43.9 ps short, which the earlier one does
+not have. That path does not pass through the changed record register, and
+we have not traced why it moved.
+
 The unit test (``dv/unit/ingress/tb_ibuf_credit.sv``) plays a sender 128
 cycles from the buffer in each direction, so the credit round trip is 256
 cycles, and a buffer that holds each cell for 40 cycles. Its own accounting of
