@@ -86,6 +86,14 @@ A read waits one cycle behind a write performed in the same cycle. When AW,
 W and AR arrive together for one register, the write is performed first and
 the read returns the written value.
 
+A read of ``PORT_STATUS`` also waits in the two cycles after a ``PORT_CTRL``
+write is performed. A cleared enable sets ``disable_busy`` in the statistics
+unit a cycle after the write, and the status word registers it once more, so
+without the wait a read that met a disable write returned busy clear. A
+``PORT_STATUS`` read that has waited is then performed ahead of the next
+write. Without that rule a host writing ``PORT_CTRL`` every third cycle, the
+fastest the slave takes writes, would hold the read for good.
+
 Unit windows
 ------------
 
@@ -235,8 +243,10 @@ follows, and each has a unit check:
      - Handling
      - Unit check
    * - A write and a read ready in the same cycle
-     - The read waits one cycle behind the performed write.
-     - AW, W and AR in one cycle, 8 rounds
+     - The read waits one cycle behind the performed write, and a read of
+       ``PORT_STATUS`` two cycles more after a ``PORT_CTRL`` write.
+     - AW, W and AR in one cycle, 8 rounds, and a disable write with a
+       ``PORT_STATUS`` read offered 0 to 5 cycles after it
    * - A host write to ``DROP_COUNT`` while records are counted
      - ``DROP_COUNT`` has no write path. The write answers SLVERR.
      - a write to every ``DROP_COUNT`` under full load, then every count
@@ -361,6 +371,18 @@ register model written from the specification's map. It checks:
   response before the unit answered, and a write and a read of the two units
   requested in the same cycle.
 
+A second testbench (``tb_csr_status_order``, test ``csr_status_order``) joins
+``gr_csr`` with ``gr_stats`` and a ``port_ready`` register as the ingress
+builds it. In six rounds it enables port 3, checks ready and not busy, clears
+the enable with a ``PORT_STATUS`` read offered 0 to 5 cycles after AW and W,
+and expects busy in that read. Each round ends when the sequence completes
+with flushed set and ready clear. Then a ``PORT_CTRL`` write stream to another
+port runs as fast as the slave takes it, and a ``PORT_STATUS`` read offered
+during it must be answered within 8 cycles. Without the wait the test fails
+the reads offered 0, 1 and 2 cycles after the write. With the wait but
+without the read going first, the read under the stream is not answered
+within 200 cycles.
+
 .. list-table::
    :header-rows: 1
 
@@ -431,3 +453,8 @@ the held read address to the shadow registers in ``gr_csr_regs``. Before the
 split the same path had 543 ps of slack with 27,445 cells, and we have not
 traced the difference. These figures were measured before ``ready`` took
 ``port_ready``, which changes only the input of 64 existing flops.
+
+With the ``PORT_STATUS`` wait and its write hold, ``make synth ONLY='^csr'``
+on ``8ad541b`` gave +476.9 ps before repair and +437.1 ps in the layout
+estimate, with 27,253 cells and 6,327 flops. The worst path is the same one,
+from the held read address to the shadow registers.
