@@ -395,7 +395,9 @@ of a port is valid only while ``link_up`` is high.
   ``link_up``, or a rise of ``port_ready`` while ``link_up`` is already high),
   every VC is granted its reserve less the cells it still holds
   (``max(0, 16 - held)``). When either falls, every outstanding credit is void
-  and a packet in progress is dropped (cause LINK). Beats offered while
+  and a packet in progress is dropped (cause LINK). No credit record is sent
+  while ``port_ready`` is low, nor after the cycle in which ``link_up`` falls.
+  A record in that cycle is void with the other credits. Beats offered while
   ``port_ready`` is high and ``link_up`` is low are taken and discarded
   without a count, and the first beat taken after ``link_up`` rises is beat 0
   of a packet.
