@@ -185,6 +185,7 @@ package gr_tb_pkg;
     bit may_vanish;             // a flush, a port reinitialization or a fence may remove it, counted or not
     int target;                 // output the stimulus aimed at, -1 when routed by the tables
     int forced_cause;           // drop cause an injected memory error leaves as the only outcome, -1 none
+    bit may_poison;             // delivered, or dropped as POISON after a lost free cell
 
     // arrival
     int beats_accepted;
@@ -544,6 +545,7 @@ package gr_tb_pkg;
         // The partner could not tell whether a grant beat the cell in.
         add_outcome(CAUSE_OVERRUN, -1, -1, '0);
       end
+      if (p.may_poison) add_outcome(CAUSE_POISON, -1, -1, '0);
       if (p.forced_cause >= 0) begin
         outcomes.delete();
         add_outcome(p.forced_cause, -1, -1, '0);

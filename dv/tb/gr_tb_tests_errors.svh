@@ -757,6 +757,160 @@ task automatic ecc_fence_twice();
   check_counters(0);
 endtask
 
+// OUTPUT FREE LIST LOST AT FULL RESERVATION
+// Every cell of the output buffer is admitted while the egress has no credits, and the last-written free-list
+// entry is lost before any cell is returned. The fill uses largest packets only, so the free shared pool steps
+// down by whole packets and can reach zero.
+localparam int LOST_OUTPUT = 5;
+localparam int LOST_PACKETS = 40;
+
+int census_index[logic [127:0]];
+
+task automatic census_map(ref gr_tb_packet fill[$]);
+  census_index.delete();
+  foreach (fill[i]) begin
+    for (int k = 0; k < model.cells_of(fill[i].bytes.size()); k++) begin
+      logic [127:0] pattern;
+      int base;
+      base = k * BEAT_BYTES * CELL_BEATS;
+      for (int b = 0; b < 16; b++) pattern[8*b+:8] = fill[i].bytes[base+b];
+      census_index[pattern] = i;
+    end
+  end
+endtask
+
+// Cells of each fill packet found in the output cell RAM. With the egress stalled nothing is freed, so every
+// match is a stored cell, and a packet with a stored cell was admitted whole.
+function automatic void census(ref gr_tb_packet fill[$], output int stored, output int admitted,
+                               output int open_packets);
+  int found[];
+  found = new[fill.size()];
+  foreach (found[i]) found[i] = 0;
+  for (int a = 0; a < $size(dut.g_out[LOST_OUTPUT].u_out_slice.u_obuf.u_cell_ram.u_mem.mem); a++) begin
+    logic [127:0] pattern;
+    pattern = 128'(dut.g_out[LOST_OUTPUT].u_out_slice.u_obuf.u_cell_ram.u_mem.mem[a]);
+    if (!$isunknown(pattern) && census_index.exists(pattern)) found[census_index[pattern]]++;
+  end
+  stored = 0;
+  admitted = 0;
+  open_packets = 0;
+  foreach (found[i]) begin
+    int cells;
+    cells = model.cells_of(fill[i].bytes.size());
+    stored += found[i];
+    if (found[i] != 0) admitted += cells;
+    if (found[i] != 0 && found[i] < cells) open_packets++;
+  end
+endfunction
+
+// No credits on any VC of the output, then largest packets from every other input on every VC
+task automatic lost_fill(ref gr_tb_packet fill[$]);
+  int inputs[$];
+  for (int p = 0; p < P; p++) if (p != LOST_OUTPUT) inputs.push_back(p);
+  link_want[LOST_OUTPUT] = 0;
+  wait_cycles(50);
+  link_want[LOST_OUTPUT] = 1;
+  wait_cycles(200);
+  fill.delete();
+  for (int i = 0; i < LOST_PACKETS; i++) begin
+    gr_tb_packet p;
+    p = make_packet(inputs[i % inputs.size()], i % VCS, to_port(LOST_OUTPUT, i % VCS, MAX_BYTES), MAX_BYTES);
+    fill.push_back(p);
+    send(p);
+  end
+  census_map(fill);
+endtask
+
+task automatic lost_release();
+  for (int v = 0; v < VCS; v++) receivers[LOST_OUTPUT].ready_credits[v] += 1000;
+endtask
+
+task automatic ecc_free_full();
+  int address;
+  int stored;
+  int admitted;
+  int open_packets;
+  int undelivered;
+  int unsigned count;
+  longint start;
+  logic [31:0] status;
+  gr_tb_packet fill[$];
+
+  ecc_setup(LOST_OUTPUT, -1);
+  for (int v = 0; v < VCS; v++) receivers[LOST_OUTPUT].initial_grant[v] = 0;
+  for (int c = 0; c < 4; c++) axil_write(REG_THRESHOLD + 4 * c, 32'h0000_0703);
+
+  // returned cells fill the first FIFO words, behind the bump pointer
+  for (int i = 0; i < 8; i++) send(make_packet(i % 4, i % VCS, to_port(LOST_OUTPUT, i % VCS, 300), 300));
+  for (int v = 0; v < VCS; v++) receivers[LOST_OUTPUT].ready_credits[v] += 16;
+  drain(20000);
+  find_free(MEM_OUT_FREE, LOST_OUTPUT, OBUF_CELLS, address);
+
+  // full reservation: every cell admitted, some not yet arrived
+  lost_fill(fill);
+  start = cycle;
+  admitted = 0;
+  while (admitted < OBUF_CELLS && cycle - start < 20000) begin
+    @(posedge clk);
+    census(fill, stored, admitted, open_packets);
+  end
+  $display("[%0d] free list: %0d cells admitted, %0d stored, %0d free, %0d reserved not arrived, %0d packets open",
+           cycle, admitted, stored, OBUF_CELLS - stored, admitted - stored, open_packets);
+  gr_tb_log::check(admitted == OBUF_CELLS && stored < admitted,
+                   $sformatf("full reservation not reached: %0d of %0d cells admitted, %0d stored", admitted,
+                             OBUF_CELLS, stored));
+  flip_bits(MEM_OUT_FREE, LOST_OUTPUT, address, 0, 1);
+  foreach (fill[i]) fill[i].may_poison = 1;
+
+  // settled with the egress still stalled
+  wait_cycles(3000);
+  census(fill, stored, admitted, open_packets);
+  $display("[%0d] free list: settled at %0d cells admitted, %0d stored, %0d packets open", cycle, admitted, stored,
+           open_packets);
+  gr_tb_log::check(stored < OBUF_CELLS, $sformatf("%0d fill cells stored, so the lost free cell was written", stored));
+  read_ecc(LOST_OUTPUT, 7, count);
+  gr_tb_log::check(count == 1, $sformatf("output free-list error counted %0d times before any return", count));
+
+  // release, then at most the packet that met the lost cell may be dropped, as POISON
+  // The drain does not wait for packets that may be dropped, so wait until each fill packet is delivered or
+  // counted.
+  lost_release();
+  drain(200000);
+  start = cycle;
+  forever begin
+    int unsigned counts[CAUSES];
+    undelivered = 0;
+    foreach (fill[i]) undelivered += !fill[i].delivered;
+    read_drop_counts(counts);
+    if (undelivered <= counts[CAUSE_POISON] - drop_base[CAUSE_POISON] || cycle - start > 100000) break;
+    wait_cycles(500);
+    gr_tb_log::progress();
+  end
+  foreach (fill[i]) if (!fill[i].delivered) $display("free list: %s not delivered", fill[i].describe());
+  gr_tb_log::check(undelivered <= 1, $sformatf("%0d packets of the full output not delivered", undelivered));
+  read_ecc(LOST_OUTPUT, 7, count);
+  gr_tb_log::check(count == 1, $sformatf("output free-list error counted %0d times", count));
+  read_ecc(LOST_OUTPUT, 6, count);
+  gr_tb_log::check(count == 0, $sformatf("output pointer corrected errors counted %0d times", count));
+  check_irq_bits(32'h2_0000, "output free-list error");
+  axil_read(REG_IRQ_STATUS, status);
+  gr_tb_log::check(status[18] === 1'b0, "a free-list error fenced a queue");
+  axil_read(REG_PORT_STATUS + 4 * LOST_OUTPUT, status);
+  gr_tb_log::check(status[16+:VCS] == '0, $sformatf("PORT_STATUS[%0d] %h shows a fenced VC", LOST_OUTPUT, status));
+  check_counters(0);
+
+  // the same fill without an error must fit the cells left in use
+  lost_fill(fill);
+  wait_cycles(4000);
+  census(fill, stored, admitted, open_packets);
+  $display("[%0d] free list: second fill, %0d cells admitted, %0d stored, %0d packets open", cycle, admitted, stored,
+           open_packets);
+  gr_tb_log::check(admitted == stored, $sformatf("second fill: %0d cells admitted but %0d stored", admitted, stored));
+  lost_release();
+  drain(200000);
+  check_counters(0);
+endtask
+
 task automatic test_ecc();
   string part;
   if (!$value$plusargs("part=%s", part)) part = "cells";
@@ -765,6 +919,7 @@ task automatic test_ecc();
   else if (part == "free") ecc_free();
   else if (part == "fence") ecc_fence();
   else if (part == "fence_twice") ecc_fence_twice();
+  else if (part == "free_full") ecc_free_full();
   else gr_tb_log::fail($sformatf("unknown part %s", part));
 endtask
 `else
