@@ -12,6 +12,21 @@ Failing tests
 None on the commits of ``doc/results.rst``. The current RTL joins changes
 that were tested apart and has not been run through ``make test`` as a whole.
 
+- ``top_ecc_free_full`` fails on ``7f646e3`` (``make test
+  ONLY='^top_ecc_free_full'``). Output 5 has every cell admitted, 289 of
+  them not yet arrived, when the free FIFO word that is read last is made
+  uncorrectable. The scheduler loses the cell from its count only at the
+  next return, and the egress returns nothing while it has no credits, so
+  the last admitted cell finds the free list empty. The output buffer's
+  assertions then report no free cell for an admitted arrival, an
+  allocation from an empty free list and a broken capacity check, the cell
+  invariant and the free count check fail in the cycles after, and the free
+  list is overfilled once the output is released. All 512 cells hold fill
+  data, so the lost cell was written. Every packet was still delivered
+  intact. The specification does not say what the output buffer does with
+  a cell that finds no free cell, because its admission rule promises that
+  this never happens.
+
 Targets not yet met
 -------------------
 

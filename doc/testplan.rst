@@ -48,7 +48,8 @@ chosen by a define and the test by plusargs.
        turns release off)
    * - Memory error injection
      - the define ``GR_TB_INJECT`` and ``+part=cells``, ``+part=pointers``,
-       ``+part=free``, ``+part=fence`` or ``+part=fence_twice`` (``ecc``)
+       ``+part=free``, ``+part=free_full``, ``+part=fence`` or
+       ``+part=fence_twice`` (``ecc``)
    * - Delivery trace
      - ``+trace``
 
@@ -332,7 +333,14 @@ Tests
        inputs 3 and 4. Input 0 then holds a largest packet in each of its two
        VOQs, and two bits flip in the link word of cell 8 of each. Output 5 is
        released first and output 3 after the first fence has been seen and
-       ``IRQ_STATUS`` cleared. Scrubbing is off.
+       ``IRQ_STATUS`` cleared. ``free_full``: eight three-cell packets
+       through output 5 leave their cells in the first free FIFO words,
+       output 5 then gets no downstream credits and every other input sends
+       largest packets on every VC, 40 in all, with the output alpha at 16.
+       Once the cells of the packets with a stored cell reach the whole
+       buffer while some have not arrived, two bits flip in the FIFO word
+       written last, which is read last. The output is released, and the
+       same fill runs again without an error. Scrubbing is off.
      - Single errors delivered intact, double errors counted as POISON.
        ``ECC_COUNT`` of the right kind is 1, ``IRQ_STATUS`` bits 16 to 18.
        A fenced input VOQ shows in ``PORT_STATUS``, the packets behind are
@@ -345,6 +353,15 @@ Tests
        after the enable the fill takes at least as many cells as before the
        fence, less 16. ``fence_twice``: each fence counted in ``ECC_COUNT``
        and each one setting ``IRQ_STATUS`` bits 17 and 18.
+       ``free_full``: full reservation reached before the flip and the
+       error counted once before any cell is returned. The lost cell is
+       never written, so at most 511 fill cells are stored. The
+       specification gives no outcome at the output for a cell that finds
+       no free cell, so we take the input buffer's rule: at most the packet
+       that met the lost cell is dropped and counted as POISON, and every
+       other packet is delivered intact. Nothing is fenced, and in the
+       second fill every admitted packet is stored whole and delivered.
+       ``top_ecc_free_full`` fails and is a known issue.
    * - ``route_rules``
      - Hop phase 3 in every class, and group entries whose primary, whose
        alternate, or both name a disabled port, from endpoint inputs in
