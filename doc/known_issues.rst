@@ -45,27 +45,25 @@ Targets not yet met
   the room flops (-213.3 ps) meet the estimate with 25.2 ps to spare, so that
   group is fan-out. The free record into the free shared pool (-185.9 ps) and
   the room flops into the grant registers (-141.6 ps) follow.
-- The scheduler's output unit fails static timing before repair by 32.8 ps
-  and meets the layout estimate by 20.8 ps on ``80bcc89``, on its request
-  VC offset and accept ports into its grant registers. The row unit fails
-  before repair by 64.8 ps on ``6cd4e8f``, from the ``grant_room`` port
-  through the claim check and accept arbiters, and meets the estimate by
-  50.7 ps.
-- The input slice fails static timing before repair and meets synthesis's
-  layout estimate by a few picoseconds. On ``f43e588`` it gives -423.5 ps
-  on 620 endpoints before repair and +4.2 ps in the estimate
-  (``make synth``), against -256.9 ps on 59 endpoints and +4.6 ps on
-  ``6cd4e8f``, and the same figures in a second synthesis of each. Most failing
-  endpoints hang on the slot phase flop's path into the free list read,
-  where one inverter drives 26 loads (114 fF) and takes 758 ps alone, and on
-  other nets into macro pins. Those are fan-out, which repair buffers. Three
-  groups in the credit module are logic depth (36 to 38 cells, no net over
-  16 loads): the used counts into ``earned_q`` (-100.9 ps) and into the owed
-  counts (-27.5 ps), and the arrival log's read word into the used counts
-  (-117.1 ps). The estimate's worst paths are in the announce unit, from the
-  announce pointer RAM decode into the link RAM scrub gap (+4.2 ps) and
-  through the pick (+4.9 ps). At the layout build's size repair closes the
-  slice (``make pnr``), but the full-size slice has not been laid out.
+- Three units fail static timing before repair and meet the layout
+  estimate with little margin (``make synth``, ``1db8062``, the same
+  figures in two runs). The scheduler's row unit fails by 134.8 ps on 736 endpoints and
+  meets the estimate by 1.8 ps, on the accept cycle from its ``grant_room``
+  port through the claim check and accept arbiters into the crosspoints'
+  fold and request registers, its issue register and its accept pointers.
+  The output unit fails by 32.8 ps on 12 endpoints and meets the estimate by
+  20.8 ps, on its request VC offset and accept ports into its grant
+  registers and class deficits. The input slice fails by 212.5 ps on 157
+  endpoints and meets the estimate by 2.0 ps. Its worst group is the cell
+  RAM write data from the enqueue's hold register (a weak cell on the
+  macro pins), which repair buffers, and then the record queue head into
+  the announce state (-157.0 ps). Three groups in the credit module were
+  logic depth of 36 to 38 cells with no net over 16 loads on ``f43e588``,
+  which the estimate closes by sizing: the used counts into ``earned_q``
+  (-119.5 ps), the flush's cell into the used counts (-101.9 ps) and the
+  overdraw count (-84.8 ps). The output slice meets both figures, by
+  38.7 ps and 5.7 ps. The full-size slices and scheduler units have not been
+  laid out to confirm the estimate.
 - ``make pnr`` has not been run as one call with every unit, so its run time
   in the README is the sum of single-unit calls and of the netlist steps on
   a shared machine.

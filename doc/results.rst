@@ -177,19 +177,19 @@ Verilator cannot build the full-size top-level testbench in 24 GB of memory.
 Synthesis
 ---------
 
-:Measured by: ``make synth`` (``ONLY`` as in the last column)
-:Commit: per row
+:Measured by: ``make synth`` (``ONLY`` per unit, ``SYNTH_THREADS=2``, and 4
+   for the whole scheduler)
+:Commit: per row. The RTL of every unit is that of the current commit.
 
 Every distinct unit of the full build is synthesized alone at full
 parameters on ASAP7 RVT cells at the slow corner, against a 2,083 ps clock
 (480 MHz), with a fifth of the period on its ports (``syn/README.rst``). The
 worst slack is static timing with ideal clocks and wires by fan-out, before
 repair. The estimate slack is synthesis's estimate of the layout, with the
-buffers and sizes that repair will add.
-
-The current scheduler and input slice join changes that were synthesized
-apart, on different commits, so each of those units has two rows and neither
-is the current RTL.
+buffers and sizes that repair will add. A unit under 50 ps in the estimate
+was synthesized twice, and both runs gave the same figures. The whole
+scheduler was run on ``5daf248``, the crossbar and the memory error unit on
+``97436cc``, and their RTL has not changed since.
 
 .. list-table::
    :header-rows: 1
@@ -203,87 +203,60 @@ is the current RTL.
      - Flops
      - Macros
      - Commit
-   * - ``in_slice``, route tables on macros
+   * - ``in_slice``
      - 64
-     - -372.1
-     - 4.8
-     - 188
-     - 115,936
-     - 16,722
+     - -212.5
+     - 2.0
+     - 157
+     - 119,173
+     - 16,791
      - 84
-     - ``7766dfd``, **older RTL** (free list without its registers)
-   * - ``in_slice``, free list registers
-     - 64
-     - -197.7
-     - 1.3
-     - 163
-     - not recorded
-     - not recorded
-     - not recorded
-     - ``e7747be``, **older RTL** (route tables in flops)
+     - ``1db8062``, twice
    * - ``out_slice``
      - 64
-     - 57.5
-     - 7.1
+     - 38.7
+     - 5.7
      - 0
-     - 58,518
-     - 12,166
-     - not recorded
-     - ``1b89931``, *unit unchanged*
-   * - ``sched_row``, registered fold
+     - 58,471
+     - 12,102
+     - 38
+     - ``1db8062``, twice
+   * - ``sched_row``
      - 64
-     - 97.6
-     - 59.9
+     - -134.8
+     - 1.8
+     - 736
+     - 300,230
+     - 18,677
      - 0
-     - not recorded
-     - 18,293
-     - 0
-     - ``eff05ca``, **older RTL** (accepts not registered at the rows)
-   * - ``sched_row``, registered accepts
+     - ``1db8062``, twice
+   * - ``sched_out``
      - 64
-     - -64.8
-     - 50.7
-     - 30
-     - 315,316
-     - 17,525
+     - -32.8
+     - 20.8
+     - 12
+     - 25,963
+     - 1,298
      - 0
-     - ``2078d02``, **older RTL** (fold not registered)
-   * - ``sched_out``, registered ``ob_free``, merge and pending sum
-     - 64
-     - -162
-     - 1.3
-     - not recorded
-     - not recorded
-     - not recorded
-     - 0
-     - ``446702a``, **older RTL** (accepts not registered)
-   * - ``sched_out``, registered accepts
-     - 64
-     - -61.0
-     - 12.4
-     - 13
-     - 24,027
-     - 1,122
-     - 0
-     - ``2078d02``, **older RTL** (``ob_free`` and merge not registered)
+     - ``1db8062``, twice
    * - ``sched_glue``
      - 1
-     - 1,126.6
-     - 341.7
+     - 1,116.1
+     - 268.2
      - 0
-     - 4,896
-     - 2,286
+     - 3,999
+     - 1,838
      - 0
-     - ``29d0514``, **older RTL**
+     - ``1db8062``
    * - ``sched`` (whole scheduler)
      - 1
-     - -241.2
-     - -34.6
-     - 22,912
-     - 20,826,006
-     - 1,165,678
+     - -213.3
+     - -26.4
+     - 15,521
+     - 20,029,981
+     - 1,280,238
      - 0
-     - ``7c8a6b4``, **older RTL** (scheduler RTL of ``29d0514``)
+     - ``5daf248``, scheduler RTL unchanged
    * - ``xbar``
      - 1
      - 794.3
@@ -292,7 +265,7 @@ is the current RTL.
      - 1,317,472
      - 107,264
      - 0
-     - ``a8ae0b3``, *unit unchanged*
+     - ``97436cc``, crossbar RTL unchanged
    * - ``xbar_out``
      - 64
      - 720.7
@@ -301,16 +274,16 @@ is the current RTL.
      - 16,926
      - 554
      - 0
-     - ``29d0514``, *unit unchanged*
+     - ``97436cc``, crossbar RTL unchanged
    * - ``csr``
      - 1
-     - 452.0
-     - 436.4
+     - 476.9
+     - 437.1
      - 0
-     - 27,272
-     - 6,324
+     - 27,253
+     - 6,327
      - 0
-     - ``12437e8``, *unit unchanged*
+     - ``1db8062``
    * - ``stats``
      - 1
      - 378.6
@@ -319,7 +292,7 @@ is the current RTL.
      - 52,065
      - 5,038
      - 192
-     - ``12437e8``, *unit unchanged*
+     - ``1db8062``
    * - ``ecc``
      - 1
      - 55.2
@@ -328,14 +301,15 @@ is the current RTL.
      - 23,389
      - 4,748
      - 4
-     - ``12437e8``, *unit unchanged*
+     - ``97436cc``, three runs, unit RTL unchanged
 
 ``sched`` contains ``sched_row``, ``sched_out`` and ``sched_glue``, and
-``xbar`` contains ``xbar_out``. On ``29d0514`` (**older RTL**) the core came
-to 34.4 M cells, 3.38 M flops, 7,876 macros and 11.2 mm² of cell and macro
-area. The whole scheduler took 555 s and 10,167 MB of memory on
-``7c8a6b4`` and the whole crossbar 338 s and 5,870 MB on ``a8ae0b3``, and
-every other unit took 13 to 171 s on ``29d0514``.
+``xbar`` contains ``xbar_out``. Every unit but the whole scheduler meets the
+estimate. The whole scheduler misses it by 26.4 ps on the row side of the
+fold wire, and its before-repair groups are listed in
+``doc/known_issues.rst`` with the units' failing groups. The whole scheduler
+took 19 minutes and 8.9 GB, the crossbar 800 s and 5,848 MB, and every other
+unit 9 to 94 s.
 
 Layout
 ------
