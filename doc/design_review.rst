@@ -507,12 +507,12 @@ proofs that cover it.
        starts, both registered in the accept cycle before, and the class
        pick is formed for every turn the arriving accepts can leave. The
        arriving accepts only select among these results.
-     - Planned: ``make synth`` of the whole scheduler (``ONLY='^sched$'``)
-       has not been run on this change. The whole scheduler misses the
-       clock on an earlier commit (known issue). The output unit alone
-       meets the layout estimate by 17.2 ps on ``6cd4e8f`` (``make synth
-       ONLY='^sched_out'``), and its path from the arriving accept into
-       the grant register fails before repair by 32.4 ps on one endpoint.
+     - ``make synth ONLY='^sched'`` on ``5daf248``: no path from an
+       arriving accept through the arbiters is among the whole scheduler's
+       failing estimate paths. The output unit alone meets the estimate by
+       20.8 ps, and its accept ports into the grant registers fail before
+       repair by 16.9 ps on one endpoint (``1db8062``). The whole scheduler
+       still misses the clock on the fold wire (known issue).
    * - With ``ob_free`` registered at the scheduler's input, a return
        reaches the room a cycle later. The bound's condition, the unit
        check and the proof still counted returns as held for one cycle too
