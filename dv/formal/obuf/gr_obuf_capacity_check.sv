@@ -1,4 +1,4 @@
-// Capacity checker of the output buffer: free, stored, returning and out of use cells against the buffer size.
+// Capacity checker of the output buffer: open, reserved, stored, returning and out of use cells against the buffer size.
 module gr_obuf_capacity_check #(
     parameter gr_pkg::gr_cfg_t CFG = gr_pkg::GR_CFG_FULL,
     parameter type desc_t = logic,
@@ -12,6 +12,9 @@ module gr_obuf_capacity_check #(
     input  logic                          clk,
     input  logic                          rst_n,
     input  logic                          reinit,
+    input  logic                          admit_valid,
+    input  logic  [   VC_W-1:0]           admit_vc,
+    input  logic  [CELLS_W-1:0]           admit_cells,
     input  logic                          take,
     input  logic                          store,
     input  logic  [    VCS-1:0]           arrival_select,
@@ -38,10 +41,13 @@ module gr_obuf_capacity_check #(
     output logic  [    VCS-1:0][WIDE-1:0] reassembly,
     output logic  [    VCS-1:0][WIDE-1:0] queued,
     output logic  [    VCS-1:0][WIDE-1:0] dropping,
+    output logic  [    VCS-1:0][WIDE-1:0] reserved,
+    output logic  [   WIDE-1:0]           open,
     output logic  [   WIDE-1:0]           free,
     output logic  [   WIDE-1:0]           fenced,
     output logic                          rules_met,
-    output logic  [        4:0]           holds
+    output logic                          admit_rules_met,
+    output logic  [        6:0]           holds
 );
 
   localparam logic [WIDE-1:0] CAPACITY = WIDE'(CFG.obuf_cells);
@@ -52,7 +58,9 @@ module gr_obuf_capacity_check #(
   wide_t [VCS-1:0] reassembly_q;
   wide_t [VCS-1:0] queued_q;
   wide_t [VCS-1:0] dropping_q;
+  wide_t [VCS-1:0] reserved_q;  // cells of admitted packets still to arrive
   wide_t           free_q;
+  wide_t           open_q;  // free cells that no admission holds
   wide_t           fenced_q;
   logic            releasing_q;
 
@@ -60,12 +68,17 @@ module gr_obuf_capacity_check #(
   wide_t [VCS-1:0] reassembly_after;
   wide_t [VCS-1:0] queued_after;
   wide_t [VCS-1:0] dropping_after;
+  wide_t [VCS-1:0] reserved_after;
+  wide_t           admitted;
+  logic            unused;  // an arrival of a fenced VC, whose reserved cell stays free
   wide_t [VCS-1:0] kept;  // drop queue cells the front, the walker and a splice still hold
   wide_t [VCS-1:0] lost;
   wide_t           leaving;  // cells out of use from this cycle
 
   always_comb begin
     leaving = wide_t'(free_lost) + wide_t'(take && !store) + (walk_error ? wide_t'(walk_left) : '0);
+    admitted = admit_valid ? wide_t'(admit_cells) : '0;
+    unused = (arrival_select != '0) && !take;
     for (int v = 0; v < VCS; v++) begin
       logic  splice_here;
       logic  walk_here;
@@ -74,6 +87,8 @@ module gr_obuf_capacity_check #(
       walk_here = walk_vc == VC_W'(v);
       spliced = splice_here ? wide_t'(splice_cells) : '0;
       reassembly_after[v] = reassembly_q[v] - spliced + wide_t'(store && arrival_select[v]);
+      reserved_after[v] = reserved_q[v] + ((admit_vc == VC_W'(v)) ? admitted : '0) -
+          wide_t'(arrival_select[v]);
       queued_after[v] = queued_q[v] + (to_drop_queue ? '0 : spliced) -
           wide_t'(read_cell && rd_select[v]);
       dropping_after[v] = dropping_q[v] + (to_drop_queue ? spliced : '0) -
@@ -99,14 +114,18 @@ module gr_obuf_capacity_check #(
       reassembly_q <= '0;
       queued_q     <= '0;
       dropping_q   <= '0;
+      reserved_q   <= '0;
       free_q       <= CAPACITY;
+      open_q       <= CAPACITY;
       fenced_q     <= '0;
       releasing_q  <= 1'b0;
     end else if (reinit) begin
       reassembly_q <= '0;
       queued_q     <= '0;
       dropping_q   <= '0;
+      reserved_q   <= '0;
       free_q       <= CAPACITY;
+      open_q       <= CAPACITY;
       fenced_q     <= '0;
       releasing_q  <= 1'b0;
     end else begin
@@ -114,8 +133,11 @@ module gr_obuf_capacity_check #(
         reassembly_q[v] <= fence_new[v] ? '0 : reassembly_after[v];
         queued_q[v]     <= fence_new[v] ? '0 : queued_after[v];
         dropping_q[v]   <= dropping_after[v] - lost[v];
+        reserved_q[v]   <= reserved_after[v];
       end
       free_q      <= free_q - wide_t'(take) + wide_t'(releasing_q) - wide_t'(free_lost);
+      open_q      <= open_q - admitted + wide_t'(unused) + wide_t'(releasing_q) -
+          wide_t'(free_lost);
       fenced_q    <= fenced_q + leaving;
       releasing_q <= read_cell || walk_step;
     end
@@ -124,13 +146,18 @@ module gr_obuf_capacity_check #(
   assign reassembly = reassembly_q;
   assign queued     = queued_q;
   assign dropping   = dropping_q;
+  assign reserved   = reserved_q;
   assign free       = free_q;
+  assign open       = open_q;
   assign fenced     = fenced_q;
 
   // RULES OF THE NEIGHBOURS
   // A cell arrives only into a free cell, a cell taken without a store fences its VC, a
   // splice carries cells that arrived, and a read, a walker step or a walker error takes
   // only cells its queue holds. The drop queue's front and walker hold at most its cells.
+  // An admission names a VC and 1 to the largest packet's cells, and a cell arrives only
+  // for a VC with cells reserved, counting an admission of the same cycle.
+  logic admit_ok;
   logic arrival_ok;
   logic splice_ok;
   logic release_ok;
@@ -145,7 +172,10 @@ module gr_obuf_capacity_check #(
     release_ok = !(read_cell && walk_step) && (!read_cell || ((rd_select != '0) && ((rd_select & (rd_select - 1'b1)) == '0))) &&
         (!(walk_step || walk_error || walk_active) || (32'(walk_vc) < VCS));
     refill_ok = 1'b1;
+    admit_ok = !admit_valid || ((32'(admit_vc) < VCS) && (admit_cells != '0) &&
+        (32'(admit_cells) <= CFG.max_pkt_cells));
     for (int v = 0; v < VCS; v++) begin
+      admit_ok = admit_ok && !reserved_after[v][WIDE-1];
       if (splice_valid && (splice_vc == VC_W'(v)) && !splice_fenced) begin
         splice_ok = splice_ok && (wide_t'(splice_cells) <= reassembly_q[v]);
       end
@@ -155,9 +185,13 @@ module gr_obuf_capacity_check #(
   end
 
   assign rules_met = arrival_ok && splice_ok && release_ok && refill_ok;
+  assign admit_rules_met = admit_ok;
 
   // PROPERTIES
   wide_t stored;
+  wide_t reserved_total;
+  logic  cells_ok;
+  logic  reserve_ok;
   logic  capacity_ok;
   logic  free_ok;
   logic  fenced_ok;
@@ -166,31 +200,47 @@ module gr_obuf_capacity_check #(
 
   always_comb begin
     stored = '0;
+    reserved_total = '0;
     for (int v = 0; v < VCS; v++) begin
       stored = stored + reassembly_q[v] + queued_q[v] + dropping_q[v];
+      reserved_total = reserved_total + reserved_q[v];
     end
   end
 
-  assign capacity_ok = free_q + stored + wide_t'(releasing_q) + fenced_q == CAPACITY;
+  assign cells_ok = free_q + stored + wide_t'(releasing_q) + fenced_q == CAPACITY;
+  assign reserve_ok = open_q + reserved_total == free_q;
+  assign capacity_ok = open_q + reserved_total + stored + wide_t'(releasing_q) + fenced_q == CAPACITY;
   assign free_ok = free_count == COUNT_W'(free_q);
   assign fenced_ok = out_of_use == COUNT_W'(fenced_q);
   assign release_seen_ok = release_valid == releasing_q;
   assign enough_ok = free_q >= wide_t'(take) + wide_t'(free_lost);
 
   // The proof reads these bits, because its front end takes no implication.
-  assign holds = {enough_ok, release_seen_ok, fenced_ok, free_ok, capacity_ok};
+  assign holds = {capacity_ok, reserve_ok, enough_ok, release_seen_ok, fenced_ok, free_ok, cells_ok};
 
   // ASSERTIONS
   a_rules :
   assert property (@(posedge clk) !rst_n || reinit || rules_met)
   else $error("gr_obuf_capacity_check: a neighbour broke the cell rules");
 
+  a_admit_rules :
+  assert property (@(posedge clk) !rst_n || reinit || admit_rules_met)
+  else $error("gr_obuf_capacity_check: a cell arrived with no cell reserved for its VC");
+
+  a_cells :
+  assert property (@(posedge clk) !rst_n || cells_ok)
+  else $error("gr_obuf_capacity_check: free, stored, returning and out of use cells differ from capacity");
+
   a_capacity :
   assert property (@(posedge clk) !rst_n || capacity_ok)
   else
     $error(
-        "gr_obuf_capacity_check: free, stored, returning and out of use cells differ from capacity"
+        "gr_obuf_capacity_check: open, reserved, stored, returning and out of use cells differ from capacity"
     );
+
+  a_reserve :
+  assert property (@(posedge clk) !rst_n || reserve_ok)
+  else $error("gr_obuf_capacity_check: open and reserved cells differ from the free cells");
 
   a_free :
   assert property (@(posedge clk) !rst_n || free_ok)

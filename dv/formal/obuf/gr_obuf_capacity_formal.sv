@@ -6,8 +6,8 @@ module gr_obuf_capacity_formal (
     input  logic [1023:0] free,       // a free value in every cycle
     output logic          started,
     output logic          rules_met,
-    output logic [   2:0] rules,
-    output logic [   6:0] holds
+    output logic [   5:0] rules,
+    output logic [   9:0] holds
 );
 
   localparam gr_pkg::gr_cfg_t CFG = gr_pkg::GR_CFG_FORMAL;
@@ -21,6 +21,8 @@ module gr_obuf_capacity_formal (
   localparam int unsigned LEN_W = gr_pkg::GR_LEN_W;
   localparam int unsigned ECN_W = gr_pkg::GR_ECN_W;
   localparam int unsigned WIDE = COUNT_W + 3;
+  localparam int unsigned RESERVE = CFG.vc_reserve;
+  localparam int unsigned POOL = CELLS - VCS * RESERVE;
 
   `GR_TYPEDEF_ALL(CFG)
 
@@ -87,6 +89,9 @@ module gr_obuf_capacity_formal (
   logic  [            ADDR_W-1:0]              release_addr;
   logic                                        scrub_en;
   logic  [gr_pkg::GR_SCRUB_W-1:0]              scrub_interval;
+  logic                                        admit_valid;
+  logic  [              VC_W-1:0]              admit_vc;
+  logic  [           CELLS_W-1:0]              admit_cells;
 
   localparam int unsigned FREE_W = 4 + CELLS_W + VC_W + 1 + CFG.classes * ECN_W + 1 + VC_W +
       2 * CELLS_W + 2 + 1 + VCS + 4 + LEN_W + 1 + VCS + 3 + VC_W + CELLS_W + VC_W + 2 * VCS +
@@ -103,6 +108,7 @@ module gr_obuf_capacity_formal (
           scrub_interval} = free[FREE_W-1:0];
 
   assign first_arrival = arrive && free[FREE_W];
+  assign {admit_valid, admit_vc, admit_cells} = free[FREE_W+1+:1+VC_W+CELLS_W];
 
   // GLUE OF THE BUFFER
   // An arrival takes a cell unless its VC is fenced, and stores it unless its context
@@ -233,10 +239,13 @@ module gr_obuf_capacity_formal (
   logic [ VCS-1:0][WIDE-1:0] reassembly;
   logic [ VCS-1:0][WIDE-1:0] queued;
   logic [ VCS-1:0][WIDE-1:0] dropping;
+  logic [ VCS-1:0][WIDE-1:0] reserved;
   logic [WIDE-1:0]           free_cells;
+  logic [WIDE-1:0]           open;
   logic [WIDE-1:0]           fenced;
   logic                      check_rules;
-  logic [     4:0]           check_holds;
+  logic                      check_admit_rules;
+  logic [     6:0]           check_holds;
 
   gr_obuf_capacity_check #(
       .CFG   (CFG),
@@ -245,6 +254,9 @@ module gr_obuf_capacity_formal (
       .clk              (clk),
       .rst_n            (rst_n),
       .reinit           (reinit),
+      .admit_valid      (admit_valid),
+      .admit_vc         (admit_vc),
+      .admit_cells      (admit_cells),
       .take             (take),
       .store            (store),
       .arrival_select   (arrival_select),
@@ -271,17 +283,82 @@ module gr_obuf_capacity_formal (
       .reassembly       (reassembly),
       .queued           (queued),
       .dropping         (dropping),
+      .reserved         (reserved),
       .free             (free_cells),
+      .open             (open),
       .fenced           (fenced),
       .rules_met        (check_rules),
+      .admit_rules_met  (check_admit_rules),
       .holds            (check_holds)
   );
 
+  // SCHEDULER MODEL
+  // Its admission count of a VC takes a packet's cells at the admission and gives back
+  // the cells of each ob_free record. The scheduler sees both late, but it charges the
+  // packets in flight, so its own rule never admits where this one refuses.
+  logic [VCS-1:0][WIDE-1:0] admission_q;
+  logic [VCS-1:0][WIDE-1:0] waiting_q;  // cells of admitted packets with no first cell yet
+  logic [VCS-1:0][WIDE-1:0] admission_after;
+  logic [VCS-1:0][WIDE-1:0] waiting_after;
+  logic [VCS-1:0][WIDE-1:0] reserved_after;
+
+  always_comb begin
+    for (int v = 0; v < VCS; v++) begin
+      logic [WIDE-1:0] admitted;
+      logic [WIDE-1:0] returned;
+      admitted = (admit_valid && (admit_vc == VC_W'(v))) ? WIDE'(admit_cells) : '0;
+      returned = (ob_free.valid && (ob_free.vc == VC_W'(v))) ? WIDE'(ob_free.count) : '0;
+      admission_after[v] = admission_q[v] + admitted - returned;
+      waiting_after[v] = waiting_q[v] + admitted -
+          ((first_arrival && arrival_select[v]) ? WIDE'(arrival_pkt_cells) : '0);
+      reserved_after[v] = reserved[v] + admitted - WIDE'(arrival_select[v]);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      admission_q <= '0;
+      waiting_q   <= '0;
+    end else if (reinit) begin
+      admission_q <= '0;
+      waiting_q   <= '0;
+    end else begin
+      admission_q <= admission_after;
+      waiting_q   <= waiting_after;
+    end
+  end
+
+  // The room rule at its limit: after the admission, the use of every VC beyond its
+  // reserve fits the shared pool. A first cell carries 1 to 4 cells of a waiting packet,
+  // and a later cell belongs to a packet whose first cell has arrived.
+  logic            room_ok;
+  logic [WIDE-1:0] shared_use;
+
+  always_comb begin
+    shared_use = '0;
+    room_ok = !first_arrival || ((arrival_pkt_cells != '0) &&
+        (32'(arrival_pkt_cells) <= CFG.max_pkt_cells));
+    for (int v = 0; v < VCS; v++) begin
+      if (admission_after[v] > WIDE'(RESERVE)) begin
+        shared_use = shared_use + admission_after[v] - WIDE'(RESERVE);
+      end
+      room_ok = room_ok && !waiting_after[v][WIDE-1] && (waiting_after[v] <= reserved_after[v]);
+    end
+    room_ok = room_ok && (!admit_valid || (shared_use <= WIDE'(POOL)));
+  end
+
   // RULES
   // The scheduler admits a cell only into a free cell that the list has ready, and no
-  // cell comes back to a full list.
+  // cell comes back to a full list. Rule 4 repeats the VC ranges of the checker's rules
+  // for the tasks that need no more of them, and rule 5 holds the checker's admission
+  // rules apart from its cell rules to keep them out of the BDD of the sums.
   assign rules = {
-    !release_valid_q || (free_count < COUNT_W'(CELLS)), !take || alloc_valid, reinit || check_rules
+    reinit || check_admit_rules,
+    (!admit_valid || (32'(admit_vc) < VCS)) && (!arrive || (32'(arrival_vc) < VCS)),
+    reinit || room_ok,
+    !release_valid_q || (free_count < COUNT_W'(CELLS)),
+    !take || alloc_valid,
+    reinit || check_rules
   };
   assign rules_met = &rules;
 
@@ -309,7 +386,26 @@ module gr_obuf_capacity_formal (
       (!u_free.fetch_q || !u_free.spare_valid_q) &&
       (u_free.bump_q <= COUNT_W'(CELLS)) && (u_free.fifo_count_q <= COUNT_W'(CELLS));
 
+  // The admission count against the held count and the packets still to start.
+  logic admission_agrees;
+
+  always_comb begin
+    admission_agrees = 1'b1;
+    for (int v = 0; v < VCS; v++) begin
+      admission_agrees = admission_agrees &&
+          (COUNT_W'(admission_q[v]) == held_count[v] + COUNT_W'(waiting_q[v]));
+    end
+  end
+
   assign started = started_q;
-  assign holds = {check_holds[4], list_agrees, counts_agree, check_holds[3:0]};
+  assign holds = {
+    check_holds[6],
+    admission_agrees,
+    check_holds[5],
+    check_holds[4],
+    list_agrees,
+    counts_agree,
+    check_holds[3:0]
+  };
 
 endmodule
