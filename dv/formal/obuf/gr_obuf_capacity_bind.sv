@@ -1,4 +1,4 @@
-// Capacity checker in every output buffer of a simulation.
+// Capacity checker in every output buffer of a simulation, with each packet reserved at its first cell.
 bind gr_obuf gr_obuf_capacity_check #(
     .CFG   (CFG),
     .desc_t(desc_t)
@@ -6,6 +6,9 @@ bind gr_obuf gr_obuf_capacity_check #(
     .clk              (clk),
     .rst_n            (rst_n),
     .reinit           (reinit_q),
+    .admit_valid      (arrive1 && arrival_sb.first),
+    .admit_vc         (arrival_sb.vc),
+    .admit_cells      (arrival_sb.pkt_cells),
     .take             (take),
     .store            (store),
     .arrival_select   (arrival_select),
@@ -32,8 +35,11 @@ bind gr_obuf gr_obuf_capacity_check #(
     .reassembly       (),
     .queued           (),
     .dropping         (),
+    .reserved         (),
     .free             (),
+    .open             (),
     .fenced           (),
     .rules_met        (),
+    .admit_rules_met  (),
     .holds            ()
 );
