@@ -94,10 +94,14 @@ Targets not yet met
     which is the unit's own assertion in simulation and is not proved. The
     exact form of the sum, with every count within the buffer, had no
     result in 400 s as a bound on every count and in 8 minutes as a 13-bit
-    sum. The cells reserved for admitted packets not yet arrived are not in
-    the checker's sum, because that needs a model of the scheduler's
-    admission count in the harness, which has not been written. The checker
-    runs in the output buffer and top-level tests;
+    sum. The cells reserved for admitted packets not yet arrived are in the
+    checker's sum modulo 512, against a model of the scheduler's admission
+    count whose relation to ``held_count`` is proved, but the bound that
+    every admitted cell finds a free cell is not proved, because it needs a
+    model of the reassembly contexts. In simulation the checker reserves a
+    packet at its first cell, because the output buffer does not see the
+    scheduler's admissions. The checker runs in the output buffer and
+    top-level tests;
   - the scheduler admission against the dequeued packets is proved by
     induction on the whole scheduler with the properties of the unit proofs
     assumed, at the FORMAL build only, except one lemma: the booked cells

@@ -1093,6 +1093,12 @@ accounting and the free list of ``gr_obuf``:
   moves its cells to the VC queue or the drop queue), queued (a read of a
   stored cell takes one) and on the drop queue (a walker step takes one, a
   walker error takes the cells left of its packet);
+- per VC, the cells reserved for admitted packets that have not arrived,
+  which an admission raises by its cells and every arriving cell of the VC
+  lowers by one, taken or not;
+- the open cells, free cells that no admission holds. An admission lowers
+  them by its cells, and an arrival on a fenced VC, which takes no cell,
+  gives its reserved cell back to them;
 - the cell on its way back to the free list;
 - the cells out of use, which rise by a new fence (the VC's cells in
   reassembly and queued after the cycle's events), by the linked drop queue
@@ -1100,29 +1106,44 @@ accounting and the free list of ``gr_obuf``:
   the walker and in a splice of the cycle), by a walker error, by a cell
   taken without a store and by a lost free list entry.
 
-All counts clear at a reinitialization. It asserts that they sum to
-``obuf_cells`` (at 9 bits), that ``free_count`` and ``out_of_use`` equal its
-own counts, that the free list's return register follows the reads and
-walker steps, and that a cell taken and a lost entry in one cycle never
+All counts clear at a reinitialization. It asserts that open, reserved,
+stored, returning and out of use cells sum to ``obuf_cells`` (at 9 bits),
+that free, stored, returning and out of use cells do too, that the open and
+reserved cells make up the free cells, that ``free_count`` and
+``out_of_use`` equal its own counts, that the free list's return register
+follows the reads and walker steps, and that a cell taken and a lost entry in one cycle never
 exceed its free cells. It also asserts the neighbour rules: an arrival finds
 a free cell, a cell taken without a store fences its VC, a splice carries
-cells that arrived, a read or walker step finds a cell in its queue, and the
-front and walker hold no more drop queue cells than there are.
+cells that arrived, a read or walker step finds a cell in its queue, the
+front and walker hold no more drop queue cells than there are, an admission
+names a VC and 1 to 4 cells, and a cell arrives only for a VC with cells
+reserved (an admission of the same cycle included).
 
-The cells reserved for admitted packets that have not arrived are not in
-this sum. The output buffer learns a packet's cell count only with its first
-cell, and the count that reserves the cells is the scheduler's, which also
-holds the packets still in the crossbar. The term needs a model of that
-count in the harness (``held_count`` plus the packets in flight, with the
-scheduler's room rule), and we have not written it.
+The admissions are inputs of the checker. In the proof harness they are
+free, and the harness keeps a model of the scheduler's admission count of
+each VC: an admission adds its cells and an ``ob_free`` record takes its
+cells away. Beside it, the harness counts per VC the cells of admitted
+packets whose first cell has not arrived. The scheduler takes an accepted
+packet into its count three cycles late and a record two cycles late, but it
+charges the packets in flight in its room rule, so we take it that the
+model's exact count never refuses an admission that the scheduler makes.
+That is an argument from the interface's timing, not a proof. The model's room rule
+(rule 3) is that rule at its limit: after the admission, the use of every VC
+beyond its reserve of 4 cells fits the shared pool of 24 cells. Rule 3 also
+makes a first cell carry 1 to 4 cells of a waiting packet and a later cell
+belong to a packet whose first cell has arrived. Rule 4 repeats the VC
+ranges of the checker's rules, and rule 5 is the checker's admission rules,
+which it reports apart from its cell rules (rule 0). With them in rule 0,
+the BDD of the ``capacity`` step grew past 1 GB in 3 minutes, and we stopped
+it.
 
 ``gr_obuf_capacity_formal`` runs ``gr_obuf_account`` and ``gr_obuf_free``
 with the checker and the glue of ``gr_obuf`` (take, store, the return
 register). The FIFO RAM's read data, error flags and status are cut to free
 inputs, which over-approximates the free list's contents: any entry may be
-returned or lost. Crossbar, egress, context and queue events are free in
-every cycle under the checker's rules (rule 0). Rule 1 lets a cell arrive
-only while the free list has a cell ready, and rule 2 returns a cell only to
+returned or lost. Crossbar, egress, context, queue and admission events
+are free in every cycle under the checker's rules (rule 0). Rule 1 lets a
+cell arrive only while the free list has a cell ready, and rule 2 returns a cell only to
 a free list below ``obuf_cells``.
 
 .. list-table::
@@ -1150,7 +1171,7 @@ a free list below ``obuf_cells``.
      - free + stored + returning + out of use = ``obuf_cells``, modulo 512
      - ``capacity``
      - 0
-     - all, in the earlier cycle only (``state``)
+     - 0, 1, 2, in the earlier cycle only (``state``)
      - proved
    * - 4
      - the accounting's per-VC counts equal the checker's
@@ -1178,6 +1199,39 @@ a free list below ``obuf_cells``.
      - 1, 5 in the same cycle (``now``)
      - 1
      - proved under rule 2
+   * - 7
+     - open + reserved = free, modulo 512
+     - ``reserve``
+     - 7
+     - 4, in the earlier cycle only (``state``)
+     - proved
+   * - 9
+     - open + reserved + stored + returning + out of use = ``obuf_cells``,
+       modulo 512
+     - ``sum``
+     - 0, 7 in the same cycle (``now``)
+     - none
+     - proved
+   * - 8
+     - the model's admission count of each VC equals ``held_count`` plus the
+       cells of its admitted packets with no first cell yet, modulo 64
+     - ``admission``
+     - 8
+     - none
+     - proved
+
+The sum with the reserved cells (bit 9) follows from bits 0 and 7 in the same
+cycle, so it needs no step of its own. Stated as the checker's one sum with
+its own step (bit 0's task with the reserved and open cells added), the
+BDD had no result within the limit of 480 s, and the ``reserve`` step with
+all of the checker's rules assumed had none in 120 s. The ``reserve`` step
+needs only the VC ranges (rule 4), with which it is proved in 3 s.
+
+No task depends on rule 3. The properties above are identities modulo the
+width of their counts, and they hold for any admission. The rule is what
+would give the bound that matters, that the open cells never fall below
+zero, so that every cell of an admitted packet finds a free cell. That bound
+is not proved (see Not proved).
 
 In the earlier form of this harness the ``capacity`` task assumed no rules,
 because its rule field was left empty, so its target was false (a read and a
@@ -1258,6 +1312,15 @@ these runs ended in a failed step or base case:
    * - output buffer ``list``
      - a FIFO read issued while one is in flight
      - ``gr_obuf_free.sv``
+   * - output buffer ``admission``
+     - a first cell adds one cell less to the held count
+     - ``gr_obuf_account.sv``
+   * - output buffer ``reserve``
+     - an arrival on a fenced VC left out of the open cells
+     - ``gr_obuf_capacity_check.sv``
+   * - output buffer ``sum``
+     - the reserved cells left out of the checker's sum
+     - ``gr_obuf_capacity_check.sv``
 
 In simulation, with the free list's count compared against its own count
 plus one in a copy of the checker, ``obuf_r8`` fails in its first cycles on
@@ -1370,6 +1433,21 @@ With the bound on a take and a loss added to the output buffer checker, the
 same 24 tests passed again (``make test JOBS=2`` on ``cf2ae62``, seed 1). We
 did not plant a fault in simulation for that bound.
 
+The output buffer does not see the scheduler's admissions, so in simulation
+the binding reserves each packet at its first cell, with the cell count that
+the cell carries. The reserved term then holds the later cells of the
+packets under reassembly, and the checker asserts that no cell arrives for a
+VC without a cell reserved. The output buffer unit bench compares
+``held_count`` with a model of its own. The admission model against
+``held_count`` is proved only in the harness.
+
+With that binding, ``obuf_r8``, ``obuf_full``, ``obuf_layout``,
+``obuf_lost_context_r8``, ``top_smoke`` and ``top_random`` passed
+(``make test JOBS=1``, seed 1, on ``8358164``). The other top-level tests
+were not run with it. With the arrivals left out of the reserved counts in a
+copy of the checker, ``obuf_r8`` fails on the checker's sum and on the open
+and reserved cells against the free cells.
+
 ``gr_sched_total_check`` is bound through ``gr_sched_total_tap``, which reads
 the rows, outputs and the other bound checkers of the scheduler upward by
 name and leaves the checker out above radix 16, where its counts per
@@ -1406,7 +1484,14 @@ Not proved
   use are proved. The free list's structure and the bound on a take and a
   loss in one cycle are proved under the rule that no cell comes back to a
   full free list, which is not proved (see Output buffer). The cells reserved
-  for admitted packets not yet arrived are not in the checker's sum.
+  for admitted packets not yet arrived are in the checker's sum modulo 512,
+  and the harness's admission count is proved to equal ``held_count`` plus
+  the packets with no first cell yet. The bound that the open cells never
+  fall below zero under the scheduler's room rule is not proved. It needs
+  ``held_count`` to cover every cell in use, and the harness has no model of
+  the reassembly contexts that would tie a splice to the first cell's count.
+  The rule that a cell arrives only while the free list has one ready
+  (rule 1) therefore stays a rule.
 - The scheduling bound's VC pointer step holds with ``2 * K - 1`` accepts of
   the pair, not ``K`` (see VC pointer), and is proved at ``K = 2`` only, so
   ``N`` is proved only at one VC per class. The slot form ``W`` is not
@@ -1664,6 +1749,15 @@ fell from about 36 to 27. The step tasks took:
 
 The planted faults (``python3 dv/formal/plant_fault.py --list
 dv/formal/step_faults.list`` on ``7682250``) all failed, in 2 to 12 s each.
+
+``make formal ONLY='obuf' BUILD=/work/build/fres JOBS=2`` on ``8358164``,
+with the reserved cells in the output buffer sum, passed all 10 output
+buffer step tasks in 158 s of wall time and 3 min 28 s of CPU time (user
+and system) at a load average of about 5. ``capacity`` took 158 s,
+``fenced`` 36 s and each of the other eight 2 to 3 s, the new ``admission``,
+``reserve`` and ``sum`` among them. The ten output buffer faults of
+``dv/formal/step_faults.list``, run through ``plant_fault.py --list`` with
+only those rows, all failed, in 2 to 4 s each.
 
 Each proof was also run against a fault to show that it can fail: the
 codec with the decoder's range check changed from ``<=`` to ``<``, the
