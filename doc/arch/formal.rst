@@ -1443,8 +1443,13 @@ VC without a cell reserved. The output buffer unit bench compares
 
 With that binding, ``obuf_r8``, ``obuf_full``, ``obuf_layout``,
 ``obuf_lost_context_r8``, ``top_smoke`` and ``top_random`` passed
-(``make test JOBS=1``, seed 1, on ``8358164``). The other top-level tests
-were not run with it. With the arrivals left out of the reserved counts in a
+(``make test JOBS=1``, seed 1, on ``8358164``), and so did ``top_reset``,
+``top_reset_random_start``, ``top_reset_ports``,
+``top_reset_ports_random_start``, ``top_reset_disabled``, ``top_drops``,
+``top_disable``, ``top_disable_layout``, ``top_ecc_cells``,
+``top_ecc_cells_layout``, ``top_ecc_fence``, ``top_ecc_fence_twice`` and
+``top_ecc_fence_layout`` on ``5cabfe7``, whose checker is the same. The other
+top-level tests were not run with it. With the arrivals left out of the reserved counts in a
 copy of the checker, ``obuf_r8`` fails on the checker's sum and on the open
 and reserved cells against the free cells.
 
