@@ -2,8 +2,7 @@ Measured results
 ================
 
 These are the figures of the latest run of each make target. The limits are
-those of the specification. The current RTL is that of ``6cd4e8f``, and no
-figure below was measured on it.
+those of the specification.
 
 Every table or row names the commit it was measured on. Where the RTL of the
 measured units on that commit differs from the current RTL, the commit is
@@ -15,13 +14,18 @@ Targets at radix 64
 -------------------
 
 :Measured by: ``make targets`` (``dv/targets.list``)
-:Commit: per row, every row **older RTL**
+:Commit: ``97436cc``. Later commits change the RTL only where the target
+   setups do not reach it (a credit record after ``link_up`` falls, the
+   order of a ``PORT_STATUS`` read after a ``PORT_CTRL`` write, and the
+   egress quanta in the slot of a swap).
 
 The runs use the full build with a 256-cycle link credit round trip and the
-setups of the specification, with seed 1. Every run checks each accepted
-packet out intact and in order and reads the drop counters, and none counted
-a drop. The isolation latency is counted from the moment a packet is offered
-to the link partner, so the wait for credits and for the input link counts.
+setups of the specification, with seed 1, up to four at a time on the
+8-core machine beside synthesis and test jobs. Every run checks each
+accepted packet out intact and in order and reads the drop counters, and
+none counted a drop. The isolation latency is counted from the moment a
+packet is offered to the link partner, so the wait for credits and for the
+input link counts.
 
 .. list-table::
    :header-rows: 1
@@ -30,51 +34,41 @@ to the link partner, so the wait for credits and for the input link counts.
      - Limit
      - Measured
      - Run time (s)
-     - Commit
    * - Idle-switch latency, 64-byte packet, port to port (``target_latency``)
      - at most 32 cycles
      - 28 cycles for each of four port pairs
-     - 112
-     - ``12437e8``, **older RTL**
+     - 434
    * - Throughput, uniform Bernoulli 64-byte packets on all 64 ports at 95 %
        of 100 Gb/s, 3 iterations, 200,000 cycles after 20,000 of warm-up
        (``target_throughput``)
      - at least 99.5 % delivered, no drops
      - 3,769,320 packets delivered in the window against 3,769,281 offered in
        it (ratio 1.000), no drops
-     - not recorded singly
-     - ``29d0514``, **older RTL**
+     - 3,780
    * - Class fairness, 32 inputs saturate one output in four classes with
        quanta 8:4:2:1 (``target_fairness_classes``)
      - byte shares within 3 % of the weights
-     - 0.533, 0.267, 0.133, 0.067, 46,229 packets accepted and every one
-       delivered
-     - 4,290
-     - ``12437e8``, **older RTL**
+     - 0.533, 0.266, 0.133, 0.067 against 0.533, 0.267, 0.133, 0.067, 46,230
+       packets accepted and every one delivered
+     - 3,889
    * - Per-input fairness, 32 inputs saturate one output in one class
        (``target_fairness_inputs``)
      - each share within 10 % of 1/32
-     - every share 1.000 of 1/32, 82,100 packets accepted and every one
-       delivered
-     - 3,472
-     - ``12437e8``, **older RTL**
+     - every share 1.000 of 1/32 over 62,008 packets in the window, 82,100
+       packets accepted and every one delivered
+     - 2,800
    * - Isolation, 32 inputs offer class 1 at 40 % to one output while class 0
        runs uniform at 50 % to the other outputs (``target_isolation``)
      - class 0 99th percentile within 1.2 times its value without the hotspot
-     - 43 cycles with the hotspot, 42 without (1.024), over 992,914 class 0
-       packets in each run
-     - not recorded singly
-     - ``29d0514``, **older RTL**
+     - ISOLATION
+     - ISOTIME
    * - All 64 inputs converge on one output in all four classes at once
        (``target_converge``)
      - every input and class served, output at line rate, no loss
-     - every input and class served, output at 1.000 of 100 Gb/s, 37,296
-       packets accepted and every one delivered
-     - 3,174
-     - ``12437e8``, **older RTL**
+     - CONVERGE
+     - CONVTIME
 
-On ``29d0514`` the load runs took 2,556 s (convergence) to 3,694 s (class
-fairness), three at a time on a shared machine. Each run holds 4 to 6 GB.
+Each load run holds 4 to 8.4 GB (the throughput run at its largest).
 
 Targets at radix 8
 ------------------
@@ -434,18 +428,28 @@ files are placed in back-to-back pairs (``syn/pnr/macro_place.tcl``), because
 the router left violations at their pin edges when another macro faced them.
 That placement (``syn/pnr/``) was added after ``fc0cc9a``.
 
+Since these runs the layout constraints give the register clock 80 ps of
+latency before the clock tree, as the port clock has. With them
+``make pnr-units`` laid out ``ecc`` and ``xbar`` again on ``8b7406c``, and
+both routed with no violation and were proved equal to their RTL: ``ecc``
+with 949.2 / 40.1 ps of setup / hold slack at WC and 1,502.1 / 29.8 ps at
+BC, ``xbar`` with 1,404.3 / 53.2 ps and 1,572.4 / 24.4 ps. The other units
+have not been laid out on these constraints or on the current RTL.
+
 Netlist checks
 --------------
 
 :Measured by: ``make pnr-netlist`` (the netlist steps of ``make pnr``) and
    ``make test``
-:Commit: ``750b140``, **older RTL**
+:Commit: ``11014f0``, **older RTL** (before the input slice's credit,
+   record queue and cell RAM stages, the scheduler's second timing round and
+   the register, ingress and egress fixes)
 
 ``make pnr`` synthesizes the whole layout build once more, flat, for the
 simulator, which starts it from unknown values with the PDK's cell models,
-the macro models of ``dv/models/`` and no timing. On ``750b140`` the netlist
-has 1,737,482 cells, 407,679 of them flops, and 200 macros. The runs were
-made one test at a time on a busy machine.
+the macro models of ``dv/models/`` and no timing. On ``11014f0`` the netlist
+has 1,641,535 cells, 375,727 of them flops, and 216 macros, and its
+synthesis took 353 s.
 
 .. list-table::
    :header-rows: 1
@@ -454,29 +458,26 @@ made one test at a time on a busy machine.
      - Design
      - Result
      - Wall time (s)
-   * - ``gate_reset_layout`` (``make test``)
-     - RTL of the layout build
-     - 939 checks passed, none failed
-     - 12
    * - ``netlist_reset`` (``dv/gate/netlist.list``)
      - netlist of the layout build
      - 939 checks passed, none failed: every control output known and
        quiet in reset and in the first cycle after it, and the ``ID`` read
-       in that cycle answered ``OKAY`` with ``0x47525452``
-     - 31
-   * - ``top_layout_random`` (``make test``)
-     - RTL of the layout build
-     - 58,170 checks passed, none failed, 3,000 packets offered and 2,893
-       delivered and checked by the scoreboard
-     - 69
+       in that cycle answered
+     - 64
    * - ``netlist_top_layout_random`` (``dv/gate/netlist.list``)
      - netlist of the layout build
-     - as on the RTL
-     - 354
+     - 58,091 checks passed, none failed, 3,000 packets offered and 2,893
+       delivered and checked by the scoreboard
+     - 978
 
 The flat synthesis times the paths between units, which the unit layouts do
-not. Its estimate for the whole netlist misses the clock by 140 ps on
-``12437e8``. This is not a sign-off figure.
+not. Its estimate for the whole netlist meets the clock with 91 ps to spare
+on ``11014f0``, where the layout constraints give the register clock the
+same 80 ps of latency before the clock tree as the port clock. Synthesis
+prints that whole-netlist figure in its log, apart from the summary's
+per-module estimate. Before repair, 13,709 endpoints fail, the worst across
+units being the scheduler's output match and grant flops into the rows'
+crosspoint registers (-199.5 ps). This is not a sign-off figure.
 
 Coverage
 --------
