@@ -9,10 +9,7 @@ are reported on every run but do not fail it.
 Failing tests
 -------------
 
-None on the commits of ``doc/results.rst``. The current RTL joins changes
-that were tested apart and has not been run through ``make test`` as a whole.
-
-- ``top_ecc_free_full`` fails on ``7f646e3`` (``make test
+- ``top_ecc_free_full`` fails (``make test
   ONLY='^top_ecc_free_full'``). Output 5 has every cell admitted, 289 of
   them not yet arrived, when the free FIFO word that is read last is made
   uncorrectable. The scheduler loses the cell from its count only at the
@@ -64,9 +61,12 @@ Targets not yet met
   overdraw count (-84.8 ps). The output slice meets both figures, by
   38.7 ps and 5.7 ps. The full-size slices and scheduler units have not been
   laid out to confirm the estimate.
-- ``make pnr`` has not been run as one call with every unit, so its run time
-  in the README is the sum of single-unit calls and of the netlist steps on
-  a shared machine.
+- ``make pnr`` has not been run on the current RTL. Its unit layouts are
+  from earlier commits (``doc/results.rst``, Layout), only ``ecc`` and
+  ``xbar`` have been laid out on the present layout constraints, and it has
+  never been run as one call with every unit, so its run time in the README
+  is the sum of single-unit calls and of the netlist steps on a shared
+  machine.
 - Paths between units are not timed. Each unit is synthesized alone with a
   fifth of the period on its ports, because a flat or hierarchical run of the
   whole core does not fit the machine's memory. The layout build is laid
