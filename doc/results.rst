@@ -642,8 +642,8 @@ the aim of 30. The whole ``.ci/run`` last passed on a fresh clone of
 Protocol models
 ---------------
 
-:Measured by: ``make model`` (``dv/model``)
-:Commit: per row
+:Measured by: ``make model THREADS=2`` (``dv/model``)
+:Commit: ``6ba460e``
 
 .. list-table::
    :header-rows: 1
@@ -651,17 +651,23 @@ Protocol models
    * - Model
      - Result
      - States
-     - Time
-     - Commit
-   * - Scheduler pipeline (``gr_sched_pipe``, registered accepts and free
-       records, three iterations)
-     - no error, but ``make model THREADS=2`` stopped it at its five-minute
-       limit at a load average near 60 and failed
-     - 2,039,154
-     - 559 s on two threads without the limit
-     - ``a2735a6``
+     - Time (s), two threads
+   * - Scheduler pipeline, full traffic without the flush
+       (``gr_sched_pipe``, registered accepts and free records, three
+       iterations)
+     - no error
+     - 587,174
+     - 79
+   * - Scheduler pipeline, a flush with one packet from input 1
+       (``gr_sched_pipe_flush``)
+     - no error
+     - 227,424
+     - 22
    * - Messages (``gr_msg``)
      - no error, liveness holds
      - 1,353,721
-     - 93 s, 62 s alone
-     - not recorded
+     - 239
+
+The whole target took 9 min 8 s. With the flush's clear of the input
+register left out (``FLUSH_CLEAR`` 0), the flush run fails its
+admission-count invariant after 27,382 states.
