@@ -2,7 +2,7 @@ Known issues
 ============
 
 This is the one list of failing tests, missed targets, weaknesses and
-features not built yet. Each line gives the reason. Tests named here run in
+features not built yet. Each line gives the reason. The failing tests run in
 ``make test`` with the status ``known-issue`` in ``dv/tests.list``, so they
 are reported on every run but do not fail it.
 
@@ -177,14 +177,16 @@ Weaknesses found
 
 - The output buffer's drop walker waits while the egress streams multi-cell
   packets at full rate.
-- The full build holds about 3.1 M flops (1.85 M of them in the port slices
-  on commit ``f43e588``, 1.17 M in the scheduler and 5,038 in the statistics
-  unit on commit ``29d0514``), against the architecture's estimate of 1.3 M.
+- The full build holds about 3.25 M flops by the synthesis table of
+  ``doc/results.rst`` (1.85 M of them in the port slices, 1.28 M in the
+  scheduler and 5,038 in the statistics unit), against the architecture's
+  estimate of 1.3 M.
   The architecture note lists the large groups and why each is in flops.
-- The output slice meets the layout estimate by only 7.1 ps on
-  ``f43e588``, on the SECDED decode of the cell word from the read hold into
-  the read stage. A register in front of the decoder would shorten it but
-  add a cycle to ``GR_OBUF_RD_LAT``.
+- The output slice meets the layout estimate by only 5.7 ps on
+  ``1db8062`` (``make synth``). On ``f43e588``, at 7.1 ps, its worst path
+  was the SECDED decode of the cell word from the read hold into the read
+  stage. A register in front of the decoder would shorten it but add a
+  cycle to ``GR_OBUF_RD_LAT``.
 - The macro-mapped build (``GR_ASAP7_MACROS``) runs only in the memory test
   (``mem_macros``), the route unit test (``route_macros``) and the
   statistics unit test (``stats_macros``). The other unit and top-level
@@ -198,7 +200,7 @@ Weaknesses found
 - Verilator cannot build the full-size top-level testbench in 24 GB of
   memory, so full-size top-level runs use the simulator only.
 - The radix-64 target runs (``make targets``) run outside CI, because each
-  load run took 3,174 to 4,290 s on ``12437e8`` and holds 4 to 6 GB.
+  load run took 2,800 to 3,889 s on ``97436cc`` and held 4 to 8.4 GB.
 - The protocol message model reaches an announce depth of two packets per
   VOQ, not three, at the size at which it completes in five minutes. The
   scheduler pipeline model has no classes, so it does not check the class
@@ -215,8 +217,9 @@ Weaknesses found
 - At the pipeline model's size a later iteration can grant only a
   continuation, and with the grant mask of the output match flop removed
   (``MATCH_MASK`` = 0) no stale grant is accepted, so the model cannot fail
-  without the mask. The mask is checked in simulation only
-  (``sched_few_outputs_i2``, ``sched_few_outputs_i3``).
+  without the mask. The mask is checked by the unit tests
+  ``sched_few_outputs_i2`` and ``sched_few_outputs_i3`` and by the match
+  pairing proof.
 - Two register races cannot be lined up in one cycle from the ports and are
   not tested at the top level: a drop meeting a write of 1 to the same
   ``IRQ_STATUS`` bit, and an error meeting a write to ``ECC_COUNT``. The

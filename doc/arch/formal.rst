@@ -1,14 +1,18 @@
 Formal proofs
 =============
 
-``make formal`` proves the SECDED codec at every ECC RAM width of every build,
-the egress credit invariant, the pairing of the scheduler match, the rule
-that a dequeue names a VOQ with a cell, the scheduler admission against the
-dequeued packets, the steps of the scheduling bound with the link from its
-conditions to a first-iteration request, and the capacity sums of the input
-and output buffers, at the FORMAL build (radix 4, two classes of one VC,
-32-cell buffers, packets of up to 4 cells). The slot form of the bound is
-not proved.
+``make formal`` proves, at the FORMAL build (radix 4, two classes of one VC,
+32-cell buffers, packets of up to 4 cells), the SECDED codec at every ECC RAM
+width of every build, the egress credit invariant, the pairing of the
+scheduler match, the rule that a dequeue names a VOQ with a cell, the
+scheduler admission against the dequeued packets with one lemma assumed, the
+steps of the scheduling bound with the link from its conditions to a
+first-iteration request, the input buffer capacity sum, and the output buffer
+capacity sum modulo 512. What is not proved (the admission lemma, the slot
+form of the bound, the VC pointer step at ``K``, the exact output buffer sum
+and the bound on its reserved cells, the credit policy's pool and debt
+bounds) is listed under Not proved and in ``doc/known_issues.rst``.
+
 Each property is computed by a checker module. The proof harness places the
 checker beside the unit, and the unit and top-level simulations bind the same
 checker into the unit, where concurrent assertions on the same bits run.

@@ -917,7 +917,7 @@ Known issues
   classes reached 87 %, but the requirements keep the pointers per class.
 * The architecture's throughput target (99.5 % delivered over 200,000
   cycles) was met at radix 64 on a commit before the timing changes of the
-  scheduler (measured results) and has not been measured since. The radix-8
+  scheduler (measured results) and again on ``97436cc``, after them. The radix-8
   throughput test passes on the present design.
 * The stale-request mask before the grant arbiters only saves grants. No test
   fails when it is removed.
