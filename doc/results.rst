@@ -14,8 +14,8 @@ Targets at radix 64
 -------------------
 
 :Measured by: ``make targets`` (``dv/targets.list``)
-:Commit: ``97436cc``. Later commits change the RTL only where the target
-   setups do not reach it (a credit record after ``link_up`` falls, the
+:Commit: ``97436cc``, **older RTL**. Later commits change the RTL only where
+   the target setups do not reach it (a credit record after ``link_up`` falls, the
    order of a ``PORT_STATUS`` read after a ``PORT_CTRL`` write, and the
    egress quanta in the slot of a swap).
 
@@ -156,11 +156,11 @@ Simulation speed
      - Cycles per second
      - Measured by
      - Commit
-   * - full (radix 64), target windows, three runs at a time beside synthesis,
-       layout and coverage jobs
-     - 61 to 87
+   * - full (radix 64), target windows, three or four runs at a time beside
+       synthesis and test jobs
+     - 64 to 97
      - ``make targets``
-     - ``29d0514``, **older RTL**
+     - ``97436cc``, **older RTL**
    * - full (radix 64), light load, with the test list running on six cores
      - 97
      - ``make test-long`` (``top_speed_full``)
@@ -181,7 +181,8 @@ parameters on ASAP7 RVT cells at the slow corner, against a 2,083 ps clock
 worst slack is static timing with ideal clocks and wires by fan-out, before
 repair. The estimate slack is synthesis's estimate of the layout, with the
 buffers and sizes that repair will add. A unit under 50 ps in the estimate
-was synthesized twice, and both runs gave the same figures. The whole
+was synthesized twice, and both runs gave the same figures, except the
+whole scheduler, which misses and was synthesized once on its final RTL. The whole
 scheduler was run on ``5daf248``, the crossbar and the memory error unit on
 ``97436cc``, and their RTL has not changed since.
 
@@ -396,7 +397,7 @@ and total negative. Run times are wall times on a shared machine.
      - 0, 0
      - proved
      - 3 / 91 / 11
-     - ``12437e8``, *unit unchanged*
+     - ``12437e8``, **older RTL**
    * - ``stats``
      - 10,414
      - 24
