@@ -200,7 +200,7 @@ Weaknesses found
 - Verilator cannot build the full-size top-level testbench in 24 GB of
   memory, so full-size top-level runs use the simulator only.
 - The radix-64 target runs (``make targets``) run outside CI, because each
-  load run took 2,800 to 3,889 s on ``97436cc`` and held 4 to 8.4 GB.
+  load run took 2,697 to 3,889 s on ``97436cc`` and held 4 to 8.4 GB.
 - The protocol message model reaches an announce depth of two packets per
   VOQ, not three, at the size at which it completes in five minutes. The
   scheduler pipeline model has no classes, so it does not check the class

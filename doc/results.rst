@@ -60,26 +60,27 @@ input link counts.
    * - Isolation, 32 inputs offer class 1 at 40 % to one output while class 0
        runs uniform at 50 % to the other outputs (``target_isolation``)
      - class 0 99th percentile within 1.2 times its value without the hotspot
-     - ISOLATION
-     - ISOTIME
+     - 43 cycles with the hotspot, 42 without (1.024), over 992,914 class 0
+       packets in each run. Inside the core, 36 and 36 cycles.
+     - 3,424
    * - All 64 inputs converge on one output in all four classes at once
        (``target_converge``)
      - every input and class served, output at line rate, no loss
-     - CONVERGE
-     - CONVTIME
+     - every input and class served, output at 1.000 of 100 Gb/s, 37,347
+       packets accepted and every one delivered
+     - 2,697
 
-Each load run holds 4 to 8.4 GB (the throughput run at its largest).
+The load runs took 2,697 to 3,889 s, and each held 4 to 8.4 GB (the
+throughput run at its largest).
 
 Targets at radix 8
 ------------------
 
-:Measured by: ``make test`` (rows of ``dv/tests.list``)
-:Commit: ``5a6f0a6``, **older RTL**
+:Measured by: ``make test`` (rows of ``dv/tests.list``), in ``.ci/run``
+:Commit: ``55ad7ce``
 
 The same targets run in CI at radix 8 (the R8 build, full 512-bit beats and
-full buffers), seed 1. The figures below are from ``5a6f0a6``. Every row
-passed again in the ``make test`` run on ``49e602c`` (Tests), whose figures
-were not recorded.
+full buffers), seed 1.
 
 .. list-table::
    :header-rows: 1
@@ -89,7 +90,7 @@ were not recorded.
      - Measured
    * - Throughput, 8 ports, 95 % load, 200,000 cycles (``top_throughput``)
      - at least 99.5 % delivered, no drops
-     - 471,374 of 471,390 offered in the window delivered (99.997 %), no
+     - 471,374 of 471,390 offered in the window delivered (ratio 1.000), no
        drops
    * - Per-input fairness, 7 inputs on one output (``top_fairness_inputs``)
      - within 10 % of 1/7
@@ -100,48 +101,43 @@ were not recorded.
    * - Isolation, 7-input class 1 hotspot at 40 %, latency from the offer
        (``top_isolation``)
      - within 1.2 times
-     - 43 cycles with the hotspot, 42 without (1.024)
+     - 43 cycles with the hotspot, 42 without (1.024), over 247,354 class 0
+       packets
    * - All 8 inputs on one output in four classes (``top_converge``)
      - every input and class served, line rate
-     - output at 1.000 of 100 Gb/s, every pair served
+     - 0.999 of the port's rate, 5,528 packets accepted and every one
+       delivered
    * - A lone packet beside a 6-input hotspot at 3 iterations (``top_lone``)
      - within the scheduling bound (1,157 slots) and the idle-switch path,
        2,370 cycles in all
      - 34 cycles at worst over 8 packets
+   * - Idle-switch latency at full size (``top_latency_full``)
+     - at most 32 cycles
+     - 28 cycles
 
 Tests and lint
 --------------
 
-:Measured by: the make target of each row
-:Commit: per row, every row **older RTL**
+:Measured by: ``.ci/run`` (``make checks`` and ``make test``) on a fresh
+   clone with an empty ``HOME``, pinned to two cores
+:Commit: ``55ad7ce``
 
 .. list-table::
    :header-rows: 1
 
    * - Check
      - Result
-     - Measured by
-     - Commit
    * - Verilator ``-Wall`` (layout build, whole core at radix 16, full-size
-       slices, crossbar, register file, statistics and error collection) and
-       slang (full and layout builds)
+       slices, crossbar, register file, statistics and error collection),
+       slang (full and layout builds) and the synthesis lint of both builds
      - clean, every waiver with a reason in the ``.vlt`` files
-     - ``make lint``
-     - ``49e602c``, **older RTL**
-   * - Synthesis lint (latches, loops, undriven and multiply driven nets) of
-       the full and layout builds
-     - pass
-     - ``make elab``
-     - ``49e602c``, **older RTL**
    * - Unit and top-level tests
-     - 95 passed. ``top_pacing`` stopped at its 900 s limit at load
-       averages of 34.9 to 56.7 and passed alone in 253 s
-     - ``make test``
-     - ``49e602c``, **older RTL**
-   * - Long tests (Verilator builds and slow full-size runs)
-     - 14 of 15 passed, ``top_random_vl`` still building after 45 minutes
-     - ``make test-long``
-     - ``f7207a8``, **older RTL**
+     - 99 required rows passed. ``top_ecc_free_full``, the one
+       ``known-issue`` row, failed as listed in ``doc/known_issues.rst``
+   * - Long tests (``make test-long``: Verilator builds of the benches and
+       slow full-size runs)
+     - not run on the current RTL. On ``f7207a8`` (**older RTL**) 14 of 15
+       passed and ``top_random_vl`` was still building after 45 minutes
 
 Simulation speed
 ----------------
