@@ -516,12 +516,9 @@ are kept in the figures.
 Formal proofs
 -------------
 
-:Measured by: ``make formal`` (``JOBS=2``, ``dv/formal/proofs.list``)
-:Commit: per row, every row **older RTL**
-
-The proofs run at the FORMAL build and are described in
-``doc/arch/formal.rst``. The current list joins the scheduler proofs of the
-new timing and the capacity step proofs, which were run on different commits.
+:Measured by: ``make formal JOBS=3`` (``dv/formal/proofs.list``), on three
+   cores of the 8-core machine beside two target runs
+:Commit: ``79e5119``
 
 .. list-table::
    :header-rows: 1
@@ -529,35 +526,26 @@ new timing and the capacity step proofs, which were run on different commits.
    * - Run
      - Result
      - Wall time
-     - Processor time
-     - Commit
-   * - scheduler proofs on the registered accepts, folds and returns
-     - 39 of 39 passed
-     - 4 min 25 s
-     - 4 min 19 s
-     - ``9f0b8ff``, **older RTL**
-   * - input and output buffer capacity step proofs
-     - 42 of 42 passed
-     - 10 min 36 s
-     - 282 s user and 14 s system
-     - ``dac3a01``, **older RTL**
+   * - every proof of the list outside ``long``
+     - 60 of 60 passed
+     - 269 s
 
-On ``9f0b8ff`` the SECDED codec is proved at 24 widths, and the egress
-credit sum and the twelve scheduler tasks (match pairing, VOQ holds a cell,
-admitted cells, free shared pool, admission column and counts, conditions
-to eligibility, class turns, accept pointer, class input pointer, start and
-VC pointer) by induction. The VC pointer task proves ``2 * K - 1`` accepts
-at ``K = 2``, not the specification's ``K``. The input buffer capacity tasks
-``pool`` and ``sum`` are bounded runs. On ``dac3a01`` the step proofs
-``sum``, ``held``, ``links``, ``pick``, ``debt_hold`` and ``grant`` of the
-input buffer and ``free`` and ``release`` of the output buffer passed. What
-is not proved is listed in ``doc/known_issues.rst``.
+The proofs run at the FORMAL build and are described in
+``doc/arch/formal.rst``. The longest were the output buffer capacity step
+(147 s), the whole-scheduler admission step and admission (80 s and 79 s),
+the queue proof (60 s) and the first-iteration link (55 s). Each step proof
+of the capacity sums fails with its planted fault (``python3
+dv/formal/plant_fault.py --list dv/formal/step_faults.list`` on
+``1139513``: 18 of 18). What is not proved is listed in
+``doc/known_issues.rst``.
 
 Mutants
 -------
 
-:Measured by: ``make mutants`` (``dv/mutants/mutants.tsv``)
-:Commit: ``49e602c``, **older RTL**
+:Measured by: ``make mutants JOBS=2`` (``dv/mutants/mutants.tsv``)
+:Commit: ``79e5119``
+
+The mutants are deliberate test bugs, each applied to a copy of the RTL.
 
 .. list-table::
    :header-rows: 1
@@ -567,10 +555,10 @@ Mutants
      - Measured
    * - 34
      - every mutant killed, proved equivalent or waived with a reason
-     - all 30 active rows killed, in 311 s of wall time and 83 s of
-       processor time. M014, M019 and M038 are proved equivalent and M032
-       is waived with its reason (rows of the table, last judged on
-       ``750b140``)
+     - all 30 active rows killed. M014, M019 and M038 are proved
+       equivalent (M014 and M038 proved again on their current lines with
+       ``dv/mutants/equiv/run_equiv.py`` on ``1db8062``), and M032 is waived
+       with its reason
 
 CI run time
 -----------
