@@ -88,10 +88,6 @@ Targets not yet met
   context RAM read register (2 endpoints, -11.0 ps). Since the change to
   the constraints only ``ecc`` and ``xbar`` have been laid out again
   (``make pnr-units`` on ``8b7406c``), and both passed at both corners.
-- The coverage figures of ``doc/results.rst`` come from a run on the RTL of
-  ``750b140`` without the input buffer unit bench. The whole run with that
-  bench passed on ``a8fffc4`` (``make coverage``): 98.7 % of lines and
-  96.9 % of branches over ``rtl/``, with every cover point hit.
 - Formal proofs of two of the three invariants and of the scheduling bound
   are partial (``doc/arch/formal.rst``):
 

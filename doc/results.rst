@@ -479,39 +479,67 @@ crosspoint registers (-199.5 ps). This is not a sign-off figure.
 Coverage
 --------
 
-:Measured by: ``make coverage`` (``dv/cover/runs.list``)
-:Commit: ``9b25d0e``, **older RTL**
+:Measured by: ``make coverage`` (``dv/cover/runs.list``), on cores of the
+   8-core machine beside the pinned CI run
+:Commit: ``79e5119``
 
 Every bench of the run list is built with Verilator 5.052 with line and user
 coverage, and the line and branch points of ``rtl/`` are counted after the
 exclusions of ``dv/cover/exclusions.txt``. The top-level tests use the
 LAYOUT build with memory error injection. The run fails below 90 % of lines
 or branches, on a cover point that is not hit, and on any build, run or
-report that fails.
+report that fails. It passed in 961 s of wall time, with 2,614 s user and
+168 s system CPU.
 
 .. list-table::
    :header-rows: 1
 
-   * - Figure
-     - Limit
-     - Measured
-   * - Lines of ``rtl/``
-     - 90 %
-     - 98.9 %
-   * - Branches of ``rtl/``
-     - 90 %
-     - 97.1 %
-   * - Cover points
-     - every point hit
-     - every point hit
-   * - Time on two pinned cores, load average 67.3 at the start and 41.8
-       at the end
-     -
-     - 2,146 s of wall time, 2,613 s of processor time
+   * - Unit
+     - Lines
+     - Branches
+   * - common
+     - 172/173 (99.4 %)
+     - 3,306/3,470 (95.3 %)
+   * - core
+     - 38/38 (100 %)
+     - 12/12 (100 %)
+   * - csr
+     - 471/476 (98.9 %)
+     - 1,092/1,112 (98.2 %)
+   * - ecc
+     - 94/94 (100 %)
+     - 232/236 (98.3 %)
+   * - egress
+     - 374/374 (100 %)
+     - 931/938 (99.3 %)
+   * - ibuf
+     - 1,265/1,278 (99.0 %)
+     - 3,299/3,398 (97.1 %)
+   * - ingress
+     - 271/286 (94.8 %)
+     - 692/736 (94.0 %)
+   * - obuf
+     - 698/698 (100 %)
+     - 1,741/1,754 (99.3 %)
+   * - route
+     - 238/257 (92.6 %)
+     - 585/626 (93.5 %)
+   * - sched
+     - 957/958 (99.9 %)
+     - 2,490/2,518 (98.9 %)
+   * - stats
+     - 230/239 (96.2 %)
+     - 661/718 (92.1 %)
+   * - xbar
+     - 46/46 (100 %)
+     - 110/110 (100 %)
+   * - all of ``rtl/`` (limit 90 %)
+     - 4,854/4,917 (98.7 %)
+     - 15,151/15,628 (96.9 %)
 
-Verilator counts a point per parameter specialization, so a branch on a
-parameter is counted unhit wherever the parameter is constant. Those points
-are kept in the figures.
+Every cover point was hit. Verilator counts a point per parameter
+specialization, so a branch on a parameter is counted unhit wherever the
+parameter is constant. Those points are kept in the figures.
 
 Formal proofs
 -------------
