@@ -27,6 +27,17 @@ Failing tests
 Targets not yet met
 -------------------
 
+- ``.ci/run`` takes 83 min 52 s on two cores (a fresh clone of ``55ad7ce``
+  with an empty ``HOME``, pinned with ``taskset``), over the 60-minute limit
+  and twice the aim of 30. ``make test`` took 46 min 14 s of it and
+  ``make coverage`` 24 min 26 s. Two rounds of changes (one job pool for the
+  lint tops, the longest tests first, the corner tests only in the coverage
+  build, a shared Verilator runtime and cheaper compile flags for the
+  coverage builds, limits on processor time) did not bring it under. The
+  top-level traffic tests over windows of 100,000 to 200,000 cycles are most
+  of the test step, and the top-level tests run again in the coverage build
+  at LAYOUT, so shorter windows or running those tests once are the next
+  changes to weigh against the test plan.
 - The whole scheduler misses 480 MHz at radix 64 after two rounds of the
   wire rule's changes. Its best figures are -26.4 ps in synthesis's layout
   estimate and -213.3 ps before repair, on 15,521 endpoints (``5daf248``,
@@ -221,25 +232,6 @@ Weaknesses found
   ``IRQ_STATUS`` bit, and an error meeting a write to ``ECC_COUNT``. The
   register file and error counter unit tests cover them.
 - A statistics count past 2^32 is tested in the statistics unit test only.
-- ``make ci`` has not been run whole on two cores of a machine's own. Each
-  step was run alone, pinned to two cores with ``taskset`` and ``JOBS=2``
-  and with an empty ``HOME``, on the shared machine at load averages of 30
-  to 65 (commits ``6cd4e8f`` to ``12acc93``, with the same RTL and tests).
-  The processor times add up to
-  about 56 minutes of two busy cores: ``make test`` 3,165 s, ``make
-  coverage`` 2,647 s (about 2,460 s with the top-level build and runs at
-  ``-Og``, measured alone),
-  ``make formal`` 418 s, ``make mutants`` about 86 s without its baseline
-  runs, and the lint and synthesis lint jobs 556 s, of which the radix-16
-  lint alone takes 320 s and bounds ``make checks``. That is inside the
-  60-minute limit only by a few minutes and far above the aim of 30. The
-  processor time grows with the load too. A warm ``top_smoke`` took 19.1 s
-  at a load of 48 and 11.0 s at a load of 33, against 5.0 to 5.5 s measured
-  earlier on a lightly loaded machine, so two free cores should take a half
-  to a quarter of these figures. The top-level tests are about 80 % of the
-  test step, led by the traffic tests over windows of 100,000 to 200,000
-  cycles (``doc/testplan.rst``), and the top-level build and the output and
-  input buffer bench builds are 63 % of coverage.
 - At such loads the wall-clock limits did not hold. ``top_pacing`` and, in
   another run, ``top_throughput`` stopped at their 900 s limit, so the limit
   of ``dv/tests.list`` is now on processor time, with a wall-clock limit

@@ -591,66 +591,41 @@ The mutants are deliberate test bugs, each applied to a copy of the RTL.
 CI run time
 -----------
 
-:Measured by: ``.ci/run`` and each step of ``make ci``
-:Commit: per row, every row **older RTL**
+:Measured by: ``.ci/run`` on a fresh clone with an empty ``HOME``, pinned to
+   two cores with ``taskset -c 0,1`` (so ``make ci`` ran with two jobs)
+:Commit: ``55ad7ce``
 
-Each step ran from a fresh clone with an empty ``HOME``, pinned to two cores
-with ``taskset -c`` and ``JOBS=2``, while other jobs kept the machine's 8
-cores at load averages of 35 to 78. The last column halves the processor
-time of the steps that keep both cores busy, so it is an upper bound for two
-cores of a machine's own.
+Every other job of the machine was moved to its other six cores for the run,
+where two radix-64 target runs and some synthesis and proof jobs ran beside
+it. The step times are taken from the times at which each step's build
+folder was made.
 
 .. list-table::
    :header-rows: 1
 
    * - Step
      - Result
-     - Wall (s)
-     - Processor (s)
-     - Two cores, estimate (s)
-     - Commit
-   * - ``make lint``
+     - Wall time
+   * - package install, ``make checks`` (lint and synthesis lint)
      - pass
-     - 342
-     - 455
-     - 327
-     - ``49e602c``, **older RTL**
+     - 5 min 23 s
    * - ``make test``
-     - 95 passed, ``top_pacing`` at its 900 s limit
-     - 5,377
-     - 3,307, of which 161 for the eight ``top_corner_*`` rows, now in
-       ``make test-long``
-     - 1,654
-     - ``49e602c``, **older RTL**
-   * - ``make elab``
-     - pass
-     - 711
-     - 74
-     - 74
-     - ``49e602c``, **older RTL**
+     - 99 required rows passed, the known-issue row failed as listed
+     - 46 min 14 s
    * - ``make coverage``
      - pass
-     - 2,146
-     - 2,613
-     - 1,307
-     - ``9b25d0e``, **older RTL**
+     - 24 min 26 s
    * - ``make formal``
-     - 34 passed
-     - 1,347
-     - 385
-     - 193
-     - ``49e602c``, **older RTL**
+     - pass
+     - 6 min 40 s
    * - ``make mutants``
-     - 30 killed
-     - 311
-     - 83
-     - 42
-     - ``49e602c``, **older RTL**
+     - pass
+     - 39 s
+   * - the whole run
+     - pass
+     - 83 min 52 s (9,244 s user and 361 s system CPU)
 
-The estimates sum to about 57 minutes, inside the 60-minute limit and above
-the aim of 30. The whole ``.ci/run`` last passed on a fresh clone of
-``a0f368a`` (RTL of ``750b140``, **older RTL**) pinned to three cores, in
-44 min 40 s of wall time and 6,735 s of processor time.
+The run is over the 60-minute limit on two cores (``doc/known_issues.rst``).
 
 Protocol models
 ---------------
