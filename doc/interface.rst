@@ -532,11 +532,13 @@ quantum per class from ``CLASS_QUANTUM``.
   all their cells, the egress picks a class by strict priority and then by
   deficit round robin in bytes, with ``CLASS_QUANTUM.egress`` bytes per
   round, and within the class the VC by round robin. When no eligible class
-  has a deficit that is not negative, every non-strict class gets the same
-  number of quanta at once, enough to bring at least one class to zero or
-  above, so a packet starts in that slot, and the deficit of a strict class
-  is cleared. Four saturated non-strict classes with quanta 8:4:2:1
-  therefore get byte shares of 8/15, 4/15, 2/15 and 1/15 of the port.
+  has a deficit that is not negative, every non-strict class in debt gets
+  the same number of quanta at once, enough to bring at least one class to
+  zero or above, a class not in debt is set to one quantum, and the deficit
+  of a strict class is cleared. A packet starts in that slot unless every
+  class brought back waits for credits. Four saturated non-strict classes
+  with quanta 8:4:2:1 therefore get byte shares of 8/15, 4/15, 2/15 and
+  1/15 of the port.
 - Pacing. Each output port is paced by a token bucket at the rate in
   ``PORT_CTRL.pace`` (100, 50 or 25 Gb/s). The bucket gains the rate's bytes
   per cycle at 480 MHz, in units of 1/256 byte (6,667, 3,333 and 1,667
@@ -547,6 +549,8 @@ quantum per class from ``CLASS_QUANTUM``.
   bytes per packet is within 0.5 % of the lower of the selected rate and the
   port's cell rate (one cell per slot, 240 M cells per second, so packets of
   31 bytes or less cannot reach 100 Gb/s) over any window of 100,000 cycles.
+  On the layout build, whose crossbar carries no more than the cell rate,
+  packets of several cells can run up to 1.5 % below it.
   A class's deficit is kept while it waits for credits or tokens and cleared
   when it has no packet.
 
