@@ -536,9 +536,9 @@ quantum per class from ``CLASS_QUANTUM``.
   the same number of quanta at once, enough to bring at least one class to
   zero or above, a class not in debt is set to one quantum, and the deficit
   of a strict class is cleared. A packet starts in that slot unless every
-  class brought back waits for credits. Four saturated non-strict classes
-  with quanta 8:4:2:1 therefore get byte shares of 8/15, 4/15, 2/15 and
-  1/15 of the port.
+  class brought back waits for credits or has just been made strict. Four
+  saturated non-strict classes with quanta 8:4:2:1 therefore get byte
+  shares of 8/15, 4/15, 2/15 and 1/15 of the port.
 - Pacing. Each output port is paced by a token bucket at the rate in
   ``PORT_CTRL.pace`` (100, 50 or 25 Gb/s). The bucket gains the rate's bytes
   per cycle at 480 MHz, in units of 1/256 byte (6,667, 3,333 and 1,667
